@@ -17,10 +17,18 @@ module phk_ram_1p #(
     $error("phk_ram_1p needs DEPTH of at least two");
   end
 
+`ifdef PHK_SIM_FAULTS
+  `include "phk_ram_fault.svh"
+`endif
+
   // rdata holds through writes and idle cycles
   always_ff @(posedge clk) begin
     if (en && we) begin
+`ifdef PHK_SIM_FAULTS
+      memory[addr] <= with_faults(wdata);
+`else
       memory[addr] <= wdata;
+`endif
     end
     if (en && !we) begin
       rdata <= memory[addr];

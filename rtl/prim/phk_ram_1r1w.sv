@@ -18,9 +18,17 @@ module phk_ram_1r1w #(
     $error("phk_ram_1r1w needs DEPTH of at least two");
   end
 
+`ifdef PHK_SIM_FAULTS
+  `include "phk_ram_fault.svh"
+`endif
+
   always_ff @(posedge clk) begin
     if (wr_en) begin
+`ifdef PHK_SIM_FAULTS
+      memory[wr_addr] <= with_faults(wr_data);
+`else
       memory[wr_addr] <= wr_data;
+`endif
     end
   end
 
