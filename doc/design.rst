@@ -111,6 +111,23 @@ header copies are decoded with ``phk_dual_select``, so a copy with a double
 error is ignored and the other is used, and both are re-encoded from the
 corrected value when the flit is sent.
 
+The allocator reads only the front flit of each VC, and of a head only its
+type, route, ordered flag and birth epoch. These side fields are not held per
+buffered flit in flops. Each VC keeps the side fields of its front flit and
+of the flit behind it in registers, and a second 1R1W RAM per input port,
+written with the flit at the same address, holds the side fields of every
+buffered flit. When a VC sends, the register of the flit behind moves to the
+front and the side RAM is read for the flit after that, one read per input
+port per cycle, because an input port sends at most one flit per cycle. An
+arriving flit goes straight into the registers when fewer than two flits of its
+VC are ahead of it. The side RAM word keeps the type and the routing and
+ordering fields as two copies with independent check bits, as the flit does,
+and is corrected when it is read, so one VC can send a one-flit packet every
+cycle and a double-bit error in the side RAM neither misroutes nor merges
+packets. The front age level is registered a cycle ahead from the front and
+next birth epochs, and a head arriving into an empty VC takes the ``level``
+field of the link.
+
 Routing
 ~~~~~~~
 
@@ -158,11 +175,12 @@ Pipeline
 =====  ====================================================================
 Stage  Work
 =====  ====================================================================
-1      SECDED correction, buffer write, first allocation iteration, with a
-       head arriving into an empty VC requesting straight from the link
-       register
+1      SECDED correction, buffer and side RAM write, first allocation
+       iteration, with a head arriving into an empty VC requesting straight
+       from the link register and its ``level`` field
 2      second iteration, VC and credit state update, buffer read address
-3      buffer read, crossbar, route rewrite, output register onto the link
+3      buffer read, crossbar, route rewrite, age level for the next link,
+       output register onto the link
 =====  ====================================================================
 
 Credit returns are registered, one per cycle per link, for every flit that

@@ -143,7 +143,8 @@ These formats are internal. They are given because unit testbenches and
 assertions observe them and because error injection targets their fields.
 
 A flit carries two SECDED-coded copies of its control word, two coded copies of
-the header, a birth timestamp and the coded payload, 400 bits in all. Every
+the header, the birth epoch and age level of its packet and the coded payload,
+401 bits in all. Every
 coded word is ``{check bits, data bits}``, with ``k + secded_check_w(k)`` bits
 for ``k`` data bits (extended Hamming, single-error correcting and
 double-error detecting). Fields are listed from the most significant bit
@@ -156,7 +157,10 @@ Field        Bits  Content
 ``ctrl_b``   8     control word, second copy
 ``hdr_a``    48    header (41 data bits), first copy
 ``hdr_b``    48    header, second copy
-``birth``    16    ingress time of the frame's first beat, not protected
+``birth``    9     birth epoch, bits [15:7] of the ingress time of the frame's
+                   first beat, not protected
+``level``    8     age level of the packet in the cycle the flit is on the
+                   link, not protected
 ``payload``  272   byte count (6 bits) and data (256 bits)
 ===========  ====  ==========================================================
 
@@ -169,7 +173,13 @@ Control field  Bits  Meaning
 ``error``      1     the packet was closed with an error tail at the ingress
 =============  ====  ============================================================
 
-The header is meaningful on head flits and zero on the others.
+The header is meaningful on head flits and zero on the others. ``birth`` and
+``level`` are meaningful on head flits. They only steer arbitration, so an
+error in them can delay a packet but never misroute or lose it. ``level`` is
+not stored in router buffers. The sender (an output unit, or the admission unit
+on the local link) computes it when it loads the link register, so that a head
+arriving into an empty VC can request with its age without any arithmetic on
+the link.
 
 ============  ====  ===========================================================
 Header field  Bits  Meaning
@@ -238,10 +248,11 @@ tiers. Body and tail flits belong to the class of their packet.
    work conserving. A class of weight 0 is served only when no class of
    nonzero weight requests, and classes of weight 0 share by round robin.
 3. Within the chosen class, the oldest head. The age level is
-   ``min(255, ((now - birth) mod 65536) >> 7)``, where ``now`` is the
-   tile's 16-bit cycle counter and ``birth`` is its value when the frame's
-   first beat was presented at the ingress. All tiles leave reset together,
-   so their counters agree.
+   ``min(255, (now[15:7] - birth) mod 512)``, where ``now`` is the tile's
+   16-bit cycle counter and ``birth`` is bits [15:7] of its value when the
+   frame's first beat was presented at the ingress. All tiles leave reset
+   together, so their counters agree. The level of a head on a link is the
+   level for the cycle it is on the link.
 4. Round robin among equal levels.
 
 When every class requests an output port, class ``c > 0`` therefore receives
