@@ -113,20 +113,30 @@ corrected value when the flit is sent.
 
 The allocator reads only the front flit of each VC, and of a head only its
 type, route, ordered flag and birth epoch. These side fields are not held per
-buffered flit in flops. Each VC keeps the side fields of its front flit and
-of the flit behind it in registers, and a second 1R1W RAM per input port,
-written with the flit at the same address, holds the side fields of every
-buffered flit. When a VC sends, the register of the flit behind moves to the
-front and the side RAM is read for the flit after that, one read per input
-port per cycle, because an input port sends at most one flit per cycle. An
-arriving flit goes straight into the registers when fewer than two flits of its
-VC are ahead of it. The side RAM word keeps the type and the routing and
-ordering fields as two copies with independent check bits, as the flit does,
-and is corrected when it is read, so one VC can send a one-flit packet every
-cycle and a double-bit error in the side RAM neither misroutes nor merges
-packets. The front age level is registered a cycle ahead from the front and
-next birth epochs, and a head arriving into an empty VC takes the ``level``
-field of the link.
+buffered flit in flops. Each VC keeps the side fields of its three oldest
+unsent flits in registers, and a second 1R1W RAM per input port, written with
+the flit at the same address, holds the side fields of every buffered flit. A
+flit counts as unsent until the allocator grants it, although it stays in the
+buffer until stage 3. An arriving flit goes straight into the registers when
+fewer than three unsent flits of its VC are ahead of it at the start of the
+cycle. When a VC is granted, its registers move up by one, and the side RAM is
+read in stage 2 of that slot, beside the buffer read address, for the flit
+three places behind the granted one if that flit is held only in the side RAM.
+This is one read per input port per cycle, because an input port is granted
+at most once per slot. The read data goes into the first register left free,
+ahead of an arriving flit, or straight to the front when the VC is granted
+again in that cycle, so one VC can send a one-flit packet every cycle. A read
+of the address written in the same cycle takes the side fields of the
+arriving flit instead of the read data, because the RAM does not forward a
+write to a read.
+
+The side RAM word keeps the type and the routing and ordering fields as two
+copies with independent check bits, as the flit does, and is corrected when
+it is read, so a double-bit error in the side RAM neither misroutes nor merges
+packets. The front age level is registered a cycle ahead from the birth epoch
+of the flit that will be at the front in the next cycle, whether that flit
+comes from the registers, the side RAM read data or the link. A head arriving
+into an empty VC requests in that cycle with the ``level`` field of the link.
 
 Routing
 ~~~~~~~
@@ -178,7 +188,8 @@ Stage  Work
 1      SECDED correction, buffer and side RAM write, first allocation
        iteration, with a head arriving into an empty VC requesting straight
        from the link register and its ``level`` field
-2      second iteration, VC and credit state update, buffer read address
+2      second iteration, VC and credit state update, buffer and side RAM
+       read address
 3      buffer read, crossbar, route rewrite, age level for the next link,
        output register onto the link
 =====  ====================================================================

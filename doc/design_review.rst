@@ -1,12 +1,19 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had
-only the requirements and the plan. They worked concrete cases through it and
+The architecture plan was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
 recomputed its budgets, and every fault they could show is listed below with
 its failing case. Rows DR-1 to DR-11 come from the first review. Rows R2-1 to
-R2-5 come from a second review of the corrected plan. Every fix is part of the
-design described in the interface specification and the design description.
+R2-5 come from a second review of the corrected plan. Rows R3-1 to R3-6 come
+from a third review, of the change that replaced the 16-bit birth time of R2-5
+with a 9-bit birth epoch and a link age level and moved the side fields of
+buffered flits into a side RAM. Epoch wrap and saturation, the levels of far
+sources and of the local link, double-bit errors in the side RAM word and in
+the unprotected fields, and reset in mid-traffic were also worked through and
+showed no fault. Every fix is part of the design described in the interface
+specification and the design description, except that of R3-5, which changes
+the verification plan.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -184,3 +191,80 @@ The last column names the test or run that covers each row, and says where it ha
        flits.
      - router ``tier_age`` (oldest head first). The 8x8 fairness run
        (``make test8``) has not been run
+   * - R3-1
+     - Two VCs of one input port, each holding four or more flits, are
+       granted in one cycle, one by iteration 2 of slot ``S`` and the other
+       by iteration 1 of slot ``S + 1`` after its credit returned. Both need a
+       side RAM read and the port has one. If the read is instead issued with
+       the buffer read address, one per slot, a VC granted in two consecutive
+       cycles has an empty next register at the second grant, because the
+       read data arrives a cycle later, and one-flit packets run at half rate.
+     - critical
+     - Each VC keeps its three oldest unsent flits in registers. The side RAM
+       is read in stage 2 of the granting slot, one read per input port per
+       slot, and the read data can go straight to the front.
+     - router ``side_refill_overlap`` (two VCs of one port granted by the
+       overlapping iterations in one cycle) and ``escape_stream_deep``
+       (one-flit packets every cycle on one escape VC with 3 to 16 flits
+       buffered), not written yet
+   * - R3-2
+     - A one-flit packet at the front of a VC is granted while a head arrives
+       behind it, or a head arriving into an empty VC loses its first request.
+       In the next cycle the head is at the front, but its birth epoch was on
+       the link and in neither the front nor the next register, so its
+       registered level is stale and the oldest-head tier picks the wrong
+       head.
+     - major
+     - The front level is registered from the birth epoch of the flit that
+       will be at the front in the next cycle, taken from the registers, the
+       side RAM read data or the link.
+     - router ``tier_age_arrival`` (levels checked in the cycle after each
+       kind of arrival), not written yet
+   * - R3-3
+     - A VC holds flits F1 and F2, and F1 is granted but stays in the buffer
+       until stage 3. If F3 arrives in the next cycle and counts both buffered
+       flits as ahead of it, it is written only to the side RAM. No read was
+       due at the grant of F1 and the grant of F2 reads the flit after F3, so
+       F3 never reaches the registers and the VC stops with its credit held.
+     - critical
+     - A flit counts as unsent until it is granted, and the unsent flits at
+       the start of the cycle decide whether an arriving flit goes into the
+       registers.
+     - router ``side_refill_offsets`` (a flit arriving with zero to four
+       unsent flits and one granted flit ahead while the VC sends), not
+       written yet
+   * - R3-4
+     - A VC holds F1 and F2, F1 is granted and F3 arrives in the same cycle
+       with two flits ahead, so F3 is written only to the side RAM and the
+       refill read for it falls on the address being written. The 1R1W RAM
+       returns the old word, so the VC takes the type and route of the flit
+       stored there 16 flits earlier, which can release the output VC in
+       mid-packet or send a body flit as a head. An ordered stream of one-flit
+       packets with two flits waiting meets this every cycle.
+     - critical
+     - A side RAM read of the address written in the same cycle takes the
+       side fields of the arriving flit instead of the read data.
+     - router ``side_ram_same_address`` and ``escape_stream_deep``, not
+       written yet
+   * - R3-5
+     - The formal bench uses two-flit buffers, where a flit never has two
+       unsent flits ahead of it. Every flit then goes into the registers, and
+       the side RAM read, its bypass and the same-address case are
+       unreachable, so the proof that no flit is lost or duplicated misses
+       R3-3 and R3-4.
+     - major
+     - The formal bench uses buffers of at least four flits, so a flit can
+       arrive with three unsent flits ahead. The verification plan still
+       gives two-flit buffers and must be changed to match.
+     - bounded proofs ``packets`` and ``links`` (``make formal``) with
+       four-flit buffers, not run yet
+   * - R3-6
+     - A single-bit error is injected into one route copy in the side RAM
+       word of a buffered head. The interface specification gave no count or
+       error report for it, so a testbench written from it cannot check
+       ``ECC_CORRECTED`` or ``HDR_REPAIRS``.
+     - minor
+     - An error in a side RAM copy is counted as an error in the same copy of
+       the flit, at the same place and VC and at most once per flit.
+     - router ``ecc_side_ram`` (single and double errors in each side RAM
+       copy, alone and with an error in the flit), not written yet

@@ -587,17 +587,20 @@ those of the destination port at the egress node.
      - none
      - ``PROTOCOL``
 
-An ECC event is counted at the node that finds it, once per flit. An error in
-a control or header copy held in a router buffer is found when that router
-reads the flit, and the router sends both copies re-encoded from the
-corrected value, so the error is found only once. An error in a payload held
-in a router buffer is found and corrected where the flit is next written (the
-next router's input or the egress landing buffer). Errors in the egress
-landing buffer or store are found when the egress reads the flit. The
-delivery of a poisoned packet is counted at the destination. Errors beyond
-these, such as both copies of a field uncorrectable, are counted as
-``ECC_UNCORRECTED`` and their outcome is not specified. The birth timestamp is not protected, and an
-error in it changes only arbitration.
+An ECC event is counted at the node that finds it, once per flit. An error in a
+control or header copy held in a router buffer is found when that router reads
+the flit, and the router sends both copies re-encoded from the corrected value,
+so the error is found only once. The router also keeps coded copies of the type
+and routing fields of every buffered flit in a side RAM, and an error in them
+is counted as an error in the same copy of that flit, at the same place and VC
+and at most once per flit with the flit's own errors. An error in a payload
+held in a router buffer is found and corrected where the flit is next written
+(the next router's input or the egress landing buffer). Errors in the egress
+landing buffer or store are found when the egress reads the flit. The delivery
+of a poisoned packet is counted at the destination. Errors beyond these, such
+as both copies of a field uncorrectable, are counted as ``ECC_UNCORRECTED`` and
+their outcome is not specified. The birth epoch and the age level are not
+protected, and an error in them changes only arbitration.
 
 Stall and discard
 ~~~~~~~~~~~~~~~~~
@@ -868,8 +871,9 @@ Known limitations
   be put into discard by the region wait, although it drains.
 * A packet waiting at admission holds TREADY of its source low, so later frames
   from that source to other destinations wait behind it.
-* Age levels saturate after 32,640 cycles and the 16-bit birth timestamp wraps
-  after 65,536 cycles, after which a waiting packet looks young again.
+* Age levels saturate after 255 epochs (32,640 cycles) and the 9-bit birth
+  epoch wraps after 512 epochs (65,536 cycles), after which a waiting packet
+  looks young again.
 * A unit reports one error event per cycle, so an error that coincides with
   another in the same unit is counted but sets no status bit.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
