@@ -27,6 +27,7 @@ module tb_admit;
       .clk      (clk),
       .rst_n    (rst_n),
       .node_id  (NODE_W'(NODE_ID)),
+      .now      (now),
       .cfg      (cfg),
       .inject   (inject),
       .to_router(link),
@@ -185,6 +186,13 @@ module tb_admit;
   int unsigned  limit_waits;
   int           last_acker;
   int unsigned  last_ack_cycle;
+  logic [TIME_W-1:0] now;
+
+  // cycle counter for the age level
+  always @(posedge clk) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
+  end
 
   initial begin
     rst_n = 1'b0;
@@ -343,8 +351,11 @@ module tb_admit;
         if (link_hdr != want.hdr) begin
           fail($sformatf("header %p, expected %p", link_hdr, want.hdr));
         end
-        if (link.flit.birth != want.birth || link.flit.payload != want.payload) begin
+        if (link.flit.birth != time_epoch(want.birth) || link.flit.payload != want.payload) begin
           fail("birth or payload changed");
+        end
+        if (link.flit.level != age_level(time_epoch(now), time_epoch(want.birth))) begin
+          fail("age level not that of the link cycle");
         end
         if (buffer_count[link.vc] >= VC_DEPTH) fail("router buffer overrun");
         buffer_count[link.vc]++;

@@ -73,6 +73,7 @@ module tb_egress_bench
           hdr_a: hdr_code ^ hdr_flip,
           hdr_b: hdr_code,
           birth: '0,
+          level: '0,
           payload: payload_code ^ payload_flip
       };
 

@@ -184,7 +184,8 @@ module phk_formal_env
             ctrl_b: ctrl_code,
             hdr_a: header_code,
             hdr_b: header_code,
-            birth: send_birth[port],
+            birth: time_epoch(send_birth[port]),
+            level: age_level(time_epoch(now), time_epoch(send_birth[port])),
             payload: payload_code
         };
     assign credit_valid[port] = in_link[port].credit_valid;

@@ -7,6 +7,7 @@ module phk_admit
     input logic                         clk,
     input logic                         rst_n,
     input logic            [NODE_W-1:0] node_id,
+    input logic            [TIME_W-1:0] now,
     // verilator lint_off UNUSEDSIGNAL
     // admission reads no configuration field and keeps the port for a uniform contract
     input cfg_t                         cfg,
@@ -256,7 +257,8 @@ module phk_admit
       to_router.flit.ctrl_b  <= ctrl_code;
       to_router.flit.hdr_a   <= hdr_code;
       to_router.flit.hdr_b   <= hdr_code;
-      to_router.flit.birth   <= in_flit.birth;
+      to_router.flit.birth   <= time_epoch(in_flit.birth);
+      to_router.flit.level   <= age_level(time_epoch(now + 1'b1), time_epoch(in_flit.birth));
       to_router.flit.payload <= in_flit.payload;
     end
   end

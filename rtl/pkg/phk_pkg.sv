@@ -36,9 +36,10 @@ package phk_pkg;
   localparam int unsigned SEQ_W = 12;
   localparam int unsigned TIME_W = 16;
 
-  // age seen by the switch allocator, in units of 2**AGE_SHIFT cycles
+  // age seen by the switch allocator, in epochs of 2**AGE_SHIFT cycles
   localparam int unsigned AGE_SHIFT = 7;
   localparam int unsigned AGE_W = 8;
+  localparam int unsigned EPOCH_W = TIME_W - AGE_SHIFT;
 
   // reorder store
   localparam int unsigned STORE_FLITS = 1024;
@@ -137,17 +138,65 @@ package phk_pkg;
   typedef logic [HEADER_CODE_W-1:0] header_code_t;
   typedef logic [PAYLOAD_CODE_W-1:0] payload_code_t;
 
-  // flit as carried on links and stored in buffers
+  // flit as carried on links
   typedef struct packed {
-    ctrl_code_t        ctrl_a;
-    ctrl_code_t        ctrl_b;
-    header_code_t      hdr_a;
-    header_code_t      hdr_b;
-    logic [TIME_W-1:0] birth;
-    payload_code_t     payload;
+    ctrl_code_t         ctrl_a;
+    ctrl_code_t         ctrl_b;
+    header_code_t       hdr_a;
+    header_code_t       hdr_b;
+    logic [EPOCH_W-1:0] birth;
+    logic [AGE_W-1:0]   level;
+    payload_code_t      payload;
   } flit_t;
 
   localparam int unsigned FLIT_W = $bits(flit_t);
+
+  // flit as stored in router buffers, without the link age level
+  typedef struct packed {
+    ctrl_code_t         ctrl_a;
+    ctrl_code_t         ctrl_b;
+    header_code_t       hdr_a;
+    header_code_t       hdr_b;
+    logic [EPOCH_W-1:0] birth;
+    payload_code_t      payload;
+  } stored_flit_t;
+
+  localparam int unsigned STORED_FLIT_W = $bits(stored_flit_t);
+
+  // fields the allocator reads from the front flit of a vc
+  typedef struct packed {
+    flit_type_e ftype;
+    logic       ordered;
+    route_t     route;
+  } side_t;
+
+  localparam int unsigned SIDE_W = $bits(side_t);
+  localparam int unsigned SIDE_CODE_W = SIDE_W + secded_check_w(SIDE_W);
+
+  typedef logic [SIDE_CODE_W-1:0] side_code_t;
+
+  // side RAM word, two coded copies as in the flit; counted marks a flit whose
+  // arrival already reported an ecc event
+  typedef struct packed {
+    side_code_t         side_a;
+    side_code_t         side_b;
+    logic               counted;
+    logic [EPOCH_W-1:0] birth;
+  } side_word_t;
+
+  localparam int unsigned SIDE_WORD_W = $bits(side_word_t);
+
+  function automatic logic [EPOCH_W-1:0] time_epoch(logic [TIME_W-1:0] time_value);
+    return EPOCH_W'(time_value >> AGE_SHIFT);
+  endfunction
+
+  // age level in epochs since birth, saturating
+  function automatic logic [AGE_W-1:0] age_level(logic [EPOCH_W-1:0] epoch_now,
+                                                 logic [EPOCH_W-1:0] birth);
+    logic [EPOCH_W-1:0] elapsed;
+    elapsed = epoch_now - birth;
+    return (elapsed > EPOCH_W'((1 << AGE_W) - 1)) ? '1 : elapsed[AGE_W-1:0];
+  endfunction
 
   // flit from the ingress to the admission unit: payload already coded
   typedef struct packed {

@@ -5,8 +5,8 @@ module phk_crossbar
     input  logic                              rst_n,
     input  logic  [NUM_PORTS-1:0]             select_valid,
     input  logic  [NUM_PORTS-1:0][PORT_W-1:0] select_source,
-    input  flit_t [NUM_PORTS-1:0]             read_flit,
-    output flit_t [NUM_PORTS-1:0]             out_flit
+    input  stored_flit_t [NUM_PORTS-1:0]             read_flit,
+    output stored_flit_t [NUM_PORTS-1:0]             out_flit
 );
 
   logic [NUM_PORTS-1:0][PORT_W-1:0] source_q;

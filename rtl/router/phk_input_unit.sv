@@ -8,7 +8,9 @@ module phk_input_unit
     localparam int unsigned PTR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W    = $clog2(DEPTH + 1),
     localparam int unsigned WORDS      = VCS * DEPTH,
-    localparam int unsigned ADDR_W     = $clog2(WORDS)
+    localparam int unsigned ADDR_W     = $clog2(WORDS),
+    localparam int unsigned AHEAD      = 3,
+    localparam int unsigned HELD_W     = $clog2(AHEAD + 1)
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -43,84 +45,115 @@ module phk_input_unit
     output logic  [    PORT_W-1:0] read_port,
     output logic  [VC_INDEX_W-1:0] read_out_vc,
     output logic                   read_head,
-    output flit_t                  read_flit,
+    output stored_flit_t           read_flit,
 
     // ecc events of the arriving flit
     output logic                  ecc_corrected,
     output logic                  ecc_uncorrected,
     output logic                  hdr_repaired,
-    output logic [VC_INDEX_W-1:0] arrival_vc
+    output logic [VC_INDEX_W-1:0] arrival_vc,
+
+    // ecc events of the side RAM word read in the previous cycle
+    output logic                  side_corrected,
+    output logic                  side_uncorrected,
+    output logic                  side_repaired,
+    output logic [VC_INDEX_W-1:0] side_vc
 );
 
   if ((1 << PTR_W) != DEPTH) begin : gen_depth_check
     $error("phk_input_unit needs a power-of-two DEPTH of at least two");
   end
 
-  function automatic logic [AGE_W-1:0] age_level(logic [TIME_W-1:0] time_now,
-                                                 logic [TIME_W-1:0] birth);
-    logic [TIME_W-AGE_SHIFT-1:0] shifted;
-    shifted = (TIME_W - AGE_SHIFT)'((time_now - birth) >> AGE_SHIFT);
-    return (shifted > (TIME_W - AGE_SHIFT)'((1 << AGE_W) - 1)) ? '1 : shifted[AGE_W-1:0];
-  endfunction
-
   function automatic logic [VC_INDEX_W-1:0] output_vc(logic [VC_INDEX_W-1:0] vc, logic escape_kind);
     return (vc & ~VC_INDEX_W'(1)) | VC_INDEX_W'(escape_kind);
   endfunction
 
-  ctrl_t                                                   ctrl_in;
-  ctrl_t                                                   ctrl_stored;
-  header_t                                                 header_in;
-  ctrl_code_t                                              ctrl_code;
-  header_code_t                                            header_code;
-  payload_code_t                                           payload_fixed;
-  flit_t                                                   write_flit;
-  logic                                                    ctrl_corrected;
-  logic                                                    ctrl_repaired;
-  logic                                                    ctrl_failed;
-  logic                                                    header_corrected;
-  logic                                                    header_repaired;
-  logic                                                    header_failed;
-  logic                                                    payload_single;
-  logic                                                    payload_double;
-  logic                                                    arrival_head;
-  ctrl_t                                                   raw_ctrl;
-  header_t                                                 raw_header;
-  ctrl_code_t                                              ctrl_expected;
-  header_code_t                                            header_expected;
-  logic                                                    bypass_clean;
-  logic                                                    arrival_ordered;
-  logic          [     AGE_W-1:0]                          arrival_level;
-  logic          [    TIME_W-1:0]                          now_next;
-  ctrl_code_t                                              unused_ctrl_code;
-  header_code_t                                            unused_header_code;
-  logic          [ PAYLOAD_W-1:0]                          unused_payload_data;
+  typedef struct packed {
+    side_t              side;
+    logic [EPOCH_W-1:0] birth;
+  } entry_t;
 
-  logic          [       VCS-1:0][  PTR_W-1:0]             write_ptr;
-  logic          [       VCS-1:0][  PTR_W-1:0]             read_ptr;
-  logic          [       VCS-1:0][COUNT_W-1:0]             fill;
-  logic          [       VCS-1:0][  AGE_W-1:0]             level_q;
-  logic          [       VCS-1:0]                          arrive;
-  logic          [       VCS-1:0]                          buffered;
-  logic          [       VCS-1:0]                          sent;
-  logic          [       VCS-1:0][  AGE_W-1:0]             level_next;
+  ctrl_t         ctrl_in;
+  ctrl_t         ctrl_stored;
+  header_t       header_in;
+  ctrl_code_t    ctrl_code;
+  header_code_t  header_code;
+  payload_code_t payload_fixed;
+  stored_flit_t  write_flit;
+  logic          ctrl_corrected;
+  logic          ctrl_repaired;
+  logic          ctrl_failed;
+  logic          header_corrected;
+  logic          header_repaired;
+  logic          header_failed;
+  logic          payload_single;
+  logic          payload_double;
+  logic          arrival_head;
+  ctrl_t         raw_ctrl;
+  header_t       raw_header;
+  ctrl_code_t    ctrl_expected;
+  header_code_t  header_expected;
+  logic          bypass_clean;
+  entry_t        arrival_entry;
+  side_code_t    arrival_side_code;
+  side_word_t    side_write_word;
+  logic          [EPOCH_W-1:0] epoch_next;
+  ctrl_code_t    unused_ctrl_code;
+  header_code_t  unused_header_code;
+  logic          [PAYLOAD_W-1:0] unused_payload_data;
 
-  // side fields of every buffered flit, kept in flops so all fronts read at once
-  logic          [       VCS-1:0][  DEPTH-1:0]             slot_head;
-  logic          [       VCS-1:0][  DEPTH-1:0]             slot_tail;
-  logic          [       VCS-1:0][  DEPTH-1:0]             slot_ordered;
-  route_t        [       VCS-1:0][  DEPTH-1:0]             slot_route;
-  logic          [       VCS-1:0][  DEPTH-1:0][TIME_W-1:0] slot_birth;
+  logic [VCS-1:0][  PTR_W-1:0] write_ptr;
+  logic [VCS-1:0][  PTR_W-1:0] read_ptr;
+  logic [VCS-1:0][COUNT_W-1:0] fill;
+  logic [VCS-1:0][  AGE_W-1:0] level_q;
+  logic [VCS-1:0]              arrive;
+  logic [VCS-1:0]              buffered;
+  logic [VCS-1:0]              sent;
+  logic [VCS-1:0]              refill;
+  logic [VCS-1:0][  AGE_W-1:0] level_next;
 
-  logic                                                    first_pending_q;
-  logic          [    ADDR_W-1:0]                          first_addr_q;
-  logic          [    PORT_W-1:0]                          first_port_q;
-  logic          [VC_INDEX_W-1:0]                          first_out_vc_q;
-  logic          [VC_INDEX_W-1:0]                          first_vc_q;
-  logic                                                    first_head_q;
-  logic          [    ADDR_W-1:0]                          read_addr;
-  logic          [VC_INDEX_W-1:0]                          read_vc;
-  logic                                                    credit_valid_q;
-  logic          [VC_INDEX_W-1:0]                          credit_vc_q;
+  // side fields of the oldest unsent flits of every vc, front first
+  entry_t [VCS-1:0][AHEAD-1:0] entry_q;
+  entry_t [VCS-1:0][AHEAD-1:0] entry_next;
+  logic   [VCS-1:0][HELD_W-1:0] held_q;
+  logic   [VCS-1:0][HELD_W-1:0] held_next;
+
+  // side RAM read and its data a cycle later
+  logic                  side_read;
+  logic [    ADDR_W-1:0] side_read_addr;
+  logic                  side_forward;
+  side_word_t            side_read_word;
+  logic                  side_valid_q;
+  logic [VC_INDEX_W-1:0] side_vc_q;
+  logic                  side_forward_q;
+  entry_t                side_forward_entry_q;
+  logic                  side_corrected_raw;
+  logic                  side_repaired_raw;
+  logic                  side_failed_raw;
+  logic                  side_report;
+  entry_t                side_entry;
+  side_t                 side_data;
+  side_t                 side_data_a;
+  side_t                 side_data_b;
+  side_code_t            unused_side_code_a;
+  side_code_t            unused_side_code_b;
+  logic                  side_single_a;
+  logic                  side_single_b;
+  logic                  side_double_a;
+  logic                  side_double_b;
+
+  logic                  first_pending_q;
+  logic [    ADDR_W-1:0] first_addr_q;
+  logic [    PORT_W-1:0] first_port_q;
+  logic [VC_INDEX_W-1:0] first_out_vc_q;
+  logic [VC_INDEX_W-1:0] first_vc_q;
+  logic                  first_head_q;
+  logic                  first_refill_q;
+  logic [    ADDR_W-1:0] read_addr;
+  logic [VC_INDEX_W-1:0] read_vc;
+  logic                  read_refill;
+  logic                  credit_valid_q;
+  logic [VC_INDEX_W-1:0] credit_vc_q;
 
   // arriving flit decode
   phk_dual_select #(
@@ -182,9 +215,7 @@ module phk_input_unit
       (!raw_ctrl.ftype[0] || (header_expected == in_link.flit.hdr_a));
 
   assign arrival_head = ctrl_in.ftype[0];
-  assign arrival_ordered = header_in.mode == MODE_ORDERED;
-  assign arrival_level = age_level(now, in_link.flit.birth);
-  assign now_next = now + 1'b1;
+  assign epoch_next = time_epoch(now + 1'b1);
 
   // a double payload error or an unreadable header poisons the flit, so both
   // ctrl copies are re-encoded before the write
@@ -223,6 +254,28 @@ module phk_input_unit
       (payload_double || ctrl_failed || (arrival_head && header_failed));
   assign hdr_repaired = in_link.valid && (ctrl_repaired || (arrival_head && header_repaired));
 
+  // side fields of the arriving flit, corrected
+  always_comb begin
+    arrival_entry.side.ftype = ctrl_in.ftype;
+    arrival_entry.side.ordered = arrival_head && (header_in.mode == MODE_ORDERED);
+    arrival_entry.side.route = arrival_head ? header_in.route : '0;
+    arrival_entry.birth = in_link.flit.birth;
+  end
+
+  phk_secded_enc #(
+      .DATA_BITS(SIDE_W)
+  ) u_side_enc (
+      .data(arrival_entry.side),
+      .code(arrival_side_code)
+  );
+
+  assign side_write_word = '{
+          side_a: arrival_side_code,
+          side_b: arrival_side_code,
+          counted: ecc_corrected || ecc_uncorrected || hdr_repaired,
+          birth: in_link.flit.birth
+      };
+
   // vc fronts, straight from the link when the vc is empty
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
@@ -230,32 +283,66 @@ module phk_input_unit
       buffered[vc] = fill[vc] != '0;
       front_valid[vc] = buffered[vc] || (arrive[vc] && bypass_clean);
       if (buffered[vc]) begin
-        front_head[vc] = slot_head[vc][read_ptr[vc]];
-        front_tail[vc] = slot_tail[vc][read_ptr[vc]];
-        front_route[vc] = slot_route[vc][read_ptr[vc]];
-        front_ordered[vc] = slot_ordered[vc][read_ptr[vc]];
+        front_head[vc] = entry_q[vc][0].side.ftype[0];
+        front_tail[vc] = entry_q[vc][0].side.ftype[1];
+        front_route[vc] = entry_q[vc][0].side.route;
+        front_ordered[vc] = entry_q[vc][0].side.ordered;
         front_level[vc] = level_q[vc];
       end else begin
         front_head[vc] = raw_ctrl.ftype[0];
         front_tail[vc] = raw_ctrl.ftype[1];
         front_route[vc] = raw_header.route;
         front_ordered[vc] = raw_header.mode == MODE_ORDERED;
-        front_level[vc] = arrival_level;
+        front_level[vc] = in_link.flit.level;
       end
       sent[vc] = (first_valid && (first_vc == VC_INDEX_W'(vc))) ||
           (second_valid && (second_vc == VC_INDEX_W'(vc)));
+      // the flit three places behind a granted one is held only in the side RAM
+      refill[vc] = (fill[vc] > COUNT_W'(AHEAD)) ||
+          ((fill[vc] == COUNT_W'(AHEAD)) && arrive[vc]);
     end
   end
 
-  // age of the front one cycle ahead, for the flit that stays or the one behind it
+  // Side registers move up on a grant, then take the side RAM data and the arriving
+  // flit in that order. Only flits with fewer than AHEAD unsent flits in front of them
+  // at the start of the cycle go into the registers, because every flit further back
+  // gets its own side RAM read when the flit AHEAD places in front of it is granted.
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
-      logic [TIME_W-1:0] stay_birth;
-      logic [TIME_W-1:0] next_birth;
-      stay_birth = buffered[vc] ? slot_birth[vc][read_ptr[vc]] : in_link.flit.birth;
-      next_birth = (fill[vc] > COUNT_W'(1)) ? slot_birth[vc][read_ptr[vc]+1'b1] :
-          in_link.flit.birth;
-      level_next[vc] = sent[vc] ? age_level(now_next, next_birth) : age_level(now_next, stay_birth);
+      logic data_here;
+      logic arrival_here;
+      logic [HELD_W-1:0] kept;
+      logic [EPOCH_W-1:0] stay_birth;
+      logic [EPOCH_W-1:0] move_birth;
+      data_here = side_valid_q && (side_vc_q == VC_INDEX_W'(vc));
+      arrival_here = arrive[vc] && (fill[vc] < COUNT_W'(AHEAD)) && !(sent[vc] && !buffered[vc]);
+      kept = (sent[vc] && buffered[vc]) ? held_q[vc] - 1'b1 : held_q[vc];
+
+      entry_next[vc] = entry_q[vc];
+      if (sent[vc] && buffered[vc]) begin
+        for (int place = 0; place < AHEAD - 1; place++) begin
+          entry_next[vc][place] = entry_q[vc][place+1];
+        end
+      end
+      if (data_here) begin
+        entry_next[vc][kept] = side_entry;
+      end
+      if (arrival_here) begin
+        entry_next[vc][kept+HELD_W'(data_here)] = arrival_entry;
+      end
+      held_next[vc] = kept + HELD_W'(data_here) + HELD_W'(arrival_here);
+
+      // front age one cycle ahead, from whichever flit is at the front next
+      stay_birth = buffered[vc] ? entry_q[vc][0].birth : in_link.flit.birth;
+      if (held_q[vc] > HELD_W'(1)) begin
+        move_birth = entry_q[vc][1].birth;
+      end else if (data_here) begin
+        move_birth = side_entry.birth;
+      end else begin
+        move_birth = in_link.flit.birth;
+      end
+      level_next[vc] = (sent[vc] && buffered[vc]) ? age_level(epoch_next, move_birth) :
+          age_level(epoch_next, stay_birth);
     end
   end
 
@@ -266,11 +353,13 @@ module phk_input_unit
       read_ptr <= '0;
       fill <= '0;
       level_q <= '0;
+      held_q <= '0;
       active <= '0;
       alloc_port <= '0;
       alloc_escape <= '0;
     end else begin
       level_q <= level_next;
+      held_q  <= held_next;
       for (int vc = 0; vc < VCS; vc++) begin
         if (arrive[vc]) begin
           write_ptr[vc] <= write_ptr[vc] + 1'b1;
@@ -295,18 +384,12 @@ module phk_input_unit
     end
   end
 
-  // side fields
+  // entries beyond held_q are don't-care, so the side registers need no reset
   always_ff @(posedge clk) begin
-    if (in_link.valid) begin
-      slot_head[arrival_vc][write_ptr[arrival_vc]] <= ctrl_in.ftype[0];
-      slot_tail[arrival_vc][write_ptr[arrival_vc]] <= ctrl_in.ftype[1];
-      slot_route[arrival_vc][write_ptr[arrival_vc]] <= header_in.route;
-      slot_ordered[arrival_vc][write_ptr[arrival_vc]] <= arrival_ordered;
-      slot_birth[arrival_vc][write_ptr[arrival_vc]] <= in_link.flit.birth;
-    end
+    entry_q <= entry_next;
   end
 
-  // buffer read: the second iteration reads at once, the first one a cycle later
+  // buffer and side RAM read: the second iteration reads at once, the first one a cycle later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_pending_q <= 1'b0;
@@ -322,6 +405,7 @@ module phk_input_unit
       first_out_vc_q <= output_vc(first_vc, first_escape);
       first_vc_q <= first_vc;
       first_head_q <= front_head[first_vc];
+      first_refill_q <= refill[first_vc];
     end
   end
 
@@ -333,17 +417,19 @@ module phk_input_unit
       read_out_vc = output_vc(second_vc, second_escape);
       read_vc = second_vc;
       read_head = front_head[second_vc];
+      read_refill = refill[second_vc];
     end else begin
       read_addr = first_addr_q;
       read_port = first_port_q;
       read_out_vc = first_out_vc_q;
       read_vc = first_vc_q;
       read_head = first_head_q;
+      read_refill = first_refill_q;
     end
   end
 
   phk_ram_1r1w #(
-      .WIDTH(FLIT_W),
+      .WIDTH(STORED_FLIT_W),
       .DEPTH(WORDS)
   ) u_buffer (
       .clk    (clk),
@@ -354,6 +440,84 @@ module phk_input_unit
       .rd_addr(read_addr),
       .rd_data(read_flit)
   );
+
+  // side RAM read for the flit AHEAD places behind the one read from the buffer
+  assign side_read = read_valid && read_refill;
+  assign side_read_addr = {read_vc, read_addr[PTR_W-1:0] + PTR_W'(AHEAD)};
+  // the RAM returns the old word when the read meets the write of the same cycle
+  assign side_forward = in_link.valid && (side_read_addr == {arrival_vc, write_ptr[arrival_vc]});
+
+  phk_ram_1r1w #(
+      .WIDTH(SIDE_WORD_W),
+      .DEPTH(WORDS)
+  ) u_side (
+      .clk    (clk),
+      .wr_en  (in_link.valid),
+      .wr_addr({arrival_vc, write_ptr[arrival_vc]}),
+      .wr_data(side_write_word),
+      .rd_en  (side_read),
+      .rd_addr(side_read_addr),
+      .rd_data(side_read_word)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      side_valid_q <= 1'b0;
+    end else begin
+      side_valid_q <= side_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (side_read) begin
+      side_vc_q <= read_vc;
+      side_forward_q <= side_forward;
+      side_forward_entry_q <= arrival_entry;
+    end
+  end
+
+  // A single error in either copy counts, as it would in the flit. The dual select
+  // reports only the copy it uses, so the copies are decoded here.
+  phk_secded_dec #(
+      .DATA_BITS(SIDE_W)
+  ) u_side_dec_a (
+      .code      (side_read_word.side_a),
+      .data      (side_data_a),
+      .code_fixed(unused_side_code_a),
+      .single_err(side_single_a),
+      .double_err(side_double_a)
+  );
+
+  phk_secded_dec #(
+      .DATA_BITS(SIDE_W)
+  ) u_side_dec_b (
+      .code      (side_read_word.side_b),
+      .data      (side_data_b),
+      .code_fixed(unused_side_code_b),
+      .single_err(side_single_b),
+      .double_err(side_double_b)
+  );
+
+  assign side_data = (side_double_a && !side_double_b) ? side_data_b : side_data_a;
+  assign side_corrected_raw = side_single_a || side_single_b;
+  assign side_repaired_raw = side_double_a != side_double_b;
+  assign side_failed_raw = side_double_a && side_double_b;
+
+  always_comb begin
+    if (side_forward_q) begin
+      side_entry = side_forward_entry_q;
+    end else begin
+      side_entry.side  = side_data;
+      side_entry.birth = side_read_word.birth;
+    end
+  end
+
+  // a side RAM error is reported once per flit, and not at all after an arrival error
+  assign side_report = side_valid_q && !side_forward_q && !side_read_word.counted;
+  assign side_corrected = side_report && side_corrected_raw;
+  assign side_uncorrected = side_report && side_failed_raw;
+  assign side_repaired = side_report && side_repaired_raw;
+  assign side_vc = side_vc_q;
 
   // one credit back per flit read
   always_ff @(posedge clk) begin

@@ -5,7 +5,10 @@ module phk_input_unit_checker
     parameter  int unsigned DEPTH      = VC_DEPTH,
     localparam int unsigned VCS        = 2 * CLASSES,
     localparam int unsigned VC_INDEX_W = $clog2(VCS),
-    localparam int unsigned COUNT_W    = $clog2(DEPTH + 1)
+    localparam int unsigned COUNT_W    = $clog2(DEPTH + 1),
+    localparam int unsigned PTR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned AHEAD      = 3,
+    localparam int unsigned HELD_W     = $clog2(AHEAD + 1)
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -19,8 +22,32 @@ module phk_input_unit_checker
     input logic [       VCS-1:0] sent,
     input logic [       VCS-1:0] front_valid,
     input logic [       VCS-1:0] front_head,
-    input logic [       VCS-1:0] active
+    input logic [       VCS-1:0] active,
+
+    // side fields
+    input logic   [ TIME_W-1:0]                now,
+    input side_t                               arrival_side,
+    input logic   [EPOCH_W-1:0]                arrival_birth,
+    input logic   [VCS-1:0][  AGE_W-1:0]       front_level,
+    input logic   [VCS-1:0][  PTR_W-1:0]       write_ptr,
+    input logic   [VCS-1:0][  PTR_W-1:0]       read_ptr,
+    input logic   [VCS-1:0][COUNT_W-1:0]       fill,
+    input logic   [VCS-1:0][ HELD_W-1:0]       held,
+    input logic   [VCS-1:0]                    front_tail,
+    input route_t [VCS-1:0]                    front_route,
+    input logic   [VCS-1:0]                    front_ordered
 );
+
+  // side fields and birth as written, by buffer address
+  side_t [VCS-1:0][DEPTH-1:0]              written;
+  logic  [VCS-1:0][DEPTH-1:0][EPOCH_W-1:0] written_birth;
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      written[write_vc][write_ptr[write_vc]] <= arrival_side;
+      written_birth[write_vc][write_ptr[write_vc]] <= arrival_birth;
+    end
+  end
 
   // buffer occupancy from writes and reads alone
   logic [VCS-1:0][COUNT_W-1:0] occupancy;
@@ -56,6 +83,26 @@ module phk_input_unit_checker
     sent_from_front :
     assert property (@(posedge clk) disable iff (!rst_n) sent[vc] |-> front_valid[vc]);
 
+    // the registers hold the oldest unsent flits, or the front arrives this cycle
+    side_registers_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held[vc] <= HELD_W'(AHEAD) && COUNT_W'(held[vc]) <= fill[vc]);
+
+    side_front_held :
+    assert property (@(posedge clk) disable iff (!rst_n) fill[vc] != '0 |-> held[vc] != '0);
+
+    side_front_matches_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill[vc] != '0 |-> front_head[vc] == written[vc][read_ptr[vc]].ftype[0] &&
+        front_tail[vc] == written[vc][read_ptr[vc]].ftype[1] &&
+        front_route[vc] == written[vc][read_ptr[vc]].route &&
+        front_ordered[vc] == written[vc][read_ptr[vc]].ordered);
+
+    side_front_level :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill[vc] != '0 |->
+        front_level[vc] == age_level(time_epoch(now), written_birth[vc][read_ptr[vc]]));
+
     // a head waits for allocation, a body follows an allocated head
     head_only_between_packets :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,5 +127,16 @@ bind phk_input_unit phk_input_unit_checker #(
     .sent         (sent),
     .front_valid  (front_valid),
     .front_head   (front_head),
-    .active       (active)
+    .active       (active),
+    .now          (now),
+    .arrival_side (arrival_entry.side),
+    .arrival_birth(arrival_entry.birth),
+    .front_level  (front_level),
+    .write_ptr    (write_ptr),
+    .read_ptr     (read_ptr),
+    .fill         (fill),
+    .held         (held_q),
+    .front_tail   (front_tail),
+    .front_route  (front_route),
+    .front_ordered(front_ordered)
 );

@@ -13,6 +13,7 @@ module phk_output_unit
     input logic clk,
     input logic rst_n,
     input logic [NODE_W-1:0] node_id,
+    input logic [TIME_W-1:0] now,
     phk_link_if.tx out_link,
 
     // sends decided this cycle on this port
@@ -31,7 +32,7 @@ module phk_output_unit
     input logic                   slot_valid,
     input logic  [VC_INDEX_W-1:0] slot_vc,
     input logic                   slot_head,
-    input flit_t                  flit,
+    input stored_flit_t           flit,
 
     output logic [  VCS-1:0] head_free,
     output logic [  VCS-1:0] has_credit,
@@ -189,12 +190,15 @@ module phk_output_unit
       .code(header_code)
   );
 
+  // age level for the cycle the flit is on the link
   always_comb begin
-    flit_out = flit;
-    if (slot_head_q) begin
-      flit_out.hdr_a = header_code;
-      flit_out.hdr_b = header_code;
-    end
+    flit_out.ctrl_a  = flit.ctrl_a;
+    flit_out.ctrl_b  = flit.ctrl_b;
+    flit_out.hdr_a   = slot_head_q ? header_code : flit.hdr_a;
+    flit_out.hdr_b   = slot_head_q ? header_code : flit.hdr_b;
+    flit_out.birth   = flit.birth;
+    flit_out.level   = age_level(time_epoch(now + 1'b1), flit.birth);
+    flit_out.payload = flit.payload;
   end
 
   // output register onto the link

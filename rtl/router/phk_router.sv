@@ -19,6 +19,17 @@ module phk_router
   localparam int unsigned VC_INDEX_W = $clog2(VCS);
   localparam int unsigned SUM_W = $clog2(VCS * DEPTH + 1);
 
+  function automatic err_evt_t report_event(err_evt_t current, logic found, err_kind_e kind,
+                                            logic [PORT_W-1:0] port,
+                                            logic [VC_INDEX_W-1:0] vc);
+    if (!found) return current;
+    return '{valid: 1'b1, kind: kind, detail: DETAIL_W'({port, VC_W'(vc)})};
+  endfunction
+
+  function automatic logic [INC_W-1:0] saturate(logic [INC_W:0] sum);
+    return sum[INC_W] ? '1 : sum[INC_W-1:0];
+  endfunction
+
   // input side
   logic      [NUM_PORTS-1:0][       VCS-1:0]                front_valid;
   logic      [NUM_PORTS-1:0][       VCS-1:0]                front_head;
@@ -33,11 +44,15 @@ module phk_router
   logic      [NUM_PORTS-1:0][    PORT_W-1:0]                read_port;
   logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0]                read_out_vc;
   logic      [NUM_PORTS-1:0]                                read_head;
-  flit_t     [NUM_PORTS-1:0]                                read_flit;
+  stored_flit_t [NUM_PORTS-1:0]                             read_flit;
   logic      [NUM_PORTS-1:0]                                ecc_corrected;
   logic      [NUM_PORTS-1:0]                                ecc_uncorrected;
   logic      [NUM_PORTS-1:0]                                hdr_repaired;
   logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0]                arrival_vc;
+  logic      [NUM_PORTS-1:0]                                side_corrected;
+  logic      [NUM_PORTS-1:0]                                side_uncorrected;
+  logic      [NUM_PORTS-1:0]                                side_repaired;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0]                side_vc;
 
   // allocation
   logic      [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] request;
@@ -71,7 +86,7 @@ module phk_router
   logic      [NUM_PORTS-1:0][    PORT_W-1:0]                slot_source;
   logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0]                slot_vc;
   logic      [NUM_PORTS-1:0]                                slot_head;
-  flit_t     [NUM_PORTS-1:0]                                out_flit;
+  stored_flit_t [NUM_PORTS-1:0]                             out_flit;
 
   stat_inc_t                                                inc_next;
   stat_inc_t                                                inc_q;
@@ -113,7 +128,11 @@ module phk_router
         .ecc_corrected  (ecc_corrected[port]),
         .ecc_uncorrected(ecc_uncorrected[port]),
         .hdr_repaired   (hdr_repaired[port]),
-        .arrival_vc     (arrival_vc[port])
+        .arrival_vc     (arrival_vc[port]),
+        .side_corrected  (side_corrected[port]),
+        .side_uncorrected(side_uncorrected[port]),
+        .side_repaired   (side_repaired[port]),
+        .side_vc         (side_vc[port])
     );
   end
 
@@ -222,6 +241,7 @@ module phk_router
         .clk          (clk),
         .rst_n        (rst_n),
         .node_id      (node_id),
+        .now          (now),
         .out_link     (out_link[port]),
         .first_valid  (first_out_valid[port]),
         .first_vc     (first_out_vc[port]),
@@ -246,40 +266,42 @@ module phk_router
   // fields used by other units of the tile
   assign unused_cfg = ^{cfg.port_enable, cfg.stall_limit, cfg.gap_limit};
 
-  // ecc statistics, the lowest port reported when several see errors
+  // ecc statistics, the lowest port reported when several see errors, and an
+  // arriving flit ahead of a side RAM word of the same port
   always_comb begin
+    logic [INC_W:0] corrected_sum;
+    logic [INC_W:0] uncorrected_sum;
+    logic [INC_W:0] repaired_sum;
     inc_next = '0;
     err_next = '0;
+    corrected_sum = '0;
+    uncorrected_sum = '0;
+    repaired_sum = '0;
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      inc_next[CNT_ECC_CORRECTED] = inc_next[CNT_ECC_CORRECTED] + INC_W'(ecc_corrected[port]);
-      inc_next[CNT_ECC_UNCORRECTED] = inc_next[CNT_ECC_UNCORRECTED] + INC_W'(ecc_uncorrected[port]);
-      inc_next[CNT_HDR_REPAIRS] = inc_next[CNT_HDR_REPAIRS] + INC_W'(hdr_repaired[port]);
-      if (ecc_corrected[port]) begin
-        err_next = '{
-            valid: 1'b1,
-            kind: ERR_ECC_SINGLE,
-            detail: DETAIL_W'({PORT_W'(port), VC_W'(arrival_vc[port])})
-        };
-      end
+      corrected_sum = corrected_sum + (INC_W + 1)'(ecc_corrected[port]) +
+          (INC_W + 1)'(side_corrected[port]);
+      uncorrected_sum = uncorrected_sum + (INC_W + 1)'(ecc_uncorrected[port]) +
+          (INC_W + 1)'(side_uncorrected[port]);
+      repaired_sum = repaired_sum + (INC_W + 1)'(hdr_repaired[port]) +
+          (INC_W + 1)'(side_repaired[port]);
+      err_next = report_event(err_next, side_corrected[port], ERR_ECC_SINGLE, PORT_W'(port), side_vc[port]);
+      err_next = report_event(err_next, ecc_corrected[port], ERR_ECC_SINGLE, PORT_W'(port),
+                            arrival_vc[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (hdr_repaired[port]) begin
-        err_next = '{
-            valid: 1'b1,
-            kind: ERR_HDR_COPY,
-            detail: DETAIL_W'({PORT_W'(port), VC_W'(arrival_vc[port])})
-        };
-      end
+      err_next = report_event(err_next, side_repaired[port], ERR_HDR_COPY, PORT_W'(port), side_vc[port]);
+      err_next = report_event(err_next, hdr_repaired[port], ERR_HDR_COPY, PORT_W'(port), arrival_vc[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (ecc_uncorrected[port]) begin
-        err_next = '{
-            valid: 1'b1,
-            kind: ERR_ECC_DOUBLE,
-            detail: DETAIL_W'({PORT_W'(port), VC_W'(arrival_vc[port])})
-        };
-      end
+      err_next = report_event(err_next, side_uncorrected[port], ERR_ECC_DOUBLE, PORT_W'(port),
+                            side_vc[port]);
+      err_next = report_event(err_next, ecc_uncorrected[port], ERR_ECC_DOUBLE, PORT_W'(port),
+                            arrival_vc[port]);
     end
+    // ten events in one cycle would overflow the increment, so it saturates
+    inc_next[CNT_ECC_CORRECTED] = saturate(corrected_sum);
+    inc_next[CNT_ECC_UNCORRECTED] = saturate(uncorrected_sum);
+    inc_next[CNT_HDR_REPAIRS] = saturate(repaired_sum);
   end
 
   always_ff @(posedge clk) begin

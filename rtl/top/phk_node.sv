@@ -159,6 +159,7 @@ module phk_node
       .clk      (clk),
       .rst_n    (rst_n),
       .node_id  (node_id),
+      .now      (now),
       .cfg      (cfg),
       .inject   (inject),
       .to_router(router_in[PORT_LOCAL]),
