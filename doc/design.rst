@@ -138,6 +138,21 @@ of the flit that will be at the front in the next cycle, whether that flit
 comes from the registers, the side RAM read data or the link. A head arriving
 into an empty VC requests in that cycle with the ``level`` field of the link.
 
+===========  ====  ============================================================
+Field        Bits  Content
+===========  ====  ============================================================
+``side_a``   12    type, ordered flag and route (7 data bits), first copy
+``side_b``   12    the same fields, second copy
+``counted``  1     the arrival of the flit already reported an ECC event
+``birth``    9     birth epoch
+===========  ====  ============================================================
+
+The side word is 34 bits and the side RAM holds 128 of them per input port.
+Errors found in a side word are reported like errors in the flit's own copies,
+but only when ``counted`` is clear, so a flit is counted at most once. The
+route and ordered flag of a body flit are stored as zero. The three side
+registers of a VC and their count are the only per-flit state in flops.
+
 Routing
 ~~~~~~~
 

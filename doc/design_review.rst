@@ -206,7 +206,7 @@ The last column names the test or run that covers each row, and says where it ha
      - router ``side_refill_overlap`` (two VCs of one port granted by the
        overlapping iterations in one cycle) and ``escape_stream_deep``
        (one-flit packets every cycle on one escape VC with 3 to 16 flits
-       buffered), not written yet
+       buffered), both passing
    * - R3-2
      - A one-flit packet at the front of a VC is granted while a head arrives
        behind it, or a head arriving into an empty VC loses its first request.
@@ -218,8 +218,9 @@ The last column names the test or run that covers each row, and says where it ha
      - The front level is registered from the birth epoch of the flit that
        will be at the front in the next cycle, taken from the registers, the
        side RAM read data or the link.
-     - router ``tier_age_arrival`` (levels checked in the cycle after each
-       kind of arrival), not written yet
+     - router ``tier_age_arrival`` (both kinds of arrival reached), passing,
+       with the input unit checker comparing every buffered front level with
+       the level of the birth written at its address in every router test
    * - R3-3
      - A VC holds flits F1 and F2, and F1 is granted but stays in the buffer
        until stage 3. If F3 arrives in the next cycle and counts both buffered
@@ -231,8 +232,7 @@ The last column names the test or run that covers each row, and says where it ha
        the start of the cycle decide whether an arriving flit goes into the
        registers.
      - router ``side_refill_offsets`` (a flit arriving with zero to four
-       unsent flits and one granted flit ahead while the VC sends), not
-       written yet
+       unsent flits and one granted flit ahead while the VC sends), passing
    * - R3-4
      - A VC holds F1 and F2, F1 is granted and F3 arrives in the same cycle
        with two flits ahead, so F3 is written only to the side RAM and the
@@ -244,8 +244,12 @@ The last column names the test or run that covers each row, and says where it ha
      - critical
      - A side RAM read of the address written in the same cycle takes the
        side fields of the arriving flit instead of the read data.
-     - router ``side_ram_same_address`` and ``escape_stream_deep``, not
-       written yet
+     - router ``side_ram_same_address`` (a west escape stream held at three
+       or four unsent flits is granted by iteration 2 while a flit arrives)
+       and ``escape_stream_deep``, both passing. With three side registers
+       the read meets the write only for an iteration 2 grant of a VC with
+       three unsent flits and an arrival, because an iteration 1 grant reads
+       a cycle later
    * - R3-5
      - The formal bench uses two-flit buffers, where a flit never has two
        unsent flits ahead of it. Every flit then goes into the registers, and
@@ -267,4 +271,4 @@ The last column names the test or run that covers each row, and says where it ha
      - An error in a side RAM copy is counted as an error in the same copy of
        the flit, at the same place and VC and at most once per flit.
      - router ``ecc_side_ram`` (single and double errors in each side RAM
-       copy, alone and with an error in the flit), not written yet
+       copy, alone and with an error in the flit), passing

@@ -1,6 +1,7 @@
 module tb_router;
   import phk_pkg::*;
   import tb_router_pkg::*;
+  import phk_fault_pkg::*;
 
   localparam int CYCLE_LIMIT = 400000;
   localparam int STALL_LIMIT = 4000;
@@ -100,7 +101,8 @@ module tb_router;
     if (running) begin
       for (int port = 0; port < PORTS; port++) begin
         if (out_valid[port]) begin
-          scoreboard.receive(cycle - 1, port, int'(out_vc[port]), out_flit[port], receivers[port]);
+          scoreboard.receive(cycle - 1, now, port, int'(out_vc[port]), out_flit[port],
+                             receivers[port]);
           if (int'(out_vc[port]) < VCS) receivers[port].receive(cycle, int'(out_vc[port]));
           if (port == stream_port && int'(out_vc[port]) == stream_vc) begin
             stream_cycles.push_back(cycle - 1);
@@ -124,6 +126,7 @@ module tb_router;
           valid_next[port] = 1'b1;
           vc_next[port] = vc;
           flit_next[port] = flit;
+          flit_next[port].level = age_level(time_epoch(now + 1'b1), flit.birth);
           if (port == stream_input && int'(vc) == stream_vc) stream_sent.push_back(cycle);
           expect_event(port, senders[port].last_packet, senders[port].last_index);
         end
@@ -135,6 +138,73 @@ module tb_router;
     drive_credit_valid <= credit_next;
     drive_credit_vc <= credit_vc_next;
   end
+
+  // side register and side RAM cases reached, counted from the design's own signals
+  int cover_arrival_behind_grant[5];
+  int cover_same_address;
+  int cover_overlap;
+  int cover_read_to_front;
+  int cover_head_behind_sent;
+  int cover_head_lost_first;
+  int cover_side_read;
+  int cover_second_arrival[6];
+  int cover_second[PORTS];
+
+  for (genvar port = 0; port < PORTS; port++) begin : gen_cover
+    logic [VCS-1:0] granted_before;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        granted_before <= '0;
+      end else begin
+        granted_before <= dut.gen_input[port].u_input.sent;
+        for (int vc = 0; vc < VCS; vc++) begin
+          int unsent;
+          bit arrive;
+          bit sent;
+          unsent = int'(dut.gen_input[port].u_input.fill[vc]);
+          arrive = dut.gen_input[port].u_input.arrive[vc];
+          sent = dut.gen_input[port].u_input.sent[vc];
+          if (arrive && granted_before[vc] && unsent <= 4) begin
+            cover_arrival_behind_grant[unsent]++;
+          end
+          if (arrive && sent && unsent == 1 &&
+              dut.gen_input[port].u_input.arrival_entry.side.ftype[0]) begin
+            cover_head_behind_sent++;
+          end
+          if (arrive && !sent && unsent == 0 && dut.front_head[port][vc] &&
+              dut.front_valid[port][vc]) begin
+            cover_head_lost_first++;
+          end
+          if (dut.gen_input[port].u_input.side_valid_q &&
+              int'(dut.gen_input[port].u_input.side_vc_q) == vc && sent &&
+              dut.gen_input[port].u_input.held_q[vc] == 1) begin
+            cover_read_to_front++;
+          end
+        end
+        if (dut.gen_input[port].u_input.side_read) cover_side_read++;
+        if (dut.second_valid[port]) cover_second[port]++;
+        if (dut.second_valid[port] &&
+            dut.gen_input[port].u_input.arrive[dut.second_vc[port]] &&
+            dut.gen_input[port].u_input.fill[dut.second_vc[port]] < 6) begin
+          cover_second_arrival[dut.gen_input[port].u_input.fill[dut.second_vc[port]]]++;
+        end
+        if (dut.gen_input[port].u_input.side_read && dut.gen_input[port].u_input.side_forward) begin
+          cover_same_address++;
+        end
+        if (dut.first_valid[port] && dut.second_valid[port] &&
+            dut.gen_input[port].u_input.refill[dut.first_vc[port]] &&
+            dut.gen_input[port].u_input.refill[dut.second_vc[port]]) begin
+          cover_overlap++;
+        end
+      end
+    end
+  end
+
+  function automatic void require_cover(string what, int count);
+    $display("cover %s: %0d", what, count);
+    if (count == 0) fail($sformatf("case not reached: %s", what));
+  endfunction
 
   // packet helpers
   function automatic tb_packet make_packet(int port, int max_len = 20);
@@ -508,6 +578,220 @@ module tb_router;
     end
   endtask
 
+  // one-flit packets every cycle on one escape vc with 3 to 16 flits buffered
+  task automatic run_escape_stream_deep();
+    int dest;
+    dest = HERE_Y * MESH_X + MESH_X - 1;
+    stream_port = PORT_EAST;
+    stream_input = PORT_WEST;
+    stream_vc = 3;
+    for (int depth = 3; depth <= DEPTH; depth++) begin
+      int release_at;
+      int first;
+      receivers[PORT_EAST].hold = 1;
+      for (int count = 0; count < DEPTH + depth; count++) begin
+        send(fixed_packet(PORT_WEST, dest, 1, MODE_ORDERED, 1, 1));
+      end
+      wait_cycles(3 * DEPTH + depth + 20);
+      if (int'(dut.gen_input[PORT_WEST].u_input.fill[3]) != depth) begin
+        fail($sformatf("%0d flits buffered, expected %0d",
+                       int'(dut.gen_input[PORT_WEST].u_input.fill[3]), depth));
+      end
+      stream_cycles.delete();
+      stream_sent.delete();
+      release_at = cycle + 2;
+      for (int count = 0; count < 40; count++) begin
+        tb_packet packet;
+        packet = fixed_packet(PORT_WEST, dest, 1, MODE_ORDERED, 1, 1);
+        packet.release_cycle = release_at;
+        send(packet);
+      end
+      wait_cycles(1);
+      receivers[PORT_EAST].hold = 0;
+      wait_delivered();
+      first = 0;
+      for (int index = 1; index < stream_cycles.size(); index++) begin
+        if (stream_cycles[index] != stream_cycles[index-1] + 1) begin
+          fail($sformatf("%0d buffered: gap on the escape vc between cycles %0d and %0d", depth,
+                         stream_cycles[index-1], stream_cycles[index]));
+          break;
+        end
+      end
+      if (stream_cycles.size() != depth + 40) begin
+        fail($sformatf("%0d buffered: %0d stream flits after release", depth,
+                       stream_cycles.size()));
+      end
+      wait_credits_back();
+    end
+    require_cover("side RAM read data straight to the front", cover_read_to_front);
+  endtask
+
+  // flits arriving with zero to four unsent flits and a granted flit ahead: flits
+  // are buffered behind a held output, and new ones arrive at every offset from
+  // the release while the buffered ones leave
+  task automatic run_side_offsets();
+    int dest;
+    dest = HERE_Y * MESH_X + MESH_X - 1;
+    for (int round = 0; round < 84; round++) begin
+      int ahead;
+      int offset;
+      int release_at;
+      ahead = 1 + round % 6;
+      offset = round / 6;
+      receivers[PORT_EAST].hold = 1;
+      for (int count = 0; count < DEPTH + ahead; count++) begin
+        send(fixed_packet(PORT_WEST, dest, 1, MODE_ORDERED, 1, 1));
+      end
+      wait_cycles(3 * DEPTH + 30);
+      release_at = cycle + 1 + offset;
+      for (int count = 0; count < 8; count++) begin
+        tb_packet packet;
+        packet = fixed_packet(PORT_WEST, dest, 1, MODE_ORDERED, 1 + (count + round) % 3, 1);
+        packet.release_cycle = release_at + (count % 2) * (round % 3);
+        send(packet);
+      end
+      receivers[PORT_EAST].hold = 0;
+      wait_delivered();
+      wait_credits_back();
+    end
+    for (int unsent = 0; unsent <= 4; unsent++) begin
+      require_cover($sformatf("arrival with %0d unsent and a granted flit ahead", unsent),
+                    cover_arrival_behind_grant[unsent]);
+    end
+  endtask
+
+  // heavy short packets on every vc, so grants of one port overlap
+  task automatic run_side_heavy(int rounds, int max_len);
+    for (int port = 0; port < PORTS; port++) begin
+      senders[port].idle_percent = 0;
+      receivers[port].delay_min  = 0;
+      receivers[port].delay_max  = 6;
+    end
+    for (int round = 0; round < rounds; round++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        tb_packet packet;
+        packet = make_packet(port, max_len);
+        packet.release_cycle = cycle;
+        send(packet);
+      end
+    end
+    wait_delivered();
+  endtask
+
+  // A west escape stream is kept at three or four unsent flits while adaptive heads from the
+  // local and south ports, granted on both east and north in the first iteration,
+  // accept only one, so the stream is often granted east by the second iteration.
+  task automatic run_side_crowd(int rounds);
+    int east_dest;
+    int diagonal;
+    east_dest = HERE_Y * MESH_X + MESH_X - 1;
+    diagonal  = (HERE_Y + 1) * MESH_X + HERE_X + 1;
+    for (int port = 0; port < PORTS; port++) receivers[port].delay_max = 2;
+    senders[PORT_WEST].max_held = 4;
+    for (int round = 0; round < rounds; round++) begin
+      send(fixed_packet(PORT_WEST, east_dest, 1, MODE_ORDERED, 1, 1));
+      send(fixed_packet((round % 2 == 0) ? PORT_LOCAL : PORT_SOUTH, diagonal, 1, MODE_OPEN, 1,
+                        0));
+    end
+    wait_delivered();
+  endtask
+
+  // levels of heads that reach the front behind a grant or after a lost first request
+  task automatic run_age_arrival();
+    int inputs[4] = '{PORT_WEST, PORT_SOUTH, PORT_NORTH, PORT_LOCAL};
+    int dest;
+    dest = HERE_Y * MESH_X + (MESH_X - 1);
+    cfg.c0_rate = RATE_W'(255);
+    cfg.c0_burst = BURST_W'(4095);
+    for (int port = 0; port < PORTS; port++) receivers[port].delay_max = 2;
+    for (int round = 0; round < 120; round++) begin
+      int start;
+      start = cycle + 2;
+      for (int index = 0; index < 4; index++) begin
+        for (int count = 0; count < 1 + (round + index) % 4; count++) begin
+          tb_packet packet;
+          packet = fixed_packet(inputs[index], dest, 1, MODE_ORDERED, 1, 1);
+          packet.birth = now - TIME_W'($urandom_range(0, 255) * (1 << AGE_SHIFT));
+          packet.release_cycle = start + (round % 3) * count;
+          send(packet);
+        end
+      end
+      wait_delivered();
+      wait_cycles(5);
+    end
+    require_cover("head arriving behind a granted one-flit packet", cover_head_behind_sent);
+    require_cover("head into an empty vc losing its first request", cover_head_lost_first);
+  endtask
+
+  // bit errors in the side RAM word of buffered one-flit packets, alone or after an
+  // error in the flit itself, which is then the only one counted
+  task automatic run_ecc_side_ram();
+    localparam int SIDE_B_LSB = EPOCH_W + 1;
+    localparam int SIDE_A_LSB = SIDE_B_LSB + SIDE_CODE_W;
+    int dest;
+    int slots[$];
+    check_events = 1;
+    dest = HERE_Y * MESH_X + MESH_X - 1;
+    for (int round = 0; round < 16; round++) begin
+      tb_packet buffered[$];
+      err_evt_t side_events[$];
+      receivers[PORT_EAST].hold = 1;
+      for (int count = 0; count < DEPTH; count++) begin
+        send(fixed_packet(PORT_WEST, dest, 1, MODE_ORDERED, 1, 1));
+      end
+      for (int position = 0; position < 10; position++) begin
+        tb_packet packet;
+        side_t side;
+        int kind;
+        int first;
+        int second;
+        bit flit_error;
+        packet = fixed_packet(PORT_WEST, dest, 1, MODE_ORDERED, 1, 1);
+        packet.birth = TIME_W'((round * 10 + position) << AGE_SHIFT);
+        packet.build();
+        buffered.push_back(packet);
+        if (position >= 3) begin
+          kind = (round + position) % 4;
+          flit_error = (position % 3 == 0);
+          if (flit_error) expect_error(packet, 0, INJECT_PAYLOAD_SINGLE);
+          side.ftype = FLIT_HEAD_TAIL;
+          side.ordered = 1'b1;
+          side.route = route_at(dest, HERE_X, HERE_Y);
+          first = $urandom_range(0, SIDE_CODE_W - 1);
+          second = $urandom_range(0, SIDE_CODE_W - 2);
+          if (second >= first) second++;
+          first += (kind < 2) ? SIDE_A_LSB : SIDE_B_LSB;
+          second += (kind < 2) ? SIDE_A_LSB : SIDE_B_LSB;
+          slots.push_back(phk_fault_add("gen_input[2].u_input.u_side", 0, SIDE_B_LSB + SIDE_W,
+                                        longint'({side, flit_error, time_epoch(packet.birth)}),
+                                        first, (kind % 2 == 0) ? -1 : second));
+          if (!flit_error) begin
+            err_evt_t event_want;
+            event_want.valid = 1'b1;
+            event_want.kind = (kind % 2 == 0) ? ERR_ECC_SINGLE : ERR_HDR_COPY;
+            event_want.detail = DETAIL_W'({PORT_W'(PORT_WEST), VC_W'(3)});
+            side_events.push_back(event_want);
+            if (kind % 2 == 0) expect_total[CNT_ECC_CORRECTED]++;
+            else expect_total[CNT_HDR_REPAIRS]++;
+          end
+        end
+        scoreboard.add(packet);
+        senders[PORT_WEST].add(packet);
+      end
+      wait_cycles(4 * DEPTH + 40);
+      foreach (side_events[index]) expect_events.push_back(side_events[index]);
+      receivers[PORT_EAST].hold = 0;
+      wait_delivered();
+      wait_credits_back();
+      foreach (slots[index]) begin
+        if (slots[index] < 0 || phk_fault_was_applied(slots[index]) == 0) begin
+          fail($sformatf("round %0d: side RAM fault %0d never written", round, index));
+        end
+      end
+      slots.delete();
+    end
+  endtask
+
   // zero-load latency from the upstream output register to ours
   task automatic run_latency();
     for (int port = 0; port < PORTS; port++) begin
@@ -633,6 +917,25 @@ module tb_router;
       "tier_age": run_age();
       "adaptive_credit": run_adaptive_credit();
       "escape_stream": run_escape_stream();
+      "escape_stream_deep": run_escape_stream_deep();
+      "side_refill_offsets": run_side_offsets();
+      "side_refill_overlap": begin
+        run_side_heavy(300, 3);
+        require_cover("two grants of one port with side RAM reads in one cycle", cover_overlap);
+      end
+      "side_ram_same_address": begin
+        run_side_crowd(1500);
+        foreach (cover_second[port]) begin
+          $display("second iteration grants of port %0d: %0d", port, cover_second[port]);
+        end
+        foreach (cover_second_arrival[unsent]) begin
+          $display("second iteration grant with an arrival, %0d unsent: %0d", unsent,
+                   cover_second_arrival[unsent]);
+        end
+        require_cover("side RAM read of the address written", cover_same_address);
+      end
+      "tier_age_arrival": run_age_arrival();
+      "ecc_side_ram": run_ecc_side_ram();
       "latency": run_latency();
       "ecc_single": begin
         kinds = '{INJECT_PAYLOAD_SINGLE, INJECT_CTRL_SINGLE, INJECT_HDR_SINGLE};

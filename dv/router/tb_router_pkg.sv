@@ -215,7 +215,8 @@ package tb_router_pkg;
         flit.ctrl_b = flit.ctrl_a;
         flit.hdr_a = (index == 0) ? encode_header(header()) : '0;
         flit.hdr_b = flit.hdr_a;
-        flit.birth = birth;
+        flit.birth = time_epoch(birth);
+        flit.level = '0;
         flit.payload = encode_payload(payload);
         clean.push_back(flit);
         driven.push_back(flit);
@@ -306,6 +307,7 @@ package tb_router_pkg;
     int next_flit[VCS];
     tb_packet queue[VCS][$];
     int idle_percent;
+    int max_held;
     int sent_flits;
     int credit_errors;
     tb_packet last_packet;
@@ -319,6 +321,7 @@ package tb_router_pkg;
         next_flit[vc] = 0;
       end
       idle_percent = 0;
+      max_held = DEPTH;
       sent_flits = 0;
       credit_errors = 0;
     endfunction
@@ -348,6 +351,7 @@ package tb_router_pkg;
       for (int v = 0; v < VCS; v++) begin
         if (queue[v].size() == 0) continue;
         if (queue[v][0].release_cycle > cycle) continue;
+        if (DEPTH - credits[v] >= max_held) continue;
         if (in_packet[v]) begin
           if (credits[v] > 0) ready.push_back(v);
         end else if ((v % 2 == 0) ? credits[v] == DEPTH : credits[v] > 0) begin
@@ -464,7 +468,8 @@ package tb_router_pkg;
       return productive(packet.dest, port);
     endfunction
 
-    function void receive(int cycle, int port, int vc, flit_t flit, tb_receiver receiver);
+    function void receive(int cycle, logic [TIME_W-1:0] link_now, int port, int vc, flit_t flit,
+                          tb_receiver receiver);
       int id;
       int index;
       ctrl_t ctrl;
@@ -571,6 +576,9 @@ package tb_router_pkg;
              ));
       end
       if (flit.birth != want.birth) fail($sformatf("packet %0d flit %0d birth", id, index));
+      if (flit.level != age_level(time_epoch(link_now), want.birth)) begin
+        fail($sformatf("packet %0d flit %0d level %0d", id, index, flit.level));
+      end
       if (!packet.poisoned[index] && flit.payload != want.payload) begin
         fail($sformatf("packet %0d flit %0d payload differs", id, index));
       end
