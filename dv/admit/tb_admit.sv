@@ -12,6 +12,7 @@ module tb_admit;
   logic clk = 1'b0;
   logic rst_n;
   cfg_t cfg;
+  logic [TIME_W-1:0] now;
 
   always #5 clk = ~clk;
 
@@ -186,13 +187,6 @@ module tb_admit;
   int unsigned  limit_waits;
   int           last_acker;
   int unsigned  last_ack_cycle;
-  logic [TIME_W-1:0] now;
-
-  // cycle counter for the age level
-  always @(posedge clk) begin
-    if (!rst_n) now <= '0;
-    else now <= now + 1'b1;
-  end
 
   initial begin
     rst_n = 1'b0;
@@ -560,6 +554,12 @@ module tb_admit;
              ));
       end
     end
+  end
+
+  // cycle counter for the age level
+  always @(posedge clk) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
   end
 
 endmodule

@@ -164,7 +164,7 @@ module tb_router;
           bit sent;
           unsent = int'(dut.gen_input[port].u_input.fill[vc]);
           arrive = dut.gen_input[port].u_input.arrive[vc];
-          sent = dut.gen_input[port].u_input.sent[vc];
+          sent   = dut.gen_input[port].u_input.sent[vc];
           if (arrive && granted_before[vc] && unsent <= 4) begin
             cover_arrival_behind_grant[unsent]++;
           end
@@ -594,8 +594,11 @@ module tb_router;
       end
       wait_cycles(3 * DEPTH + depth + 20);
       if (int'(dut.gen_input[PORT_WEST].u_input.fill[3]) != depth) begin
-        fail($sformatf("%0d flits buffered, expected %0d",
-                       int'(dut.gen_input[PORT_WEST].u_input.fill[3]), depth));
+        fail($sformatf(
+             "%0d flits buffered, expected %0d",
+             int'(dut.gen_input[PORT_WEST].u_input.fill[3]),
+             depth
+             ));
       end
       stream_cycles.delete();
       stream_sent.delete();
@@ -612,14 +615,18 @@ module tb_router;
       first = 0;
       for (int index = 1; index < stream_cycles.size(); index++) begin
         if (stream_cycles[index] != stream_cycles[index-1] + 1) begin
-          fail($sformatf("%0d buffered: gap on the escape vc between cycles %0d and %0d", depth,
-                         stream_cycles[index-1], stream_cycles[index]));
+          fail($sformatf(
+               "%0d buffered: gap on the escape vc between cycles %0d and %0d",
+               depth,
+               stream_cycles[index-1],
+               stream_cycles[index]
+               ));
           break;
         end
       end
       if (stream_cycles.size() != depth + 40) begin
-        fail($sformatf("%0d buffered: %0d stream flits after release", depth,
-                       stream_cycles.size()));
+        fail($sformatf("%0d buffered: %0d stream flits after release", depth, stream_cycles.size()
+             ));
       end
       wait_credits_back();
     end
@@ -690,8 +697,7 @@ module tb_router;
     senders[PORT_WEST].max_held = 4;
     for (int round = 0; round < rounds; round++) begin
       send(fixed_packet(PORT_WEST, east_dest, 1, MODE_ORDERED, 1, 1));
-      send(fixed_packet((round % 2 == 0) ? PORT_LOCAL : PORT_SOUTH, diagonal, 1, MODE_OPEN, 1,
-                        0));
+      send(fixed_packet((round % 2 == 0) ? PORT_LOCAL : PORT_SOUTH, diagonal, 1, MODE_OPEN, 1, 0));
     end
     wait_delivered();
   endtask
@@ -762,13 +768,20 @@ module tb_router;
           if (second >= first) second++;
           first += (kind < 2) ? SIDE_A_LSB : SIDE_B_LSB;
           second += (kind < 2) ? SIDE_A_LSB : SIDE_B_LSB;
-          slots.push_back(phk_fault_add("gen_input[2].u_input.u_side", 0, SIDE_B_LSB + SIDE_W,
-                                        longint'({side, flit_error, time_epoch(packet.birth)}),
-                                        first, (kind % 2 == 0) ? -1 : second));
+          slots.push_back(phk_fault_add(
+                          "gen_input[2].u_input.u_side",
+                          0,
+                          SIDE_B_LSB + SIDE_W,
+                          longint'({
+                            side, flit_error, time_epoch(packet.birth)
+                          }),
+                          first,
+                          (kind % 2 == 0) ? -1 : second
+                          ));
           if (!flit_error) begin
             err_evt_t event_want;
-            event_want.valid = 1'b1;
-            event_want.kind = (kind % 2 == 0) ? ERR_ECC_SINGLE : ERR_HDR_COPY;
+            event_want.valid  = 1'b1;
+            event_want.kind   = (kind % 2 == 0) ? ERR_ECC_SINGLE : ERR_HDR_COPY;
             event_want.detail = DETAIL_W'({PORT_W'(PORT_WEST), VC_W'(3)});
             side_events.push_back(event_want);
             if (kind % 2 == 0) expect_total[CNT_ECC_CORRECTED]++;

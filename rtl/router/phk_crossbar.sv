@@ -1,10 +1,10 @@
 module phk_crossbar
   import phk_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic  [NUM_PORTS-1:0]             select_valid,
-    input  logic  [NUM_PORTS-1:0][PORT_W-1:0] select_source,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic         [NUM_PORTS-1:0]             select_valid,
+    input  logic         [NUM_PORTS-1:0][PORT_W-1:0] select_source,
     input  stored_flit_t [NUM_PORTS-1:0]             read_flit,
     output stored_flit_t [NUM_PORTS-1:0]             out_flit
 );

@@ -41,11 +41,11 @@ module phk_input_unit
     input logic                  second_escape,
 
     // buffer read for the slot in stage 2, data in stage 3
-    output logic                   read_valid,
-    output logic  [    PORT_W-1:0] read_port,
-    output logic  [VC_INDEX_W-1:0] read_out_vc,
-    output logic                   read_head,
-    output stored_flit_t           read_flit,
+    output logic                          read_valid,
+    output logic         [    PORT_W-1:0] read_port,
+    output logic         [VC_INDEX_W-1:0] read_out_vc,
+    output logic                          read_head,
+    output stored_flit_t                  read_flit,
 
     // ecc events of the arriving flit
     output logic                  ecc_corrected,
@@ -73,87 +73,87 @@ module phk_input_unit
     logic [EPOCH_W-1:0] birth;
   } entry_t;
 
-  ctrl_t         ctrl_in;
-  ctrl_t         ctrl_stored;
-  header_t       header_in;
-  ctrl_code_t    ctrl_code;
-  header_code_t  header_code;
-  payload_code_t payload_fixed;
-  stored_flit_t  write_flit;
-  logic          ctrl_corrected;
-  logic          ctrl_repaired;
-  logic          ctrl_failed;
-  logic          header_corrected;
-  logic          header_repaired;
-  logic          header_failed;
-  logic          payload_single;
-  logic          payload_double;
-  logic          arrival_head;
-  ctrl_t         raw_ctrl;
-  header_t       raw_header;
-  ctrl_code_t    ctrl_expected;
-  header_code_t  header_expected;
-  logic          bypass_clean;
-  entry_t        arrival_entry;
-  side_code_t    arrival_side_code;
-  side_word_t    side_write_word;
-  logic          [EPOCH_W-1:0] epoch_next;
-  ctrl_code_t    unused_ctrl_code;
-  header_code_t  unused_header_code;
-  logic          [PAYLOAD_W-1:0] unused_payload_data;
+  ctrl_t                                       ctrl_in;
+  ctrl_t                                       ctrl_stored;
+  header_t                                     header_in;
+  ctrl_code_t                                  ctrl_code;
+  header_code_t                                header_code;
+  payload_code_t                               payload_fixed;
+  stored_flit_t                                write_flit;
+  logic                                        ctrl_corrected;
+  logic                                        ctrl_repaired;
+  logic                                        ctrl_failed;
+  logic                                        header_corrected;
+  logic                                        header_repaired;
+  logic                                        header_failed;
+  logic                                        payload_single;
+  logic                                        payload_double;
+  logic                                        arrival_head;
+  ctrl_t                                       raw_ctrl;
+  header_t                                     raw_header;
+  ctrl_code_t                                  ctrl_expected;
+  header_code_t                                header_expected;
+  logic                                        bypass_clean;
+  entry_t                                      arrival_entry;
+  side_code_t                                  arrival_side_code;
+  side_word_t                                  side_write_word;
+  logic          [   EPOCH_W-1:0]              epoch_next;
+  ctrl_code_t                                  unused_ctrl_code;
+  header_code_t                                unused_header_code;
+  logic          [ PAYLOAD_W-1:0]              unused_payload_data;
 
-  logic [VCS-1:0][  PTR_W-1:0] write_ptr;
-  logic [VCS-1:0][  PTR_W-1:0] read_ptr;
-  logic [VCS-1:0][COUNT_W-1:0] fill;
-  logic [VCS-1:0][  AGE_W-1:0] level_q;
-  logic [VCS-1:0]              arrive;
-  logic [VCS-1:0]              buffered;
-  logic [VCS-1:0]              sent;
-  logic [VCS-1:0]              refill;
-  logic [VCS-1:0][  AGE_W-1:0] level_next;
+  logic          [       VCS-1:0][  PTR_W-1:0] write_ptr;
+  logic          [       VCS-1:0][  PTR_W-1:0] read_ptr;
+  logic          [       VCS-1:0][COUNT_W-1:0] fill;
+  logic          [       VCS-1:0][  AGE_W-1:0] level_q;
+  logic          [       VCS-1:0]              arrive;
+  logic          [       VCS-1:0]              buffered;
+  logic          [       VCS-1:0]              sent;
+  logic          [       VCS-1:0]              refill;
+  logic          [       VCS-1:0][  AGE_W-1:0] level_next;
 
   // side fields of the oldest unsent flits of every vc, front first
-  entry_t [VCS-1:0][AHEAD-1:0] entry_q;
-  entry_t [VCS-1:0][AHEAD-1:0] entry_next;
-  logic   [VCS-1:0][HELD_W-1:0] held_q;
-  logic   [VCS-1:0][HELD_W-1:0] held_next;
+  entry_t        [       VCS-1:0][  AHEAD-1:0] entry_q;
+  entry_t        [       VCS-1:0][  AHEAD-1:0] entry_next;
+  logic          [       VCS-1:0][ HELD_W-1:0] held_q;
+  logic          [       VCS-1:0][ HELD_W-1:0] held_next;
 
   // side RAM read and its data a cycle later
-  logic                  side_read;
-  logic [    ADDR_W-1:0] side_read_addr;
-  logic                  side_forward;
-  side_word_t            side_read_word;
-  logic                  side_valid_q;
-  logic [VC_INDEX_W-1:0] side_vc_q;
-  logic                  side_forward_q;
-  entry_t                side_forward_entry_q;
-  logic                  side_corrected_raw;
-  logic                  side_repaired_raw;
-  logic                  side_failed_raw;
-  logic                  side_report;
-  entry_t                side_entry;
-  side_t                 side_data;
-  side_t                 side_data_a;
-  side_t                 side_data_b;
-  side_code_t            unused_side_code_a;
-  side_code_t            unused_side_code_b;
-  logic                  side_single_a;
-  logic                  side_single_b;
-  logic                  side_double_a;
-  logic                  side_double_b;
+  logic                                        side_read;
+  logic          [    ADDR_W-1:0]              side_read_addr;
+  logic                                        side_forward;
+  side_word_t                                  side_read_word;
+  logic                                        side_valid_q;
+  logic          [VC_INDEX_W-1:0]              side_vc_q;
+  logic                                        side_forward_q;
+  entry_t                                      side_forward_entry_q;
+  logic                                        side_corrected_raw;
+  logic                                        side_repaired_raw;
+  logic                                        side_failed_raw;
+  logic                                        side_report;
+  entry_t                                      side_entry;
+  side_t                                       side_data;
+  side_t                                       side_data_a;
+  side_t                                       side_data_b;
+  side_code_t                                  unused_side_code_a;
+  side_code_t                                  unused_side_code_b;
+  logic                                        side_single_a;
+  logic                                        side_single_b;
+  logic                                        side_double_a;
+  logic                                        side_double_b;
 
-  logic                  first_pending_q;
-  logic [    ADDR_W-1:0] first_addr_q;
-  logic [    PORT_W-1:0] first_port_q;
-  logic [VC_INDEX_W-1:0] first_out_vc_q;
-  logic [VC_INDEX_W-1:0] first_vc_q;
-  logic                  first_head_q;
-  logic                  first_refill_q;
-  logic [    ADDR_W-1:0] read_addr;
-  logic [VC_INDEX_W-1:0] read_vc;
-  logic                  read_refill;
-  logic                  credit_valid_q;
-  logic [VC_INDEX_W-1:0] credit_vc_q;
+  logic                                        first_pending_q;
+  logic          [    ADDR_W-1:0]              first_addr_q;
+  logic          [    PORT_W-1:0]              first_port_q;
+  logic          [VC_INDEX_W-1:0]              first_out_vc_q;
+  logic          [VC_INDEX_W-1:0]              first_vc_q;
+  logic                                        first_head_q;
+  logic                                        first_refill_q;
+  logic          [    ADDR_W-1:0]              read_addr;
+  logic          [VC_INDEX_W-1:0]              read_vc;
+  logic                                        read_refill;
+  logic                                        credit_valid_q;
+  logic          [VC_INDEX_W-1:0]              credit_vc_q;
 
   // arriving flit decode
   phk_dual_select #(
@@ -298,8 +298,7 @@ module phk_input_unit
       sent[vc] = (first_valid && (first_vc == VC_INDEX_W'(vc))) ||
           (second_valid && (second_vc == VC_INDEX_W'(vc)));
       // the flit three places behind a granted one is held only in the side RAM
-      refill[vc] = (fill[vc] > COUNT_W'(AHEAD)) ||
-          ((fill[vc] == COUNT_W'(AHEAD)) && arrive[vc]);
+      refill[vc] = (fill[vc] > COUNT_W'(AHEAD)) || ((fill[vc] == COUNT_W'(AHEAD)) && arrive[vc]);
     end
   end
 

@@ -25,17 +25,17 @@ module phk_input_unit_checker
     input logic [       VCS-1:0] active,
 
     // side fields
-    input logic   [ TIME_W-1:0]                now,
-    input side_t                               arrival_side,
-    input logic   [EPOCH_W-1:0]                arrival_birth,
-    input logic   [VCS-1:0][  AGE_W-1:0]       front_level,
-    input logic   [VCS-1:0][  PTR_W-1:0]       write_ptr,
-    input logic   [VCS-1:0][  PTR_W-1:0]       read_ptr,
-    input logic   [VCS-1:0][COUNT_W-1:0]       fill,
-    input logic   [VCS-1:0][ HELD_W-1:0]       held,
-    input logic   [VCS-1:0]                    front_tail,
-    input route_t [VCS-1:0]                    front_route,
-    input logic   [VCS-1:0]                    front_ordered
+    input logic   [ TIME_W-1:0]              now,
+    input side_t                             arrival_side,
+    input logic   [EPOCH_W-1:0]              arrival_birth,
+    input logic   [    VCS-1:0][  AGE_W-1:0] front_level,
+    input logic   [    VCS-1:0][  PTR_W-1:0] write_ptr,
+    input logic   [    VCS-1:0][  PTR_W-1:0] read_ptr,
+    input logic   [    VCS-1:0][COUNT_W-1:0] fill,
+    input logic   [    VCS-1:0][ HELD_W-1:0] held,
+    input logic   [    VCS-1:0]              front_tail,
+    input route_t [    VCS-1:0]              front_route,
+    input logic   [    VCS-1:0]              front_ordered
 );
 
   // side fields and birth as written, by buffer address
@@ -101,7 +101,9 @@ module phk_input_unit_checker
     side_front_level :
     assert property (@(posedge clk) disable iff (!rst_n)
         fill[vc] != '0 |->
-        front_level[vc] == age_level(time_epoch(now), written_birth[vc][read_ptr[vc]]));
+        front_level[vc] == age_level(
+        time_epoch(now), written_birth[vc][read_ptr[vc]]
+    ));
 
     // a head waits for allocation, a body follows an allocated head
     head_only_between_packets :

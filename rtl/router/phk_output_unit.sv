@@ -29,10 +29,10 @@ module phk_output_unit
     input logic [    PORT_W-1:0] second_source,
 
     // slot in stage 2 and its flit from the crossbar in stage 3
-    input logic                   slot_valid,
-    input logic  [VC_INDEX_W-1:0] slot_vc,
-    input logic                   slot_head,
-    input stored_flit_t           flit,
+    input logic                          slot_valid,
+    input logic         [VC_INDEX_W-1:0] slot_vc,
+    input logic                          slot_head,
+    input stored_flit_t                  flit,
 
     output logic [  VCS-1:0] head_free,
     output logic [  VCS-1:0] has_credit,

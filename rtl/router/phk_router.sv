@@ -20,8 +20,7 @@ module phk_router
   localparam int unsigned SUM_W = $clog2(VCS * DEPTH + 1);
 
   function automatic err_evt_t report_event(err_evt_t current, logic found, err_kind_e kind,
-                                            logic [PORT_W-1:0] port,
-                                            logic [VC_INDEX_W-1:0] vc);
+                                            logic [PORT_W-1:0] port, logic [VC_INDEX_W-1:0] vc);
     if (!found) return current;
     return '{valid: 1'b1, kind: kind, detail: DETAIL_W'({port, VC_W'(vc)})};
   endfunction
@@ -31,104 +30,104 @@ module phk_router
   endfunction
 
   // input side
-  logic      [NUM_PORTS-1:0][       VCS-1:0]                front_valid;
-  logic      [NUM_PORTS-1:0][       VCS-1:0]                front_head;
-  logic      [NUM_PORTS-1:0][       VCS-1:0]                front_tail;
-  route_t    [NUM_PORTS-1:0][       VCS-1:0]                front_route;
-  logic      [NUM_PORTS-1:0][       VCS-1:0]                front_ordered;
-  logic      [NUM_PORTS-1:0][       VCS-1:0][    AGE_W-1:0] front_level;
-  logic      [NUM_PORTS-1:0][       VCS-1:0]                active;
-  logic      [NUM_PORTS-1:0][       VCS-1:0][   PORT_W-1:0] alloc_port;
-  logic      [NUM_PORTS-1:0][       VCS-1:0]                alloc_escape;
-  logic      [NUM_PORTS-1:0]                                read_valid;
-  logic      [NUM_PORTS-1:0][    PORT_W-1:0]                read_port;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0]                read_out_vc;
-  logic      [NUM_PORTS-1:0]                                read_head;
-  stored_flit_t [NUM_PORTS-1:0]                             read_flit;
-  logic      [NUM_PORTS-1:0]                                ecc_corrected;
-  logic      [NUM_PORTS-1:0]                                ecc_uncorrected;
-  logic      [NUM_PORTS-1:0]                                hdr_repaired;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0]                arrival_vc;
-  logic      [NUM_PORTS-1:0]                                side_corrected;
-  logic      [NUM_PORTS-1:0]                                side_uncorrected;
-  logic      [NUM_PORTS-1:0]                                side_repaired;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0]                side_vc;
+  logic         [NUM_PORTS-1:0][       VCS-1:0]                front_valid;
+  logic         [NUM_PORTS-1:0][       VCS-1:0]                front_head;
+  logic         [NUM_PORTS-1:0][       VCS-1:0]                front_tail;
+  route_t       [NUM_PORTS-1:0][       VCS-1:0]                front_route;
+  logic         [NUM_PORTS-1:0][       VCS-1:0]                front_ordered;
+  logic         [NUM_PORTS-1:0][       VCS-1:0][    AGE_W-1:0] front_level;
+  logic         [NUM_PORTS-1:0][       VCS-1:0]                active;
+  logic         [NUM_PORTS-1:0][       VCS-1:0][   PORT_W-1:0] alloc_port;
+  logic         [NUM_PORTS-1:0][       VCS-1:0]                alloc_escape;
+  logic         [NUM_PORTS-1:0]                                read_valid;
+  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                read_port;
+  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                read_out_vc;
+  logic         [NUM_PORTS-1:0]                                read_head;
+  stored_flit_t [NUM_PORTS-1:0]                                read_flit;
+  logic         [NUM_PORTS-1:0]                                ecc_corrected;
+  logic         [NUM_PORTS-1:0]                                ecc_uncorrected;
+  logic         [NUM_PORTS-1:0]                                hdr_repaired;
+  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                arrival_vc;
+  logic         [NUM_PORTS-1:0]                                side_corrected;
+  logic         [NUM_PORTS-1:0]                                side_uncorrected;
+  logic         [NUM_PORTS-1:0]                                side_repaired;
+  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                side_vc;
 
   // allocation
-  logic      [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] request;
-  logic      [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] escape;
-  logic      [NUM_PORTS-1:0][       VCS-1:0]                exclude_in;
-  logic      [NUM_PORTS-1:0][       VCS-1:0]                exclude_out;
-  logic      [NUM_PORTS-1:0]                                first_valid;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0]                first_vc;
-  logic      [NUM_PORTS-1:0][    PORT_W-1:0]                first_port;
-  logic      [NUM_PORTS-1:0]                                first_escape;
-  logic      [NUM_PORTS-1:0]                                second_valid;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0]                second_vc;
-  logic      [NUM_PORTS-1:0][    PORT_W-1:0]                second_port;
-  logic      [NUM_PORTS-1:0]                                second_escape;
+  logic         [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] request;
+  logic         [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] escape;
+  logic         [NUM_PORTS-1:0][       VCS-1:0]                exclude_in;
+  logic         [NUM_PORTS-1:0][       VCS-1:0]                exclude_out;
+  logic         [NUM_PORTS-1:0]                                first_valid;
+  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                first_vc;
+  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                first_port;
+  logic         [NUM_PORTS-1:0]                                first_escape;
+  logic         [NUM_PORTS-1:0]                                second_valid;
+  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                second_vc;
+  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                second_port;
+  logic         [NUM_PORTS-1:0]                                second_escape;
 
   // output side, indexed by output port
-  logic      [NUM_PORTS-1:0][       VCS-1:0]                head_free;
-  logic      [NUM_PORTS-1:0][       VCS-1:0]                has_credit;
-  logic      [NUM_PORTS-1:0][     SUM_W-1:0]                credit_sum;
-  logic      [NUM_PORTS-1:0]                                first_out_valid;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0]                first_out_vc;
-  logic      [NUM_PORTS-1:0]                                first_out_head;
-  logic      [NUM_PORTS-1:0]                                first_out_tail;
-  logic      [NUM_PORTS-1:0][    PORT_W-1:0]                first_out_source;
-  logic      [NUM_PORTS-1:0]                                second_out_valid;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0]                second_out_vc;
-  logic      [NUM_PORTS-1:0]                                second_out_head;
-  logic      [NUM_PORTS-1:0]                                second_out_tail;
-  logic      [NUM_PORTS-1:0][    PORT_W-1:0]                second_out_source;
-  logic      [NUM_PORTS-1:0]                                slot_valid;
-  logic      [NUM_PORTS-1:0][    PORT_W-1:0]                slot_source;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0]                slot_vc;
-  logic      [NUM_PORTS-1:0]                                slot_head;
-  stored_flit_t [NUM_PORTS-1:0]                             out_flit;
+  logic         [NUM_PORTS-1:0][       VCS-1:0]                head_free;
+  logic         [NUM_PORTS-1:0][       VCS-1:0]                has_credit;
+  logic         [NUM_PORTS-1:0][     SUM_W-1:0]                credit_sum;
+  logic         [NUM_PORTS-1:0]                                first_out_valid;
+  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                first_out_vc;
+  logic         [NUM_PORTS-1:0]                                first_out_head;
+  logic         [NUM_PORTS-1:0]                                first_out_tail;
+  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                first_out_source;
+  logic         [NUM_PORTS-1:0]                                second_out_valid;
+  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                second_out_vc;
+  logic         [NUM_PORTS-1:0]                                second_out_head;
+  logic         [NUM_PORTS-1:0]                                second_out_tail;
+  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                second_out_source;
+  logic         [NUM_PORTS-1:0]                                slot_valid;
+  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                slot_source;
+  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                slot_vc;
+  logic         [NUM_PORTS-1:0]                                slot_head;
+  stored_flit_t [NUM_PORTS-1:0]                                out_flit;
 
-  stat_inc_t                                                inc_next;
-  stat_inc_t                                                inc_q;
-  err_evt_t                                                 err_next;
-  logic                                                     unused_cfg;
-  err_evt_t                                                 err_q;
+  stat_inc_t                                                   inc_next;
+  stat_inc_t                                                   inc_q;
+  err_evt_t                                                    err_next;
+  logic                                                        unused_cfg;
+  err_evt_t                                                    err_q;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_input
     phk_input_unit #(
         .CLASSES(CLASSES),
         .DEPTH  (DEPTH)
     ) u_input (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .now            (now),
-        .in_link        (in_link[port]),
-        .front_valid    (front_valid[port]),
-        .front_head     (front_head[port]),
-        .front_tail     (front_tail[port]),
-        .front_route    (front_route[port]),
-        .front_ordered  (front_ordered[port]),
-        .front_level    (front_level[port]),
-        .active         (active[port]),
-        .alloc_port     (alloc_port[port]),
-        .alloc_escape   (alloc_escape[port]),
-        .first_valid    (first_valid[port]),
-        .first_vc       (first_vc[port]),
-        .first_port     (first_port[port]),
-        .first_escape   (first_escape[port]),
-        .second_valid   (second_valid[port]),
-        .second_vc      (second_vc[port]),
-        .second_port    (second_port[port]),
-        .second_escape  (second_escape[port]),
-        .read_valid     (read_valid[port]),
-        .read_port      (read_port[port]),
-        .read_out_vc    (read_out_vc[port]),
-        .read_head      (read_head[port]),
-        .read_flit      (read_flit[port]),
-        .ecc_corrected  (ecc_corrected[port]),
-        .ecc_uncorrected(ecc_uncorrected[port]),
-        .hdr_repaired   (hdr_repaired[port]),
-        .arrival_vc     (arrival_vc[port]),
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .now             (now),
+        .in_link         (in_link[port]),
+        .front_valid     (front_valid[port]),
+        .front_head      (front_head[port]),
+        .front_tail      (front_tail[port]),
+        .front_route     (front_route[port]),
+        .front_ordered   (front_ordered[port]),
+        .front_level     (front_level[port]),
+        .active          (active[port]),
+        .alloc_port      (alloc_port[port]),
+        .alloc_escape    (alloc_escape[port]),
+        .first_valid     (first_valid[port]),
+        .first_vc        (first_vc[port]),
+        .first_port      (first_port[port]),
+        .first_escape    (first_escape[port]),
+        .second_valid    (second_valid[port]),
+        .second_vc       (second_vc[port]),
+        .second_port     (second_port[port]),
+        .second_escape   (second_escape[port]),
+        .read_valid      (read_valid[port]),
+        .read_port       (read_port[port]),
+        .read_out_vc     (read_out_vc[port]),
+        .read_head       (read_head[port]),
+        .read_flit       (read_flit[port]),
+        .ecc_corrected   (ecc_corrected[port]),
+        .ecc_uncorrected (ecc_uncorrected[port]),
+        .hdr_repaired    (hdr_repaired[port]),
+        .arrival_vc      (arrival_vc[port]),
         .side_corrected  (side_corrected[port]),
         .side_uncorrected(side_uncorrected[port]),
         .side_repaired   (side_repaired[port]),
@@ -284,19 +283,22 @@ module phk_router
           (INC_W + 1)'(side_uncorrected[port]);
       repaired_sum = repaired_sum + (INC_W + 1)'(hdr_repaired[port]) +
           (INC_W + 1)'(side_repaired[port]);
-      err_next = report_event(err_next, side_corrected[port], ERR_ECC_SINGLE, PORT_W'(port), side_vc[port]);
+      err_next = report_event(err_next, side_corrected[port], ERR_ECC_SINGLE, PORT_W'(port),
+                              side_vc[port]);
       err_next = report_event(err_next, ecc_corrected[port], ERR_ECC_SINGLE, PORT_W'(port),
-                            arrival_vc[port]);
+                              arrival_vc[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      err_next = report_event(err_next, side_repaired[port], ERR_HDR_COPY, PORT_W'(port), side_vc[port]);
-      err_next = report_event(err_next, hdr_repaired[port], ERR_HDR_COPY, PORT_W'(port), arrival_vc[port]);
+      err_next =
+          report_event(err_next, side_repaired[port], ERR_HDR_COPY, PORT_W'(port), side_vc[port]);
+      err_next =
+          report_event(err_next, hdr_repaired[port], ERR_HDR_COPY, PORT_W'(port), arrival_vc[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
       err_next = report_event(err_next, side_uncorrected[port], ERR_ECC_DOUBLE, PORT_W'(port),
-                            side_vc[port]);
+                              side_vc[port]);
       err_next = report_event(err_next, ecc_uncorrected[port], ERR_ECC_DOUBLE, PORT_W'(port),
-                            arrival_vc[port]);
+                              arrival_vc[port]);
     end
     // ten events in one cycle would overflow the increment, so it saturates
     inc_next[CNT_ECC_CORRECTED] = saturate(corrected_sum);
