@@ -118,8 +118,10 @@ The last column names the test or run that covers each row, and says where it ha
      - Lookahead routing, tier inputs registered a cycle ahead, one iteration
        in each of stages 1 and 2, payload correction at the next write, and
        outstanding counts kept as up/down counters with forwarding.
-     - ``make synth BLOCK=router`` (+61 ps at the slow corner before
-       placement, worst path of each stage in the synthesis results) and
+     - ``make synth BLOCK=router`` (+135 ps at the slow corner before
+       placement with the link age level, from a link route bit through
+       iteration 1 to a class pointer, worst path of each stage in the
+       synthesis results) and
        ``make synth BLOCK=egress`` (+199 ps). Tile synthesis not run yet
    * - DR-10
      - A source has open packets outstanding to two destinations in one class.
@@ -137,7 +139,8 @@ The last column names the test or run that covers each row, and says where it ha
      - major
      - Budgets restated. The 4x4 build is placed and routed at reduced sizes
        as the sign-off rule allows.
-     - ``make synth`` of the router (177,843 cells, 35 macros) and egress
+     - ``make synth`` of the router (98,080 cells, 6,824 flops, 40 macros,
+       with the side fields in a side RAM) and egress
        (154,319 cells, 46 macros). Tile synthesis not run yet
    * - R2-1
      - A reserved packet is dropped before its predecessor arrives. If its
