@@ -264,7 +264,11 @@ The last column names the test or run that covers each row, and says where it ha
        arrive with three unsent flits ahead. The verification plan still
        gives two-flit buffers and must be changed to match.
      - bounded proofs ``packets`` and ``links`` (``make formal``) with
-       four-flit buffers, not run yet
+       four-flit buffers, not met. With four-flit buffers the ``links`` task
+       reached step 9 of its 13 in 95 s, each step taking about three times
+       the one before, so it cannot finish within the 900 s limit. The bench
+       keeps two-flit buffers, and the side RAM path is covered only by the
+       router tests of R3-1 to R3-4 and the input unit checker
    * - R3-6
      - A single-bit error is injected into one route copy in the side RAM
        word of a buffered head. The interface specification gave no count or
