@@ -24,7 +24,7 @@ Pherkad-NoC is an on-die direct-network switching fabric in SystemVerilog. The 8
 - 256-bit flits, frames up to 9,216 bytes (288 flits), four traffic classes.
 - Eight VCs per router port: per class an adaptive VC and a dimension-order escape VC, 16 flits each, with SECDED on every stored flit and the routing, ordering and flit-type fields kept as two independently checked copies.
 - Minimal adaptive routing with lookahead route computation, choice between productive ports by free credits, an escape-channel rule that keeps the mesh deadlock-free, and a register mode that forces dimension order.
-- A VC allocator that offers every free candidate output VC, and a separable request-grant-accept switch allocator with two iterations per slot, class 0 priority under a token bucket, weighted round robin for the other classes, and oldest-first selection by a 16-bit birth time stamped at the ingress.
+- A VC allocator that offers every free candidate output VC, and a separable request-grant-accept switch allocator with two iterations per slot, class 0 priority under a token bucket, weighted round robin for the other classes, and oldest-first selection by an age level that each sender puts on the link from a 9-bit birth epoch stamped at the ingress.
 - In-order delivery per flow through three admission modes (open, ordered on the escape network, reserved) and an egress reorder store of 32 KiB per port with end-to-end reservations, which writes and reads one flit every cycle.
 - Ingress checks of destination, class, length, TKEEP, TLAST and idle gaps, with error tails for packets already in the mesh; egress stall timeout and port disable with discard at line rate.
 - APB registers with per-port counters, first-error capture, sticky status and a maskable interrupt. The register map for software is `include/phk_regs.h`.
@@ -79,7 +79,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Saturation throughput, 8x8, uniform, 1 to 39 flits | at least 0.40 flit per cycle per node | not measured yet | `make test8` (`top8/saturation8`) |
 | Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | not measured yet | `make test8` |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds) | `make test` |
-| Router synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +61 ps before placement, 177,843 cells, 19,389 flops, 35 macros | `make synth BLOCK=router` |
+| Router synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +135 ps before placement, 98,080 cells, 6,824 flops, 40 macros | `make synth BLOCK=router` |
 | Egress synthesis, ASAP7 slow corner | no negative slack | +199 ps before placement | `make synth BLOCK=egress` |
 | Router bounded proofs (one class, two VCs, two-deep buffers) | no loss, duplication or interleaving within a VC | 6 of 6 tasks pass at depths 10 to 13 | `make formal` |
 | Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean | `make model` |
@@ -96,8 +96,8 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Yosys elaboration of the 8x8 fabric did not finish within 25 minutes, so `make elab` checks the 4x4 fabric flat and the 8x8 check (`make elab8`) runs outside CI.
 - Of the 30 deliberate test bugs in `dv/mutants/mutants.tsv`, the 14 of the admission unit, register block and ingress have been run: 12 are caught, M21 is waived as equivalent and M25 is waived because no test yet drives an illegal acknowledgement (`dv/mutants/waived.tsv`). The 16 rows of the router, egress and top level have not been run.
 - No coverage target exists yet.
-- The router is 177,843 cells and 19,389 flops at synthesis, about 2.5 times the plan's budget for a whole tile, mostly the per-slot side fields held in flops. Per-tile place and route is not feasible on this machine until that is reduced.
-- The worst router paths (age level through the first allocation iteration into the class pointers and credit counters) have 61 to 78 ps of slack before placement and will probably fail after it.
+- The router is 98,080 cells at synthesis (6,824 flops, 40 macros), above its target of 90,000 cells. Per-tile place and route has not been tried at this size.
+- The worst router paths (the route of an arriving head, through its check and the first allocation iteration, into the class pointers and output credit counters) have 135 to 138 ps of slack before placement, short of the 250 ps target, and will probably fail after it.
 - The egress has -25 ps of hold from the link VC input to the landing RAM address before placement.
 - No place and route has reached routing, and no gate-level simulation has been run.
 - The formal proofs are bounded at depths 10 to 13. Unbounded proof did not converge, and the loss of the last flit on a VC is checked only in simulation.
