@@ -1,6 +1,10 @@
 module phk_ram_1r1w #(
-    parameter  int unsigned WIDTH  = 64,
-    parameter  int unsigned DEPTH  = 128,
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 128,
+    // verilator lint_off UNUSEDPARAM
+    // only the macro wrappers of a PDK use it
+    parameter int unsigned FLOP_MAX_BITS = 4096,
+    // verilator lint_on UNUSEDPARAM
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,

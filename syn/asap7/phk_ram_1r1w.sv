@@ -1,6 +1,8 @@
 module phk_ram_1r1w #(
-    parameter  int unsigned WIDTH  = 64,
-    parameter  int unsigned DEPTH  = 128,
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 128,
+    // a table that fits a macro better than flops can ask for one with 0
+    parameter int unsigned FLOP_MAX_BITS = 4096,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -11,8 +13,6 @@ module phk_ram_1r1w #(
     input  logic [ADDR_W-1:0] rd_addr,
     output logic [ WIDTH-1:0] rd_data
 );
-
-  localparam int unsigned FLOP_MAX_BITS = 4096;
 
   // register-file macros of the platform, area in um2 from their liberty files
   localparam int unsigned NUM_MACROS = 3;
