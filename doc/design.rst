@@ -178,6 +178,16 @@ The router's local output feeds eight landing VCs of 16 flits each through
 the same link protocol, and the egress returns credits as flits leave them.
 The landing buffers and the store are SECDED protected.
 
+A landed flit is corrected and split in two. Its payload is written on every
+arrival into the payload RAM, one 1R1W RAM of 128 words addressed by VC and
+slot. Its control and header fields go to one of three front registers of its
+VC, or to the side RAM behind them when the front is full, and the side RAM
+keeps those fields as two coded copies. The decision stage and the writer see
+only the front registers. When the writer pops a flit it reads the payload, so
+the payload reaches the store a cycle after the pop, corrected on the way. A
+double error found there is left in the word, and the store read reports it
+again, so the packet leaves with its error flag.
+
 Head decision
 ~~~~~~~~~~~~~
 
@@ -195,13 +205,44 @@ packet stays in its slot marked dropped and is retired when its number becomes
 expected. An unreserved head that does not carry the expected number fires an
 assertion and is reported as a protocol error.
 
+The expected numbers are held in RAM, so a head cannot read its own entry in
+the cycle of its decision. Two 1R1W RAMs of ``NODES * 4`` words hold the same
+numbers, and a flag per flow in flops, cleared at reset, says whether the flow
+has an entry yet (a flow without one expects 0). Every decision writes both
+copies.
+
+=========================  ===============================================================
+Head                       Expected number in the decision
+=========================  ===============================================================
+open or ordered            its own sequence number, which the admission rules make the
+                           expected one; the second copy is read in the decision and
+                           compared a cycle later, which raises the protocol error
+reserved                   first copy, read in the cycle before for the head chosen then,
+                           with that cycle's write forwarded when it names the same flow
+=========================  ===============================================================
+
+A selection register names one reserved head waiting at the front of its VC,
+and it is kept until that head is decided. Both the kept head and the next
+candidate of a round-robin arbiter are looked up every cycle, and the
+decision picks one, so a reserved head can follow another in the next cycle.
+A reserved head therefore waits at least two cycles in its landing buffer,
+and it is never decided straight off the link. In discard the reserved heads
+leave through the selection too. A predecessor appended one cycle before the
+reserved head's decision is seen through the forwarded write and, two or more
+cycles before, through the RAM. An unreserved head that breaks the rule still
+moves its flow's expected number past its own. The reserved slot table stays
+in flops because the append of every in-order head checks the slot of its own
+source.
+
 Store
 ~~~~~
 
 The store is 1024 flits in 256 pages of 4 flits, with ``res_pages(NODES)``
 pages per other source as its reserved slot and the remaining
 ``inorder_pages(NODES)`` pages as the in-order region, managed by a free
-list. It writes one flit and reads one flit every cycle. Because the ASAP7
+list. It writes one flit and reads one flit every cycle. The reader keeps off
+the newest flit of a writer progress word for one cycle, because that flit
+is written to the store in the same cycle. Because the ASAP7
 one-port macros cannot read and write in one cycle, the wrapper builds it from
 1R1W register files or from one-port banks with writes steered away from the
 bank being read.
@@ -210,9 +251,17 @@ Output
 ~~~~~~
 
 Packets leave the ready FIFO in order and are sent cut-through, so a frame
-may pause when its flits are still arriving. When the ready FIFO is empty and
-the output is idle, an in-order head goes from the landing buffer to the
-output register in the next cycle while the store is written in parallel. The
+may pause when its flits are still arriving. The descriptor fields are held
+in two 1R1W RAMs, one written when a head is admitted (declared pages,
+source, class) and one with every writer progress word (first and last page,
+flits written, tail seen, error, error tail). Both are read a cycle ahead for
+the entry that will head the ready FIFO, with the write of the cycle before
+forwarded, and a flag per descriptor in flops says whether its progress word
+is valid yet. When the ready FIFO is empty and the output is idle, an in-order
+head decided in its arrival cycle goes from the link to the output register
+in the next cycle while the store is written in parallel. A head decided from
+its front register goes through the store, because its payload is in the
+payload RAM. The
 output sets TUSER from the header and the error flag from the control word
 of any flit of the packet (error tail or poison).
 
@@ -275,4 +324,7 @@ Module                 Function
 =====================  ================================================================
 
 Every array over 4,096 bits sits behind a RAM wrapper, which maps it to the
-platform macros in synthesis and to a behavioural model in simulation.
+platform macros in synthesis and to a behavioural model in simulation. A
+smaller table can be put behind the wrapper with ``FLOP_MAX_BITS`` set to 0,
+which asks the ASAP7 version for a macro (the egress descriptor and expected
+number tables). The behavioural model ignores the parameter.

@@ -110,6 +110,7 @@ module tb_egress_bench
   int unsigned upset_percent = 0;
   int unsigned upsets = 0;
   bit upset_live[NUM_VCS*VC_DEPTH];
+  bit payload_live[NUM_VCS*VC_DEPTH];
   bit upset_vcs[NUM_VCS];
   int unsigned store_upset_percent = 0;
   int unsigned store_upsets = 0;
@@ -276,31 +277,39 @@ module tb_egress_bench
 
   // Single upsets in the control copy or the payload and double upsets in one header copy
   // of a landing buffer word must all be repaired. A word is upset once until rewritten,
-  // so upsets never pile up beyond what the code can repair.
+  // so upsets never pile up beyond what the code can repair. Side fields and payloads sit
+  // in two RAMs.
   task automatic upset_landing();
     int unsigned address;
     int unsigned kind;
     localparam int unsigned WORD_W = $bits(phk_egress_pkg::landing_word_t);
-    localparam int unsigned HDR_A_LOW = PAYLOAD_CODE_W + HEADER_CODE_W;
-    localparam int unsigned CTRL_B_LOW = PAYLOAD_CODE_W + 2 * HEADER_CODE_W;
+    localparam int unsigned HDR_A_LOW = HEADER_CODE_W;
+    localparam int unsigned CTRL_B_LOW = 2 * HEADER_CODE_W;
     logic [WORD_W-1:0] flip;
     if (u_dut.u_landing.u_ram.wr_en) upset_live[u_dut.u_landing.u_ram.wr_addr] = 1'b0;
+    if (u_dut.u_landing.u_payload_ram.wr_en) begin
+      payload_live[u_dut.u_landing.u_payload_ram.wr_addr] = 1'b0;
+    end
     if ($urandom_range(99) >= upset_percent) return;
     address = $urandom_range(NUM_VCS * VC_DEPTH - 1);
-    if (upset_live[address]) return;
     kind = $urandom_range(2);
-    flip = '0;
-    case (kind)
-      0: begin
+    if (kind == 2) begin
+      if (payload_live[address]) return;
+      u_dut.u_landing.u_payload_ram.memory[address][$urandom_range(PAYLOAD_CODE_W-1)] ^= 1'b1;
+      payload_live[address] = 1'b1;
+    end else begin
+      if (upset_live[address]) return;
+      flip = '0;
+      if (kind == 0) begin
         int unsigned bit_index = HDR_A_LOW + $urandom_range(HEADER_CODE_W - 2);
         flip[bit_index]   = 1'b1;
         flip[bit_index+1] = 1'b1;
+      end else begin
+        flip[CTRL_B_LOW+$urandom_range(CTRL_CODE_W-1)] = 1'b1;
       end
-      1: flip[CTRL_B_LOW+$urandom_range(CTRL_CODE_W-1)] = 1'b1;
-      default: flip[$urandom_range(PAYLOAD_CODE_W-1)] = 1'b1;
-    endcase
-    u_dut.u_landing.u_ram.memory[address] = u_dut.u_landing.u_ram.memory[address] ^ flip;
-    upset_live[address] = 1'b1;
+      u_dut.u_landing.u_ram.memory[address] = u_dut.u_landing.u_ram.memory[address] ^ flip;
+      upset_live[address] = 1'b1;
+    end
     upset_vcs[address/VC_DEPTH] = 1'b1;
     upsets++;
   endtask
@@ -554,8 +563,10 @@ module tb_egress_bench
       model.fail($sformatf("output sent %0d flits by cycle %0d", out_flits, last_out - first_in));
   endtask
 
-  // predecessor admitted as its reserved successor lands, swept over the relative timing
-  task automatic test_predecessor_meets_reserved();
+  // Predecessor admitted as its reserved successor lands, swept over the relative timing.
+  // By decision, the sweep measures when the successor is decided instead, which must
+  // include the cycle right after the expected number is written and the one after that.
+  task automatic test_predecessor_meets_reserved(bit by_decision);
     int offsets[$];
     bit hit[int];
     cfg.stall_limit = '1;
@@ -584,17 +595,36 @@ module tb_egress_bench
       second.earliest = release_at - 4 + k;
       while (cycle < release_at) @(posedge clk);
       sink_block = 1'b0;
-      while (!decided.exists(first.seq) || second.head_cycle < 0) @(posedge clk);
+      while (!decided.exists(
+          first.seq
+      ) || second.head_cycle < 0 || (by_decision && !decided.exists(
+          second.seq
+      )))
+      @(posedge clk);
       admitted = decided[first.seq];
       $display("round %0d: admitted %0d second head %0d", k, admitted, second.head_cycle);
-      offsets.push_back(int'(second.head_cycle - admitted));
-      hit[int'(second.head_cycle-admitted)] = 1'b1;
+      if (by_decision) begin
+        offsets.push_back(int'(decided[second.seq] - admitted));
+        hit[int'(decided[second.seq]-admitted)] = 1'b1;
+      end else begin
+        offsets.push_back(int'(second.head_cycle - admitted));
+        hit[int'(second.head_cycle-admitted)] = 1'b1;
+      end
+      decided.delete(first.seq);
+      decided.delete(second.seq);
       wait_drained(100);
     end
     foreach (offsets[i]) $write("%0d ", offsets[i]);
-    $display("= successor head minus predecessor admission, per round");
-    for (int d = -1; d <= 1; d++) begin
-      if (!hit.exists(d)) model.fail($sformatf("relative timing %0d never reached", d));
+    if (by_decision) begin
+      $display("= successor decision minus predecessor admission, per round");
+      for (int d = 1; d <= 2; d++) begin
+        if (!hit.exists(d)) model.fail($sformatf("relative timing %0d never reached", d));
+      end
+    end else begin
+      $display("= successor head minus predecessor admission, per round");
+      for (int d = -1; d <= 1; d++) begin
+        if (!hit.exists(d)) model.fail($sformatf("relative timing %0d never reached", d));
+      end
     end
   endtask
 
@@ -1063,7 +1093,8 @@ module tb_egress_bench
         "random": test_random();
         "latency": test_latency();
         "line_rate": test_line_rate();
-        "predecessor_meets_reserved": test_predecessor_meets_reserved();
+        "predecessor_meets_reserved": test_predecessor_meets_reserved(1'b0);
+        "reserved_after_append": test_predecessor_meets_reserved(1'b1);
         "large_head": test_large_head();
         "promote_then_output": test_promote_then_output();
         "release_beside_decision": test_release_beside_decision();

@@ -35,6 +35,11 @@ module phk_egress
   logic arrival_head;
   logic [VC_W-1:0] arrival_vc;
   landing_entry_t arrival;
+  payload_code_t arrival_payload;
+  payload_code_t popped_payload;
+  logic payload_corrected;
+  logic payload_uncorrected;
+  logic [VC_W-1:0] payload_vc;
   logic landing_corrected;
   logic landing_uncorrected;
   logic landing_repaired;
@@ -64,6 +69,7 @@ module phk_egress
   logic protocol_error;
   logic decide_discarded;
   logic [DETAIL_W-1:0] decide_detail;
+  logic [DETAIL_W-1:0] protocol_detail;
   logic [PAGE_W-1:0] region_used;
 
   // store and pages
@@ -83,7 +89,7 @@ module phk_egress
   // descriptor progress
   logic progress_valid;
   logic [DESC_W-1:0] progress_desc;
-  logic progress_first;
+  logic [PAGE_W-1:0] progress_first_page;
   logic [PAGE_W-1:0] progress_page;
   logic [LEN_W-1:0] progress_written;
   logic progress_tail;
@@ -93,6 +99,11 @@ module phk_egress
   // reader
   logic ready_empty;
   ready_entry_t ready_head;
+  logic ready_next_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the descriptor of the next head is read ahead
+  ready_entry_t ready_next;
+  // verilator lint_on UNUSEDSIGNAL
   logic [READY_COUNT_W-1:0] ready_count;
   logic ready_pop;
   logic reader_busy;
@@ -150,30 +161,37 @@ module phk_egress
   logic [2:0] ack_push;
   ack_msg_t [2:0] ack_push_data;
   logic [$bits(ack_msg_t)-1:0] ack_head;
+  logic ack_next_valid_unused;
+  logic [$bits(ack_msg_t)-1:0] ack_next_unused;
   logic ack_empty;
   logic [ACK_COUNT_W-1:0] ack_count;
   logic ack_room;
 
   phk_egress_landing u_landing (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .from_router    (from_router),
-      .front_valid    (front_valid),
-      .front          (front),
-      .second_valid   (second_valid),
-      .second         (second),
-      .pop_valid      (pop_valid),
-      .pop_vc         (pop_vc),
-      .arrival_head   (arrival_head),
-      .arrival_vc     (arrival_vc),
-      .arrival        (arrival),
-      .ecc_corrected  (landing_corrected),
-      .ecc_uncorrected(landing_uncorrected),
-      .hdr_repaired   (landing_repaired),
-      .ram_corrected  (refill_corrected),
-      .ram_uncorrected(refill_uncorrected),
-      .ram_repaired   (refill_repaired),
-      .ram_vc         (refill_vc)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .from_router        (from_router),
+      .front_valid        (front_valid),
+      .front              (front),
+      .second_valid       (second_valid),
+      .second             (second),
+      .pop_valid          (pop_valid),
+      .pop_vc             (pop_vc),
+      .arrival_head       (arrival_head),
+      .arrival_vc         (arrival_vc),
+      .arrival            (arrival),
+      .arrival_payload    (arrival_payload),
+      .popped_payload     (popped_payload),
+      .ecc_corrected      (landing_corrected),
+      .ecc_uncorrected    (landing_uncorrected),
+      .hdr_repaired       (landing_repaired),
+      .ram_corrected      (refill_corrected),
+      .ram_uncorrected    (refill_uncorrected),
+      .ram_repaired       (refill_repaired),
+      .ram_vc             (refill_vc),
+      .payload_corrected  (payload_corrected),
+      .payload_uncorrected(payload_uncorrected),
+      .payload_vc         (payload_vc)
   );
 
   phk_egress_decide #(
@@ -191,6 +209,7 @@ module phk_egress
       .arrival_head      (arrival_head),
       .arrival_vc        (arrival_vc),
       .arrival           (arrival),
+      .arrival_payload   (arrival_payload),
       .discard           (discard),
       .ack_room          (ack_room),
       .output_idle       (output_idle),
@@ -217,6 +236,7 @@ module phk_egress
       .protocol_error    (protocol_error),
       .discarded         (decide_discarded),
       .detail            (decide_detail),
+      .protocol_detail   (protocol_detail),
       .region_used       (region_used)
   );
 
@@ -240,12 +260,13 @@ module phk_egress
       .link_valid         (link_valid),
       .link_from          (link_from),
       .link_to            (link_to),
+      .popped_payload     (popped_payload),
       .store_write        (store_write),
       .store_addr         (store_write_addr),
       .store_data         (store_write_data),
       .progress_valid     (progress_valid),
       .progress_desc      (progress_desc),
-      .progress_first     (progress_first),
+      .progress_first_page(progress_first_page),
       .progress_page      (progress_page),
       .progress_written   (progress_written),
       .progress_tail      (progress_tail),
@@ -282,12 +303,14 @@ module phk_egress
       .init_cls           (init_cls),
       .progress_valid     (progress_valid),
       .progress_desc      (progress_desc),
-      .progress_first     (progress_first),
+      .progress_first_page(progress_first_page),
       .progress_page      (progress_page),
       .progress_written   (progress_written),
       .progress_tail      (progress_tail),
       .progress_error     (progress_error),
       .progress_error_tail(progress_error_tail),
+      .lookup_next_valid  (ready_next_valid),
+      .lookup_next_desc   (ready_next.desc),
       .lookup_desc        (lookup_desc),
       .lookup_first_page  (lookup_first_page),
       .lookup_last_page   (lookup_last_page),
@@ -319,14 +342,16 @@ module phk_egress
       .DEPTH (READY_DEPTH),
       .PUSHES(2)
   ) u_ready (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (ready_push),
-      .push_data(ready_push_data),
-      .pop      (ready_pop),
-      .pop_data (ready_head),
-      .empty    (ready_empty),
-      .count    (ready_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (ready_push),
+      .push_data (ready_push_data),
+      .pop       (ready_pop),
+      .pop_data  (ready_head),
+      .next_valid(ready_next_valid),
+      .next_data (ready_next),
+      .empty     (ready_empty),
+      .count     (ready_count)
   );
 
   phk_egress_reader u_reader (
@@ -348,7 +373,7 @@ module phk_egress
       .lookup_cls         (lookup_cls),
       .progress_valid     (progress_valid),
       .progress_desc      (progress_desc),
-      .progress_first     (progress_first),
+      .progress_first_page(progress_first_page),
       .progress_page      (progress_page),
       .progress_written   (progress_written),
       .progress_tail      (progress_tail),
@@ -428,24 +453,28 @@ module phk_egress
       .DEPTH (ACK_DEPTH),
       .PUSHES(3)
   ) u_acks (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (ack_push),
-      .push_data(ack_push_data),
-      .pop      (ack_out.valid && ack_out.ready),
-      .pop_data (ack_head),
-      .empty    (ack_empty),
-      .count    (ack_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (ack_push),
+      .push_data (ack_push_data),
+      .pop       (ack_out.valid && ack_out.ready),
+      .pop_data  (ack_head),
+      .next_valid(ack_next_valid_unused),
+      .next_data (ack_next_unused),
+      .empty     (ack_empty),
+      .count     (ack_count)
   );
 
   assign ack_room = (ack_count <= ACK_COUNT_W'(ACK_DEPTH - 3));
   assign ack_out.valid = !ack_empty;
   assign ack_out.msg = ack_head;
 
-  // ecc event found at the link, in a landing buffer refill or in the store
-  function automatic logic [DETAIL_W-1:0] ecc_detail(logic at_link, logic at_refill);
+  // ecc event found at the link, in a landing buffer refill or payload read, or in the store
+  function automatic logic [DETAIL_W-1:0] ecc_detail(logic at_link, logic at_refill,
+                                                     logic at_payload);
     if (at_link) return {10'(0), ECC_PLACE_LANDING, 3'(arrival_vc)};
     if (at_refill) return {10'(0), ECC_PLACE_LANDING, 3'(refill_vc)};
+    if (at_payload) return {10'(0), ECC_PLACE_LANDING, 3'(payload_vc)};
     return {10'(0), ECC_PLACE_STORE, 3'(0)};
   endfunction
 
@@ -473,27 +502,28 @@ module phk_egress
           INC_W'(beat_dropped);
       stat.inc[CNT_STALL_EVENTS] <= INC_W'(stall_event);
       stat.inc[CNT_ECC_CORRECTED] <= INC_W'(landing_corrected) + INC_W'(refill_corrected) +
-          INC_W'(store_corrected);
+          INC_W'(payload_corrected) + INC_W'(store_corrected);
       stat.inc[CNT_ECC_UNCORRECTED] <= INC_W'(landing_uncorrected) + INC_W'(refill_uncorrected) +
-          INC_W'(store_uncorrected);
+          INC_W'(payload_uncorrected) + INC_W'(store_uncorrected);
       stat.inc[CNT_HDR_REPAIRS] <= INC_W'(landing_repaired) + INC_W'(refill_repaired);
 
       stat.err <= '0;
       if (protocol_error) begin
-        stat.err <= '{valid: 1'b1, kind: ERR_PROTOCOL, detail: decide_detail};
+        stat.err <= '{valid: 1'b1, kind: ERR_PROTOCOL, detail: protocol_detail};
       end else if (stall_event) begin
         stat.err <= '{valid: 1'b1, kind: ERR_STALL, detail: output_detail};
-      end else if (landing_uncorrected || refill_uncorrected || store_uncorrected) begin
+      end else if (landing_uncorrected || refill_uncorrected || payload_uncorrected ||
+                   store_uncorrected) begin
         stat.err <= '{
             valid: 1'b1,
             kind: ERR_ECC_DOUBLE,
-            detail: ecc_detail(landing_uncorrected, refill_uncorrected)
+            detail: ecc_detail(landing_uncorrected, refill_uncorrected, payload_uncorrected)
         };
       end else if (landing_repaired || refill_repaired) begin
         stat.err <= '{
             valid: 1'b1,
             kind: ERR_HDR_COPY,
-            detail: ecc_detail(landing_repaired, refill_repaired)
+            detail: ecc_detail(landing_repaired, refill_repaired, 1'b0)
         };
       end else if (tx_error_packet) begin
         stat.err <= '{valid: 1'b1, kind: ERR_ERROR_DELIVERY, detail: output_detail};
@@ -503,11 +533,12 @@ module phk_egress
             kind: cfg.port_enable[node_id] ? ERR_EGRESS_DROP : ERR_PORT_DISABLED,
             detail: drop_detail
         };
-      end else if (landing_corrected || refill_corrected || store_corrected) begin
+      end else if (landing_corrected || refill_corrected || payload_corrected ||
+                   store_corrected) begin
         stat.err <= '{
             valid: 1'b1,
             kind: ERR_ECC_SINGLE,
-            detail: ecc_detail(landing_corrected, refill_corrected)
+            detail: ecc_detail(landing_corrected, refill_corrected, payload_corrected)
         };
       end
     end

@@ -4,6 +4,8 @@ module phk_egress_decide
 #(
     parameter int unsigned NODES = 16,
     localparam int unsigned SOURCE_W = $clog2(NODES),
+    localparam int unsigned FLOWS = NODES * NUM_CLASSES,
+    localparam int unsigned FLOW_W = $clog2(FLOWS),
     localparam int unsigned INORDER_PAGES = inorder_pages(NODES)
 ) (
     input  logic                          clk,
@@ -18,6 +20,10 @@ module phk_egress_decide
     input  logic                          arrival_head,
     input  logic           [    VC_W-1:0] arrival_vc,
     input  landing_entry_t                arrival,
+    // verilator lint_off UNUSEDSIGNAL
+    // the check bits of a bypassed payload stop here
+    input  payload_code_t                 arrival_payload,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                          discard,
     input  logic                          ack_room,
     input  logic                          output_idle,
@@ -47,11 +53,12 @@ module phk_egress_decide
     output logic                          protocol_error,
     output logic                          discarded,
     output logic           [DETAIL_W-1:0] detail,
+    output logic           [DETAIL_W-1:0] protocol_detail,
     output logic           [  PAGE_W-1:0] region_used
 );
 
-  // ordering state
-  logic [SEQ_W-1:0] expected_q[NODES][NUM_CLASSES];
+  // ordering state, with the expected numbers in RAM behind a flag per flow
+  logic [FLOWS-1:0] expected_known_q;
   logic [NODES-1:0] slot_valid_q;
   logic [NODES-1:0] slot_waiting_q;
   logic [NODES-1:0] slot_dropped_q;
@@ -77,7 +84,9 @@ module phk_egress_decide
   logic [VC_W-1:0] oldest_vc;
   logic [VC_W-1:0] reserved_vc;
   logic [NUM_VCS-1:0] reserved_grant;
+  logic [NUM_VCS-1:0] reserved_others;
   logic take_reserved;
+  logic [NUM_VCS-1:0] discard_request;
   logic contended;
   logic prefer_reserved_q;
   logic [VC_W-1:0] pending_vc;
@@ -101,6 +110,32 @@ module phk_egress_decide
   logic reserved;
   logic [SEQ_W-1:0] expected;
   logic in_sequence;
+  logic [FLOW_W-1:0] flow;
+  logic expected_write;
+  logic [SEQ_W-1:0] expected_next;
+
+  // reserved head chosen a cycle ahead, so its expected number is read in time
+  logic select_valid_q;
+  logic [VC_W-1:0] select_vc_q;
+  logic reserved_ready;
+  logic select_load;
+  logic [FLOW_W-1:0] keep_flow;
+  logic [FLOW_W-1:0] other_flow;
+  logic [FLOW_W-1:0] select_flow;
+  logic [FLOW_W-1:0] select_flow_q;
+  logic select_known_q;
+  logic [SEQ_W-1:0] select_read;
+  logic [SEQ_W-1:0] select_expected;
+  logic write_last_q;
+  logic [FLOW_W-1:0] write_last_flow_q;
+  logic [SEQ_W-1:0] write_last_seq_q;
+
+  // unreserved heads are checked against the table a cycle after their decision
+  logic check_q;
+  logic [SEQ_W-1:0] check_seq_q;
+  logic check_known_q;
+  logic [DETAIL_W-1:0] check_detail_q;
+  logic [SEQ_W-1:0] check_read;
   logic promote;
   logic [DESC_W-1:0] slot_desc;
   logic [DESC_W-1:0] pool_desc;
@@ -137,23 +172,36 @@ module phk_egress_decide
     end
   end
 
+  assign reserved_ready = select_valid_q && pending_reserved[select_vc_q];
+  assign select_load = !reserved_ready || take_reserved;
+
+  always_comb begin
+    reserved_others = pending_reserved;
+    if (select_valid_q) begin
+      reserved_others[select_vc_q] = 1'b0;
+    end
+  end
+
   phk_rr_arb #(
       .N(NUM_VCS)
   ) u_reserved_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (pending_reserved),
-      .update(take_reserved),
+      .req   (reserved_others),
+      .update(select_load),
       .grant (reserved_grant)
   );
+
+  // reserved heads leave discard through the selection too
+  assign discard_request = pending & ~pending_reserved;
 
   phk_rr_arb #(
       .N(NUM_VCS)
   ) u_discard_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (pending),
-      .update(take && discard),
+      .req   (discard_request),
+      .update(take && discard && take_front && !take_reserved),
       .grant (pending_grant)
   );
 
@@ -185,9 +233,10 @@ module phk_egress_decide
   assign arrival_fits = pool_available && (arrival.pages <= region_free);
 
   // in-order and reserved heads take turns when both are ready, so neither starves
-  assign contended = any_oldest && oldest_fits && (|pending_reserved) && !discard;
+  assign contended = reserved_ready && (discard ? (|discard_request) : (any_oldest && oldest_fits));
 
-  // candidate choice, one head per cycle
+  // Candidate choice, one head per cycle. A reserved head arriving on the link waits in
+  // its landing buffer for the selection, because its expected number is not read yet.
   always_comb begin
     take = 1'b0;
     take_front = 1'b0;
@@ -195,23 +244,28 @@ module phk_egress_decide
     take_vc = arrival_vc;
     if (ack_room) begin
       if (discard) begin
-        if (|pending) begin
+        if ((|discard_request) && !(contended && prefer_reserved_q)) begin
           take = 1'b1;
           take_front = 1'b1;
           take_vc = pending_vc;
-        end else if (arrival_head) begin
+        end else if (reserved_ready) begin
+          take = 1'b1;
+          take_front = 1'b1;
+          take_vc = select_vc_q;
+          take_reserved = 1'b1;
+        end else if (arrival_head && !arrival_reserved) begin
           take = 1'b1;
         end
       end else if (any_oldest && oldest_fits && !(contended && prefer_reserved_q)) begin
         take = 1'b1;
         take_front = 1'b1;
         take_vc = oldest_vc;
-      end else if (|pending_reserved) begin
+      end else if (reserved_ready) begin
         take = 1'b1;
         take_front = 1'b1;
-        take_vc = reserved_vc;
+        take_vc = select_vc_q;
         take_reserved = 1'b1;
-      end else if (arrival_head && (arrival_reserved || (!(|pending_inorder) && arrival_fits))) begin
+      end else if (arrival_head && !arrival_reserved && !(|pending_inorder) && arrival_fits) begin
         take = 1'b1;
       end
     end
@@ -223,8 +277,14 @@ module phk_egress_decide
   assign hdr = candidate.hdr;
   assign source = hdr.src[SOURCE_W-1:0];
   assign reserved = (hdr.mode == MODE_RESERVED);
-  assign expected = expected_q[source][hdr.cls];
+  assign flow = {source, hdr.cls};
+
+  // An unreserved head always carries the expected number (the admission rules guarantee
+  // it), so only a reserved head needs the table in its decision.
+  assign expected = reserved ? select_expected : hdr.seq;
   assign in_sequence = (hdr.seq == expected);
+  assign expected_write = take && (!reserved || in_sequence);
+  assign expected_next = promote ? hdr.seq + SEQ_W'(2) : hdr.seq + 1'b1;
   assign slot_desc = DESC_W'(INORDER_DESCRIPTORS) + DESC_W'(source);
   assign pool_desc = DESC_W'(pool_pick);
 
@@ -232,7 +292,7 @@ module phk_egress_decide
   // number
   assign promote = take && !reserved && in_sequence && slot_valid_q[source] &&
       slot_waiting_q[source] && (slot_cls_q[source] == hdr.cls) &&
-      (slot_seq_q[source] == expected + 1'b1);
+      (slot_seq_q[source] == hdr.seq + 1'b1);
 
   always_comb begin
     head_ack = '0;
@@ -260,7 +320,7 @@ module phk_egress_decide
     ready_push = '0;
     ready_data = '0;
     ready_data[0].desc = admit_desc;
-    ready_data[0].bypass = !reserved && output_idle;
+    ready_data[0].bypass = !take_front && !reserved && output_idle;
     ready_data[1].desc = slot_desc;
     ready_data[1].drop = slot_cut_q[source];
     ack_push = '0;
@@ -284,27 +344,91 @@ module phk_egress_decide
       end
     end
 
-    bypass_valid = take && !discard && !reserved && output_idle;
-    bypass_beat.data = candidate.payload[DATA_W-1:0];
-    bypass_beat.bytes = candidate.payload[DATA_W+:BYTES_W];
+    // only a head straight off the link goes past the store, since a landed payload is
+    // read a cycle late
+    bypass_valid = take && !take_front && !discard && !reserved && output_idle;
+    bypass_beat.data = arrival_payload[DATA_W-1:0];
+    bypass_beat.bytes = arrival_payload[DATA_W+:BYTES_W];
     bypass_beat.last = candidate.ctrl.ftype[1];
     bypass_beat.error = candidate.ctrl.error || candidate.ctrl.poison;
     bypass_beat.src = hdr.src;
     bypass_beat.cls = hdr.cls;
   end
 
-  assign protocol_error = take && !reserved && !in_sequence;
   assign detail = {8'(hdr.src), 4'(hdr.cls), hdr.seq[3:0]};
+
+  // Expected numbers. Both possible selections are looked up before the decision picks
+  // one, to keep the table reads off the end of the decision path.
+  assign keep_flow = {head[select_vc_q].hdr.src[SOURCE_W-1:0], head[select_vc_q].hdr.cls};
+  assign other_flow = {head[reserved_vc].hdr.src[SOURCE_W-1:0], head[reserved_vc].hdr.cls};
+  assign select_flow = select_load ? other_flow : keep_flow;
+
+  phk_ram_1r1w #(
+      .WIDTH        (SEQ_W),
+      .DEPTH        (FLOWS),
+      .FLOP_MAX_BITS(0)
+  ) u_expected_select (
+      .clk    (clk),
+      .wr_en  (expected_write),
+      .wr_addr(flow),
+      .wr_data(expected_next),
+      .rd_en  (1'b1),
+      .rd_addr(select_flow),
+      .rd_data(select_read)
+  );
+
+  phk_ram_1r1w #(
+      .WIDTH        (SEQ_W),
+      .DEPTH        (FLOWS),
+      .FLOP_MAX_BITS(0)
+  ) u_expected_check (
+      .clk    (clk),
+      .wr_en  (expected_write),
+      .wr_addr(flow),
+      .wr_data(expected_next),
+      .rd_en  (take && !reserved),
+      .rd_addr(flow),
+      .rd_data(check_read)
+  );
+
+  // the selection read misses a write in the same cycle, which is forwarded
+  assign select_expected = (write_last_q && (write_last_flow_q == select_flow_q)) ?
+      write_last_seq_q : (select_known_q ? select_read : '0);
+
+  assign protocol_error = check_q && (check_seq_q != (check_known_q ? check_read : '0));
+  assign protocol_detail = check_detail_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      select_valid_q <= 1'b0;
+      select_vc_q <= '0;
+      write_last_q <= 1'b0;
+      check_q <= 1'b0;
+    end else begin
+      if (select_load) begin
+        select_valid_q <= |reserved_others;
+        select_vc_q <= reserved_vc;
+      end
+      write_last_q <= expected_write;
+      check_q <= take && !reserved;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    select_flow_q <= select_flow;
+    select_known_q <= select_load ? expected_known_q[other_flow] : expected_known_q[keep_flow];
+    write_last_flow_q <= flow;
+    write_last_seq_q <= expected_next;
+    check_seq_q <= hdr.seq;
+    check_known_q <= expected_known_q[flow];
+    check_detail_q <= detail;
+  end
   assign region_used = region_used_q;
 
   // tables
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < NODES; s++) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          expected_q[s][c] <= '0;
-        end
-      end
+      expected_known_q <= '0;
       slot_valid_q <= '0;
       slot_waiting_q <= '0;
       slot_dropped_q <= '0;
@@ -327,11 +451,12 @@ module phk_egress_decide
         slot_cut_q <= slot_cut_q | (slot_valid_q & slot_waiting_q & ~slot_dropped_q);
       end
 
+      if (expected_write) begin
+        expected_known_q[flow] <= 1'b1;
+      end
+
       if (take) begin
         if (reserved) begin
-          if (in_sequence) begin
-            expected_q[source][hdr.cls] <= expected + 1'b1;
-          end
           if (!in_sequence || !discard) begin
             slot_valid_q[source] <= 1'b1;
             slot_waiting_q[source] <= !in_sequence;
@@ -343,9 +468,6 @@ module phk_egress_decide
         end else begin
           if (!discard) begin
             pool_free_q[pool_pick] <= 1'b0;
-          end
-          if (in_sequence) begin
-            expected_q[source][hdr.cls] <= promote ? expected + SEQ_W'(2) : expected + 1'b1;
           end
           if (promote) begin
             slot_waiting_q[source] <= 1'b0;

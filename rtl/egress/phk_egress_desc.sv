@@ -13,12 +13,14 @@ module phk_egress_desc
     input  logic [CLASS_W-1:0] init_cls,
     input  logic               progress_valid,
     input  logic [ DESC_W-1:0] progress_desc,
-    input  logic               progress_first,
+    input  logic [ PAGE_W-1:0] progress_first_page,
     input  logic [ PAGE_W-1:0] progress_page,
     input  logic [  LEN_W-1:0] progress_written,
     input  logic               progress_tail,
     input  logic               progress_error,
     input  logic               progress_error_tail,
+    input  logic               lookup_next_valid,
+    input  logic [ DESC_W-1:0] lookup_next_desc,
     input  logic [ DESC_W-1:0] lookup_desc,
     output logic [ PAGE_W-1:0] lookup_first_page,
     output logic [ PAGE_W-1:0] lookup_last_page,
@@ -31,64 +33,126 @@ module phk_egress_desc
     output logic [CLASS_W-1:0] lookup_cls
 );
 
-  logic [PAGE_W-1:0] first_page_q[DESCS];
-  logic [PAGE_W-1:0] last_page_q[DESCS];
-  logic [LEN_W-1:0] written_q[DESCS];
-  logic [PAGE_W-1:0] pages_q[DESCS];
-  logic [NODE_W-1:0] src_q[DESCS];
-  logic [CLASS_W-1:0] cls_q[DESCS];
-  logic [DESCS-1:0] complete_q;
-  logic [DESCS-1:0] error_q;
-  logic [DESCS-1:0] error_tail_q;
+  typedef struct packed {
+    logic [PAGE_W-1:0]  pages;
+    logic [NODE_W-1:0]  src;
+    logic [CLASS_W-1:0] cls;
+  } static_t;
 
-  // static fields
-  always_ff @(posedge clk) begin
-    if (init_valid) begin
-      pages_q[init_desc] <= init_pages;
-      src_q[init_desc]   <= init_src;
-      cls_q[init_desc]   <= init_cls;
-    end
-    if (progress_valid) begin
-      last_page_q[progress_desc] <= progress_page;
-      if (progress_first) begin
-        first_page_q[progress_desc] <= progress_page;
-      end
-    end
-  end
+  typedef struct packed {
+    logic [PAGE_W-1:0] first_page;
+    logic [PAGE_W-1:0] last_page;
+    logic [LEN_W-1:0]  written;
+    logic              complete;
+    logic              error;
+    logic              error_tail;
+  } progress_t;
 
-  // progress, cleared when the descriptor is handed out
+  static_t init_word;
+  static_t static_read;
+  static_t static_last_q;
+  progress_t progress_word;
+  progress_t progress_read;
+  progress_t progress_last_q;
+  progress_t progress_seen;
+  logic [DESCS-1:0] written_q;
+  logic init_last_q;
+  logic [DESC_W-1:0] init_last_desc_q;
+  logic progress_last_valid_q;
+  logic [DESC_W-1:0] progress_last_desc_q;
+  logic init_hit;
+  logic progress_hit;
+
+  assign init_word = '{pages: init_pages, src: init_src, cls: init_cls};
+  assign progress_word = '{
+          first_page: progress_first_page,
+          last_page: progress_page,
+          written: progress_written,
+          complete: progress_tail,
+          error: progress_error,
+          error_tail: progress_error_tail
+      };
+
+  // The tables are read a cycle ahead for the entry that will head the ready queue, and a
+  // write in that cycle is forwarded because the RAM returns the old word. The enables are
+  // held low in reset, when the queue and the writer are not yet cleared.
+  phk_ram_1r1w #(
+      .WIDTH        ($bits(static_t)),
+      .DEPTH        (DESCS),
+      .FLOP_MAX_BITS(0)
+  ) u_static (
+      .clk    (clk),
+      .wr_en  (rst_n && init_valid),
+      .wr_addr(init_desc),
+      .wr_data(init_word),
+      .rd_en  (rst_n && lookup_next_valid),
+      .rd_addr(lookup_next_desc),
+      .rd_data(static_read)
+  );
+
+  phk_ram_1r1w #(
+      .WIDTH        ($bits(progress_t)),
+      .DEPTH        (DESCS),
+      .FLOP_MAX_BITS(0)
+  ) u_progress (
+      .clk    (clk),
+      .wr_en  (rst_n && progress_valid),
+      .wr_addr(progress_desc),
+      .wr_data(progress_word),
+      .rd_en  (rst_n && lookup_next_valid),
+      .rd_addr(lookup_next_desc),
+      .rd_data(progress_read)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int d = 0; d < DESCS; d++) begin
-        written_q[d] <= '0;
-      end
-      complete_q <= '0;
-      error_q <= '0;
-      error_tail_q <= '0;
+      init_last_q <= 1'b0;
+      progress_last_valid_q <= 1'b0;
+    end else begin
+      init_last_q <= init_valid;
+      progress_last_valid_q <= progress_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    init_last_desc_q <= init_desc;
+    static_last_q <= init_word;
+    progress_last_desc_q <= progress_desc;
+    progress_last_q <= progress_word;
+  end
+
+  assign init_hit = init_last_q && (init_last_desc_q == lookup_desc);
+  assign progress_hit = progress_last_valid_q && (progress_last_desc_q == lookup_desc);
+
+  // a descriptor handed out has no progress until its first flit is stored
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_q <= '0;
     end else begin
       if (progress_valid) begin
-        written_q[progress_desc] <= progress_written;
-        complete_q[progress_desc] <= progress_tail;
-        error_q[progress_desc] <= error_q[progress_desc] || progress_error;
-        error_tail_q[progress_desc] <= progress_error_tail;
+        written_q[progress_desc] <= 1'b1;
       end
       if (init_valid) begin
-        written_q[init_desc] <= '0;
-        complete_q[init_desc] <= 1'b0;
-        error_q[init_desc] <= 1'b0;
-        error_tail_q[init_desc] <= 1'b0;
+        written_q[init_desc] <= 1'b0;
       end
     end
   end
 
-  assign lookup_first_page = first_page_q[lookup_desc];
-  assign lookup_last_page = last_page_q[lookup_desc];
-  assign lookup_written = written_q[lookup_desc];
-  assign lookup_complete = complete_q[lookup_desc];
-  assign lookup_error = error_q[lookup_desc];
-  assign lookup_error_tail = error_tail_q[lookup_desc];
-  assign lookup_pages = pages_q[lookup_desc];
-  assign lookup_src = src_q[lookup_desc];
-  assign lookup_cls = cls_q[lookup_desc];
+  always_comb begin
+    progress_seen = progress_hit ? progress_last_q : progress_read;
+    if (!written_q[lookup_desc]) begin
+      progress_seen = '0;
+    end
+  end
+
+  assign lookup_first_page = progress_seen.first_page;
+  assign lookup_last_page = progress_seen.last_page;
+  assign lookup_written = progress_seen.written;
+  assign lookup_complete = progress_seen.complete;
+  assign lookup_error = progress_seen.error;
+  assign lookup_error_tail = progress_seen.error_tail;
+  assign lookup_pages = init_hit ? static_last_q.pages : static_read.pages;
+  assign lookup_src = init_hit ? static_last_q.src : static_read.src;
+  assign lookup_cls = init_hit ? static_last_q.cls : static_read.cls;
 
 endmodule

@@ -14,16 +14,22 @@ module phk_egress_landing
     output logic                         arrival_head,
     output logic           [   VC_W-1:0] arrival_vc,
     output landing_entry_t               arrival,
+    output payload_code_t                arrival_payload,
+    output payload_code_t                popped_payload,
     output logic                         ecc_corrected,
     output logic                         ecc_uncorrected,
     output logic                         hdr_repaired,
     output logic                         ram_corrected,
     output logic                         ram_uncorrected,
     output logic                         ram_repaired,
-    output logic           [   VC_W-1:0] ram_vc
+    output logic           [   VC_W-1:0] ram_vc,
+    output logic                         payload_corrected,
+    output logic                         payload_uncorrected,
+    output logic           [   VC_W-1:0] payload_vc
 );
 
   localparam int unsigned RAM_W = $bits(landing_word_t);
+  localparam int unsigned BUFFER_SLOTS = NUM_VCS * VC_DEPTH;
 
   ctrl_t ctrl;
   header_t hdr;
@@ -51,10 +57,10 @@ module phk_egress_landing
   logic ram_hdr_corrected;
   logic ram_hdr_repaired_raw;
   logic ram_hdr_failed;
-  logic [PAYLOAD_W-1:0] ram_payload_unused;
-  payload_code_t ram_payload_fixed;
-  logic ram_payload_single;
-  logic ram_payload_double;
+  logic [PAYLOAD_W-1:0] popped_data_unused;
+  payload_code_t popped_raw;
+  logic popped_single;
+  logic popped_double;
   logic [PAYLOAD_W-1:0] payload_data_unused;
   logic is_head;
 
@@ -67,6 +73,10 @@ module phk_egress_landing
   landing_entry_t front_third_q[NUM_VCS];
   logic read_valid_q;
   logic [VC_W-1:0] read_vc_q;
+  logic [NUM_VCS-1:0][SLOT_W-1:0] payload_write_q;
+  logic [NUM_VCS-1:0][SLOT_W-1:0] payload_read_q;
+  logic popped_q;
+  logic [VC_W-1:0] popped_vc_q;
 
   logic [NUM_VCS-1:0] arrive;
   logic [NUM_VCS-1:0] direct;
@@ -124,7 +134,6 @@ module phk_egress_landing
     arrival = '0;
     arrival.ctrl = ctrl;
     arrival.ctrl.poison = ctrl.poison || payload_double;
-    arrival.payload = payload_fixed;
     if (is_head) begin
       arrival.hdr   = hdr;
       arrival.pages = pages_for(hdr.len);
@@ -132,6 +141,7 @@ module phk_egress_landing
   end
 
   assign arrival_vc = from_router.vc;
+  assign arrival_payload = payload_fixed;
 
   // The landing buffer keeps two coded copies of the control and header fields, like the
   // router buffers, so a double error in one copy of a buffered head is still repaired.
@@ -143,11 +153,10 @@ module phk_egress_landing
   );
 
   always_comb begin
-    ram_word.ctrl_a  = ctrl_code;
-    ram_word.ctrl_b  = ctrl_code;
-    ram_word.hdr_a   = is_head ? hdr_fixed : '0;
-    ram_word.hdr_b   = is_head ? hdr_fixed : '0;
-    ram_word.payload = payload_fixed;
+    ram_word.ctrl_a = ctrl_code;
+    ram_word.ctrl_b = ctrl_code;
+    ram_word.hdr_a  = is_head ? hdr_fixed : '0;
+    ram_word.hdr_b  = is_head ? hdr_fixed : '0;
   end
 
   assign ecc_corrected = from_router.valid &&
@@ -199,7 +208,7 @@ module phk_egress_landing
 
   phk_ram_1r1w #(
       .WIDTH(RAM_W),
-      .DEPTH(NUM_VCS * VC_DEPTH)
+      .DEPTH(BUFFER_SLOTS)
   ) u_ram (
       .clk    (clk),
       .wr_en  (ram_write),
@@ -237,33 +246,67 @@ module phk_egress_landing
       .failed    (ram_hdr_failed)
   );
 
-  phk_secded_dec #(
-      .DATA_BITS(PAYLOAD_W)
-  ) u_ram_payload_dec (
-      .code      (ram_read_word.payload),
-      .data      (ram_payload_unused),
-      .code_fixed(ram_payload_fixed),
-      .single_err(ram_payload_single),
-      .double_err(ram_payload_double)
-  );
-
   always_comb begin
     ram_entry = '0;
     ram_entry.ctrl = ram_ctrl;
-    ram_entry.ctrl.poison = ram_ctrl.poison || ram_payload_double;
-    ram_entry.payload = ram_payload_fixed;
     if (ram_ctrl.ftype[0]) begin
       ram_entry.hdr   = ram_hdr;
       ram_entry.pages = pages_for(ram_hdr.len);
     end
   end
 
-  assign ram_corrected = read_valid_q &&
-      (ram_payload_single || ram_ctrl_corrected || ram_hdr_corrected);
-  assign ram_uncorrected = read_valid_q &&
-      (ram_payload_double || ram_ctrl_failed || ram_hdr_failed);
+  assign ram_corrected = read_valid_q && (ram_ctrl_corrected || ram_hdr_corrected);
+  assign ram_uncorrected = read_valid_q && (ram_ctrl_failed || ram_hdr_failed);
   assign ram_repaired = read_valid_q && (ram_ctrl_repaired || ram_hdr_repaired_raw);
   assign ram_vc = read_vc_q;
+
+  // Payloads of every landed flit, direct or not, wait here until the writer pops the
+  // flit, so the front registers hold side fields only. A popped payload is corrected on
+  // its way to the store. A double error is left in the word for the store read to find.
+  phk_ram_1r1w #(
+      .WIDTH(PAYLOAD_CODE_W),
+      .DEPTH(BUFFER_SLOTS)
+  ) u_payload_ram (
+      .clk    (clk),
+      .wr_en  (from_router.valid),
+      .wr_addr({from_router.vc, payload_write_q[from_router.vc]}),
+      .wr_data(payload_fixed),
+      .rd_en  (pop_valid),
+      .rd_addr({pop_vc, payload_read_q[pop_vc]}),
+      .rd_data(popped_raw)
+  );
+
+  phk_secded_dec #(
+      .DATA_BITS(PAYLOAD_W)
+  ) u_popped_dec (
+      .code      (popped_raw),
+      .data      (popped_data_unused),
+      .code_fixed(popped_payload),
+      .single_err(popped_single),
+      .double_err(popped_double)
+  );
+
+  assign payload_corrected = popped_q && popped_single;
+  assign payload_uncorrected = popped_q && popped_double;
+  assign payload_vc = popped_vc_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      payload_write_q <= '0;
+      payload_read_q <= '0;
+      popped_q <= 1'b0;
+      popped_vc_q <= '0;
+    end else begin
+      if (from_router.valid) begin
+        payload_write_q[from_router.vc] <= payload_write_q[from_router.vc] + 1'b1;
+      end
+      if (pop_valid) begin
+        payload_read_q[pop_vc] <= payload_read_q[pop_vc] + 1'b1;
+      end
+      popped_q <= pop_valid;
+      popped_vc_q <= pop_vc;
+    end
+  end
 
   // buffer pointers
   always_ff @(posedge clk) begin

@@ -13,21 +13,19 @@ package phk_egress_pkg;
   localparam int unsigned ACK_DEPTH = 8;
   localparam int unsigned BEAT_DEPTH = 4;
 
-  // flit as held in the landing buffers, corrected on arrival
+  // side fields of a landed flit, corrected on arrival; the payload stays in its own RAM
   typedef struct packed {
     ctrl_t             ctrl;
     header_t           hdr;
     logic [PAGE_W-1:0] pages;
-    payload_code_t     payload;
   } landing_entry_t;
 
-  // landing buffer word, with the header and control fields kept as two coded copies
+  // landing side word, with the header and control fields kept as two coded copies
   typedef struct packed {
-    ctrl_code_t    ctrl_a;
-    ctrl_code_t    ctrl_b;
-    header_code_t  hdr_a;
-    header_code_t  hdr_b;
-    payload_code_t payload;
+    ctrl_code_t   ctrl_a;
+    ctrl_code_t   ctrl_b;
+    header_code_t hdr_a;
+    header_code_t hdr_b;
   } landing_word_t;
 
   // a dropped entry is retired by the reader instead of sent

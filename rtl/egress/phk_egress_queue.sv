@@ -11,6 +11,8 @@ module phk_egress_queue #(
     input  logic [ PUSHES-1:0][WIDTH-1:0] push_data,
     input  logic                          pop,
     output logic [  WIDTH-1:0]            pop_data,
+    output logic                          next_valid,
+    output logic [  WIDTH-1:0]            next_data,
     output logic                          empty,
     output logic [COUNT_W-1:0]            count
 );
@@ -46,8 +48,20 @@ module phk_egress_queue #(
   assign read_enable = pop && !empty;
   assign second_pointer = read_pointer + 1'b1;
 
-  // The head is kept in its own register so the reader does not see the array mux.
+  // The head is kept in its own register so the reader does not see the array mux. Its
+  // next value is given out for tables that are read a cycle ahead.
   assign pop_data = head_q;
+
+  assign next_valid = (push_count != '0) || (count > COUNT_W'(read_enable));
+
+  always_comb begin
+    next_data = head_q;
+    if (read_enable) begin
+      next_data = (count == COUNT_W'(1)) ? first_pushed : entries[second_pointer];
+    end else if (empty) begin
+      next_data = first_pushed;
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < PUSHES; i++) begin
@@ -55,11 +69,7 @@ module phk_egress_queue #(
         entries[slot[i]] <= push_data[i];
       end
     end
-    if (read_enable) begin
-      head_q <= (count == COUNT_W'(1)) ? first_pushed : entries[second_pointer];
-    end else if (empty) begin
-      head_q <= first_pushed;
-    end
+    head_q <= next_data;
   end
 
   always_ff @(posedge clk) begin

@@ -20,7 +20,7 @@ module phk_egress_reader
     input  logic         [     CLASS_W-1:0] lookup_cls,
     input  logic                            progress_valid,
     input  logic         [      DESC_W-1:0] progress_desc,
-    input  logic                            progress_first,
+    input  logic         [      PAGE_W-1:0] progress_first_page,
     input  logic         [      PAGE_W-1:0] progress_page,
     input  logic         [       LEN_W-1:0] progress_written,
     input  logic                            progress_tail,
@@ -83,6 +83,7 @@ module phk_egress_reader
   logic [PAGE_W-1:0] first_page;
   logic [PAGE_W-1:0] last_page;
   logic [LEN_W-1:0] written;
+  logic [LEN_W-1:0] readable;
   logic complete;
   logic error;
   logic error_tail;
@@ -103,7 +104,7 @@ module phk_egress_reader
   // The writer's progress reaches the descriptor table a cycle late, so the fields of the
   // current packet are taken from the progress word whenever it names that packet.
   assign progress_current = progress_valid && (progress_desc == desc_q);
-  assign first_page = (progress_current && progress_first) ? progress_page : first_page_q;
+  assign first_page = progress_current ? progress_first_page : first_page_q;
   assign last_page = progress_current ? progress_page : last_page_q;
   assign written = progress_current ? progress_written : written_q;
   assign complete = progress_current ? progress_tail : complete_q;
@@ -122,7 +123,10 @@ module phk_egress_reader
   assign abandon_valid = skip && ack_room;
   assign abandon_desc = desc_q;
 
-  assign available = (index_q < written);
+  // The newest flit of a progress word is written to the store in that same cycle. A
+  // bypassed head is not read, so it counts at once.
+  assign readable = progress_current ? progress_written - 1'b1 : written_q;
+  assign available = (index_q < readable) || (no_read && (written != '0));
   assign is_last = complete && ((index_q + 1'b1) == written);
   assign page_start = (index_q[OFFSET_W-1:0] == '0);
   assign no_read = bypass_q && (index_q == '0);
@@ -204,7 +208,7 @@ module phk_egress_reader
       drop_q <= head.drop;
       reserved_q <= (head.desc >= DESC_W'(INORDER_DESCRIPTORS));
       desc_q <= head.desc;
-      first_page_q <= (progress_head && progress_first) ? progress_page : lookup_first_page;
+      first_page_q <= progress_head ? progress_first_page : lookup_first_page;
       last_page_q <= progress_head ? progress_page : lookup_last_page;
       written_q <= progress_head ? progress_written : lookup_written;
       complete_q <= progress_head ? progress_tail : lookup_complete;

@@ -21,12 +21,13 @@ module phk_egress_writer
     output logic                              link_valid,
     output logic           [      PAGE_W-1:0] link_from,
     output logic           [      PAGE_W-1:0] link_to,
+    input  payload_code_t                     popped_payload,
     output logic                              store_write,
     output logic           [STORE_ADDR_W-1:0] store_addr,
     output payload_code_t                     store_data,
     output logic                              progress_valid,
     output logic           [      DESC_W-1:0] progress_desc,
-    output logic                              progress_first,
+    output logic           [      PAGE_W-1:0] progress_first_page,
     output logic           [      PAGE_W-1:0] progress_page,
     output logic           [       LEN_W-1:0] progress_written,
     output logic                              progress_tail,
@@ -48,6 +49,8 @@ module phk_egress_writer
   logic [NUM_VCS-1:0] page_start_q;
   logic [NUM_VCS-1:0] next_store_q;
   logic [NUM_VCS-1:0][DESC_W-1:0] next_desc_q;
+  logic [NUM_VCS-1:0][PAGE_W-1:0] first_page_q;
+  logic [NUM_VCS-1:0] error_seen_q;
 
   logic [NUM_VCS-1:0] request;
   logic [NUM_VCS-1:0] grant;
@@ -61,6 +64,9 @@ module phk_egress_writer
   logic [PAGE_W-1:0] page;
   logic [LEN_W-1:0] index;
   logic [DESC_W-1:0] write_desc;
+  logic is_first;
+  logic [PAGE_W-1:0] first_page;
+  logic error_seen;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -106,13 +112,28 @@ module phk_egress_writer
   assign link_from = page_q[pop_vc];
   assign link_to = free_page;
 
-  // store write
-  assign store_write = stored;
-  assign store_addr = {page, index[OFFSET_W-1:0]};
-  assign store_data = flit.payload;
+  // The payload comes out of the landing RAM a cycle after the pop, so the store is
+  // written then, in the same cycle as the progress word. The reader keeps off the newest
+  // flit of that word for one cycle.
+  assign store_data = popped_payload;
 
-  // progress reaches the descriptor table and the reader a cycle after the store write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_write <= 1'b0;
+    end else begin
+      store_write <= stored;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    store_addr <= {page, index[OFFSET_W-1:0]};
+  end
+
+  // progress, with the packet's first page and error so far for the descriptor table
   assign write_desc = desc_q[pop_vc];
+  assign is_first   = (index == '0);
+  assign first_page = is_first ? page : first_page_q[pop_vc];
+  assign error_seen = (!is_first && error_seen_q[pop_vc]) || flit.ctrl.poison || flit.ctrl.error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,11 +145,11 @@ module phk_egress_writer
 
   always_ff @(posedge clk) begin
     progress_desc <= write_desc;
-    progress_first <= (index == '0);
+    progress_first_page <= first_page;
     progress_page <= page;
     progress_written <= index + 1'b1;
     progress_tail <= is_tail;
-    progress_error <= flit.ctrl.poison || flit.ctrl.error;
+    progress_error <= error_seen;
     progress_error_tail <= is_tail && flit.ctrl.error;
   end
 
@@ -143,6 +164,8 @@ module phk_egress_writer
       next_valid_q <= '0;
       next_store_q <= '0;
       next_desc_q <= '0;
+      first_page_q <= '0;
+      error_seen_q <= '0;
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
         if (abandon_valid && (state_q[v] == VC_STORE) && (desc_q[v] == abandon_desc)) begin
@@ -155,8 +178,10 @@ module phk_egress_writer
       if (pop_valid) begin
         index_q[pop_vc] <= index + 1'b1;
         page_start_q[pop_vc] <= (index[OFFSET_W-1:0] == OFFSET_W'(PAGE_FLITS - 1));
+        error_seen_q[pop_vc] <= error_seen;
         if (stored) begin
           page_q[pop_vc] <= page;
+          first_page_q[pop_vc] <= first_page;
         end
         if (is_tail) begin
           index_q[pop_vc] <= '0;
