@@ -1,0 +1,39 @@
+# Register inputs of the tile grouped by the unit that holds them. The units keep
+# their own modules in synthesis, so pin names start with the instance path.
+set tile_units { ingress admit router egress ack_router stats }
+
+proc unit_of { name } {
+  if { [regexp {^u_node[./]u_([a-z_]+)[./]} $name -> unit] } {
+    return $unit
+  }
+  return ""
+}
+
+proc stage_endpoints { } {
+  global tile_units
+  set groups [dict create]
+  foreach unit $tile_units {
+    dict set groups $unit {}
+  }
+  dict set groups "other" {}
+  foreach pin [all_registers -data_pins] {
+    set unit [unit_of [get_full_name $pin]]
+    if { [dict exists $groups $unit] } {
+      dict lappend groups $unit $pin
+    } else {
+      dict lappend groups "other" $pin
+    }
+  }
+  dict lappend groups "outputs" {*}[all_outputs]
+  return $groups
+}
+
+proc stage_startpoints { } {
+  set macro_outputs [get_pins -quiet -of_objects \
+    [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"] -filter "direction == output"]
+  return [list \
+    "link inputs"      [get_ports -quiet {link_in_valid* link_in_vc* link_in_flit*}] \
+    "line-card inputs" [get_ports -quiet {s_axis_* m_axis_tready}] \
+    "ram read data"    $macro_outputs \
+    "flops"            [all_registers -clock_pins -edge_triggered]]
+}
