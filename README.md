@@ -62,7 +62,7 @@ CI (`.ci/run`) also runs the mutants of the units whose rows have been run so fa
 | `make model` | the Murphi models through rumur (installs it with apt if missing) |
 | `make formal` | SymbiYosys bounded proofs on a one-class, two-VC, two-deep router |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the design |
-| `make synth BLOCK=router` | ASAP7 synthesis and slow-corner timing of one block through OpenROAD-flow-scripts in `$FLOW_HOME` |
+| `make synth BLOCK=router` | ASAP7 synthesis and slow-corner timing of one block (`router`, `egress` or the tile, `node`) through OpenROAD-flow-scripts in `$FLOW_HOME` |
 | `make pnr BLOCK=router` | place and route of one block |
 
 ## Measured results
@@ -80,7 +80,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | not measured yet | `make test8` |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds) | `make test` |
 | Router synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +61 ps before placement, 177,843 cells, 19,389 flops, 35 macros | `make synth BLOCK=router` |
-| Egress synthesis, ASAP7 slow corner | no negative slack | +199 ps before placement | `make synth BLOCK=egress` |
+| Egress synthesis, ASAP7 slow corner, 8x8 sizes | at most 80,000 cells and 10,000 flops, 250 ps of setup slack in every path group | 67,524 cells (53 macros), 8,222 flops, +339 ps before placement | `make synth BLOCK=egress` |
 | Router bounded proofs (one class, two VCs, two-deep buffers) | no loss, duplication or interleaving within a VC | 6 of 6 tasks pass at depths 10 to 13 | `make formal` |
 | Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean | `make model` |
 
@@ -98,7 +98,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - No coverage target exists yet.
 - The router is 177,843 cells and 19,389 flops at synthesis, about 2.5 times the plan's budget for a whole tile, mostly the per-slot side fields held in flops. Per-tile place and route is not feasible on this machine until that is reduced.
 - The worst router paths (age level through the first allocation iteration into the class pointers and credit counters) have 61 to 78 ps of slack before placement and will probably fail after it.
-- The egress has -25 ps of hold from the link VC input to the landing RAM address before placement.
+- The egress has -25 ps of hold from the link VC input to the landing payload RAM address before placement.
 - No place and route has reached routing, and no gate-level simulation has been run.
 - The formal proofs are bounded at depths 10 to 13. Unbounded proof did not converge, and the loss of the last flit on a VC is checked only in simulation.
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit.
@@ -106,5 +106,5 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - The top-level bench does not yet compare good-packet throughput with and without malformed frames, does not check that packets retired in one discard are consecutive within a flow, and lacks the trickling sink, two-acknowledger and far-source hot-spot cases of the review table.
 - The router corrects a single error in the copy of a field it does not use without counting it, and header errors that arise inside its buffer are corrected at the output without being counted.
-- Double-bit errors inside the egress store are decoded but are not injected by any test.
+- Double-bit errors inside the egress store and the landing payload RAM are decoded but are not injected by any test.
 - The 4x4 top-level bench takes about 6.5 minutes to build on 8 cores.
