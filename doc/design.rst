@@ -232,7 +232,10 @@ reserved head's decision is seen through the forwarded write and, two or more
 cycles before, through the RAM. An unreserved head that breaks the rule still
 moves its flow's expected number past its own. The reserved slot table stays
 in flops because the append of every in-order head checks the slot of its own
-source.
+source. The cycle-level ordering model still reads the expected number in the
+decision cycle, so the read a cycle ahead is checked by the egress tests
+(``reserved_after_append`` sweeps the reserved decision across the cycles
+after its predecessor's append) and not by the model.
 
 Store
 ~~~~~

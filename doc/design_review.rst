@@ -29,8 +29,10 @@ The last column names the test or run that covers each row, and says where it ha
      - All head decisions of an egress pass one stage, one per cycle, with the
        expected-number and slot tables forwarded, and the slot is checked after
        every append, retirement and slot write.
-     - egress ``predecessor_meets_reserved`` (offsets -1, 0 and +1 required)
-       and ``release_beside_decision``, and the cycle-level model
+     - egress ``predecessor_meets_reserved`` (offsets -1, 0 and +1 required),
+       ``reserved_after_append`` (reserved decision one and two cycles after
+       the append, which reach the forwarded write and the expected number
+       RAM) and ``release_beside_decision``, and the cycle-level model
        ``order_pipe`` (``make model``)
    * - DR-2
      - A 288-flit in-order head needs 72 free pages at a busy port that drains.
