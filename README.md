@@ -108,3 +108,6 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The router corrects a single error in the copy of a field it does not use without counting it, and header errors that arise inside its buffer are corrected at the output without being counted.
 - Double-bit errors inside the egress store and the landing payload RAM are decoded but are not injected by any test.
 - The 4x4 top-level bench takes about 6.5 minutes to build on 8 cores.
+- The 4x4 top-level suite has not been run since the egress moved its landing payloads, descriptor fields and expected numbers into RAMs. Its build did not finish within the time available on a loaded machine, so only the egress bench (37 tests) covers that change.
+- Tile synthesis (`make synth BLOCK=node`) is configured but has not been run to completion, so there are no mapped tile figures or tile paths. A generic yosys count of the tile with the current router gives about 350,000 gates and 37,000 flops, well above the tile budget of 200,000 cells (`syn/results.rst`).
+- The cycle-level ordering model reads the egress expected number in the decision cycle, while the RTL reads it a cycle ahead from RAM with forwarding. The read ahead is covered by the egress tests only.
