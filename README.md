@@ -62,7 +62,7 @@ CI (`.ci/run`) also runs the mutants of the units whose rows have been run so fa
 | `make model` | the Murphi models through rumur (installs it with apt if missing) |
 | `make formal` | SymbiYosys bounded proofs on a one-class, two-VC, two-deep router |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the design |
-| `make synth BLOCK=router` | ASAP7 synthesis and slow-corner timing of one block through OpenROAD-flow-scripts in `$FLOW_HOME` |
+| `make synth BLOCK=router` | ASAP7 synthesis and slow-corner timing of one block (`router`, `egress` or the tile, `node`) through OpenROAD-flow-scripts in `$FLOW_HOME` |
 | `make pnr BLOCK=router` | place and route of one block |
 
 ## Measured results
@@ -81,6 +81,8 @@ The figures below were measured by the make target named beside each. Targets ar
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds) | `make test` |
 | Router synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +135 ps before placement, 98,080 cells, 6,824 flops, 40 macros | `make synth BLOCK=router` |
 | Egress synthesis, ASAP7 slow corner | no negative slack | +199 ps before placement | `make synth BLOCK=egress` |
+| Router synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +61 ps before placement, 177,843 cells, 19,389 flops, 35 macros | `make synth BLOCK=router` |
+| Egress synthesis, ASAP7 slow corner, 8x8 sizes | at most 80,000 cells and 10,000 flops, 250 ps of setup slack in every path group | 67,524 cells (53 macros), 8,222 flops, +339 ps before placement | `make synth BLOCK=egress` |
 | Router bounded proofs (one class, two VCs, two-deep buffers) | no loss, duplication or interleaving within a VC | 6 of 6 tasks pass at depths 10 to 13 | `make formal` |
 | Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean | `make model` |
 
@@ -99,6 +101,9 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The router is 98,080 cells at synthesis (6,824 flops, 40 macros), above its target of 90,000 cells. Per-tile place and route has not been tried at this size.
 - The worst router paths (the route of an arriving head, through its check and the first allocation iteration, into the class pointers and output credit counters) have 135 to 138 ps of slack before placement, short of the 250 ps target, and will probably fail after it.
 - The egress has -25 ps of hold from the link VC input to the landing RAM address before placement.
+- The router is 177,843 cells and 19,389 flops at synthesis, about 2.5 times the plan's budget for a whole tile, mostly the per-slot side fields held in flops. Per-tile place and route is not feasible on this machine until that is reduced.
+- The worst router paths (age level through the first allocation iteration into the class pointers and credit counters) have 61 to 78 ps of slack before placement and will probably fail after it.
+- The egress has -25 ps of hold from the link VC input to the landing payload RAM address before placement.
 - No place and route has reached routing, and no gate-level simulation has been run.
 - The formal proofs are bounded at depths 10 to 13. Unbounded proof did not converge, and the loss of the last flit on a VC is checked only in simulation.
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit.
@@ -106,5 +111,8 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - The top-level bench does not yet compare good-packet throughput with and without malformed frames, does not check that packets retired in one discard are consecutive within a flow, and lacks the trickling sink, two-acknowledger and far-source hot-spot cases of the review table.
 - The router corrects a single error in the copy of a field it does not use without counting it, and header errors that arise inside its buffer are corrected at the output without being counted.
-- Double-bit errors inside the egress store are decoded but are not injected by any test.
+- Double-bit errors inside the egress store and the landing payload RAM are decoded but are not injected by any test.
 - The 4x4 top-level bench takes about 6.5 minutes to build on 8 cores.
+- The 4x4 top-level suite has not been run since the egress moved its landing payloads, descriptor fields and expected numbers into RAMs. Its build did not finish within the time available on a loaded machine, so only the egress bench (37 tests) covers that change.
+- Tile synthesis (`make synth BLOCK=node`) is configured but has not been run to completion, so there are no mapped tile figures or tile paths. A generic yosys count of the tile with the current router gives about 350,000 gates and 37,000 flops, well above the tile budget of 200,000 cells (`syn/results.rst`).
+- The cycle-level ordering model reads the egress expected number in the decision cycle, while the RTL reads it a cycle ahead from RAM with forwarding. The read ahead is covered by the egress tests only.
