@@ -295,6 +295,18 @@ returns the reservation when a reserved packet has been delivered or retired.
 When both fall together they travel as one message. Every message names the
 acknowledging node, the class and the mode of the packet.
 
+An acknowledgement that the source does not expect can only come from a fault
+of the destination or of the acknowledgement mesh. A sequenced part is
+unexpected when no packet of the named flow is outstanding in the named mode,
+or the mode is not one of the three. A release is unexpected when the source
+holds no reservation at the acknowledging node. The admission unit leaves its
+tables unchanged for the unexpected part, applies any expected part, and
+reports ``PROTOCOL``. Other flows and destinations are not affected. The
+outcome is not specified when the unexpected acknowledgement reaches the
+admission unit in the same cycle as, or one cycle after, the head of a packet
+of the same flow and mode (for a release, of a reserved packet to the same
+destination) is accepted from the ingress, because the two meet in the tables.
+
 Reorder store
 ~~~~~~~~~~~~~
 
@@ -575,6 +587,10 @@ those of the destination port at the egress node.
      - must never occur, outcome not specified
      - none
      - ``PROTOCOL``
+   * - unexpected acknowledgement at the source
+     - must never occur, ignored as described under Acknowledgements
+     - none
+     - ``PROTOCOL``
 
 An ECC event is counted at the node that finds it, once per flit. An error in
 a control or header copy held in a router buffer is found when that router
@@ -748,7 +764,9 @@ Kind  Name                    Event                                Detail
 13    ``STALL``               port entered discard by a stall      as kind 11, for the interrupted packet
 14    ``PORT_DISABLED``       frame or packet dropped at a         as kind 1 at the ingress, as kind 11
                               disabled port                        at the egress
-15    ``PROTOCOL``            unreserved head out of sequence      as kind 11
+15    ``PROTOCOL``            unreserved head out of sequence at   as kind 11 at the egress, see below at
+                              the egress, or unexpected            the source
+                              acknowledgement at the source
 ====  ======================  ===================================  ==========================================
 
 The head-check details repeat TUSER bits of the frame's first beat. The beat
@@ -758,7 +776,10 @@ the ECC details, place 0 to 4 is the router input port (local, east, west,
 north, south), place 5 the egress landing buffer and place 6 the egress store,
 where the VC field is 0. In the egress details, bits ``[3:0]`` are not
 specified, and a ``STALL`` event with no interrupted packet has source and
-class zero. Other unused detail bits are zero.
+class zero. A ``PROTOCOL`` event at the source carries the acknowledging node
+in ``[15:8]``, the class in ``[7:4]``, the sequenced and release bits of the
+message in ``[3]`` and ``[2]`` and its mode in ``[1:0]``. Other unused detail
+bits are zero.
 
 ``EGRESS_DROP`` is raised for every packet retired without delivery at an
 enabled port, whether it ended with an error tail or was discarded.

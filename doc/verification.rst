@@ -51,7 +51,8 @@ a minute.
      - ``phk_admit`` with an ingress driver and a modelled acknowledgement
        source
      - mode rules, sequence numbers, outstanding counts, reservation state,
-       waits and acknowledgements from several nodes
+       waits and acknowledgements from several nodes, and unexpected
+       acknowledgements reported as ``PROTOCOL`` without changing any flow
    * - ``ack``
      - a mesh of ``phk_ack_router`` instances
      - every message delivered once to its destination on its XY path, with

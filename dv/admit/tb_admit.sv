@@ -8,6 +8,8 @@ module tb_admit;
   localparam int unsigned NODE_ID = 5;
   localparam int unsigned ORDERED_MAX = 255;
   localparam int unsigned WATCHDOG = 2000000;
+  // acknowledgement driven at one edge, registered, then reported
+  localparam int unsigned REPORT_DELAY = 3;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -78,7 +80,8 @@ module tb_admit;
   int unsigned gap_percent;
   int unsigned both_percent;
   int unsigned error_percent;
-  int unsigned dest_choice   [$];
+  int unsigned illegal_percent;
+  int unsigned dest_choice     [$];
   int unsigned class_limit;
 
   task automatic fail(string reason);
@@ -98,6 +101,7 @@ module tb_admit;
     gap_percent = 10;
     both_percent = 30;
     error_percent = 2;
+    illegal_percent = 0;
     class_limit = NUM_CLASSES;
     for (int node = 0; node < NODES; node++) dest_choice.push_back(node);
     case (test_name)
@@ -145,6 +149,10 @@ module tb_admit;
         max_len = 200;
         num_packets = 800;
       end
+      "illegal_acks": begin
+        num_packets = 10000;
+        illegal_percent = 20;
+      end
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
   end
@@ -171,20 +179,31 @@ module tb_admit;
   bit           model_waited;
   int unsigned  cycle;
   int unsigned  idle_cycles;
-  inject_flit_t expected_flit    [      $];
-  int unsigned  expected_vc      [      $];
-  int unsigned  buffer_count     [NUM_VCS];
-  pending_ack_t pending          [      $];
-  int unsigned  last_due         [  NODES] [NUM_CLASSES];
-  int unsigned  expect_sent      [      3];
+  inject_flit_t expected_flit        [      $];
+  int unsigned  expected_vc          [      $];
+  int unsigned  buffer_count         [NUM_VCS];
+  pending_ack_t pending              [      $];
+  int unsigned  last_due             [  NODES] [NUM_CLASSES];
+  int unsigned  expect_sent          [      3];
   int unsigned  expect_waits;
-  int unsigned  seen_sent        [      3];
+  int unsigned  seen_sent            [      3];
   int unsigned  seen_waits;
   int unsigned  waited_then_sent;
   int unsigned  ack_switches;
   int unsigned  limit_waits;
   int           last_acker;
   int unsigned  last_ack_cycle;
+
+  // unexpected acknowledgements driven on purpose and the reports they must raise
+  report_t      reports              [      $];
+  bit           ack_illegal;
+  bit           presenting_head;
+  int unsigned  presenting_dest;
+  int unsigned  presenting_cls;
+  int           illegal_release_dest;
+  int unsigned  illegal_sent;
+  int unsigned  illegal_kinds        [      3];
+  int unsigned  release_meets;
 
   initial begin
     rst_n = 1'b0;
@@ -257,6 +276,37 @@ module tb_admit;
     return pkt;
   endfunction
 
+  // A head presented in the cycle of the acknowledgement meets it in the admission tables,
+  // so its flow and destination are never picked.
+  function automatic bit make_illegal_ack(output ack_msg_t msg);
+    ack_kind_e kind;
+    kind = ack_kind_e'($urandom_range(3, 1));
+    msg  = '0;
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      int unsigned dest;
+      int unsigned cls;
+      mode_e mode;
+      bit sequenced_bad;
+      bit release_bad;
+      dest = $urandom_range(NODES - 1);
+      cls = $urandom_range(NUM_CLASSES - 1);
+      mode = (kind == ACK_SEQUENCED) ? mode_e'($urandom_range(2)) : MODE_RESERVED;
+      sequenced_bad = (model.outstanding(dest, cls, mode) == 0) &&
+          !(presenting_head && presenting_dest == dest && presenting_cls == cls);
+      release_bad = !model.held[dest] && !(presenting_head && presenting_dest == dest);
+      if ((kind == ACK_SEQUENCED && sequenced_bad) || (kind == ACK_RELEASE && release_bad)
+          || (kind == ACK_BOTH && sequenced_bad && release_bad)) begin
+        msg.dest  = NODE_W'(NODE_ID);
+        msg.acker = NODE_W'(dest);
+        msg.cls   = CLASS_W'(cls);
+        msg.mode  = mode;
+        msg.kind  = kind;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // the egress answers in sequence order per flow, releases follow their sequenced ack
   task automatic schedule_acks(int unsigned dest, int unsigned cls, decision_e decision);
     pending_ack_t entry;
@@ -315,6 +365,13 @@ module tb_admit;
       limit_waits = 0;
       last_acker = -1;
       last_ack_cycle = 0;
+      reports.delete();
+      ack_illegal = 1'b0;
+      presenting_head = 1'b0;
+      illegal_release_dest = -1;
+      illegal_sent = 0;
+      foreach (illegal_kinds[kind]) illegal_kinds[kind] = 0;
+      release_meets = 0;
       if (inject.ready) fail("inject ready during reset");
     end else begin
       cycle++;
@@ -324,7 +381,24 @@ module tb_admit;
       seen_sent[0] += int'(stat.inc[CNT_OPEN_SENT]);
       seen_sent[1] += int'(stat.inc[CNT_ORDERED_SENT]);
       seen_sent[2] += int'(stat.inc[CNT_RESERVED_SENT]);
-      if (stat.err.valid) fail($sformatf("error event %s", stat.err.kind.name()));
+      if (stat.err.valid) begin
+        if (reports.size() == 0 || reports[0].due != cycle) begin
+          fail($sformatf("error event %s detail %04h", stat.err.kind.name(), stat.err.detail));
+        end
+        if (stat.err.kind != ERR_PROTOCOL || stat.err.detail != reports[0].detail) begin
+          fail($sformatf(
+               "error event %s detail %04h, expected PROTOCOL detail %04h",
+               stat.err.kind.name(),
+               stat.err.detail,
+               reports[0].detail
+               ));
+        end
+        void'(reports.pop_front());
+      end
+      if (reports.size() != 0 && reports[0].due <= cycle) begin
+        fail($sformatf(
+             "unexpected acknowledgement with detail %04h was not reported", reports[0].detail));
+      end
 
       // the flit accepted one cycle earlier must be on the link now
       if (link.valid) begin
@@ -394,6 +468,10 @@ module tb_admit;
             expected_flit.push_back(want);
             expected_vc.push_back(model.vc_of(decision, cls));
             if (decision != DECIDE_OPEN && model_waited) waited_then_sent++;
+            if (decision == DECIDE_RESERVED && ack.valid && ack_illegal && ack.msg.kind[1]
+                && int'(ack.msg.acker) != dest) begin
+              release_meets++;
+            end
             if (decision == DECIDE_OPEN && model_waited) fail("model sent a waited packet open");
             model.send_head(dest, cls, decision);
             model.credits[model.vc_of(decision, cls)]--;
@@ -426,9 +504,9 @@ module tb_admit;
       end
 
       // acknowledgements and credits of this cycle
-      if (ack.valid) begin
+      if (ack.valid && !ack.ready) fail("acknowledgement refused");
+      if (ack.valid && !ack_illegal) begin
         string problem;
-        if (!ack.ready) fail("acknowledgement refused");
         problem = model.take_ack(int'(ack.msg.acker), int'(ack.msg.cls), ack.msg.mode,
                                  ack.msg.kind[0], ack.msg.kind[1]);
         if (problem != "") fail($sformatf("testbench sent a bad acknowledgement: %s", problem));
@@ -451,11 +529,20 @@ module tb_admit;
         flit_index = 0;
         packets_made++;
       end
+      presenting_head = 1'b0;
       if (inject.valid && !inject.ready) begin
         inject.valid <= 1'b1;
+        presenting_head = inject.flit.ctrl.ftype[0];
+        presenting_dest = int'(inject.flit.hdr.dest);
+        presenting_cls  = int'(inject.flit.hdr.cls);
       end else if (have_packet && $urandom_range(99) >= gap_percent) begin
+        inject_flit_t flit;
+        flit = make_flit(current, flit_index);
         inject.valid <= 1'b1;
-        inject.flit  <= make_flit(current, flit_index);
+        inject.flit  <= flit;
+        presenting_head = flit.ctrl.ftype[0];
+        presenting_dest = int'(flit.hdr.dest);
+        presenting_cls  = int'(flit.hdr.cls);
       end else begin
         inject.valid <= 1'b0;
       end
@@ -479,6 +566,7 @@ module tb_admit;
 
       // egress acknowledgements, one per cycle, earliest due first
       ack.valid <= 1'b0;
+      ack_illegal = 1'b0;
       begin
         int chosen;
         chosen = -1;
@@ -498,12 +586,24 @@ module tb_admit;
           ack.valid <= 1'b1;
           ack.msg   <= msg;
           pending.delete(chosen);
+        end else if ($urandom_range(99) < illegal_percent) begin
+          ack_msg_t msg;
+          if (make_illegal_ack(msg)) begin
+            ack.valid <= 1'b1;
+            ack.msg   <= msg;
+            ack_illegal = 1'b1;
+            illegal_sent++;
+            illegal_kinds[int'(msg.kind)-1]++;
+            reports.push_back(
+                '{due: cycle + REPORT_DELAY,
+                detail: {8'(msg.acker), 4'(msg.cls), msg.kind[0], msg.kind[1], 2'(msg.mode)}});
+          end
         end
       end
 
       // end of test
       if (packets_made == num_packets && !have_packet && !inject.valid && pending.size() == 0
-          && model.idle() && !link.valid && !ack.valid) begin
+          && reports.size() == 0 && model.idle() && !link.valid && !ack.valid) begin
         idle_cycles++;
       end else begin
         idle_cycles = 0;
@@ -531,11 +631,24 @@ module tb_admit;
         if (test_name == "two_destinations" && ack_switches < 100) begin
           fail("acknowledgements from the two destinations rarely met");
         end
+        if (illegal_percent != 0 && (illegal_kinds[0] < 50 || illegal_kinds[1] < 50
+                                     || illegal_kinds[2] < 50 || release_meets < 20)) begin
+          fail($sformatf(
+               "unexpected acknowledgements %0d/%0d/%0d and releases meeting a reserved head %0d",
+               illegal_kinds[0],
+               illegal_kinds[1],
+               illegal_kinds[2],
+               release_meets
+               ));
+        end
         $display("%0d packets in %0d cycles: open %0d, ordered %0d, reserved %0d, waits %0d",
                  num_packets, cycle, expect_sent[0], expect_sent[1], expect_sent[2], expect_waits);
         $display("waited then sent %0d, adjacent acknowledgements from two nodes %0d",
                  waited_then_sent, ack_switches);
         $display("cycles waiting on the ordered count limit %0d", limit_waits);
+        $display(
+            "unexpected acknowledgements %0d (sequenced %0d, release %0d, both %0d), %0d releases met a reserved head",
+            illegal_sent, illegal_kinds[0], illegal_kinds[1], illegal_kinds[2], release_meets);
         $display("TEST PASSED");
         $finish;
       end

@@ -59,6 +59,14 @@ package tb_admit_pkg;
       return DECIDE_WAIT;
     endfunction
 
+    function int unsigned outstanding(int dest, int cls, mode_e mode);
+      case (mode)
+        MODE_OPEN: return open_count[dest][cls];
+        MODE_ORDERED: return ordered_count[dest][cls];
+        default: return reserved_count[dest][cls];
+      endcase
+    endfunction
+
     function int unsigned vc_of(decision_e decision, int cls);
       return (decision == DECIDE_ORDERED) ? 2 * cls + 1 : 2 * cls;
     endfunction
@@ -128,6 +136,12 @@ package tb_admit_pkg;
     int unsigned len;
     bit          error_tail;
   } packet_t;
+
+  // protocol error that an unexpected acknowledgement must raise
+  typedef struct {
+    int unsigned         due;
+    logic [DETAIL_W-1:0] detail;
+  } report_t;
 
   // acknowledgement that an egress will send back
   typedef struct {

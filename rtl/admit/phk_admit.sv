@@ -376,9 +376,15 @@ module phk_admit
 
       stat.err <= '0;
       if ((count_underflow != '0) || (release_unheld != '0)) begin
-        stat.err.valid  <= 1'b1;
-        stat.err.kind   <= ERR_PROTOCOL;
-        stat.err.detail <= DETAIL_W'({ack_sequenced, ack_release, ack_mode, ack_flow});
+        stat.err.valid <= 1'b1;
+        stat.err.kind <= ERR_PROTOCOL;
+        stat.err.detail <= DETAIL_W'({
+          8'(ack_flow[FLOW_W-1:CLASS_W]),
+          4'(ack_flow[CLASS_W-1:0]),
+          ack_sequenced,
+          ack_release,
+          ack_mode
+        });
       end
     end
   end

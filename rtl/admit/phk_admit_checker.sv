@@ -4,22 +4,24 @@ module phk_admit_checker
     parameter int unsigned MESH_X = 4,
     parameter int unsigned MESH_Y = 4
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic     [NODE_W-1:0] node_id,
-    input logic                  inject_valid,
-    input logic                  inject_ready,
-    input logic                  link_valid,
-    input logic     [  VC_W-1:0] link_vc,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic      [NODE_W-1:0] node_id,
+    input logic                   inject_valid,
+    input logic                   inject_ready,
+    input logic                   link_valid,
+    input logic      [  VC_W-1:0] link_vc,
     // verilator lint_off UNUSEDSIGNAL
     // only the control and header copies are checked here
-    input flit_t                 link_flit,
+    input flit_t                  link_flit,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                  credit_valid,
-    input logic     [  VC_W-1:0] credit_vc,
-    input logic                  ack_valid,
-    input logic                  ack_ready,
-    input ack_msg_t              ack_msg
+    input logic                   credit_valid,
+    input logic      [  VC_W-1:0] credit_vc,
+    input logic                   ack_valid,
+    input logic                   ack_ready,
+    input ack_msg_t               ack_msg,
+    input logic                   err_valid,
+    input err_kind_e              err_kind
 );
 
   localparam int unsigned NODES = MESH_X * MESH_Y;
@@ -100,14 +102,46 @@ module phk_admit_checker
     end
   end
 
-  logic ack_unexpected;
-  logic release_unexpected;
+  // unexpected acknowledgements
+  logic               ack_known_mode;
+  logic               sequenced_unexpected;
+  logic               release_unexpected;
+  logic               sequenced_unexpected_q;
+  logic               release_unexpected_q;
+  logic  [FLOW_W-1:0] ack_flow_q;
+  mode_e              ack_mode_q;
+  logic               sequenced_report;
+  logic               release_report;
 
-  assign ack_unexpected = ack_valid && ack_msg.kind[0]
-      && (ack_msg.mode == MODE_OPEN || ack_msg.mode == MODE_ORDERED
-          || ack_msg.mode == MODE_RESERVED)
-      && (outstanding[ack_flow][int'(ack_msg.mode)] == 0);
-  assign release_unexpected = ack_valid && ack_msg.kind[1] && !held[ack_flow[FLOW_W-1:CLASS_W]];
+  assign ack_known_mode = (ack_msg.mode == MODE_OPEN) || (ack_msg.mode == MODE_ORDERED)
+      || (ack_msg.mode == MODE_RESERVED);
+
+  // A head on the link in the cycle of the acknowledgement or the next one meets it in the
+  // admission tables, so that case is left out.
+  assign sequenced_unexpected = ack_valid && ack_msg.kind[0]
+      && (!ack_known_mode || (outstanding[ack_flow][int'(ack_msg.mode)] == 0))
+      && !(link_head && (link_flow == ack_flow) && (link_hdr.mode == ack_msg.mode));
+  assign release_unexpected = ack_valid && ack_msg.kind[1] && !held[ack_flow[FLOW_W-1:CLASS_W]]
+      && !(link_head && (link_hdr.mode == MODE_RESERVED)
+           && (link_flow[FLOW_W-1:CLASS_W] == ack_flow[FLOW_W-1:CLASS_W]));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sequenced_unexpected_q <= 1'b0;
+      release_unexpected_q   <= 1'b0;
+    end else begin
+      sequenced_unexpected_q <= sequenced_unexpected;
+      release_unexpected_q   <= release_unexpected;
+    end
+    ack_flow_q <= ack_flow;
+    ack_mode_q <= ack_msg.mode;
+  end
+
+  assign sequenced_report = sequenced_unexpected_q
+      && !(link_head && (link_flow == ack_flow_q) && (link_hdr.mode == ack_mode_q));
+  assign release_report = release_unexpected_q
+      && !(link_head && (link_hdr.mode == MODE_RESERVED)
+           && (link_flow[FLOW_W-1:CLASS_W] == ack_flow_q[FLOW_W-1:CLASS_W]));
 
   // link credits
   assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> credit[link_vc] != 0)
@@ -150,11 +184,15 @@ module phk_admit_checker
       link_head && link_hdr.mode == MODE_RESERVED |-> !held[link_hdr.dest[DEST_W-1:0]])
   else $error("phk_admit: second reservation at one destination");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !ack_unexpected)
-  else $error("phk_admit: acknowledgement for a flow with nothing outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sequenced_report || release_report |=> err_valid && err_kind == ERR_PROTOCOL)
+  else $error("phk_admit: unexpected acknowledgement not reported");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !release_unexpected)
-  else $error("phk_admit: release of a reservation not held");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_valid && err_kind == ERR_PROTOCOL |-> $past(
+      sequenced_report || release_report
+  ))
+  else $error("phk_admit: protocol error reported for an expected acknowledgement");
 
   // acknowledgement port
   assert property (@(posedge clk) disable iff (!rst_n) ack_ready)
@@ -189,5 +227,7 @@ bind phk_admit phk_admit_checker #(
     .credit_vc   (to_router.credit_vc),
     .ack_valid   (ack_in.valid),
     .ack_ready   (ack_in.ready),
-    .ack_msg     (ack_in.msg)
+    .ack_msg     (ack_in.msg),
+    .err_valid   (stat.err.valid),
+    .err_kind    (stat.err.kind)
 );
