@@ -95,7 +95,27 @@ ordered or reserved. The unit encodes both control and header copies, sets
 the first route from its own position and drives the router's local input
 through a link register with credits, on VC ``2c`` for open and reserved
 packets and ``2c+1`` for ordered ones. Acknowledgements arrive from the
-acknowledgement mesh and are always accepted.
+acknowledgement mesh and are always accepted. An acknowledgement that finds
+nothing outstanding, or a release of a reservation that is not held, changes
+no table and is reported as ``PROTOCOL``.
+
+A head enters either VC of the local link as soon as the VC has one credit,
+so it can follow the previous tail in the next cycle. Routers keep adaptive
+VCs atomic on their own output ports so that a packet holding escape VCs never
+waits behind another packet's tail. A packet in the router's local input holds
+no other VC, so that reason does not apply on the local link. The difference
+shows on a single flow whose sequenced acknowledgements return within one
+packet time, as they do for 20-flit packets over one or two hops. Every packet
+of such a flow finds nothing outstanding and is sent open. With an atomic
+local VC each open head had to wait for the last credit of the previous
+packet, which returns three cycles after the tail is sent (link register,
+router stage 1 and buffer read, credit register). A stream of 20-flit packets
+therefore took 23 cycles per packet, 0.869 flit per cycle, while 2-flit
+packets stayed ordered at port rate because their acknowledgements never
+caught up. Now the head follows the tail at once, and the local router sends
+it on the adaptive VC of another productive port or on the escape VC of the
+dimension-order port while the previous packet's VC still waits for credits,
+so the stream runs at port rate.
 
 Router
 ------

@@ -195,10 +195,12 @@ returning credits always add up to 16. The flits of one packet travel on one
 VC, and packets on one VC never interleave. A new head may enter an adaptive
 VC only after the previous tail has left the sender and every credit of that
 VC is back. An escape VC takes a new head as soon as the previous tail has
-been sent. The same rules hold on the link from the admission unit into the
-local router and on the link from the local router into the egress. Seen on a
-link, the flits sent on a VC minus the credits returned for it stay between 0
-and 16, and are 0 whenever the fabric is idle.
+been sent. The same rules hold on the link from the local router into the
+egress. On the link from the admission unit into the local router, a new head
+may enter either VC of its class as soon as the previous tail has been sent
+and the VC has a credit. Seen on a link, the flits sent on a VC minus the
+credits returned for it stay between 0 and 16, and are 0 whenever the fabric
+is idle.
 
 Routing
 -------

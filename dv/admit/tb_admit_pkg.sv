@@ -71,12 +71,9 @@ package tb_admit_pkg;
       return (decision == DECIDE_ORDERED) ? 2 * cls + 1 : 2 * cls;
     endfunction
 
-    // adaptive vcs are taken with every credit back, escape vcs with one
+    // a head enters either vc of the local link with one credit
     function bit vc_free(decision_e decision, int cls);
-      int unsigned vc;
-      vc = vc_of(decision, cls);
-      if (decision == DECIDE_ORDERED) return credits[vc] > 0;
-      return credits[vc] == VC_DEPTH;
+      return credits[vc_of(decision, cls)] > 0;
     endfunction
 
     function void send_head(int dest, int cls, decision_e decision);

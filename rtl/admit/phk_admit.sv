@@ -152,9 +152,9 @@ module phk_admit
       in_flit.hdr.cls
   );
 
-  // an adaptive vc needs every credit back, an escape vc needs one
-  assign head_vc_free = (head_mode == MODE_ORDERED) ? (credits[head_vc] != '0)
-                                                    : (credits[head_vc] == CREDIT_W'(VC_DEPTH));
+  // A head may follow a tail into either vc of the local link with one credit. A packet
+  // waiting in the local input holds no other vc, so the adaptive vcs need not be atomic here.
+  assign head_vc_free = (credits[head_vc] != '0);
 
   assign head_go = rst_n && inject.valid && !in_packet && in_head && !head_wait && head_vc_free;
   assign body_go = rst_n && inject.valid && in_packet && (credits[packet_vc] != '0);

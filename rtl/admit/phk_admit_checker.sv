@@ -160,10 +160,6 @@ module phk_admit_checker
   else $error("phk_admit: body flit outside its packet or vc");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_head && !link_vc[0] |-> credit[link_vc] == VC_DEPTH)
-  else $error("phk_admit: adaptive vc taken before all its credits were back");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
       link_head |-> link_vc == ((link_hdr.mode == MODE_ORDERED) ? escape_vc(
       link_hdr.cls
   ) : adaptive_vc(
