@@ -179,14 +179,14 @@ module tb_admit;
   bit           model_waited;
   int unsigned  cycle;
   int unsigned  idle_cycles;
-  inject_flit_t expected_flit        [      $];
-  int unsigned  expected_vc          [      $];
-  int unsigned  buffer_count         [NUM_VCS];
-  pending_ack_t pending              [      $];
-  int unsigned  last_due             [  NODES] [NUM_CLASSES];
-  int unsigned  expect_sent          [      3];
+  inject_flit_t expected_flit    [      $];
+  int unsigned  expected_vc      [      $];
+  int unsigned  buffer_count     [NUM_VCS];
+  pending_ack_t pending          [      $];
+  int unsigned  last_due         [  NODES] [NUM_CLASSES];
+  int unsigned  expect_sent      [      3];
   int unsigned  expect_waits;
-  int unsigned  seen_sent            [      3];
+  int unsigned  seen_sent        [      3];
   int unsigned  seen_waits;
   int unsigned  waited_then_sent;
   int unsigned  ack_switches;
@@ -195,14 +195,13 @@ module tb_admit;
   int unsigned  last_ack_cycle;
 
   // unexpected acknowledgements driven on purpose and the reports they must raise
-  report_t      reports              [      $];
+  report_t      reports          [      $];
   bit           ack_illegal;
   bit           presenting_head;
   int unsigned  presenting_dest;
   int unsigned  presenting_cls;
-  int           illegal_release_dest;
   int unsigned  illegal_sent;
-  int unsigned  illegal_kinds        [      3];
+  int unsigned  illegal_kinds    [      3];
   int unsigned  release_meets;
 
   initial begin
@@ -368,7 +367,6 @@ module tb_admit;
       reports.delete();
       ack_illegal = 1'b0;
       presenting_head = 1'b0;
-      illegal_release_dest = -1;
       illegal_sent = 0;
       foreach (illegal_kinds[kind]) illegal_kinds[kind] = 0;
       release_meets = 0;
