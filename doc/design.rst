@@ -105,7 +105,7 @@ VCs atomic on their own output ports so that a packet holding escape VCs never
 waits behind another packet's tail. A packet in the router's local input holds
 no other VC, so that reason does not apply on the local link. The difference
 shows on a single flow whose sequenced acknowledgements return within one
-packet time, as they do for 20-flit packets over one or two hops. Every packet
+packet time, as they do for 20-flit packets between near nodes. Every packet
 of such a flow finds nothing outstanding and is sent open. With an atomic
 local VC each open head had to wait for the last credit of the previous
 packet, which returns three cycles after the tail is sent (link register,
