@@ -99,11 +99,14 @@ The last column names the test or run that covers each row, and says where it ha
        cycles after every tail, so 64-byte frames run at 29% of port rate.
      - major
      - Escape VCs are not atomic, and the sequenced acknowledgement is sent
-       when a packet is appended to the ready queue.
+       when a packet is appended to the ready queue. Measurement later showed
+       that a flow whose acknowledgements return within one packet time sends
+       every packet open, and the atomic adaptive VC of the local link then
+       cost three cycles per 20-flit packet, so a head now follows a tail into
+       either VC of the local link with one credit.
      - router ``escape_stream`` (no gap between packets on one escape VC)
-       and top-level ``stream``, which measured 0.971 flit per cycle with
-       2-flit frames and 0.869 with 20-flit frames, short of the 0.90 it
-       checks (listed as a known issue)
+       and top-level ``stream``, which checks 0.90 flit per cycle and
+       measured 0.974 with 2-flit frames and 0.998 with 20-flit frames
    * - DR-9
      - Two allocator iterations with tiers, correction plus crossbar, and the
        admission read-modify-write each exceed the 2.5 ns cycle.
