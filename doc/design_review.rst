@@ -5,8 +5,15 @@ The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 recomputed its budgets, and every fault they could show is listed below with
 its failing case. Rows DR-1 to DR-11 come from the first review. Rows R2-1 to
-R2-5 come from a second review of the corrected plan. Every fix is part of the
-design described in the interface specification and the design description.
+R2-5 come from a second review of the corrected plan. Every fix of those rows
+is part of the design described in the interface specification and the design
+description. Rows R4-1 and R4-2 come from a review of a later change that lets
+a head follow the previous tail into the adaptive VC of the local link. That
+review worked deadlock of the escape network, in-order delivery in the three
+modes, credits and input VC state with two packets in one local VC, error
+tails, disabled ports and the reference model through the change, and found
+no fault in the specified design. Both rows are faults of the unit-level
+checks, and their fixes have not been made yet.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -187,3 +194,34 @@ The last column names the test or run that covers each row, and says where it ha
        flits.
      - router ``tier_age`` (oldest head first). The 8x8 fairness run
        (``make test8``) has not been run
+   * - R4-1
+     - The formal environment assumes on every input, the local one
+       included, that a head enters VC 0 only when all of its credits are
+       back (``send_adaptive_atomic``). A one-flit packet on the local VC 0
+       followed in the next cycle by a head sent with one credit is now
+       legal, but neither the proof nor ``tb_formal_sva`` ever sends it, so
+       the proof that no flit is lost, duplicated or interleaved within a VC
+       does not cover two packets in the local adaptive VC.
+     - major
+     - The assumption must hold on the four neighbour ports only, with the
+       local sender following the local link rule, and a cover property must
+       show a head entering the local VC 0 behind a tail before every task is
+       run again.
+     - ``make formal`` (every task) and ``formal_sva`` ``random`` and
+       ``heavy``, not run yet with the changed assumption
+   * - R4-2
+     - The upstream model of the router bench sends a head into an adaptive
+       VC only when all of its credits are back, on the local port too, and
+       no cover point names the local case. No router test therefore sends a
+       head into the local VC 0 behind a tail, so the input unit's handling
+       of that case (the next head becoming the front when the tail leaves,
+       a head arriving in the cycle the tail is read, an error tail ahead of
+       the head) is checked only through the top-level scoreboard.
+     - minor
+     - The local sender of the router bench must follow the local link rule,
+       and a cover point must record a head that follows a tail into the
+       local adaptive VC.
+     - top-level ``stream`` exercises the case now. Router test
+       ``local_follow`` is to be written, with heads sent one cycle after
+       each tail, error tails among them, and the later head leaving on
+       another productive port and on the escape VC
