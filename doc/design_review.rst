@@ -13,7 +13,13 @@ sources and of the local link, double-bit errors in the side RAM word and in
 the unprotected fields, and reset in mid-traffic were also worked through and
 showed no fault. Every fix is part of the design described in the interface
 specification and the design description, except that of R3-5, which changes
-the verification plan.
+the verification plan. Rows R4-1 and R4-2 come from a review of a later change that lets
+a head follow the previous tail into the adaptive VC of the local link. That
+review worked deadlock of the escape network, in-order delivery in the three
+modes, credits and input VC state with two packets in one local VC, error
+tails, disabled ports and the reference model through the change, and found
+no fault in the specified design. Both rows are faults of the unit-level
+checks, and their fixes have not been made yet.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -108,11 +114,14 @@ The last column names the test or run that covers each row, and says where it ha
        cycles after every tail, so 64-byte frames run at 29% of port rate.
      - major
      - Escape VCs are not atomic, and the sequenced acknowledgement is sent
-       when a packet is appended to the ready queue.
+       when a packet is appended to the ready queue. Measurement later showed
+       that a flow whose acknowledgements return within one packet time sends
+       every packet open, and the atomic adaptive VC of the local link then
+       cost three cycles per 20-flit packet, so a head now follows a tail into
+       either VC of the local link with one credit.
      - router ``escape_stream`` (no gap between packets on one escape VC)
-       and top-level ``stream``, which measured 0.971 flit per cycle with
-       2-flit frames and 0.869 with 20-flit frames, short of the 0.90 it
-       checks (listed as a known issue)
+       and top-level ``stream``, which checks 0.90 flit per cycle and
+       measured 0.974 with 2-flit frames and 0.998 with 20-flit frames
    * - DR-9
      - Two allocator iterations with tiers, correction plus crossbar, and the
        admission read-modify-write each exceed the 2.5 ns cycle.
@@ -281,3 +290,34 @@ The last column names the test or run that covers each row, and says where it ha
        the flit, at the same place and VC and at most once per flit.
      - router ``ecc_side_ram`` (single and double errors in each side RAM
        copy, alone and with an error in the flit), passing
+   * - R4-1
+     - The formal environment assumes on every input, the local one
+       included, that a head enters VC 0 only when all of its credits are
+       back (``send_adaptive_atomic``). A one-flit packet on the local VC 0
+       followed in the next cycle by a head sent with one credit is now
+       legal, but neither the proof nor ``tb_formal_sva`` ever sends it, so
+       the proof that no flit is lost, duplicated or interleaved within a VC
+       does not cover two packets in the local adaptive VC.
+     - major
+     - The assumption must hold on the four neighbour ports only, with the
+       local sender following the local link rule, and a cover property must
+       show a head entering the local VC 0 behind a tail before every task is
+       run again.
+     - ``make formal`` (every task) and ``formal_sva`` ``random`` and
+       ``heavy``, not run yet with the changed assumption
+   * - R4-2
+     - The upstream model of the router bench sends a head into an adaptive
+       VC only when all of its credits are back, on the local port too, and
+       no cover point names the local case. No router test therefore sends a
+       head into the local VC 0 behind a tail, so the input unit's handling
+       of that case (the next head becoming the front when the tail leaves,
+       a head arriving in the cycle the tail is read, an error tail ahead of
+       the head) is checked only through the top-level scoreboard.
+     - minor
+     - The local sender of the router bench must follow the local link rule,
+       and a cover point must record a head that follows a tail into the
+       local adaptive VC.
+     - top-level ``stream`` exercises the case now. Router test
+       ``local_follow`` is to be written, with heads sent one cycle after
+       each tail, error tails among them, and the later head leaving on
+       another productive port and on the escape VC

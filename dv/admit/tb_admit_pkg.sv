@@ -59,16 +59,21 @@ package tb_admit_pkg;
       return DECIDE_WAIT;
     endfunction
 
+    function int unsigned outstanding(int dest, int cls, mode_e mode);
+      case (mode)
+        MODE_OPEN: return open_count[dest][cls];
+        MODE_ORDERED: return ordered_count[dest][cls];
+        default: return reserved_count[dest][cls];
+      endcase
+    endfunction
+
     function int unsigned vc_of(decision_e decision, int cls);
       return (decision == DECIDE_ORDERED) ? 2 * cls + 1 : 2 * cls;
     endfunction
 
-    // adaptive vcs are taken with every credit back, escape vcs with one
+    // a head enters either vc of the local link with one credit
     function bit vc_free(decision_e decision, int cls);
-      int unsigned vc;
-      vc = vc_of(decision, cls);
-      if (decision == DECIDE_ORDERED) return credits[vc] > 0;
-      return credits[vc] == VC_DEPTH;
+      return credits[vc_of(decision, cls)] > 0;
     endfunction
 
     function void send_head(int dest, int cls, decision_e decision);
@@ -128,6 +133,12 @@ package tb_admit_pkg;
     int unsigned len;
     bit          error_tail;
   } packet_t;
+
+  // protocol error that an unexpected acknowledgement must raise
+  typedef struct {
+    int unsigned         due;
+    logic [DETAIL_W-1:0] detail;
+  } report_t;
 
   // acknowledgement that an egress will send back
   typedef struct {
