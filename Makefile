@@ -3,7 +3,7 @@ JOBS ?= $(shell nproc)
 BUILDS := 4x4 8x8
 VERILATOR_LINT := verilator --lint-only -Wall --top-module phk_fabric rtl/lint.vlt
 
-.PHONY: all ci lint lint8 elab elab8 test test8 model formal mutants synth pnr clean
+.PHONY: all ci lint lint8 elab elab8 test test8 coverage model formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -27,11 +27,16 @@ elab8:
 	BUILD_NAME=8x8 OUT=$(BUILD)/elab FLATTEN=0 bash syn/elab.sh rtl/fabric_8x8.f
 
 # the 8x8 top-level bench takes too long to build for every landing
+# every bench is built with coverage, so the test run also collects the coverage data
 test:
-	python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --skip top8
+	python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --skip top8 --coverage $(BUILD)/sim/coverage
 
 test8:
 	python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --bench top8
+
+coverage:
+	@test -f $(BUILD)/sim/coverage/suite.txt || $(MAKE) test || true
+	python3 dv/cover/report.py $(BUILD)/sim/coverage
 
 model:
 	bash model/run.sh $(BUILD)/model

@@ -4,6 +4,7 @@ import concurrent.futures
 import os
 import pathlib
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -12,6 +13,9 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
+]
+COVERAGE_FLAGS = [
+    "--coverage-line", "--coverage-user", "dv/cover/cover.vlt", "-f", "dv/cover/files.f",
 ]
 
 
@@ -36,22 +40,28 @@ def read_tests(bench):
     return tests
 
 
-def build(bench, build_dir, jobs):
+def build(bench, build_dir, jobs, coverage):
     obj = build_dir / bench
     obj.mkdir(parents=True, exist_ok=True)
     command = ["verilator", *VERILATOR_FLAGS, "-f", f"dv/{bench}/files.f",
                "--top-module", f"tb_{bench}", "-Mdir", str(obj), "-o", f"V{bench}",
                "-j", str(jobs)]
+    if coverage:
+        command += COVERAGE_FLAGS
     log = obj / "build.log"
     with log.open("w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     return result.returncode == 0, log
 
 
-def run(bench, name, args, build_dir, timeout):
+def run(bench, name, args, build_dir, timeout, coverage):
     binary = build_dir / bench / f"V{bench}"
     log = build_dir / bench / f"{name}.log"
     command = [str(binary), "+verilator+rand+reset+2", *args]
+    if coverage:
+        data = coverage / bench / f"{name}.dat"
+        data.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{data}")
     started = time.time()
     try:
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
@@ -75,9 +85,14 @@ def main():
     parser.add_argument("--build", default="build/sim")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--coverage", help="build with coverage, one data file per test in here")
     options = parser.parse_args()
 
     build_dir = (ROOT / options.build).resolve()
+    coverage = (ROOT / options.coverage).resolve() if options.coverage else None
+    whole_suite = coverage and not options.bench and not options.test
+    if whole_suite:
+        (coverage / "suite.txt").unlink(missing_ok=True)
     benches = options.bench or sorted(
         path.parent.name for path in (ROOT / "dv").glob("*/tests.txt")
         if path.parent.name not in options.skip)
@@ -85,7 +100,11 @@ def main():
     passed = failed = 0
 
     for bench in benches:
-        ok, log = build(bench, build_dir, options.jobs)
+        ok, log = build(bench, build_dir, options.jobs, coverage)
+        if coverage and not options.test:
+            shutil.rmtree(coverage / bench, ignore_errors=True)
+        if coverage:
+            (coverage / bench).mkdir(parents=True, exist_ok=True)
         tests = [test for test in read_tests(bench)
                  if not options.test or test[0] in options.test]
         if not ok:
@@ -100,7 +119,8 @@ def main():
                 continue
             pending.append((full, name, args))
         with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            futures = {pool.submit(run, bench, name, args, build_dir, options.timeout): full
+            futures = {pool.submit(run, bench, name, args, build_dir, options.timeout,
+                                   coverage): full
                        for full, name, args in pending}
             for future in concurrent.futures.as_completed(futures):
                 full = futures[future]
@@ -112,6 +132,8 @@ def main():
                 failed += not ok
 
     print(f"{passed} passed, {failed} failed")
+    if whole_suite:
+        (coverage / "suite.txt").write_text("".join(f"{bench}\n" for bench in benches))
     return 0 if failed == 0 and passed > 0 else 1
 
 
