@@ -1,0 +1,68 @@
+module phk_egress_decide_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic take,
+    input logic discard,
+    input logic reserved,
+    input logic in_sequence,
+    input logic promote,
+    input logic slot_dropped,
+    input logic slot_cut,
+    input logic head_wait,
+    input logic held_behind,
+    input logic bypass_valid,
+    input logic contended,
+    input logic prefer_reserved
+);
+
+  // reserved packets
+  reserved_in_sequence :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take && reserved && in_sequence && !discard);
+
+  reserved_to_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) take && reserved && !in_sequence);
+
+  promote_after_append :
+  cover property (@(posedge clk) disable iff (!rst_n) promote && !discard);
+
+  promote_after_retire :
+  cover property (@(posedge clk) disable iff (!rst_n) promote && discard);
+
+  dropped_reserved_retired :
+  cover property (@(posedge clk) disable iff (!rst_n) promote && slot_dropped);
+
+  cut_reserved_retired :
+  cover property (@(posedge clk) disable iff (!rst_n) promote && slot_cut);
+
+  // in-order heads
+  oldest_does_not_fit :
+  cover property (@(posedge clk) disable iff (!rst_n) head_wait);
+
+  held_behind_oldest :
+  cover property (@(posedge clk) disable iff (!rst_n) head_wait && held_behind);
+
+  reserved_turn :
+  cover property (@(posedge clk) disable iff (!rst_n) contended && prefer_reserved && take);
+
+  bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) bypass_valid);
+
+endmodule
+
+bind phk_egress_decide phk_egress_decide_cover u_decide_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .take           (take),
+    .discard        (discard),
+    .reserved       (reserved),
+    .in_sequence    (in_sequence),
+    .promote        (promote),
+    .slot_dropped   (slot_dropped_q[source]),
+    .slot_cut       (slot_cut_q[source]),
+    .head_wait      (head_wait),
+    .held_behind    ((pending_inorder & ~oldest) != '0),
+    .bypass_valid   (bypass_valid),
+    .contended      (contended),
+    .prefer_reserved(prefer_reserved_q)
+);
