@@ -7,11 +7,15 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module phk_fabric rtl/lint.v
 
 all: lint elab test
 
-ci: lint elab test
+ci:
+	bash .ci/run
 
-# verilator takes over half an hour on the 8x8 fabric, so lint8 runs outside CI
+# Verilator needs over half an hour and 9 GB for the whole 8x8 fabric, and still over eight
+# minutes with the tile as a hierarchical block, so lint takes the 8x8 build through its tile,
+# whose node number is an input, and lint8 checks the whole 8x8 fabric outside CI
 lint:
 	$(VERILATOR_LINT) -f rtl/fabric_4x4.f
+	verilator --lint-only -Wall --top-module phk_node rtl/lint.vlt -f rtl/fabric_8x8.f
 	@set -e; for build in $(BUILDS); do \
 	  echo "lint: slang $$build"; slang --quiet --top phk_fabric -f rtl/fabric_$$build.f; \
 	done
