@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import collections
+import fnmatch
 import pathlib
 import re
 import subprocess
@@ -21,12 +22,47 @@ def parse(path):
     return points
 
 
-def normalize(source, target):
+def read_exclusions(path):
+    # the coverage build reads the same file, and it is applied again here to data from
+    # builds made before an exclusion was added
+    rules = []
+    for line in path.read_text().splitlines():
+        match = re.match(r'coverage_off\s+-file\s+"([^"]+)"(?:\s+-lines\s+(\d+)(?:-(\d+))?)?', line)
+        if match:
+            first = int(match.group(2)) if match.group(2) else None
+            last = int(match.group(3) or match.group(2)) if match.group(2) else None
+            rules.append((match.group(1), first, last))
+    return rules
+
+
+def excluded(fields, rules):
+    if fields.get("t") not in ("line", "branch"):
+        return False
+    name = fields.get("f", "")
+    line = int(fields.get("l", "0"))
+    return any(fnmatch.fnmatch(name, pattern) and (first is None or first <= line <= last)
+               for pattern, first, last in rules)
+
+
+def declared_points(folder):
+    # a point of a module that no bench elaborated is missing from the data, and still missed
+    points = set()
+    for path in sorted(folder.glob("*.sv")):
+        text = path.read_text()
+        module = re.search(r"^module\s+(\w+)", text, re.M)
+        for label in re.findall(r"^\s*(\w+)\s*:\s*\n\s*cover\s+property", text, re.M):
+            points.add(f"{module.group(1)}.{label}")
+    return points
+
+
+def normalize(source, target, rules):
     # Instance paths and point numbers differ between benches and parameter sets, so they are
     # dropped and every point is keyed by its place in the source.
     lines = []
     for line in source.read_text(errors="replace").splitlines():
         if line.startswith("C '"):
+            if excluded(dict(FIELD.findall(line)), rules):
+                continue
             line = re.sub(r"\x01(h|n)\x02[^\x01']*", "", line)
             line = re.sub(r"(\x01page\x02v_\w+/\w+?)__\w*", r"\1", line)
         lines.append(line)
@@ -49,6 +85,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
     benches = suite.read_text().split()
+    rules = read_exclusions(ROOT / "dv" / "cover" / "cover.vlt")
     merged_dir = data / "merged"
     merged_dir.mkdir(exist_ok=True)
     for old in merged_dir.glob("*.dat"):
@@ -61,7 +98,7 @@ def main():
             print(f"coverage: bench {bench} wrote no data")
         for path in files:
             target = merged_dir / f"{bench}__{path.name}"
-            normalize(path, target)
+            normalize(path, target, rules)
             inputs.append(str(target))
     if not inputs:
         print("0 passed, 1 failed")
@@ -79,6 +116,7 @@ def main():
 
     # line and branch points of the design, by file
     per_file = collections.defaultdict(lambda: [0, 0, 0, 0])
+    outside = set()
     cover = collections.Counter()
     for fields, count in parse(merged):
         kind = fields.get("t")
@@ -90,11 +128,14 @@ def main():
         if kind not in ("line", "branch"):
             continue
         if not name.startswith("rtl/") or name.endswith("_checker.sv"):
-            print(f"coverage: point outside the design in {name}")
+            outside.add(name)
             continue
         slot = 0 if kind == "line" else 2
         per_file[name][slot] += count > 0
         per_file[name][slot + 1] += 1
+
+    for name in sorted(outside):
+        print(f"coverage: points outside the design left out, in {name}")
 
     per_unit = collections.defaultdict(lambda: [0, 0, 0, 0])
     total = [0, 0, 0, 0]
@@ -131,6 +172,8 @@ def main():
         passed += ok
         failed += not ok
 
+    for name in declared_points(ROOT / "dv" / "cover"):
+        cover.setdefault(name, 0)
     print()
     for name in sorted(cover):
         ok = cover[name] > 0
