@@ -163,6 +163,13 @@ def main():
     for name, counts in ranked[:10]:
         print(row(name, counts))
 
+    # packages, interfaces and pure wiring have no points, and a unit no bench builds has none
+    silent = [str(path.relative_to(ROOT)) for path in sorted((ROOT / "rtl").glob("*/*.sv"))
+              if str(path.relative_to(ROOT)) not in per_file
+              and not path.name.endswith("_checker.sv")]
+    print()
+    print("files without points: " + (" ".join(silent) if silent else "none"))
+
     passed = failed = 0
     print()
     for label, hit, points in (("line", total[0], total[1]), ("branch", total[2], total[3])):
