@@ -302,33 +302,266 @@ Performance and reset tests
      - every bench
      - constrained random traffic with backpressure, errors and reset on several fixed seeds
 
+Coverage
+--------
+
+Every testbench that ``make test`` runs is built once, with Verilator line,
+branch and user coverage (``--coverage-line --coverage-user``). Each test
+writes its own coverage data file as it runs, and passes and failures are
+counted as without coverage, so the test run is also the coverage run.
+``make coverage`` merges the data files of the last whole-suite run and
+reports. It runs ``make test`` first only when no such data exists. The 8x8
+top-level bench (``make test8``) is not part of the figures, and tests listed
+as known failures are not run.
+
+Instance paths differ between benches and parameter sets, so the merge drops
+them and keys every point by its place in the source. A point counts as hit
+when any instance in any bench hit it. Verilator counts one line point for
+each block of statements that run together, and one branch point for each arm
+of an ``if``, a ``case`` item or a conditional operator. The target is 90% of
+the line points and 90% of the branch points under ``rtl``, taken over the
+whole design. The report also gives the figures per unit and lists the least
+covered files, and ``build/sim/coverage/annotated`` holds the sources
+annotated with their counts.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are made in the Verilator configuration file of the coverage build
+(``dv/cover/cover.vlt``), each with its reason, and the report applies the
+same file to the data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Excluded
+     - Reason
+   * - ``dv``
+     - testbenches, cover modules and the RAM fault hook included by the RAM
+       models are not part of the design
+   * - Verilator's ``verilated_std.sv``
+     - the simulator's own package
+   * - ``rtl/*/*_checker.sv``
+     - bound checkers hold only assertions and the shadow state that feeds
+       them, and are not synthesized
+   * - the mask functions of ``phk_secded_enc`` and ``phk_secded_dec``
+     - they run only at elaboration, to build constant check-bit masks
+
 Cover points
-------------
+~~~~~~~~~~~~
 
-* every admission mode, and a wait ending in each of the ordered and reserved
-  modes
-* a reserved packet promoted at its own slot write, after an append and after
-  a retirement
-* an in-order head held back behind an older head that does not fit
-* the bypass from landing buffer to output register
-* both stall criteria, a closing beat, and a held beat with TLAST
-* a dropped reserved packet retired when expected
-* every error kind, and each body error resolved as a drop and as an error
-  tail
-* each allocation tier deciding a grant, including class 0 beyond its profile
-* a head granted two productive ports choosing by free credits
-* a new head following a tail into an escape VC within credits
-* a sequence number wrapping from 4095 to 0 within a flow
-* several tiles reporting errors in one cycle
-* a set and a clear of one status bit in one cycle
+The cover points are ``cover property`` statements in modules under
+``dv/cover``, each bound to the unit whose signals it observes. They read
+internal signals of the unit and change no RTL file. Verilator's
+``get_coverage()`` returns 0, so the report reads each point's count from the
+merged data file and lists it as hit or missed by name. A missed point, or one
+that no bench elaborated, fails ``make coverage``. A point bound to a unit
+that appears several times, such as the switch arbiter of each router output,
+counts every instance.
 
-Coverage, formal and mutation
------------------------------
+.. list-table::
+   :header-rows: 1
+   :widths: 38 44 18
 
-Line and branch coverage of the RTL is collected with Verilator over the whole
-test suite, with a target of 90%, and every exclusion carries a reason. The
-cover points above are written as SystemVerilog cover properties and
-covergroups and read from the coverage data file.
+   * - Point
+     - Event
+     - Hits
+   * - ``phk_admit_cover.open_sent``
+     - a head sent open
+     - not built
+   * - ``phk_admit_cover.ordered_sent``
+     - a head sent ordered
+     - not built
+   * - ``phk_admit_cover.reserved_sent``
+     - a head sent reserved
+     - not built
+   * - ``phk_admit_cover.head_waits``
+     - a head starting to wait at the admission unit
+     - not built
+   * - ``phk_admit_cover.wait_ends_ordered``
+     - a wait ending with the head sent ordered
+     - not built
+   * - ``phk_admit_cover.wait_ends_reserved``
+     - a wait ending with the head sent reserved
+     - not built
+   * - ``phk_admit_cover.sequence_wraps``
+     - a flow's sequence number wrapping from 4095 to 0
+     - not built
+   * - ``phk_egress_decide_cover.reserved_in_sequence``
+     - a reserved head that is the expected one, appended at its own slot write
+     - 1045
+   * - ``phk_egress_decide_cover.reserved_to_slot``
+     - a reserved head stored in its slot out of order
+     - 493
+   * - ``phk_egress_decide_cover.promote_after_append``
+     - a slot promoted after an in-order append
+     - 461
+   * - ``phk_egress_decide_cover.promote_after_retire``
+     - a slot promoted after an in-order head is retired in discard
+     - 26
+   * - ``phk_egress_decide_cover.dropped_reserved_retired``
+     - a reserved packet dropped in discard retired when it becomes expected
+     - 17
+   * - ``phk_egress_decide_cover.cut_reserved_retired``
+     - a slot packet cut at discard entry retired when it becomes expected
+     - 40
+   * - ``phk_egress_decide_cover.oldest_does_not_fit``
+     - the oldest in-order head not fitting the region
+     - 534898
+   * - ``phk_egress_decide_cover.held_behind_oldest``
+     - an in-order head held back behind an older head that does not fit
+     - 488666
+   * - ``phk_egress_decide_cover.reserved_turn``
+     - a reserved head taking its turn over an in-order head that fits
+     - 4
+   * - ``phk_egress_decide_cover.bypass``
+     - a head going from the landing buffer to the output register
+     - 215
+   * - ``phk_egress_output_cover.enter_on_stall``
+     - discard entered on the TREADY stall limit
+     - 9
+   * - ``phk_egress_output_cover.enter_on_region_wait``
+     - discard entered on the region wait limit
+     - 5
+   * - ``phk_egress_output_cover.enter_on_disable``
+     - discard entered because the port is disabled
+     - 1
+   * - ``phk_egress_output_cover.leave_discard``
+     - discard left
+     - 14
+   * - ``phk_egress_output_cover.closing_beat``
+     - a closing beat ending a cut frame
+     - 13
+   * - ``phk_egress_output_cover.held_last_beat``
+     - a held beat with TLAST transferred in discard
+     - 2
+   * - ``phk_ingress_cover.body_error_drop``
+     - a body error dropping a frame whose head has not left
+     - 191
+   * - ``phk_ingress_cover.body_error_tail``
+     - a body error closing a packet with an error tail
+     - 166
+   * - ``phk_ingress_cover.gap_drop``
+     - an idle gap dropping a frame whose head has not left
+     - 34
+   * - ``phk_ingress_cover.gap_tail``
+     - an idle gap closing a packet with a tail of its own
+     - 89
+   * - ``phk_ingress_cover.one_beat_frame_error``
+     - a body error on the first and last beat of a frame
+     - 225
+   * - ``phk_stat_cover.*``
+     - each of the 16 error kinds reported by some unit (one point per kind, named after it)
+     - 15 of 16 kinds hit, missed: ``protocol``
+   * - ``phk_switch_arb_cover.class0_in_profile``
+     - a first-iteration grant to class 0 in profile
+     - 1489088
+   * - ``phk_switch_arb_cover.class0_beyond_profile``
+     - a grant to class 0 beyond its profile, in the weighted tier
+     - 26545
+   * - ``phk_switch_arb_cover.weighted_among_classes``
+     - a weighted round robin choice among several classes
+     - 63377
+   * - ``phk_switch_arb_cover.weights_refilled``
+     - a grant that refills the class quotas
+     - 17249
+   * - ``phk_switch_arb_cover.second_iteration_grant``
+     - a grant in the second iteration
+     - 20565
+   * - ``phk_switch_age_cover.oldest_wins``
+     - a grant decided by age
+     - 252597
+   * - ``phk_switch_age_cover.equal_age_round_robin``
+     - a grant between equal ages decided by round robin
+     - 72630
+   * - ``phk_switch_accept_cover.two_ports_granted``
+     - a head granted two ports
+     - 18416
+   * - ``phk_switch_accept_cover.more_credits_chosen``
+     - a head granted two ports taking the higher port for its free credits
+     - 8378
+   * - ``phk_output_unit_cover.escape_head_behind_tail``
+     - a head entering an escape VC while flits of the last packet are still downstream
+     - 229942
+   * - ``phk_csr_cover.several_tiles_report``
+     - several tiles reporting errors in one cycle
+     - 2
+   * - ``phk_csr_cover.status_set_and_clear``
+     - a status bit cleared by a write and set by a report in one cycle
+     - 58
+   * - ``phk_csr_cover.log_clear_meets_report``
+     - an error log clear meeting a new report
+     - 160
+
+Results
+~~~~~~~
+
+The figures below were taken with ``make coverage`` over the data of one
+``make test`` run. The coverage build of the top-level bench had not finished
+when they were taken, so they cover the eight unit benches only, and
+``phk_fabric`` and ``phk_node`` contribute no points. The admission bench was
+built before its cover points were added, so those points show as not built.
+The ``top`` row is ``phk_tile_stats``, which the register block bench
+instantiates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Unit
+     - Line points hit
+     - Line coverage
+     - Branch points hit
+     - Branch coverage
+   * - admit
+     - 42/43
+     - 97.7%
+     - 47/50
+     - 94.0%
+   * - csr
+     - 40/40
+     - 100.0%
+     - 36/37
+     - 97.3%
+   * - egress
+     - 99/101
+     - 98.0%
+     - 223/228
+     - 97.8%
+   * - ingress
+     - 36/36
+     - 100.0%
+     - 57/58
+     - 98.3%
+   * - prim
+     - 19/19
+     - 100.0%
+     - 42/42
+     - 100.0%
+   * - router
+     - 107/107
+     - 100.0%
+     - 137/139
+     - 98.6%
+   * - top
+     - 8/8
+     - 100.0%
+     - 20/20
+     - 100.0%
+   * - overall
+     - 351/354
+     - 99.2%
+     - 562/574
+     - 97.9%
+
+The least covered files are ``phk_egress.sv`` (10 of 12 line points, 6 of 8
+branch points), whose protocol-error and double-bit error reports no unit test
+reaches, and ``phk_admit.sv`` (31 of 32 and 39 of 42), whose protocol-error
+report needs an acknowledgement that the egress never sends.
+
+Formal and mutation
+-------------------
 
 The formal bench proves, on a router with one class, two VCs and two-flit
 buffers, that no flit is lost, duplicated or interleaved within a VC. Each
