@@ -51,6 +51,9 @@ clean:
 	rm -rf $(BUILD)
 
 MUTANT_BENCHES ?=
+MUTANT_PARALLEL ?= 4
+MUTANT_JOBS ?= 2
 
 mutants:
-	python3 dv/mutants/run.py --build $(BUILD)/mutants $(foreach bench,$(MUTANT_BENCHES),--bench $(bench))
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --parallel $(MUTANT_PARALLEL) \
+	  --jobs $(MUTANT_JOBS) $(foreach bench,$(MUTANT_BENCHES),--bench $(bench))

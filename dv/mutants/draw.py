@@ -6,6 +6,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+REMOVED = ROOT / "dv" / "mutants" / "removed.tsv"
 SEED = ROOT / "dv" / "tests" / "cases" / "mutant_draw.seed"
 COUNT = 30
 
@@ -44,7 +45,7 @@ SKIP = re.compile(r"^\s*(//|input|output|inout|logic|localparam|parameter|import
 
 HEADER = ("# deliberate test bugs: one-line faults applied to a copy of the design, never "
           "to the product\n"
-          "id\tfile\tline\tkind\told\tnew\tbench\n")
+          "id\tfile\tline\tkind\told\tnew\ttest\n")
 
 
 def applicable(text):
@@ -77,7 +78,13 @@ def main():
     rows = []
     if TABLE.exists():
         rows = [line.split("\t") for line in TABLE.read_text().splitlines()[2:] if line]
-    taken = {f"{row[1]}:{row[2]}" for row in rows}
+    # removed rows keep their ids and places, so a new draw never reuses either
+    removed = []
+    if REMOVED.exists():
+        removed = [line.split("\t") for line in REMOVED.read_text().splitlines()
+                   if line and not line.startswith("#") and not line.startswith("id\t")]
+    taken = {f"{row[1]}:{row[2]}" for row in rows + removed}
+    last_id = max((int(row[0][1:]) for row in rows + removed), default=0)
     pool = candidates()
     wanted = COUNT - len(rows)
     if wanted <= 0:
@@ -98,7 +105,8 @@ def main():
         position = text.index(old)
         mutated = text[:position] + new + text[position + len(old):]
         bench = BENCHES[pathlib.Path(file_name).parts[1]]
-        rows.append([f"M{len(rows) + 1:02d}", file_name, number, kind, text.strip(),
+        last_id += 1
+        rows.append([f"M{last_id:02d}", file_name, number, kind, text.strip(),
                      mutated.strip(), bench])
 
     TABLE.write_text(HEADER + "".join("\t".join(row) + "\n" for row in rows))

@@ -1,14 +1,23 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import importlib.util
 import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
+EQUIV = ROOT / "dv" / "mutants" / "equiv"
+
+# benches whose build takes minutes go first, so they overlap the short ones
+SLOW_BENCHES = ["top", "egress", "router"]
+
+SYSTEM_KILLS = ["threw signal 9", "Killed signal terminated", "virtual memory exhausted",
+                "Cannot allocate memory"]
 
 
 def load(path):
@@ -18,67 +27,180 @@ def load(path):
             if line and not line.startswith("#") and not line.startswith("id\t")]
 
 
+def bench_of(row):
+    return row[6].split("/")[0]
+
+
 def apply(copy, row):
     target = copy / row[1]
+    if not target.exists():
+        return "line gone: file removed"
     lines = target.read_text().splitlines(keepends=True)
     recorded = int(row[2]) - 1
     matches = [index for index, text in enumerate(lines) if text.strip() == row[4]]
     if not matches:
-        return False
+        return "line gone: old text not in file"
     index = min(matches, key=lambda candidate: abs(candidate - recorded))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row[5] + "\n"
     target.write_text("".join(lines))
-    return True
+    if index != recorded:
+        return f"moved to line {index + 1}"
+    return ""
 
 
-def run_one(row, build, jobs):
-    copy = build / row[0] / "tree"
-    if copy.exists():
-        shutil.rmtree(copy)
+def load_runner(copy, name):
+    # the copy's own test runner, so the mutant is built and run exactly like the product
+    spec = importlib.util.spec_from_file_location(f"run_tests_{name}", copy / "dv" / "run_tests.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def file_list(tree, list_file):
+    # the design's file list with every path made absolute inside tree
+    entries = []
+    for line in (tree / list_file).read_text().splitlines():
+        words = line.split()
+        if not words or words[0].startswith("//"):
+            continue
+        if words[0] == "-f":
+            entries += file_list(tree, words[1])
+        elif words[0].startswith(("-", "+")):
+            entries.append(line.strip())
+        else:
+            entries.append(str(tree / words[0]))
+    return entries
+
+
+def prove_one(row, place, copy, jobs, eqy_timeout):
+    # rows shown equivalent by eqy are proved again instead of simulated
+    name = row[0]
+    for side, tree in (("gold", ROOT), ("gate", copy)):
+        (place / f"{side}.f").write_text("\n".join(file_list(tree, "rtl/phk.f")) + "\n")
+    started = time.time()
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", "eqy",
+                                 str(EQUIV / f"{name}.eqy")], cwd=place,
+                                capture_output=True, text=True, timeout=eqy_timeout,
+                                stdin=subprocess.DEVNULL)
+        output = result.stdout + result.stderr
+        proved = result.returncode == 0 and "Successfully proved designs equivalent" in output
+    except subprocess.TimeoutExpired:
+        output, proved = "wall-clock time-out\n", False
+    (place / "eqy.log").write_text(output)
+    outcome = "proved equivalent" if proved else "equivalence not proved"
+    return name, outcome, f"by eqy, see {(place / 'eqy.log').relative_to(ROOT)}", \
+        time.time() - started
+
+
+def run_one(row, build, jobs, timeout, eqy_timeout, keep):
+    name = row[0]
+    bench = bench_of(row)
+    named = row[6].split("/", 1)[1] if "/" in row[6] else None
+    place = build / name
+    copy = place / "tree"
+    if place.exists():
+        shutil.rmtree(place)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-    if not apply(copy, row):
-        return row[0], "line gone"
-    result = subprocess.run(
-        [sys.executable, "dv/run_tests.py", "--bench", row[6], "--build", "build/sim",
-         "--jobs", str(jobs)],
-        cwd=copy, capture_output=True, text=True, stdin=subprocess.DEVNULL)
-    (build / row[0] / "run.log").write_text(result.stdout + result.stderr)
-    if "build failed" in result.stdout:
-        return row[0], "build error"
-    if "\nFAIL " in "\n" + result.stdout:
-        return row[0], "killed"
-    if "TIMEOUT" in result.stdout:
-        return row[0], "wall-clock time-out"
-    return row[0], "survived"
+    note = apply(copy, row)
+    if note.startswith("line gone"):
+        return name, "line gone", note, 0.0
+    if (EQUIV / f"{name}.eqy").exists():
+        return prove_one(row, place, copy, jobs, eqy_timeout)
+
+    runner = load_runner(copy, name)
+    started = time.time()
+    for attempt in range(2):
+        built, log = runner.build(bench, place / "sim", jobs)
+        shutil.copy(log, place / "build.log")
+        # a compiler killed by the machine says nothing about the mutant, so it is tried again
+        killed_by_system = any(sign in log.read_text(errors="replace") for sign in SYSTEM_KILLS)
+        if built or not killed_by_system:
+            break
+    if not built:
+        outcome = "build killed by the system" if killed_by_system else "build error"
+        return name, outcome, f"see {(place / 'build.log').relative_to(ROOT)}", \
+            time.time() - started
+
+    # named test first, then the rest of the bench until one fails
+    known = runner.read_known(copy / "dv" / "known_failures.txt")
+    tests = [test for test in runner.read_tests(bench) if f"{bench}/{test[0]}" not in known]
+    tests.sort(key=lambda test: test[0] != named)
+    outcome, detail = "survived", f"{len(tests)} tests passed"
+    timed_out = []
+    for test, args in tests:
+        passed, wall_limit, _, log = runner.run(bench, test, args, place / "sim", timeout)
+        shutil.copy(log, place / f"{test}.log")
+        if wall_limit:
+            timed_out.append(test)
+            continue
+        if not passed:
+            outcome = "killed"
+            detail = f"by {bench}/{test}"
+            if named and test != named:
+                detail += f", not by the named {bench}/{named}"
+            break
+    if outcome != "killed" and timed_out:
+        detail += f", wall-clock time-out in {' '.join(timed_out)}"
+    if note:
+        detail += f", {note}"
+    if not keep:
+        shutil.rmtree(copy)
+        shutil.rmtree(place / "sim")
+    return name, outcome, detail, time.time() - started
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--bench", action="append", help="only rows caught by these benches")
-    parser.add_argument("--parallel", type=int, default=4)
+    parser.add_argument("--bench", action="append", help="only rows of these benches")
+    parser.add_argument("--row", action="append", help="only these rows")
+    parser.add_argument("--parallel", type=int, default=4, help="rows at once")
+    parser.add_argument("--jobs", type=int, default=2, help="compile jobs per row")
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per test")
+    parser.add_argument("--eqy-timeout", type=int, default=2400,
+                        help="wall-clock limit per equivalence proof")
+    parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
     options = parser.parse_args()
 
     build = (ROOT / options.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     waived = {row[0]: row[1] for row in load(WAIVED)}
-    rows = [row for row in load(TABLE) if not options.bench or row[6] in options.bench]
+    rows = [row for row in load(TABLE)
+            if (not options.bench or bench_of(row) in options.bench)
+            and (not options.row or row[0] in options.row)]
     if not rows:
         print("no mutant rows selected")
         return 1
+    if options.row:
+        rows.sort(key=lambda row: options.row.index(row[0]))
+    else:
+        rows.sort(key=lambda row: SLOW_BENCHES.index(bench_of(row))
+                  if bench_of(row) in SLOW_BENCHES else len(SLOW_BENCHES))
 
+    started = time.time()
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.parallel) as pool:
-        for name, outcome in pool.map(lambda row: run_one(row, build, 2), rows):
+        futures = [pool.submit(run_one, row, build, options.jobs, options.timeout,
+                               options.eqy_timeout, options.keep)
+                   for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            name, outcome, detail, seconds = future.result()
             outcomes[name] = outcome
-            print(f"{name}: {outcome}", flush=True)
+            print(f"{name}: {outcome} {detail} ({seconds:.0f} s)", flush=True)
 
     killed = sum(outcome == "killed" for outcome in outcomes.values())
-    failed = [name for name, outcome in outcomes.items()
-              if outcome != "killed" and name not in waived]
+    failed = sorted(name for name, outcome in outcomes.items()
+                    if outcome != "killed" and name not in waived)
+    failed += sorted(name for name, outcome in outcomes.items()
+                     if name in waived and outcome == "equivalence not proved")
     for name in sorted(set(outcomes) & set(waived)):
-        print(f"{name}: waived, {waived[name]}")
+        if outcomes[name] == "killed":
+            print(f"{name}: killed although waived, the waiver can go")
+        else:
+            print(f"{name}: waived, {waived[name]}")
+    print(f"mutant rows took {time.time() - started:.0f} s with {options.parallel} at once")
     print(f"{killed} passed, {len(failed)} failed")
     return 0 if not failed else 1
 
