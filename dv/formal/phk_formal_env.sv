@@ -8,11 +8,14 @@ module phk_formal_env
     parameter  int unsigned DEPTH        = 2,
     parameter  int unsigned SEQ_BITS     = 3,
     parameter  int unsigned DRAIN_CYCLES = 64,
+    parameter  int unsigned STALL_BOUND  = 6,
     localparam int unsigned VCS          = 2 * CLASSES,
     localparam int unsigned VC_INDEX_W   = $clog2(VCS),
     localparam int unsigned COUNT_W      = $clog2(DEPTH + 1),
     localparam int unsigned HELD_W       = $clog2(DEPTH + 2),
-    localparam int unsigned DRAIN_W      = $clog2(DRAIN_CYCLES + 1)
+    localparam int unsigned DRAIN_W      = $clog2(DRAIN_CYCLES + 1),
+    localparam int unsigned INSIDE_W     = $clog2(NUM_PORTS * VCS * DEPTH + 1),
+    localparam int unsigned STALL_W      = $clog2(STALL_BOUND + 1)
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -70,7 +73,11 @@ module phk_formal_env
     output logic [ SEQ_BITS-1:0] watch_expected,
     output logic [   SEQ_BITS:0] watch_outstanding,
     output logic                 draining,
-    output logic                 drain_done
+    output logic                 drain_done,
+
+    // flits inside the router and drain cycles without an output flit
+    output logic [INSIDE_W-1:0] held_inside,
+    output logic [ STALL_W-1:0] stall_cycles
 );
 
   typedef struct packed {
@@ -100,6 +107,8 @@ module phk_formal_env
   logic [  DRAIN_W-1:0]                        drain_count;
   logic [          1:0]                        watch_out_count;
   logic                                        watch_in;
+  logic [ INSIDE_W-1:0]                        flits_entering;
+  logic [ INSIDE_W-1:0]                        flits_leaving;
 
   phk_router #(
       .MESH_X (MESH_X),
@@ -324,5 +333,25 @@ module phk_formal_env
   end
 
   assign drain_done = drain_count == DRAIN_W'(DRAIN_CYCLES);
+
+  // progress during the drain
+  assign flits_entering = INSIDE_W'($countones(send_valid));
+  assign flits_leaving = INSIDE_W'($countones(out_valid));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_inside  <= '0;
+      stall_cycles <= '0;
+    end else begin
+      held_inside <= held_inside + flits_entering - flits_leaving;
+      if (draining && held_inside != '0 && out_valid == '0) begin
+        if (stall_cycles != STALL_W'(STALL_BOUND)) begin
+          stall_cycles <= stall_cycles + 1'b1;
+        end
+      end else begin
+        stall_cycles <= '0;
+      end
+    end
+  end
 
 endmodule

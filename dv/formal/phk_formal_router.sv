@@ -8,11 +8,14 @@ module phk_formal_router
     parameter  int unsigned                 DEPTH        = 2,
     parameter  int unsigned                 SEQ_BITS     = 3,
     parameter  int unsigned                 DRAIN_CYCLES = 64,
+    parameter  int unsigned                 STALL_BOUND  = 6,
     parameter  logic        [NUM_PORTS-1:0] ACTIVE_PORTS = '1,
     localparam int unsigned                 VCS          = 2 * CLASSES,
     localparam int unsigned                 VC_INDEX_W   = $clog2(VCS),
     localparam int unsigned                 COUNT_W      = $clog2(DEPTH + 1),
-    localparam int unsigned                 HELD_W       = $clog2(DEPTH + 2)
+    localparam int unsigned                 HELD_W       = $clog2(DEPTH + 2),
+    localparam int unsigned                 INSIDE_W     = $clog2(NUM_PORTS * VCS * DEPTH + 1),
+    localparam int unsigned                 STALL_W      = $clog2(STALL_BOUND + 1)
 ) (
     input logic clk,
 
@@ -72,6 +75,8 @@ module phk_formal_router
   logic   [    SEQ_BITS:0]                                 watch_outstanding;
   logic                                                    draining;
   logic                                                    drain_done;
+  logic   [  INSIDE_W-1:0]                                 held_inside;
+  logic   [   STALL_W-1:0]                                 stall_cycles;
 
   always_ff @(posedge clk) begin
     rst_n <= 1'b1;
@@ -120,7 +125,8 @@ module phk_formal_router
       .CLASSES     (CLASSES),
       .DEPTH       (DEPTH),
       .SEQ_BITS    (SEQ_BITS),
-      .DRAIN_CYCLES(DRAIN_CYCLES)
+      .DRAIN_CYCLES(DRAIN_CYCLES),
+      .STALL_BOUND (STALL_BOUND)
   ) u_env (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -165,7 +171,9 @@ module phk_formal_router
       .watch_expected   (watch_expected),
       .watch_outstanding(watch_outstanding),
       .draining         (draining),
-      .drain_done       (drain_done)
+      .drain_done       (drain_done),
+      .held_inside      (held_inside),
+      .stall_cycles     (stall_cycles)
   );
 
   phk_formal_props #(
@@ -173,7 +181,8 @@ module phk_formal_router
       .NODE_ID (NODE_ID),
       .CLASSES (CLASSES),
       .DEPTH   (DEPTH),
-      .SEQ_BITS(SEQ_BITS)
+      .SEQ_BITS   (SEQ_BITS),
+      .STALL_BOUND(STALL_BOUND)
   ) u_props (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -215,7 +224,9 @@ module phk_formal_router
       .watch_expected   (watch_expected),
       .watch_outstanding(watch_outstanding),
       .draining         (draining),
-      .drain_done       (drain_done)
+      .drain_done       (drain_done),
+      .held_inside      (held_inside),
+      .stall_cycles     (stall_cycles)
   );
 
 endmodule

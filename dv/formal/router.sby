@@ -4,6 +4,7 @@ framing
 packets
 order
 routes
+progress
 cover
 
 [options]
@@ -17,6 +18,8 @@ order: mode bmc
 order: depth 12
 routes: mode bmc
 routes: depth 12
+progress: mode bmc
+progress: depth 12
 cover: mode cover
 cover: depth 10
 
@@ -26,6 +29,7 @@ framing: abc bmc3
 packets: abc bmc3
 order: abc bmc3
 routes: abc bmc3
+progress: abc bmc3
 cover: smtbmc yices
 
 [script]
@@ -42,6 +46,8 @@ order: select -set keep phk_formal_router/*watch_in_order phk_formal_router/*tag
 order: chformal -assert -remove t:$check @keep %d
 routes: select -set keep phk_formal_router/*head_port_legal phk_formal_router/*lookahead_route
 routes: chformal -assert -remove t:$check @keep %d
+progress: select -set keep phk_formal_router/*drain_progress
+progress: chformal -assert -remove t:$check @keep %d
 
 [files]
 rtl rtl

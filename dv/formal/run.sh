@@ -8,7 +8,7 @@ mkdir -p "$out"
 
 run_task() {
   local job=$1 task=$2 out=$3 limit=$4
-  local name started code seconds status
+  local name started code seconds status config mode depth
   name=$(basename "$job" .sby)
   started=$(date +%s)
   timeout "$limit" sby -f --prefix "$out/$task/$name" "$job" "$task" >"$out/${name}_$task.log" 2>&1
@@ -20,7 +20,16 @@ run_task() {
   elif [ "$code" -ne 0 ] && [ "$status" = PASS ]; then
     status=ERROR
   fi
-  printf '%-10s %-10s %-8s %5ds\n' "$name" "$task" "${status:-ERROR}" "$seconds"
+
+  # mode and depth as sby resolved them for this task
+  config="$out/$task/${name}_$task/config.sby"
+  mode=$(sed -n 's/^mode \([a-z]*\).*/\1/p' "$config" 2>/dev/null | head -n 1)
+  depth=$(sed -n 's/^depth \([0-9]*\).*/\1/p' "$config" 2>/dev/null | head -n 1)
+  if [ "$mode" = prove ] && grep -q '^abc pdr' "$config" 2>/dev/null; then
+    depth=unbounded
+  fi
+  printf '%-8s %-10s %-6s depth %-9s %-8s %5ds\n' "$name" "$task" "${mode:-?}" "${depth:-20}" \
+    "${status:-ERROR}" "$seconds"
 }
 export -f run_task
 
@@ -32,7 +41,7 @@ for job in dv/formal/*.sby; do
 done | xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "$1" "'"$out"'" "'"$limit"'"' |
   tee "$out/summary.txt"
 
-passed=$(awk '$3 == "PASS"' "$out/summary.txt" | wc -l)
-failed=$(awk '$3 != "PASS"' "$out/summary.txt" | wc -l)
+passed=$(awk '$6 == "PASS"' "$out/summary.txt" | wc -l)
+failed=$(awk '$6 != "PASS"' "$out/summary.txt" | wc -l)
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

@@ -2,15 +2,18 @@ module phk_formal_sva_checker
   import phk_pkg::*;
   import phk_formal_pkg::*;
 #(
-    parameter  int unsigned MESH_X     = 4,
-    parameter  int unsigned NODE_ID    = 5,
-    parameter  int unsigned CLASSES    = 1,
-    parameter  int unsigned DEPTH      = 2,
-    parameter  int unsigned SEQ_BITS   = 3,
-    localparam int unsigned VCS        = 2 * CLASSES,
-    localparam int unsigned VC_INDEX_W = $clog2(VCS),
-    localparam int unsigned COUNT_W    = $clog2(DEPTH + 1),
-    localparam int unsigned HELD_W     = $clog2(DEPTH + 2)
+    parameter  int unsigned MESH_X      = 4,
+    parameter  int unsigned NODE_ID     = 5,
+    parameter  int unsigned CLASSES     = 1,
+    parameter  int unsigned DEPTH       = 2,
+    parameter  int unsigned SEQ_BITS    = 3,
+    parameter  int unsigned STALL_BOUND = 6,
+    localparam int unsigned VCS         = 2 * CLASSES,
+    localparam int unsigned VC_INDEX_W  = $clog2(VCS),
+    localparam int unsigned COUNT_W     = $clog2(DEPTH + 1),
+    localparam int unsigned HELD_W      = $clog2(DEPTH + 2),
+    localparam int unsigned INSIDE_W    = $clog2(NUM_PORTS * VCS * DEPTH + 1),
+    localparam int unsigned STALL_W     = $clog2(STALL_BOUND + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,7 +60,9 @@ module phk_formal_sva_checker
     input logic [ SEQ_BITS-1:0] watch_expected,
     input logic [   SEQ_BITS:0] watch_outstanding,
     input logic                 draining,
-    input logic                 drain_done
+    input logic                 drain_done,
+    input logic [ INSIDE_W-1:0] held_inside,
+    input logic [  STALL_W-1:0] stall_cycles
 );
 
   localparam int unsigned HERE_X = NODE_ID % MESH_X;
@@ -227,5 +232,11 @@ module phk_formal_sva_checker
   assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> watch_outstanding == '0)
 
   else $fatal(1, "TEST FAILED: watch_drained");
+
+  // a flit left alone in a vc shows up here, because nothing else leaves to reset the count
+  drain_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      draining && held_inside != '0 |-> stall_cycles != STALL_W'(STALL_BOUND))
+  else $fatal(1, "TEST FAILED: drain_progress");
 
 endmodule

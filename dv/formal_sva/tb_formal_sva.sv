@@ -9,10 +9,13 @@ module tb_formal_sva;
   localparam int unsigned DEPTH = 2;
   localparam int unsigned SEQ_BITS = 3;
   localparam int unsigned DRAIN_CYCLES = 64;
+  localparam int unsigned STALL_BOUND = 6;
   localparam int unsigned VCS = 2 * CLASSES;
   localparam int unsigned VC_INDEX_W = $clog2(VCS);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned HELD_W = $clog2(DEPTH + 2);
+  localparam int unsigned INSIDE_W = $clog2(NUM_PORTS * VCS * DEPTH + 1);
+  localparam int unsigned STALL_W = $clog2(STALL_BOUND + 1);
   localparam int CYCLE_LIMIT = 200000;
 
   logic                                                    clk;
@@ -59,6 +62,8 @@ module tb_formal_sva;
   logic   [    SEQ_BITS:0]                                 watch_outstanding;
   logic                                                    draining;
   logic                                                    drain_done;
+  logic   [  INSIDE_W-1:0]                                 held_inside;
+  logic   [   STALL_W-1:0]                                 stall_cycles;
 
   phk_formal_env #(
       .MESH_X      (MESH_X),
@@ -67,7 +72,8 @@ module tb_formal_sva;
       .CLASSES     (CLASSES),
       .DEPTH       (DEPTH),
       .SEQ_BITS    (SEQ_BITS),
-      .DRAIN_CYCLES(DRAIN_CYCLES)
+      .DRAIN_CYCLES(DRAIN_CYCLES),
+      .STALL_BOUND (STALL_BOUND)
   ) u_env (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -112,7 +118,9 @@ module tb_formal_sva;
       .watch_expected   (watch_expected),
       .watch_outstanding(watch_outstanding),
       .draining         (draining),
-      .drain_done       (drain_done)
+      .drain_done       (drain_done),
+      .held_inside      (held_inside),
+      .stall_cycles     (stall_cycles)
   );
 
   phk_formal_sva_checker #(
@@ -120,7 +128,8 @@ module tb_formal_sva;
       .NODE_ID (NODE_ID),
       .CLASSES (CLASSES),
       .DEPTH   (DEPTH),
-      .SEQ_BITS(SEQ_BITS)
+      .SEQ_BITS   (SEQ_BITS),
+      .STALL_BOUND(STALL_BOUND)
   ) u_checker (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -162,7 +171,9 @@ module tb_formal_sva;
       .watch_expected   (watch_expected),
       .watch_outstanding(watch_outstanding),
       .draining         (draining),
-      .drain_done       (drain_done)
+      .drain_done       (drain_done),
+      .held_inside      (held_inside),
+      .stall_cycles     (stall_cycles)
   );
 
   string                                        test_name;
@@ -184,6 +195,10 @@ module tb_formal_sva;
   int                                           failures;
   int                                           drain_start;
   int                                           drain_used;
+  int                                           longest_stall = 0;
+  int                                           drains;
+  int                                           episode;
+  int                                           drain_cycle;
   logic  [NUM_PORTS-1:0][VCS-1:0][SEQ_BITS-1:0] expected_seq;
 
   initial begin
@@ -201,8 +216,9 @@ module tb_formal_sva;
     return $urandom_range(99, 0) < percent;
   endfunction
 
-  // index of the tagged flit on the watched vc
+  // index of the tagged flit on the watched vc, low enough that short episodes reach it
   function automatic int mark_range();
+    if (drains > 1) return traffic_cycles / 100;
     return (traffic_cycles / 10 < 300) ? traffic_cycles / 10 : 300;
   endfunction
 
@@ -321,6 +337,24 @@ module tb_formal_sva;
     end
   end
 
+  // kept across resets, so the longest stall of every drain is reported
+  always @(posedge clk) begin
+    if (int'(stall_cycles) > longest_stall) longest_stall <= int'(stall_cycles);
+  end
+
+  function automatic void check_drained();
+    if (held != '0) fail("receivers still hold flits after the drain");
+    if (flits_out != flits_in) fail($sformatf("%0d flits in, %0d out", flits_in, flits_out));
+    if (!mark_sent || !mark_left) begin
+      fail($sformatf(
+           "tagged flit was not sent and delivered (drain %0d, index %0d, %0d sent on the vc)",
+           episode,
+           mark_index,
+           watch_sent
+           ));
+    end
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) now <= '0;
     else now <= now + 1'b1;
@@ -332,6 +366,7 @@ module tb_formal_sva;
     void'($urandom(seed));
 
     if (!$value$plusargs("traffic_cycles=%d", traffic_cycles)) traffic_cycles = 100000;
+    if (!$value$plusargs("drains=%d", drains)) drains = 1;
     send_percent = int'($urandom_range(90, 40));
     tail_percent = int'($urandom_range(50, 15));
     return_percent = int'($urandom_range(90, 30));
@@ -375,17 +410,31 @@ module tb_formal_sva;
     @(negedge clk);
     rst_n = 1'b1;
 
-    while (!drain_done) begin
+    episode = 1;
+    drain_cycle = traffic_cycles;
+    while (!drain_done || !rst_n || episode < drains) begin
       @(negedge clk);
       cycle++;
-      if (cycle == reset_cycle) begin
+
+      // next episode after a reset of three cycles
+      if (drain_done && episode < drains) begin
+        check_drained();
+        episode++;
+        rst_n = 1'b0;
+        drain = 1'b0;
+        watch_sent = 0;
+        mark_index = int'($urandom_range(mark_range(), 0));
+        reset_cycle = cycle;
+        drain_cycle = cycle + 3 + traffic_cycles;
+        drain_used = -1;
+      end else if (cycle == reset_cycle) begin
         rst_n = 1'b0;
         watch_sent = 0;
         mark_index = int'($urandom_range(mark_range(), 0));
       end else if (cycle == reset_cycle + 3) begin
         rst_n = 1'b1;
       end
-      if (cycle == traffic_cycles) begin
+      if (cycle == drain_cycle) begin
         drain = 1'b1;
         drain_start = cycle;
       end
@@ -399,10 +448,10 @@ module tb_formal_sva;
 
     $display("flits in %0d out %0d, heads out %0d (escape %0d), parallel %0d, both vcs open %0d",
              flits_in, flits_out, heads_out, escape_heads, parallel_cycles, both_open_cycles);
-    $display("drain took %0d of %0d cycles", drain_used, DRAIN_CYCLES);
-    if (held != '0) fail("receivers still hold flits after the drain");
-    if (flits_out != flits_in) fail($sformatf("%0d flits in, %0d out", flits_in, flits_out));
-    if (!mark_sent || !mark_left) fail("tagged flit was not sent and delivered");
+    $display("drain took %0d of %0d cycles, longest stall %0d of %0d", drain_used, DRAIN_CYCLES,
+             longest_stall, STALL_BOUND);
+    check_drained();
+    if (episode != drains) fail($sformatf("%0d of %0d drains done", episode, drains));
     if (heads_out < traffic_cycles / 20) fail("too little traffic to be meaningful");
     if (escape_heads == 0) fail("no head used an escape vc");
     if (parallel_cycles == 0) fail("outputs never worked in parallel");
