@@ -111,7 +111,7 @@ def run_one(row, build, jobs, timeout, eqy_timeout, keep):
 
     runner = load_runner(copy, name)
     started = time.time()
-    for attempt in range(2):
+    for _ in range(2):
         built, log = runner.build(bench, place / "sim", jobs)
         shutil.copy(log, place / "build.log")
         # a compiler killed by the machine says nothing about the mutant, so it is tried again
