@@ -39,7 +39,9 @@ def read_tests(bench):
 def build(bench, build_dir, jobs):
     obj = build_dir / bench
     obj.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, "-f", f"dv/{bench}/files.f",
+    extra = ROOT / "dv" / bench / "verilator.flags"
+    flags = shlex.split(extra.read_text(), comments=True) if extra.exists() else []
+    command = ["verilator", *VERILATOR_FLAGS, *flags, "-f", f"dv/{bench}/files.f",
                "--top-module", f"tb_{bench}", "-Mdir", str(obj), "-o", f"V{bench}",
                "-j", str(jobs)]
     log = obj / "build.log"
