@@ -105,6 +105,7 @@ module tb_top #(
   end
 
   `include "phk_tb_tests.svh"
+  `include "phk_tb_tests_perf.svh"
 
   initial begin
     string name;
@@ -145,6 +146,11 @@ module tb_top #(
       "dead_sink": test_dead_sink();
       "latency": test_latency();
       "saturation": test_saturation();
+      "throughput": test_throughput();
+      "fairness": test_fairness();
+      "hotspot_far": test_hotspot_far();
+      "malformed_load": test_malformed_load();
+      "fault_path": test_fault_path();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");

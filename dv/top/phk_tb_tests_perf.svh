@@ -1,0 +1,450 @@
+  // offered-load sources
+
+  // Headers come from a generator of their own per source, drawn the same way whatever the run,
+  // so two runs with one seed offer identical frames and differ only in what the test changes.
+  localparam int unsigned PERF_MAX_FLITS = 39;
+  localparam int unsigned PERF_DEPTH = 2;
+
+  bit perf_on = 0;
+  real perf_load;
+  int perf_class;
+  int perf_dest;
+  int unsigned perf_flits;
+  int unsigned perf_fault_permille;
+  bit perf_active[MAX_NODES];
+  longint unsigned perf_state[MAX_NODES];
+  real perf_credit[MAX_NODES];
+  int unsigned perf_lengths[MAX_NODES][$];
+  int unsigned perf_next_dest[MAX_NODES];
+  int unsigned perf_next_class[MAX_NODES];
+  int unsigned perf_next_flits[MAX_NODES];
+  fault_e perf_next_fault[MAX_NODES];
+  phk_tb_frame perf_frames[$];
+
+  function automatic int unsigned perf_draw(int unsigned node, int unsigned range);
+    longint unsigned x;
+    x = perf_state[node];
+    x ^= x >> 12;
+    x ^= x << 25;
+    x ^= x >> 27;
+    perf_state[node] = x;
+    return int'(((x * 64'h2545_F491_4F6C_DD1D) >> 32) % range);
+  endfunction
+
+  // Lengths are dealt without replacement from shuffled blocks of 1 to 39, so every length is
+  // equally likely and each source averages exactly 20 flits per block. Drawing them
+  // independently left a few percent of per-source spread from sampling alone.
+  function automatic int unsigned perf_length(int unsigned node);
+    int unsigned pick;
+    int unsigned swap;
+    if (perf_lengths[node].size() == 0) begin
+      for (int unsigned flits = 1; flits <= PERF_MAX_FLITS; flits++) perf_lengths[node].push_back(flits);
+      for (int unsigned i = PERF_MAX_FLITS - 1; i > 0; i--) begin
+        pick = perf_draw(node, i + 1);
+        swap = perf_lengths[node][i];
+        perf_lengths[node][i] = perf_lengths[node][pick];
+        perf_lengths[node][pick] = swap;
+      end
+    end
+    return perf_lengths[node].pop_front();
+  endfunction
+
+  function automatic void perf_next(int unsigned node);
+    int unsigned dest;
+    int unsigned cls;
+    int unsigned pick;
+    int unsigned kind;
+    fault_e faults[$];
+
+    dest = perf_draw(node, NODES - 1);
+    if (dest >= node) dest++;
+    cls = perf_draw(node, NUM_CLASSES);
+    pick = perf_draw(node, 1000);
+    faults = env.generators[node].fault_list;
+    kind = perf_draw(node, faults.size());
+    perf_next_dest[node] = perf_dest >= 0 ? perf_dest : dest;
+    perf_next_class[node] = perf_class >= 0 ? perf_class : cls;
+    perf_next_flits[node] = perf_flits > 0 ? perf_flits : perf_length(node);
+    perf_next_fault[node] = pick < perf_fault_permille ? faults[kind] : FAULT_NONE;
+  endfunction
+
+  function automatic void perf_seed(int unsigned seed);
+    for (int unsigned p = 0; p < NODES; p++) begin
+      perf_state[p] = (64'(seed) + 1) * 64'h9E37_79B9_7F4A_7C15 ^ (64'(p) + 1) * 64'hD1B5_4A32_D192_ED03;
+      if (perf_state[p] == 0) perf_state[p] = 1;
+      perf_lengths[p].delete();
+      perf_credit[p] = 0.0;
+      perf_next(p);
+    end
+  endfunction
+
+  // each source keeps an unbounded queue as a flit credit and builds frames when its driver runs low
+  always @(posedge clk) begin
+    phk_tb_frame frame;
+    int unsigned p;
+    if (perf_on && !env.in_reset) begin
+      for (p = 0; p < NODES; p++) begin
+        if (!perf_active[p]) continue;
+        perf_credit[p] += perf_load;
+        while (perf_credit[p] >= real'(perf_next_flits[p]) && env.drivers[p].pending.size() < PERF_DEPTH) begin
+          frame = env.generators[p].make_directed(p, perf_next_dest[p], perf_next_class[p], perf_next_flits[p],
+                                                  KEEP_W, perf_next_fault[p]);
+          env.send(frame);
+          perf_frames.push_back(frame);
+          perf_credit[p] -= real'(perf_next_flits[p]);
+          perf_next(p);
+        end
+      end
+    end
+  end
+
+  task automatic perf_setup();
+    for (int p = 0; p < env.nodes; p++) begin
+      env.generators[p].set_uniform();
+      env.drivers[p].idle_pct = 0;
+      env.sinks[p].mode = SINK_ALWAYS;
+      perf_active[p] = 1;
+    end
+    env.model.drain_interval = 1;
+    perf_on = 0;
+    perf_class = 1;
+    perf_dest = -1;
+    perf_flits = 0;
+    perf_fault_permille = 0;
+  endtask
+
+  task automatic perf_start(real load, int unsigned seed);
+    perf_seed(seed);
+    perf_load = load;
+    perf_on = 1;
+  endtask
+
+  // the load of a running source changes without a drain, and its backlog is dropped
+  task automatic perf_step(real load);
+    for (int p = 0; p < env.nodes; p++) perf_credit[p] = 0.0;
+    perf_load = load;
+  endtask
+
+  // frames not yet presented are dropped and the rest drains
+  task automatic perf_stop();
+    perf_on = 0;
+    for (int p = 0; p < env.nodes; p++) env.drivers[p].pending.delete();
+    drain();
+    perf_frames.delete();
+  endtask
+
+  function automatic longint perf_from(int unsigned src);
+    longint total;
+    total = 0;
+    for (int p = 0; p < env.nodes; p++) total += env.monitors[p].flits_from[src];
+    return total;
+  endfunction
+
+  // delivered flits per source over the window, after the warm-up
+  task automatic perf_window(int unsigned warmup, int unsigned window, output longint flits[MAX_NODES],
+                             output real accepted);
+    longint total;
+    wait_cycles(warmup);
+    for (int s = 0; s < env.nodes; s++) flits[s] = -perf_from(s);
+    wait_cycles(window);
+    total = 0;
+    for (int s = 0; s < env.nodes; s++) begin
+      flits[s] += perf_from(s);
+      total += flits[s];
+    end
+    accepted = real'(total) / real'(NODES) / real'(window);
+  endtask
+
+  // per-source spread against the mean of the sources that send
+  function automatic void perf_spread(longint flits[MAX_NODES], output real low, output real high);
+    real mean;
+    int count;
+    mean = 0.0;
+    count = 0;
+    for (int s = 0; s < env.nodes; s++)
+      if (perf_active[s]) begin
+        mean += real'(flits[s]);
+        count++;
+      end
+    mean /= count;
+    low = 1.0e9;
+    high = 0.0;
+    for (int s = 0; s < env.nodes; s++)
+      if (perf_active[s]) begin
+        if (real'(flits[s]) / mean < low) low = real'(flits[s]) / mean;
+        if (real'(flits[s]) / mean > high) high = real'(flits[s]) / mean;
+      end
+  endfunction
+
+  // one row per mesh row, north at the top, each source against the mean
+  function automatic void perf_map(string label, longint flits[MAX_NODES]);
+    real mean;
+    int count;
+    string line;
+    mean = 0.0;
+    count = 0;
+    for (int s = 0; s < env.nodes; s++)
+      if (perf_active[s]) begin
+        mean += real'(flits[s]);
+        count++;
+      end
+    mean /= count;
+    $display("%s, delivered flits of each source over the mean", label);
+    for (int y = MESH_Y - 1; y >= 0; y--) begin
+      line = $sformatf("  y=%0d ", y);
+      for (int x = 0; x < MESH_X; x++)
+        line = {line, perf_active[y*MESH_X+x] ? $sformatf(" %5.3f", real'(flits[y*MESH_X+x]) / mean) : "     -"};
+      $display("%s", line);
+    end
+  endfunction
+
+  task automatic perf_plusargs(int unsigned warmup_default, int unsigned window_default, output int unsigned seed,
+                               output int unsigned warmup, output int unsigned window);
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = warmup_default;
+    if (!$value$plusargs("window=%d", window)) window = window_default;
+    $display("warm-up %0d cycles, window %0d cycles", warmup, window);
+  endtask
+
+  // accepted throughput against offered load
+
+  task automatic test_throughput();
+    int unsigned seed;
+    int unsigned warmup;
+    int unsigned window;
+    int unsigned mixed;
+    int unsigned steps;
+    real loads[$];
+    real accepted[2][$];
+    real low[2][$];
+    real high[2][$];
+    real value;
+    real spread_low;
+    real spread_high;
+    longint flits[MAX_NODES];
+    string names[2];
+    string line;
+
+    perf_plusargs(1000, 3000, seed, warmup, window);
+    if (!$value$plusargs("mixed=%d", mixed)) mixed = 1;
+    names = '{"class 1", "four classes"};
+    perf_setup();
+
+    // class 1 stepped until it stops rising, then at 1.0
+    perf_start(0.2, seed);
+    for (int step = 2; step <= 10; step++) begin
+      perf_step(0.1 * step);
+      perf_window(warmup, window, flits, value);
+      perf_spread(flits, spread_low, spread_high);
+      loads.push_back(0.1 * step);
+      accepted[0].push_back(value);
+      low[0].push_back(spread_low);
+      high[0].push_back(spread_high);
+      $display("class 1, offered %.1f: accepted %.3f, per-source %.3f..%.3f of the mean", 0.1 * step, value,
+               spread_low, spread_high);
+      if (step > 2 && step < 10 && value < accepted[0][accepted[0].size()-2] + 0.01) step = 9;
+    end
+    perf_stop();
+
+    // the same loads with the classes mixed
+    steps = loads.size();
+    if (mixed != 0) begin
+      perf_class = -1;
+      perf_start(loads[0], seed);
+      foreach (loads[i]) begin
+        perf_step(loads[i]);
+        perf_window(warmup, window, flits, value);
+        perf_spread(flits, spread_low, spread_high);
+        accepted[1].push_back(value);
+        low[1].push_back(spread_low);
+        high[1].push_back(spread_high);
+        $display("four classes, offered %.1f: accepted %.3f, per-source %.3f..%.3f of the mean", loads[i], value,
+                 spread_low, spread_high);
+      end
+      perf_stop();
+    end
+
+    $display("offered  class 1 accepted  min/mean  max/mean  four classes accepted  min/mean  max/mean");
+    foreach (loads[i]) begin
+      line = $sformatf("%7.1f  %16.3f  %8.3f  %8.3f", loads[i], accepted[0][i], low[0][i], high[0][i]);
+      if (mixed != 0)
+        line = {line, $sformatf("  %21.3f  %8.3f  %8.3f", accepted[1][i], low[1][i], high[1][i])};
+      $display("%s", line);
+    end
+    report_traffic("throughput");
+    value = accepted[0][steps-1];
+    $display("saturation throughput at offered load 1.0: %.3f flit per cycle per node, target 0.40", value);
+    if (value < 0.40) tb_fail($sformatf("saturation throughput %.3f below 0.40", value));
+  endtask
+
+  // per-source share at offered load 1.0, adaptive and dimension order
+
+  task automatic test_fairness();
+    int unsigned seed;
+    int unsigned warmup;
+    int unsigned window;
+    longint flits[2][MAX_NODES];
+    real accepted[2];
+    real low[2];
+    real high[2];
+    string names[2];
+
+    perf_plusargs(1500, 6000, seed, warmup, window);
+    names = '{"adaptive", "xy_only"};
+    perf_setup();
+    for (int mode = 0; mode < 2; mode++) begin
+      apb_write(REG_CTRL, 32'(mode));
+      perf_start(1.0, seed);
+      perf_window(warmup, window, flits[mode], accepted[mode]);
+      perf_stop();
+      perf_spread(flits[mode], low[mode], high[mode]);
+      perf_map($sformatf("offered 1.0, %s", names[mode]), flits[mode]);
+    end
+    apb_write(REG_CTRL, 0);
+
+    $display("routing   accepted  min/mean  max/mean");
+    for (int mode = 0; mode < 2; mode++)
+      $display("%-8s  %8.3f  %8.3f  %8.3f", names[mode], accepted[mode], low[mode], high[mode]);
+    report_traffic("fairness");
+    if (low[0] < 0.85 || high[0] > 1.15)
+      tb_fail($sformatf("adaptive per-source throughput %.3f..%.3f of the mean, outside 15%%", low[0], high[0]));
+  endtask
+
+  // 63 sources into port 0 in class 1
+
+  // Frames are all 20 flits here. A source gets about 16 frames in the window, too few for
+  // its mean length to settle, and the spread would then measure length sampling.
+
+  task automatic test_hotspot_far();
+    int unsigned seed;
+    int unsigned warmup;
+    int unsigned window;
+    longint flits[2][MAX_NODES];
+    real accepted[2];
+    real low[2];
+    real high[2];
+    string names[2];
+
+    perf_plusargs(2000, 20000, seed, warmup, window);
+    names = '{"adaptive", "xy_only"};
+    perf_setup();
+    perf_dest = 0;
+    perf_flits = 20;
+    perf_active[0] = 0;
+    for (int mode = 0; mode < 2; mode++) begin
+      apb_write(REG_CTRL, 32'(mode));
+      perf_start(1.0, seed);
+      perf_window(warmup, window, flits[mode], accepted[mode]);
+      perf_stop();
+      perf_spread(flits[mode], low[mode], high[mode]);
+      perf_map($sformatf("hot spot at port 0, %s", names[mode]), flits[mode]);
+    end
+    apb_write(REG_CTRL, 0);
+
+    $display("routing   port 0 rate  min/mean  max/mean");
+    for (int mode = 0; mode < 2; mode++)
+      $display("%-8s  %11.3f  %8.3f  %8.3f", names[mode], accepted[mode] * NODES, low[mode], high[mode]);
+    report_traffic("hotspot_far");
+    if (low[0] < 0.85 || high[0] > 1.15)
+      tb_fail($sformatf("adaptive per-source share of port 0 %.3f..%.3f of the mean, outside 15%%", low[0],
+                        high[0]));
+  endtask
+
+  // one frame in a hundred malformed, against the same offered frames all good
+
+  task automatic test_malformed_load();
+    int unsigned seed;
+    int unsigned warmup;
+    int unsigned window;
+    int unsigned permille;
+    int unsigned load_pct;
+    longint flits[MAX_NODES];
+    longint good[2];
+    longint bad_frames;
+    longint bad_cycles;
+    longint all_cycles;
+    longint bad_beats;
+    longint all_beats;
+    longint start;
+    real accepted;
+    real fall;
+    real share;
+    phk_tb_frame frame;
+
+    perf_plusargs(1500, 8000, seed, warmup, window);
+    if (!$value$plusargs("permille=%d", permille)) permille = 10;
+    if (!$value$plusargs("load_pct=%d", load_pct)) load_pct = 100;
+    perf_setup();
+    for (int run = 0; run < 2; run++) begin
+      perf_fault_permille = run == 0 ? 0 : permille;
+      perf_start(real'(load_pct) / 100.0, seed);
+      wait_cycles(warmup);
+      good[run] = -env.scoreboard.good_flits_delivered;
+      start = env.now;
+      perf_frames.delete();
+      perf_window(0, window, flits, accepted);
+      good[run] += env.scoreboard.good_flits_delivered;
+
+      // ingress occupancy of the frames that started in the window
+      bad_frames = 0;
+      bad_cycles = 0;
+      all_cycles = 0;
+      bad_beats = 0;
+      all_beats = 0;
+      foreach (perf_frames[i]) begin
+        frame = perf_frames[i];
+        if (frame.t_first_in <= start || frame.t_first_in > start + window || frame.t_last_in < 0) continue;
+        all_cycles += frame.t_last_in - frame.t_first_in + 1;
+        all_beats += frame.beats;
+        if (frame.fault != FAULT_NONE) begin
+          bad_frames++;
+          bad_cycles += frame.t_last_in - frame.t_first_in + 1;
+          bad_beats += frame.beats;
+        end
+      end
+      perf_stop();
+      $display("%s: %0d good flits delivered in %0d cycles, %.4f flit per cycle per node", run == 0 ? "all good" :
+               "malformed", good[run], window, real'(good[run]) / real'(NODES) / real'(window));
+      if (run == 1)
+        $display("malformed: %0d bad frames, %0d of %0d ingress frame cycles (%.4f), %0d of %0d beats (%.4f)",
+                 bad_frames, bad_cycles, all_cycles, real'(bad_cycles) / real'(all_cycles), bad_beats, all_beats,
+                 real'(bad_beats) / real'(all_beats));
+    end
+    share = real'(bad_cycles) / real'(all_cycles);
+    fall = 1.0 - real'(good[1]) / real'(good[0]);
+    $display("good-packet throughput falls by %.4f, bad frames occupied %.4f of the ingress frame cycles", fall,
+             share);
+    report_traffic("malformed_load");
+    check_counters();
+    check_kinds();
+    if (bad_frames == 0) tb_fail("no malformed frame started in the window");
+    if (fall > share)
+      tb_fail($sformatf("good-packet throughput fell by %.4f, more than the %.4f share of the bad frames", fall,
+                        share));
+  endtask
+
+  // fault injection reaches a tile by its instance path
+
+  task automatic test_fault_path();
+    int slot_hit;
+    int slot_miss;
+    int unsigned node;
+    int unsigned other;
+    logic [31:0] corrected;
+
+    node = 27;
+    other = 2;
+    slot_hit = phk_fault_pkg::phk_fault_add($sformatf("gen_node[%0d].", node), 0, 0, 0, 3, -1);
+    slot_miss = phk_fault_pkg::phk_fault_add($sformatf("gen_node[%0d].", other), 0, 0, 0, 3, -1);
+    env.send(env.generators[node].make_directed(node, node + 1, 1, 4, KEEP_W));
+    drain(5000);
+    read_counter(node, CNT_ECC_CORRECTED, corrected);
+    $display("fault at gen_node[%0d] applied %0d, at gen_node[%0d] applied %0d, ECC_CORRECTED of node %0d is %0d",
+             node, phk_fault_pkg::phk_fault_was_applied(slot_hit), other,
+             phk_fault_pkg::phk_fault_was_applied(slot_miss), node, corrected);
+    if (phk_fault_pkg::phk_fault_was_applied(slot_hit) == 0)
+      tb_fail($sformatf("no RAM of node %0d took the fault armed for gen_node[%0d]", node, node));
+    if (phk_fault_pkg::phk_fault_was_applied(slot_miss) != 0)
+      tb_fail($sformatf("a fault armed for gen_node[%0d] hit a RAM with no traffic", other));
+    phk_fault_pkg::phk_fault_clear();
+  endtask
