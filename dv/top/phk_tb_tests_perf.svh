@@ -432,7 +432,7 @@
     int unsigned other;
     logic [31:0] corrected;
 
-    node = 27;
+    node = NODES > 27 ? 27 : NODES - 7;
     other = 2;
     slot_hit = phk_fault_pkg::phk_fault_add($sformatf("gen_node[%0d].", node), 0, 0, 0, 3, -1);
     slot_miss = phk_fault_pkg::phk_fault_add($sformatf("gen_node[%0d].", other), 0, 0, 0, 3, -1);
