@@ -302,6 +302,88 @@ Performance and reset tests
      - every bench
      - constrained random traffic with backpressure, errors and reset on several fixed seeds
 
+8x8 bench
+---------
+
+The 8x8 bench (``dv/top8``) runs the top-level testbench with ``MESH_X`` and
+``MESH_Y`` set to 8. ``make test8`` builds it once and runs the tests listed in
+``dv/top8/tests.txt``. It stays outside ``make test`` because its build alone
+takes far longer than the ten minutes CI aims at.
+
+The bench is meant to be built hierarchically. ``phk_node`` is marked as a
+hierarchical block in ``dv/top8/hier.vlt``, and the test runner adds the flags
+in ``dv/top8/verilator.flags`` to the bench's build. The library is made per
+set of parameter values, and every tile of one build has the same ``MESH_X``
+and ``MESH_Y``, so there is exactly one (``phk_node_0``). The bench runs
+single-threaded, and the runner runs several tests side by side instead.
+
+With Verilator 5.052 this does not work as intended. The tile library is
+verilated in about 15 seconds with under 300 MB and compiled, but the
+top-level verilation does not call it. The generated top-level model still
+contains the whole tile (its router, admission and egress units) and no call
+into the library, in the 4x4 build and in a small design with a generate loop
+of hierarchical blocks alike. The top-level verilation of the 8x8 bench
+therefore costs about as much as a flat one. It grew past 9 GB, was killed by
+the system after 16 minutes once, and had not finished after 47 minutes the
+second time, so no 8x8 test has run yet.
+
+Fault injection relies on ``%m`` inside the tile. Because the library was not
+used, how ``%m`` reads inside a working hierarchical block has not been seen.
+The test ``fault_path`` answers it for whatever build runs it. It arms one
+single-bit fault for ``gen_node[27].`` (``gen_node[9].`` in the 4x4 build) and
+one for ``gen_node[2].``, sends a frame through the first node, and requires
+that the first fault was applied and the second was not. The corner-case
+tests that inject faults into one node depend on this result.
+
+Each source of the performance tests holds an unbounded queue, kept as a
+credit of offered flits, and builds a frame when its driver has fewer than two
+waiting. Headers are drawn from a generator of the source's own, so two runs
+with the same seed offer the same frames, whatever else changes. Lengths are
+dealt from shuffled blocks of 1 to 39 flits with full beats. Every length is
+then equally likely, and each source averages exactly 20 flits per block,
+which keeps length sampling out of the per-source spread. Sinks hold TREADY
+high, and accepted throughput counts flits delivered per cycle per node over
+the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Traffic and window
+     - Pass condition
+   * - ``throughput8``
+     - Class 1, uniform destinations other than the source. Offered load
+       starts at 0.2 and rises by 0.1 without a drain, each step with a
+       1,000-cycle warm-up and a 3,000-cycle window, until accepted throughput
+       rises by less than 0.01. The last step is at 1.0. The same loads are
+       run with the four classes mixed uniformly and printed beside them.
+     - accepted throughput at offered load 1.0 at least 0.40
+   * - ``fairness8``
+     - Class 1, uniform, offered load 1.0, 1,500-cycle warm-up and
+       6,000-cycle window, once adaptive and once with ``CTRL.xy_only`` set.
+       Each source's share is printed as a map of the mesh.
+     - every source within 15% of the mean in the adaptive run
+   * - ``hotspot_far8``
+     - The 63 other sources send 20-flit class 1 frames to port 0 at offered
+       load 1.0, 2,000-cycle warm-up and 20,000-cycle window, adaptive and
+       with ``CTRL.xy_only``. Fixed lengths are used because a source gets
+       only about 16 frames in the window.
+     - every source within 15% of the mean in the adaptive run
+   * - ``malformed_load8``
+     - Class 1, uniform, offered load 1.0, first with every frame good and
+       then with 10 frames in 1,000 malformed (plusarg ``permille``), the
+       fault drawn from the generator's list. Both runs offer the same
+       headers. 1,500-cycle warm-up and 8,000-cycle window each.
+     - scoreboard, counters and status bits pass, and good-packet throughput
+       falls by no more than the share of ingress frame cycles (first beat
+       to last, gaps and stalls included) that the bad frames took
+   * - ``latency8``
+     - One frame at a time from nodes 0, 63, 7 and one random node to every
+       node, covering 0 to 14 hops.
+     - every head within ``3*H + 8`` cycles, minimum and maximum printed per
+       hop count
+
 Cover points
 ------------
 

@@ -76,8 +76,8 @@ The figures below were measured by the make target named beside each. Targets ar
 | Egress bypass, first flit on the link to TVALID | 1 cycle | 1 cycle | `make test` (`egress/latency`) |
 | One-flit packets through the egress | 1 flit per cycle in and out | 4,000 flits in 4,000 to 4,002 cycles, also in discard | `make test` (`egress/line_rate*`) |
 | Single-flow stream, 2-flit and 20-flit frames, 4x4 | 0.90 flit per cycle (test threshold) | 0.971 and 0.869 | `make test` (`top/stream`, known failing) |
-| Saturation throughput, 8x8, uniform, 1 to 39 flits | at least 0.40 flit per cycle per node | not measured yet | `make test8` (`top8/saturation8`) |
-| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | not measured yet | `make test8` |
+| Saturation throughput, 8x8, uniform, 1 to 39 flits | at least 0.40 flit per cycle per node | not measured yet | `make test8` (`top8/throughput8`) |
+| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | not measured yet | `make test8` (`top8/fairness8`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds) | `make test` |
 | Router synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +61 ps before placement, 177,843 cells, 19,389 flops, 35 macros | `make synth BLOCK=router` |
 | Egress synthesis, ASAP7 slow corner | no negative slack | +199 ps before placement | `make synth BLOCK=egress` |
@@ -91,7 +91,7 @@ Synthesis detail per pipeline stage is in `syn/results.rst`. Place and route of 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
 
 - `top/stream` fails: a single 20-flit flow reaches 0.869 flit per cycle against the 0.90 the test checks, so ordered streams do not yet run at the full port rate the design aims for.
-- The 8x8 top-level bench (`make test8`: smoke, latency, saturation and fairness) has not been built or run, so the saturation (0.40) and fairness (15%) targets are unmeasured.
+- The 8x8 top-level bench (`make test8`) does not finish building. Verilator 5.052 builds the tile as a hierarchical block but its top-level model still holds the whole tile and never calls the library, so the top-level verilation grows past 9 GB and did not complete in 47 minutes. None of its tests (smoke, fault path, latency, throughput, fairness, far-source hot spot, malformed load) has run, so the saturation (0.40), fairness (15%), 8x8 latency and malformed-load targets are unmeasured.
 - Verilator `-Wall` on the whole 8x8 fabric takes over 30 minutes and about 9 GB, so it is not part of `make lint`. Its last complete run, before the tile got flat ports, reported three width and unused-parameter warnings, which were fixed but not re-run to completion (`make lint8`).
 - Yosys elaboration of the 8x8 fabric did not finish within 25 minutes, so `make elab` checks the 4x4 fabric flat and the 8x8 check (`make elab8`) runs outside CI.
 - Of the 30 deliberate test bugs in `dv/mutants/mutants.tsv`, the 14 of the admission unit, register block and ingress have been run: 12 are caught, M21 is waived as equivalent and M25 is waived because no test yet drives an illegal acknowledgement (`dv/mutants/waived.tsv`). The 16 rows of the router, egress and top level have not been run.
