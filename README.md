@@ -78,6 +78,9 @@ The figures below were measured by the make target named beside each. Targets ar
 | Single-flow stream, 2-flit and 20-flit frames, 4x4 | 0.90 flit per cycle (test threshold) | 0.974 and 0.998 | `make test` (`top/stream`) |
 | Saturation throughput, 8x8, uniform, 1 to 39 flits | at least 0.40 flit per cycle per node | not measured yet | `make test8` (`top8/saturation8`) |
 | Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | not measured yet | `make test8` |
+| Single-flow stream, 2-flit and 20-flit frames, 4x4 | 0.90 flit per cycle (test threshold) | 0.971 and 0.869 | `make test` (`top/stream`, known failing) |
+| Saturation throughput, 8x8, uniform, 1 to 39 flits | at least 0.40 flit per cycle per node | not measured yet | `make test8` (`top8/throughput8`) |
+| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | not measured yet | `make test8` (`top8/fairness8`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds) | `make test` |
 | Router synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +135 ps before placement, 98,080 cells, 6,824 flops, 40 macros | `make synth BLOCK=router` |
 | Egress synthesis, ASAP7 slow corner | no negative slack | +199 ps before placement | `make synth BLOCK=egress` |
@@ -94,6 +97,8 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 
 - A head may now follow a tail into the adaptive VC of the local link with one credit. This change to the local link rule has not been through a design review, and its effect on the saturation and fairness figures is unmeasured because the 8x8 bench has not been run.
 - The 8x8 top-level bench (`make test8`: smoke, latency, saturation and fairness) has not been built or run, so the saturation (0.40) and fairness (15%) targets are unmeasured.
+- `top/stream` fails: a single 20-flit flow reaches 0.869 flit per cycle against the 0.90 the test checks, so ordered streams do not yet run at the full port rate the design aims for.
+- The 8x8 top-level bench (`make test8`) does not finish building. Verilator 5.052 builds the tile as a hierarchical block but its top-level model still holds the whole tile and never calls the library, so the top-level verilation grows past 9 GB and did not complete in 47 minutes. None of its tests (smoke, fault path, latency, throughput, fairness, far-source hot spot, malformed load) has run, so the saturation (0.40), fairness (15%), 8x8 latency and malformed-load targets are unmeasured.
 - Verilator `-Wall` on the whole 8x8 fabric takes over 30 minutes and about 9 GB, so it is not part of `make lint`. Its last complete run, before the tile got flat ports, reported three width and unused-parameter warnings, which were fixed but not re-run to completion (`make lint8`).
 - Yosys elaboration of the 8x8 fabric did not finish within 25 minutes, so `make elab` checks the 4x4 fabric flat and the 8x8 check (`make elab8`) runs outside CI.
 - Of the 30 deliberate test bugs in `dv/mutants/mutants.tsv`, the 14 of the admission unit, register block and ingress have been run: 12 are caught, M21 is waived as equivalent and M25 is still waived in `dv/mutants/waived.tsv` for want of a test with an illegal acknowledgement. The admission bench now has that test (`admit/illegal_acks`), which fails on a copy with M25 applied, run by hand, but the waiver has not been withdrawn. The 16 rows of the router, egress and top level have not been run.
