@@ -26,6 +26,12 @@ class phk_tb_model;
   longint lost_to[MAX_NODES];
   bit discard_seen;
 
+  // injected ECC faults, per node where they must be counted
+  longint ecc_single_at[MAX_NODES];
+  longint ecc_double_at[MAX_NODES];
+  longint hdr_repairs_at[MAX_NODES];
+  phk_tb_frame poisoned[$];
+
   // sticky error kinds that must and may be seen
   bit kind_must[NUM_ERR_KINDS];
   bit kind_may[NUM_ERR_KINDS];
@@ -59,6 +65,7 @@ class phk_tb_model;
       admitted_flits[n] = 0;
     end
     stall_events = 0;
+    poisoned.delete();
   endfunction
 
   function void clear_tallies();
@@ -74,6 +81,9 @@ class phk_tb_model;
       seen_error_frames[n] = 0;
       seen_beats[n] = 0;
       lost_to[n] = 0;
+      ecc_single_at[n] = 0;
+      ecc_double_at[n] = 0;
+      hdr_repairs_at[n] = 0;
     end
     discard_seen = 0;
   endfunction
@@ -130,7 +140,24 @@ class phk_tb_model;
       end
     end
     if (frame.outcome != OUTCOME_DROP) frame.hops = hops(frame.src, frame.dest);
+    if (frame.outcome == OUTCOME_GOOD && is_poisoned(frame)) begin
+      frame.outcome = OUTCOME_ERROR_FREE;
+      frames_taken[frame.src]++;
+      free_flits_in[frame.src] += frame.flits;
+      free_packets_to[frame.dest]++;
+      return;
+    end
     account(frame);
+  endfunction
+
+  // a frame whose payload the bench corrupts beyond repair
+  function void expect_poison(phk_tb_frame frame);
+    poisoned.push_back(frame);
+  endfunction
+
+  function bit is_poisoned(phk_tb_frame frame);
+    foreach (poisoned[i]) if (poisoned[i] == frame) return 1;
+    return 0;
   endfunction
 
   function void account(phk_tb_frame frame);

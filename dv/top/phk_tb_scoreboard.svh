@@ -29,6 +29,16 @@ class phk_tb_scoreboard;
   bit dead_rule_armed;
   bit dead_rule_seen;
 
+  // ports whose error-marked frames are all ended by a closing beat
+  bit closing_ports[MAX_NODES];
+  longint closing_beats;
+
+  // frames matched by an error-marked delivery
+  phk_tb_frame marked[$];
+
+  // cycle from which a destination drains again after a planned stop
+  longint resume_at[MAX_NODES];
+
   function new(phk_tb_model model);
     this.model = model;
     nodes = model.nodes;
@@ -36,6 +46,7 @@ class phk_tb_scoreboard;
     foreach (draining[n]) begin
       draining[n] = 1;
       free_dest[n] = 0;
+      closing_ports[n] = 0;
     end
     flush();
   endfunction
@@ -55,6 +66,9 @@ class phk_tb_scoreboard;
     latency_max = 0;
     last_delivered = null;
     dead_rule_armed = 0;
+    closing_beats = 0;
+    marked.delete();
+    foreach (resume_at[n]) resume_at[n] = 0;
   endfunction
 
   function int unsigned key(int unsigned src, int unsigned dest, int unsigned cls);
@@ -82,12 +96,34 @@ class phk_tb_scoreboard;
   // the bound counts packets to the same port accepted up to 128 cycles later
   function void settle_bounds(longint now);
     phk_tb_frame frame;
+    longint start;
     while (unbounded.size() != 0 && unbounded[0].t_first_in + 128 <= now) begin
       frame = unbounded.pop_front();
       frame.ahead += model.admitted_flits[frame.dest] - frame.admitted_before - frame.flits;
-      frame.deadline = frame.t_first_in + model.progress_bound(frame, frame.ahead);
+      start = frame.t_first_in > resume_at[frame.dest] ? frame.t_first_in : resume_at[frame.dest];
+      frame.deadline = start + model.progress_bound(frame, frame.ahead);
       watched.push_back(frame);
     end
+  endfunction
+
+  // The bound assumes the sink drained all along, so after a planned stop it restarts at the
+  // resume cycle, with everything outstanding or still to arrive in 128 cycles counted ahead.
+  function void resume(int unsigned dest, longint now);
+    longint ahead;
+    longint deadline;
+    resume_at[dest] = now;
+    ahead = model.outstanding_flits[dest] + longint'(nodes) * (128 + MAX_FLITS);
+    foreach (watched[i]) begin
+      if (watched[i].dest != dest || watched[i].resolved) continue;
+      deadline = now + model.progress_bound(watched[i], ahead);
+      if (deadline > watched[i].deadline) watched[i].deadline = deadline;
+    end
+    draining[dest] = 1;
+  endfunction
+
+  function bit was_marked(phk_tb_frame frame);
+    foreach (marked[i]) if (marked[i] == frame) return 1;
+    return 0;
   endfunction
 
   function void resolve(phk_tb_frame frame, bit delivered);
@@ -156,7 +192,10 @@ class phk_tb_scoreboard;
         resolve(frame, 1);
         frame.t_first_out = seen.t_first;
         frames_delivered++;
-        if (seen.error()) frames_error_delivered++;
+        if (seen.error()) begin
+          frames_error_delivered++;
+          marked.push_back(frame);
+        end
         if (frame.outcome == OUTCOME_GOOD) begin
           good_delivered++;
           good_flits_delivered += frame.flits;
@@ -179,8 +218,14 @@ class phk_tb_scoreboard;
   // a beat held past the stall limit ends with a closing beat unless it was the last one
   function void check_closing(phk_tb_observed seen);
     int unsigned count;
-    if (!dead_rule_armed || seen.port != dead_port) return;
     count = seen.data.size();
+    if (closing_ports[seen.port] && seen.error()) begin
+      if (seen.keep[count-1] != '0 || seen.data[count-1] != '0)
+        tb_fail($sformatf("error-marked frame from %0d at port %0d ends without a closing beat (TKEEP %08h)",
+                          seen.src(), seen.port, seen.keep[count-1]));
+      closing_beats++;
+    end
+    if (!dead_rule_armed || seen.port != dead_port) return;
     dead_rule_armed = 0;
     dead_rule_seen = 1;
     if (dead_held_last) begin

@@ -119,8 +119,11 @@
           || value[CNT_RX_FLITS] > model.good_flits_in[n] + model.free_flits_in[n])
         tb_fail($sformatf("node %0d: RX_FLITS %0d outside %0d..%0d", n, value[CNT_RX_FLITS],
                           model.good_flits_in[n], model.good_flits_in[n] + model.free_flits_in[n]));
-      if (value[CNT_ECC_CORRECTED] != 0 || value[CNT_ECC_UNCORRECTED] != 0 || value[CNT_HDR_REPAIRS] != 0)
-        tb_fail($sformatf("node %0d counted ECC events without injection", n));
+      if (value[CNT_ECC_CORRECTED] != model.ecc_single_at[n] || value[CNT_ECC_UNCORRECTED] != model.ecc_double_at[n]
+          || value[CNT_HDR_REPAIRS] != model.hdr_repairs_at[n])
+        tb_fail($sformatf("node %0d: ECC_CORRECTED %0d ECC_UNCORRECTED %0d HDR_REPAIRS %0d, injected %0d %0d %0d", n,
+                          value[CNT_ECC_CORRECTED], value[CNT_ECC_UNCORRECTED], value[CNT_HDR_REPAIRS],
+                          model.ecc_single_at[n], model.ecc_double_at[n], model.hdr_repairs_at[n]));
       if (value[CNT_ADMIT_WAITS] > value[CNT_RX_PACKETS])
         tb_fail($sformatf("node %0d: ADMIT_WAITS %0d above RX_PACKETS", n, value[CNT_ADMIT_WAITS]));
       if (value[CNT_TX_DISCARDS] > model.lost_to[n] + model.seen_error_frames[n])
