@@ -105,6 +105,7 @@ module tb_top #(
   end
 
   `include "phk_tb_tests.svh"
+  `include "phk_tb_tests_corner.svh"
 
   initial begin
     string name;
@@ -145,6 +146,13 @@ module tb_top #(
       "dead_sink": test_dead_sink();
       "latency": test_latency();
       "saturation": test_saturation();
+      "truncated_wormhole": test_truncated_wormhole();
+      "hotspot_class0": test_hotspot_class0();
+      "double_bit_head": test_double_bit_head();
+      "store_full_escape": test_store_full_escape();
+      "disable_in_flight": test_disable_in_flight();
+      "trickle_sink": test_trickle_sink();
+      "two_ackers": test_two_ackers();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
