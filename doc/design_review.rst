@@ -121,9 +121,9 @@ The last column names the test or run that covers each row, and says where it ha
      - critical
      - Every acknowledgement names the acknowledging node, and every egress
        asserts that an unreserved head carries the expected number.
-     - admission ``two_destinations``, egress ``acks`` and the egress checker
-       assertion on unreserved heads. The top-level version is not written
-       yet
+     - admission ``two_destinations``, egress ``acks``, the egress checker
+       assertion on unreserved heads and top-level ``two_ackers`` (4x4 build
+       run, 8x8 not run)
    * - DR-11
      - With duplicated fields a flit is about 400 bits, so the buffers, flop
        count and the 4x4 cell count were understated.

@@ -145,35 +145,54 @@ Requirement corner cases
      - Bench
      - Setup and check
    * - ``truncated_wormhole``
-     - top, 8x8
-     - A frame from a corner port to the far corner loses TLAST early, then
-       stops with an idle gap, while its head spans several routers. The
-       packet ends with an error tail, every VC on the path is released, and
-       later traffic on the same path is delivered in order.
+     - top
+     - A frame from port 0 to the far corner breaks after its head has
+       reached the egress, once by an early TLAST, once by an idle gap past
+       ``GAP_LIMIT`` and once by an early TLAST while the sink holds the head.
+       The packet ends with an error tail counted at the source and logged
+       with its beat index, and it is delivered error-marked wherever its
+       output had started. Afterwards a 20-flit stream on the same flow runs
+       at no less than 90% of its rate before the fault, and frames between
+       every pair of nodes on the XY path, in every class, are delivered.
    * - ``hotspot_class0``
-     - top, 8x8
-     - All 63 other sources send class 0 to one egress with classes 1 to 3
-       also offered. Each low class receives at least its configured minimum
-       share of the egress, and class 0 receives no more than its profile plus
-       its weighted share.
+     - top
+     - Every other source sends frames of all four classes to one port at
+       full rate, first with the reset configuration and then with
+       ``C0_RATE`` 96, ``C0_BURST`` 32 and weights 2, 8, 4 and 2. Over a
+       10,000-cycle window each low class receives at least
+       ``(1 - C0_RATE/256) * w_c / W`` of the delivered flits, less one
+       weighted round, and class 0 no more than its rate, its burst and its
+       weighted share of the rest. The port must carry at least 0.9 flit per
+       cycle for the shares to count.
    * - ``double_bit_head``
-     - top, 4x4
-     - A double-bit error is injected into each copy of the header and of
-       the control word of a buffered head flit, one at a time. The packet
-       is delivered whole, in order and unmarked, and ``HDR_REPAIRS`` counts
-       each injection.
+     - top
+     - A double-bit error is injected into header copy a, header copy b and
+       control copy a of a head held in the local input buffer of its source
+       router, one at a time. The packet is delivered whole and in order,
+       ``HDR_REPAIRS`` counts one repair at that node and ``ERR_LOG0`` holds
+       ``HDR_COPY`` with place 0 and the adaptive VC. A double-bit error in
+       the payload of the head is found at the west input of the next
+       router, counted there in ``ECC_UNCORRECTED``, and the packet is
+       delivered error-marked.
    * - ``store_full_escape``
-     - top, 4x4
-     - Every reservation at one destination is held by out-of-order packets
-       and the in-order region is full while the missing packet travels as
-       an ordered packet on the escape network. Everything is delivered in
-       order within the progress bound.
+     - top
+     - The sink of the far corner stops while every other source sends about
+       twice the in-order region in 20-flit frames, followed by pairs of a
+       one-flit packet and a packet short enough to reserve. Port 0 then
+       sends a one-flit packet and a packet too long to reserve, which waits
+       at admission and is sent ordered on the escape VCs once the sink
+       restarts with the store full. Everything is delivered in order within
+       the progress bound counted from the restart, with no stall event or
+       discard.
    * - ``disable_in_flight``
-     - top, 4x4
-     - A destination is disabled with packets in flight to it and enabled
-       again. Packets in flight are delivered or discarded as the
-       specification allows, new frames to it are dropped at the ingress, and
-       flows to it resume in order after re-enabling.
+     - top
+     - A port loaded by two thirds of the sources is disabled with packets in
+       flight to it and enabled again 3,000 cycles later. Each packet in
+       flight is delivered whole, cut with a closing beat or retired, and in
+       every flow those not delivered whole are consecutive. ``TX_PACKETS``,
+       ``TX_FLITS`` and ``TX_DISCARDS`` of the port agree with what was seen,
+       no stall event or error delivery is raised, and the other ports
+       deliver in every 500-cycle interval.
    * - ``malformed_frames``
      - top, 8x8
      - One frame in a hundred is malformed, on random ports. No good packet
@@ -244,8 +263,10 @@ the 4x4 build unless the row says otherwise.
    * - DR-10
      - ``two_ackers``
      - top
-     - One source keeps open packets outstanding to two destinations that
-       acknowledge in the same window. No protocol assertion fires.
+     - Every source alternates short frames between the nodes one hop away
+       in x and in y, then two hops away, so that the two acknowledgements
+       reach it together. Every flow is delivered in order, no protocol
+       assertion fires and no error is logged.
    * - DR-11
      - tile synthesis
      - syn
@@ -261,7 +282,10 @@ the 4x4 build unless the row says otherwise.
      - A sink accepts one beat just inside every stall interval, so the
        TREADY timeout never fires. Discard starts by the region wait, and
        traffic between other ports is delayed by no more than about the stall
-       limit per event.
+       limit per event. At the top level every frame cut by the discard ends
+       with a closing beat, the counters of the port agree with what was
+       seen, and the other ports deliver in every interval of twice the stall
+       limit.
    * - R2-3
      - ``alloc_overlap``
      - router

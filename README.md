@@ -76,6 +76,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Egress bypass, first flit on the link to TVALID | 1 cycle | 1 cycle | `make test` (`egress/latency`) |
 | One-flit packets through the egress | 1 flit per cycle in and out | 4,000 flits in 4,000 to 4,002 cycles, also in discard | `make test` (`egress/line_rate*`) |
 | Single-flow stream, 2-flit and 20-flit frames, 4x4 | 0.90 flit per cycle (test threshold) | 0.971 and 0.869 | `make test` (`top/stream`, known failing) |
+| Class shares at a port fed by every other source, 4x4 | each class c > 0 at least (1 - C0_RATE/256) w_c / W of the flits | reset values: 0.246, 0.241 and 0.257 against 0.1875; `C0_RATE` 96, weights 2, 8, 4, 2: class 1 0.258 against 0.3125 | `make test` (`top/hotspot_class0`, known failing) |
 | Saturation throughput, 8x8, uniform, 1 to 39 flits | at least 0.40 flit per cycle per node | not measured yet | `make test8` (`top8/saturation8`) |
 | Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | not measured yet | `make test8` |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds) | `make test` |
@@ -104,7 +105,9 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit.
 - While a port stops draining, traffic between other ports that shares its escape VCs can be delayed for up to about the stall limit before discard starts.
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
-- The top-level bench does not yet compare good-packet throughput with and without malformed frames, does not check that packets retired in one discard are consecutive within a flow, and lacks the trickling sink, two-acknowledger and far-source hot-spot cases of the review table.
+- The top-level bench does not yet compare good-packet throughput with and without malformed frames, and lacks the far-source hot-spot case of the review table.
 - The router corrects a single error in the copy of a field it does not use without counting it, and header errors that arise inside its buffer are corrected at the output without being counted.
+- `top/double_bit_head` fails: a double-bit error in header copy a of a head held in the local input buffer of its source router is repaired and the packet is delivered whole, but no `HDR_COPY` event is logged (`ERR_LOG0` reads 0). The test stops there, so `HDR_REPAIRS` was not read and its header copy b, control copy and payload cases have not run.
+- `top/hotspot_class0` fails: with every other source sending all four classes to one port, the reset configuration meets the class shares, but with `C0_RATE` 96 and weights 2, 8, 4 and 2 class 1 receives 0.258 of the port's flits against its 0.3125. Every class gets about its offered quarter, and the test does not show that every class was waiting at the port, so the fault can lie in the offered load rather than in the arbiter.
 - Double-bit errors inside the egress store are decoded but are not injected by any test.
 - The 4x4 top-level bench takes about 6.5 minutes to build on 8 cores.
