@@ -153,8 +153,8 @@ The last column names the test or run that covers each row, and says where it ha
        region space for the stall limit, which bounds the blockage by the
        stall limit. Traffic between other ports can still be delayed by up to
        about the stall limit, which is listed as a known limitation.
-     - egress ``head_wait_discard``. The top-level trickling sink is not
-       written yet
+     - egress ``head_wait_discard`` and top-level ``trickle_sink`` (4x4
+       build run, 8x8 not run)
    * - R2-3
      - Iteration 2 of one slot runs beside iteration 1 of the next. Without
        exclusion both can grant the same output VC to different packets, or
