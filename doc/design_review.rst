@@ -141,9 +141,9 @@ The last column names the test or run that covers each row, and says where it ha
      - critical
      - Every acknowledgement names the acknowledging node, and every egress
        asserts that an unreserved head carries the expected number.
-     - admission ``two_destinations``, egress ``acks`` and the egress checker
-       assertion on unreserved heads. The top-level version is not written
-       yet
+     - admission ``two_destinations``, egress ``acks``, the egress checker
+       assertion on unreserved heads and top-level ``two_ackers`` (4x4 build
+       run, 8x8 not run)
    * - DR-11
      - With duplicated fields a flit is about 400 bits, so the buffers, flop
        count and the 4x4 cell count were understated.
@@ -174,8 +174,8 @@ The last column names the test or run that covers each row, and says where it ha
        region space for the stall limit, which bounds the blockage by the
        stall limit. Traffic between other ports can still be delayed by up to
        about the stall limit, which is listed as a known limitation.
-     - egress ``head_wait_discard``. The top-level trickling sink is not
-       written yet
+     - egress ``head_wait_discard`` and top-level ``trickle_sink`` (4x4
+       build run, 8x8 not run)
    * - R2-3
      - Iteration 2 of one slot runs beside iteration 1 of the next. Without
        exclusion both can grant the same output VC to different packets, or

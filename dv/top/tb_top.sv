@@ -106,6 +106,7 @@ module tb_top #(
 
   `include "phk_tb_tests.svh"
   `include "phk_tb_tests_perf.svh"
+  `include "phk_tb_tests_corner.svh"
 
   initial begin
     string name;
@@ -151,6 +152,13 @@ module tb_top #(
       "hotspot_far": test_hotspot_far();
       "malformed_load": test_malformed_load();
       "fault_path": test_fault_path();
+      "truncated_wormhole": test_truncated_wormhole();
+      "hotspot_class0": test_hotspot_class0();
+      "double_bit_head": test_double_bit_head();
+      "store_full_escape": test_store_full_escape();
+      "disable_in_flight": test_disable_in_flight();
+      "trickle_sink": test_trickle_sink();
+      "two_ackers": test_two_ackers();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
