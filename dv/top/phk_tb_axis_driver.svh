@@ -114,6 +114,13 @@ class phk_tb_axis_sink;
   int unsigned max_low;
   int unsigned low_run;
 
+  // long stalls of a random sink, one every stall_every cycles on average
+  int unsigned stall_every;
+  int unsigned stall_min;
+  int unsigned stall_max;
+  int unsigned stall_left;
+  longint stalls;
+
   function new(int unsigned port);
     this.port = port;
     tready = 0;
@@ -121,6 +128,20 @@ class phk_tb_axis_sink;
     ready_pct = 100;
     max_low = 2;
     low_run = 0;
+    stall_every = 0;
+    stall_min = 0;
+    stall_max = 0;
+    stall_left = 0;
+    stalls = 0;
+  endfunction
+
+  // longest run of cycles without TREADY, plus one, where a stall can follow random low cycles
+  function int unsigned drain_interval();
+    case (mode)
+      SINK_ALWAYS: return 1;
+      SINK_DEAD: return 0;
+      default: return max_low + (stall_every > 0 ? stall_max : 0) + 1;
+    endcase
   endfunction
 
   // random sinks still raise TREADY within the drain interval
@@ -128,7 +149,18 @@ class phk_tb_axis_sink;
     case (mode)
       SINK_ALWAYS: tready = 1;
       SINK_DEAD: tready = 0;
-      default: tready = low_run >= max_low || $urandom_range(99) < ready_pct;
+      default: begin
+        if (stall_left == 0 && stall_every > 0 && $urandom_range(stall_every - 1) == 0) begin
+          stall_left = $urandom_range(stall_max, stall_min);
+          stalls++;
+        end
+        if (stall_left > 0) begin
+          stall_left--;
+          tready = 0;
+        end else begin
+          tready = low_run >= max_low || $urandom_range(99) < ready_pct;
+        end
+      end
     endcase
     low_run = tready ? 0 : low_run + 1;
   endfunction

@@ -16,12 +16,17 @@ class phk_tb_axis_monitor;
   longint last_activity;
   longint first_beat;
 
+  // finished frames in arrival order, kept only when a test asks for them
+  bit keep_log;
+  phk_tb_observed log[$];
+
   function new(int unsigned port);
     this.port = port;
     clear();
     beats = 0;
     frames = 0;
     first_beat = -1;
+    keep_log = 0;
     foreach (flits_from[s]) flits_from[s] = 0;
   endfunction
 
@@ -72,6 +77,7 @@ class phk_tb_axis_monitor;
         done = current;
         current = null;
         frames++;
+        if (keep_log) log.push_back(done);
       end
     end
     return done;
