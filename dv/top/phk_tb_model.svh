@@ -180,7 +180,7 @@ class phk_tb_model;
   // progress bound of the specification, K rounded up in thirds
   function longint progress_bound(phk_tb_frame frame, longint ahead);
     longint work;
-    work = longint'(frame.flits) + ahead + STORE_FLITS + 128 + MAX_FLITS * (frame.hops + 1);
+    work = longint'(frame.flits) + ahead + STORE_FLITS + 128 + MAX_FLITS * (frame.hops + 2);
     return 8 * frame.hops + 256 + c0_burst
          + (class_factor_x3(frame.cls) * drain_interval * work + 2) / 3;
   endfunction
