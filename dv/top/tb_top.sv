@@ -105,6 +105,7 @@ module tb_top #(
   end
 
   `include "phk_tb_tests.svh"
+  `include "phk_tb_tests_random.svh"
 
   initial begin
     string name;
@@ -145,6 +146,9 @@ module tb_top #(
       "dead_sink": test_dead_sink();
       "latency": test_latency();
       "saturation": test_saturation();
+      "random_long": test_random_long();
+      "ecc_egress": test_ecc_egress();
+      "dead_flows": test_dead_flows();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");

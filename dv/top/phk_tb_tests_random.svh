@@ -1,0 +1,565 @@
+  // long random runs
+
+  function automatic logic [15:0] ingress_detail(phk_tb_frame frame, err_kind_e kind);
+    case (kind)
+      ERR_LEN_RANGE: return 16'(frame.tuser.length);
+      ERR_SHORT_FRAME, ERR_LONG_FRAME, ERR_KEEP_HOLE, ERR_GAP: return 16'(frame.bad_beat);
+      default: return 16'(frame.tuser[10:0]);
+    endcase
+  endfunction
+
+  function automatic logic [31:0] ingress_record(phk_tb_frame frame);
+    err_kind_e kind;
+    kind = frame.outcome == OUTCOME_DROP ? frame.drop_kind : env.model.body_kind(frame.fault);
+    return log_word(kind, frame.src, ingress_detail(frame, kind));
+  endfunction
+
+  function automatic void raise_deadline(phk_tb_frame frame);
+    longint limit;
+    limit = frame.t_first_in + env.model.progress_bound(frame, frame.ahead);
+    if (limit > frame.deadline) frame.deadline = limit;
+  endfunction
+
+  // Class weights change under traffic. A packet in flight at the change keeps the larger
+  // of its bounds under the old and the new weights, because it sees both.
+  task automatic write_weights_live(logic [31:0] weights);
+    int unsigned old_weight[NUM_CLASSES];
+    int unsigned new_weight[NUM_CLASSES];
+    phk_tb_frame early[$];
+
+    foreach (old_weight[c]) old_weight[c] = env.model.weight[c];
+    early = env.scoreboard.unbounded;
+    apb_write(REG_CLASS_WEIGHT, weights);
+    wait_cycles(10);
+    foreach (env.scoreboard.watched[i]) raise_deadline(env.scoreboard.watched[i]);
+    foreach (env.scoreboard.unbounded[i]) early.push_back(env.scoreboard.unbounded[i]);
+    wait_cycles(130);
+    foreach (new_weight[c]) new_weight[c] = env.model.weight[c];
+    foreach (old_weight[c]) env.model.weight[c] = old_weight[c];
+    foreach (early[i]) raise_deadline(early[i]);
+    foreach (new_weight[c]) env.model.weight[c] = new_weight[c];
+  endtask
+
+  function automatic logic [31:0] random_weights();
+    logic [31:0] weights;
+    for (int c = 0; c < NUM_CLASSES; c++) weights[8*c+:8] = 8'($urandom_range(8, 1));
+    return weights;
+  endfunction
+
+  // configuration and traffic profile of one phase, set while the fabric is idle
+  task automatic random_phase_setup(int unsigned phase, int unsigned fault_permille, bit long_stalls);
+    bit enable[MAX_NODES];
+    int unsigned gap_limit;
+    int unsigned interval;
+    int unsigned stall_limit;
+    logic [31:0] weights;
+    logic [63:0] enables;
+
+    foreach (enable[n]) enable[n] = n < env.nodes;
+    weights = {4{WEIGHT_RESET}};
+    gap_limit = GAP_LIMIT_RESET;
+    if (phase > 0) begin
+      weights = random_weights();
+      gap_limit = $urandom_range(16, 3);
+      for (int i = $urandom_range(2); i > 0; i--) enable[$urandom_range(env.nodes - 1)] = 0;
+      apb_write(REG_C0_RATE, $urandom_range(128, 8));
+      apb_write(REG_C0_BURST, $urandom_range(256, 4));
+      apb_write(REG_CTRL, $urandom_range(1));
+    end
+    apb_write(REG_CLASS_WEIGHT, weights);
+    apb_write(REG_GAP_LIMIT, gap_limit);
+    set_port_enable(enable);
+    wait_cycles(10);
+    foreach (enable[n]) env.model.port_enable[n] = enable[n];
+
+    // sinks, some with long stalls
+    interval = 1;
+    for (int p = 0; p < env.nodes; p++) begin
+      env.sinks[p].mode = SINK_RANDOM;
+      env.sinks[p].ready_pct = $urandom_range(100, 40);
+      env.sinks[p].max_low = 2;
+      env.sinks[p].stall_every = 0;
+      if (long_stalls && $urandom_range(1) == 0) begin
+        env.sinks[p].stall_every = $urandom_range(6000, 2000);
+        env.sinks[p].stall_min = 50;
+        env.sinks[p].stall_max = 500;
+      end
+      if (env.sinks[p].drain_interval() > interval) interval = env.sinks[p].drain_interval();
+    end
+
+    // a gap fault holds the next beat back by up to the gap limit plus 9 cycles
+    if (fault_permille > 0 && gap_limit + 10 > interval) interval = gap_limit + 10;
+    if (interval < 2) interval = 2;
+    env.model.drain_interval = interval;
+
+    // the progress bound needs STALL_LIMIT of at least 1088 drain intervals
+    stall_limit = 1088 * interval + $urandom_range(4000);
+    if ($urandom_range(3) == 0) stall_limit = 1088 * interval;
+    apb_write(REG_STALL_LIMIT, stall_limit);
+
+    for (int p = 0; p < env.nodes; p++) begin
+      env.generators[p].set_uniform();
+      env.generators[p].short_weighted = 1;
+      env.generators[p].gap_limit = gap_limit;
+      env.generators[p].gap_pct = 5;
+      env.generators[p].max_gap = 2;
+      env.generators[p].fault_permille = fault_permille;
+      env.generators[p].keep_made = 1;
+      env.generators[p].made.delete();
+      env.drivers[p].idle_pct = $urandom_range(30);
+      env.drivers[p].max_idle = 8;
+    end
+
+    enables = '0;
+    for (int n = 0; n < env.nodes; n++) enables[n] = enable[n];
+    $display("phase %0d at cycle %0d: weights %08h, gap limit %0d, stall limit %0d, drain interval %0d, enables %04h",
+             phase, env.now, weights, gap_limit, stall_limit, interval, enables);
+  endtask
+
+  // every port gets a random share of the phase's frames
+  function automatic void random_phase_load(int unsigned phase, int unsigned frames);
+    int unsigned share[MAX_NODES];
+    int unsigned total;
+    int unsigned given;
+    total = 0;
+    given = 0;
+    for (int p = 0; p < env.nodes; p++) begin
+      share[p] = $urandom_range(3, 1);
+      total += share[p];
+    end
+    for (int p = 0; p < env.nodes; p++) begin
+      env.auto_frames[p] = frames * share[p] / total;
+      given += frames * share[p] / total;
+    end
+    env.auto_frames[phase % env.nodes] += frames - given;
+  endfunction
+
+  // The first error captured must come from a frame that started before every erroring frame
+  // had ended, allowing 64 cycles of report latency. ERR_LOG1 counts one report per ingress
+  // error and at most one more per error-tailed packet at its egress.
+  task automatic check_random_log(string label);
+    phk_tb_frame errors[$];
+    phk_tb_frame frame;
+    longint first_end;
+    logic [31:0] first;
+    logic [31:0] count;
+    int unsigned tails;
+    bit found;
+
+    first_end = -1;
+    tails = 0;
+    for (int p = 0; p < env.nodes; p++) begin
+      foreach (env.generators[p].made[i]) begin
+        frame = env.generators[p].made[i];
+        if (frame.t_first_in < 0) tb_fail($sformatf("%s was made but never sent", frame.describe()));
+        if (frame.outcome != OUTCOME_DROP && !frame.body_fault()) continue;
+        errors.push_back(frame);
+        if (frame.outcome != OUTCOME_DROP) tails++;
+        if (first_end < 0 || frame.t_last_in < first_end) first_end = frame.t_last_in;
+      end
+    end
+
+    apb_read(REG_ERR_LOG0, first);
+    apb_read(REG_ERR_LOG1, count);
+    if (count < errors.size() || count > errors.size() + tails)
+      tb_fail($sformatf("%s: ERR_LOG1 is %0d, expected %0d to %0d", label, count, errors.size(),
+                        errors.size() + tails));
+    if (errors.size() == 0) begin
+      if (first != 0) tb_fail($sformatf("%s: ERR_LOG0 %08h without any error", label, first));
+      return;
+    end
+    found = 0;
+    foreach (errors[i])
+      if (errors[i].t_first_in <= first_end + 64 && ingress_record(errors[i]) == first) found = 1;
+    if (!found)
+      tb_fail($sformatf("%s: ERR_LOG0 %08h matches none of the first errors (earliest end at cycle %0d)",
+                        label, first, first_end));
+    $display("%s: %0d erroring frames, ERR_LOG0 %08h, ERR_LOG1 %0d", label, errors.size(), first, count);
+  endtask
+
+  task automatic test_random_long();
+    int unsigned frames;
+    int unsigned phases;
+    int unsigned fault_permille;
+    int unsigned min_admitted;
+    int unsigned long_stalls;
+    longint phase_start;
+    longint frames_start;
+    longint admitted;
+    longint stalls;
+    bit changed;
+    phk_tb_scoreboard board;
+
+    if (!$value$plusargs("frames=%d", frames)) frames = 3400;
+    if (!$value$plusargs("phases=%d", phases)) phases = 4;
+    if (!$value$plusargs("fault_permille=%d", fault_permille)) fault_permille = 0;
+    if (!$value$plusargs("min_admitted=%d", min_admitted)) min_admitted = 3000;
+    if (!$value$plusargs("long_stalls=%d", long_stalls)) long_stalls = 1;
+    board = env.scoreboard;
+    env.max_cycles = 64'd1 << 40;
+    clear_errors();
+
+    for (int phase = 0; phase < phases; phase++) begin
+      random_phase_setup(phase, fault_permille, long_stalls != 0 && phase % 2 == 1);
+      phase_start = env.now;
+      frames_start = board.frames_in;
+      random_phase_load(phase, frames / phases);
+
+      // weights and route mode change under traffic part way through
+      changed = 0;
+      while (!env.traffic_done()) begin
+        @(posedge clk);
+        if (!changed && board.frames_in - frames_start > frames / phases / 3) begin
+          changed = 1;
+          write_weights_live(random_weights());
+          apb_write(REG_CTRL, $urandom_range(1));
+          $display("phase %0d: weights changed under traffic at cycle %0d", phase, env.now);
+        end
+      end
+
+      // ready sinks for the drain, so no error-tailed packet is still in flight at the end
+      for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
+      drain();
+      stalls = 0;
+      for (int p = 0; p < env.nodes; p++) stalls += env.sinks[p].stalls;
+      $display("phase %0d: %0d frames in %0d cycles, %0d long sink stalls so far", phase,
+               board.frames_in - frames_start, env.now - phase_start, stalls);
+      report_traffic($sformatf("phase %0d", phase));
+      check_counters();
+      check_kinds();
+      check_random_log($sformatf("phase %0d", phase));
+      clear_errors();
+    end
+
+    admitted = board.frames_in - board.frames_dropped_ingress;
+    $display("random_long: %0d cycles simulated, %0d frames accepted, %0d admitted, %0d delivered",
+             env.now, board.frames_in, admitted, board.frames_delivered);
+    if (admitted < min_admitted)
+      tb_fail($sformatf("only %0d frames admitted, below %0d", admitted, min_admitted));
+  endtask
+
+  // double-bit and single-bit errors in the egress reorder store and landing buffers
+
+  function automatic string egress_ram(int unsigned node, bit landing);
+    if (landing) return $sformatf("gen_node[%0d].u_node.u_egress.u_landing.u_ram", node);
+    return $sformatf("gen_node[%0d].u_node.u_egress.u_store", node);
+  endfunction
+
+  task automatic check_ecc_counters(longint corrected[MAX_NODES], longint uncorrected[MAX_NODES]);
+    logic [31:0] value[NUM_COUNTERS];
+    phk_tb_model model;
+    model = env.model;
+    wait_cycles(80);
+    for (int n = 0; n < env.nodes; n++) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) read_counter(n, i, value[i]);
+      if (value[CNT_ECC_CORRECTED] != corrected[n] || value[CNT_ECC_UNCORRECTED] != uncorrected[n]
+          || value[CNT_HDR_REPAIRS] != 0)
+        tb_fail($sformatf("node %0d: ECC_CORRECTED %0d ECC_UNCORRECTED %0d HDR_REPAIRS %0d, expected %0d %0d 0",
+                          n, value[CNT_ECC_CORRECTED], value[CNT_ECC_UNCORRECTED], value[CNT_HDR_REPAIRS],
+                          corrected[n], uncorrected[n]));
+      if (value[CNT_RX_PACKETS] + value[CNT_RX_DROPS] != model.frames_taken[n] || value[CNT_RX_DROPS] != 0
+          || value[CNT_RX_FLITS] != model.good_flits_in[n])
+        tb_fail($sformatf("node %0d: RX_PACKETS %0d RX_DROPS %0d RX_FLITS %0d, expected %0d frames of %0d flits",
+                          n, value[CNT_RX_PACKETS], value[CNT_RX_DROPS], value[CNT_RX_FLITS],
+                          model.frames_taken[n], model.good_flits_in[n]));
+      if (value[CNT_TX_PACKETS] != model.seen_frames[n] || value[CNT_TX_FLITS] != model.seen_beats[n]
+          || value[CNT_TX_ERROR_PACKETS] != model.seen_error_frames[n] || value[CNT_TX_DISCARDS] != 0
+          || value[CNT_STALL_EVENTS] != 0)
+        tb_fail($sformatf("node %0d: TX_PACKETS %0d TX_FLITS %0d TX_ERROR_PACKETS %0d TX_DISCARDS %0d STALL_EVENTS %0d, seen %0d frames %0d beats %0d error frames",
+                          n, value[CNT_TX_PACKETS], value[CNT_TX_FLITS], value[CNT_TX_ERROR_PACKETS],
+                          value[CNT_TX_DISCARDS], value[CNT_STALL_EVENTS], model.seen_frames[n],
+                          model.seen_beats[n], model.seen_error_frames[n]));
+    end
+  endtask
+
+  // One fault per case. The sink of the destination stops for a while so that the flits go
+  // through the store. For the landing case three 100-flit packets fill the in-order region
+  // first, and the target is the first of its flow, so it is an open packet that waits in its
+  // landing buffer. In the store case a short lead packet goes ahead of it.
+  task automatic ecc_case(bit landing, bit double_bit, longint corrected[MAX_NODES],
+                          longint uncorrected[MAX_NODES]);
+    int unsigned dest;
+    int unsigned src;
+    int unsigned filler;
+    int unsigned cls;
+    int unsigned beat;
+    int unsigned flip_a;
+    int slot;
+    int flip_b;
+    longint start;
+    longint errors_before;
+    logic [31:0] first;
+    logic [31:0] count;
+    logic [15:0] detail;
+    phk_tb_frame target;
+    string where;
+
+    dest = $urandom_range(env.nodes - 1);
+    do src = $urandom_range(env.nodes - 1); while (src == dest);
+    cls = $urandom_range(NUM_CLASSES - 1);
+    errors_before = env.scoreboard.frames_error_delivered;
+
+    env.sinks[dest].mode = SINK_DEAD;
+    if (landing) begin
+      filler = 0;
+      for (int s = 0; s < env.nodes && filler < 3; s++) begin
+        if (s == int'(dest) || s == int'(src)) continue;
+        env.send(env.generators[s].make_directed(s, dest, (cls + 1) % NUM_CLASSES, 100, KEEP_W));
+        filler++;
+      end
+      wait_cycles(150);
+    end else begin
+      env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(12, 1),
+                                                 $urandom_range(KEEP_W, 1)));
+    end
+    target = env.generators[src].make_directed(src, dest, cls, 8, $urandom_range(KEEP_W, 1));
+    beat = $urandom_range(7, 1);
+
+    // two flips inside the payload data, or one anywhere in the coded payload
+    flip_a = $urandom_range(DATA_W - 1);
+    if (double_bit) begin
+      do flip_b = $urandom_range(DATA_W - 1); while (flip_b == int'(flip_a));
+    end else begin
+      flip_a = $urandom_range(PAYLOAD_CODE_W - 1);
+      flip_b = -1;
+    end
+    where = egress_ram(dest, landing);
+    slot = phk_fault_pkg::phk_fault_add(where, 0, 64, target.data[beat][63:0], flip_a, flip_b);
+    if (slot < 0) tb_fail("no free fault slot");
+    env.send(target);
+
+    // hold the sink until the fault has fired, well inside the stall limit
+    start = env.now;
+    while (phk_fault_pkg::phk_fault_was_applied(slot) == 0 && env.now - start < 900) @(posedge clk);
+    $display("%s %s error in %s, beat %0d bits %0d %0d of %s: applied %0d after %0d cycles",
+             landing ? "landing" : "store", double_bit ? "double" : "single", where, beat, flip_a, flip_b,
+             target.describe(), phk_fault_pkg::phk_fault_was_applied(slot), env.now - start);
+    if (phk_fault_pkg::phk_fault_was_applied(slot) == 0) begin
+      phk_fault_pkg::phk_fault_clear();
+      tb_fail($sformatf("the fault in %s never fired while the sink was stopped", where));
+    end
+    if (target.t_first_in < 0) tb_fail("fault fired before the target frame was taken");
+    if (double_bit) target.outcome = OUTCOME_ERROR_FREE;
+    wait_cycles(20);
+    env.sinks[dest].mode = SINK_ALWAYS;
+    drain(50000);
+
+    if (!target.delivered) tb_fail($sformatf("%s was not delivered", target.describe()));
+    if (env.scoreboard.frames_error_delivered - errors_before != longint'(double_bit))
+      tb_fail($sformatf("%0d frames delivered error-marked, expected %0d",
+                        env.scoreboard.frames_error_delivered - errors_before, double_bit));
+
+    // counters, status and the first error
+    if (double_bit) uncorrected[dest]++;
+    else corrected[dest]++;
+    check_ecc_counters(corrected, uncorrected);
+    env.model.kind(double_bit ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE, 1);
+    check_kinds();
+    apb_read(REG_ERR_LOG0, first);
+    apb_read(REG_ERR_LOG1, count);
+    detail = 16'((landing ? 5 : 6) << 3);
+    if (first[31] != 1 || first[30:16] != {3'b000, 4'(double_bit ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE), 2'b00, 6'(dest)}
+        || first[15:3] != detail[15:3])
+      tb_fail($sformatf("ERR_LOG0 %08h, expected kind %0d node %0d place %0d", first,
+                        double_bit ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE, dest, landing ? 5 : 6));
+    if (landing ? first[2:1] != 2'(cls) : first[2:0] != 0)
+      tb_fail($sformatf("ERR_LOG0 %08h names VC %0d for class %0d", first, first[2:0], cls));
+    if (count != (double_bit ? 2 : 1))
+      tb_fail($sformatf("ERR_LOG1 %0d after one %s error", count, double_bit ? "double" : "single"));
+    clear_errors();
+  endtask
+
+  task automatic test_ecc_egress();
+    longint corrected[MAX_NODES];
+    longint uncorrected[MAX_NODES];
+    int unsigned rounds;
+
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
+    foreach (corrected[n]) begin
+      corrected[n] = 0;
+      uncorrected[n] = 0;
+    end
+    // a stopped sink holds TREADY low for up to about 1000 cycles
+    env.model.drain_interval = 1001;
+    for (int round = 0; round < rounds; round++)
+      for (int kind = 0; kind < 4; kind++) ecc_case(kind[1], kind[0], corrected, uncorrected);
+    report_traffic("ecc_egress");
+  endtask
+
+  // dead sink with several flows in flight
+
+  function automatic bit listed(int unsigned list[$], int unsigned value);
+    foreach (list[i]) if (list[i] == value) return 1;
+    return 0;
+  endfunction
+
+  task automatic feed_flows(int unsigned sources[$], int unsigned port, int unsigned cycles,
+                            ref phk_tb_frame sent[$]);
+    int unsigned other;
+    int unsigned cls;
+    phk_tb_frame frame;
+    repeat (cycles) begin
+      @(posedge clk);
+      foreach (sources[i]) begin
+        if (env.drivers[sources[i]].pending.size() >= 2) continue;
+        if ($urandom_range(9) < 7) begin
+          cls = $urandom_range(1) == 0 ? i % NUM_CLASSES : (i + 2) % NUM_CLASSES;
+          frame = env.generators[sources[i]].make_directed(sources[i], port, cls,
+                                                           $urandom_range(9) == 0 ? MAX_FLITS : $urandom_range(24, 1),
+                                                           $urandom_range(KEEP_W, 1));
+          sent.push_back(frame);
+        end else begin
+          do other = $urandom_range(env.nodes - 1); while (other == port);
+          frame = env.generators[sources[i]].make_directed(sources[i], other, $urandom_range(NUM_CLASSES - 1),
+                                                           $urandom_range(24, 1), KEEP_W);
+        end
+        env.send(frame);
+      end
+    end
+  endtask
+
+  // Within one discard period the packets retired from a flow are consecutive. The port has
+  // one discard period here, so the retired packets of every flow form at most one run.
+  function automatic int unsigned check_retired_runs(int unsigned port, phk_tb_frame sent[$]);
+    phk_tb_observed seen[$];
+    phk_tb_frame frame;
+    string pattern;
+    int unsigned retired;
+    int unsigned runs;
+    int unsigned next;
+    int unsigned total;
+    bit lost;
+    bit previous;
+
+    total = 0;
+    for (int src = 0; src < env.nodes; src++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        seen.delete();
+        foreach (env.monitors[port].log[i])
+          if (env.monitors[port].log[i].src() == src && env.monitors[port].log[i].cls() == cls)
+            seen.push_back(env.monitors[port].log[i]);
+        pattern = "";
+        retired = 0;
+        runs = 0;
+        next = 0;
+        previous = 0;
+        foreach (sent[i]) begin
+          frame = sent[i];
+          if (frame.src != src || frame.cls != cls) continue;
+          if (frame.t_first_in < 0) tb_fail($sformatf("%s was never sent", frame.describe()));
+          lost = !frame.delivered;
+          if (frame.delivered) begin
+            if (next >= seen.size())
+              tb_fail($sformatf("flow %0d -> %0d class %0d: more frames delivered than seen", src, port, cls));
+            lost = seen[next].error();
+            next++;
+          end
+          pattern = {pattern, lost ? "R" : "D"};
+          if (lost) retired++;
+          if (lost && !previous) runs++;
+          previous = lost;
+        end
+        if (next != seen.size())
+          tb_fail($sformatf("flow %0d -> %0d class %0d: %0d frames seen, %0d matched", src, port, cls,
+                            seen.size(), next));
+        if (pattern.len() == 0) continue;
+        $display("flow %0d -> %0d class %0d: %s", src, port, cls, pattern);
+        if (runs > 1)
+          tb_fail($sformatf("flow %0d -> %0d class %0d retired packets in %0d separate runs in one discard period (%s)",
+                            src, port, cls, runs, pattern));
+        total += retired;
+      end
+    end
+    return total;
+  endfunction
+
+  task automatic test_dead_flows();
+    int unsigned port;
+    int unsigned limit;
+    int unsigned held_src;
+    int unsigned held_cls;
+    int unsigned retired;
+    int unsigned sources[$];
+    int unsigned candidate;
+    longint start;
+    logic [31:0] value[NUM_COUNTERS];
+    logic [31:0] first;
+    phk_tb_frame sent[$];
+
+    limit = 1200;
+    apb_write(REG_STALL_LIMIT, limit);
+    port = $urandom_range(env.nodes - 1);
+    while (sources.size() < 5) begin
+      candidate = $urandom_range(env.nodes - 1);
+      if (candidate != port && !listed(sources, candidate)) sources.push_back(candidate);
+    end
+    for (int p = 0; p < env.nodes; p++) begin
+      env.generators[p].set_uniform();
+      env.generators[p].max_flits = 40;
+      env.generators[p].allowed_dest[port] = 0;
+      env.drivers[p].idle_pct = 20;
+      env.sinks[p].mode = SINK_ALWAYS;
+      env.auto_frames[p] = p == int'(port) || listed(sources, p) ? 0 : 100000;
+    end
+    env.model.drain_interval = 1;
+    env.source_bound = 3 * limit + 3000;
+    env.monitors[port].keep_log = 1;
+    env.monitors[port].log.delete();
+    feed_flows(sources, port, 1500, sent);
+
+    // stop the sink inside a frame
+    start = env.now;
+    while (!(m_axis_tvalid[port] && env.monitors[port].current != null)) begin
+      feed_flows(sources, port, 1, sent);
+      if (env.now - start > 20000) tb_fail("no frame started at the dead port");
+    end
+    held_src = env.monitors[port].current.src();
+    held_cls = env.monitors[port].current.cls();
+    env.model.discard_seen = 1;
+    env.model.kind(ERR_STALL, 1);
+    env.model.kind(ERR_EGRESS_DROP, 0);
+    env.model.kind(ERR_ERROR_DELIVERY, 0);
+    env.start_dead(port);
+    env.scoreboard.release_port(port);
+    env.scoreboard.free_dest[port] = 1;
+    $display("sink %0d stopped at cycle %0d inside a frame from %0d class %0d, flows from %p", port,
+             env.now, held_src, held_cls, sources);
+    feed_flows(sources, port, 4 * limit, sent);
+
+    // the sink drains again and the discard period ends
+    env.sinks[port].mode = SINK_ALWAYS;
+    start = env.now;
+    while (!env.scoreboard.dead_rule_seen) begin
+      feed_flows(sources, port, 1, sent);
+      if (env.now - start > 5000) tb_fail("the held frame never ended after TREADY returned");
+    end
+    feed_flows(sources, port, 200, sent);
+    env.scoreboard.free_dest[port] = 0;
+    env.scoreboard.draining[port] = 1;
+    env.dead_port = -1;
+    feed_flows(sources, port, 2000, sent);
+
+    for (int p = 0; p < env.nodes; p++) env.auto_frames[p] = 0;
+    wait_traffic();
+    drain();
+    report_traffic("dead_flows");
+    check_counters();
+    check_kinds();
+
+    // retired runs, and the counters of the dead port
+    retired = check_retired_runs(port, sent);
+    for (int i = 0; i < NUM_COUNTERS; i++) read_counter(port, i, value[i]);
+    $display("port %0d: %0d frames sent to it, %0d retired, TX_PACKETS %0d TX_DISCARDS %0d STALL_EVENTS %0d",
+             port, sent.size(), retired, value[CNT_TX_PACKETS], value[CNT_TX_DISCARDS], value[CNT_STALL_EVENTS]);
+    if (retired < 2) tb_fail($sformatf("only %0d packets retired at the dead port", retired));
+    if (value[CNT_TX_DISCARDS] != retired || value[CNT_STALL_EVENTS] != 1
+        || value[CNT_TX_PACKETS] != env.monitors[port].log.size() - 1)
+      tb_fail($sformatf("port %0d counters do not match %0d retired packets and %0d frames seen",
+                        port, retired, env.monitors[port].log.size()));
+    apb_read(REG_ERR_LOG0, first);
+    if (first[31:16] != {1'b1, 3'b000, 4'(ERR_STALL), 2'b00, 6'(port)}
+        && first[31:16] != {1'b1, 3'b000, 4'(ERR_EGRESS_DROP), 2'b00, 6'(port)})
+      tb_fail($sformatf("ERR_LOG0 %08h, expected a stall or drop report from node %0d", first, port));
+    if (first[27:24] == ERR_STALL && first[15:4] != {8'(held_src), 4'(held_cls)})
+      tb_fail($sformatf("ERR_LOG0 %08h does not name source %0d class %0d", first, held_src, held_cls));
+  endtask
