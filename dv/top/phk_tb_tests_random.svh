@@ -274,10 +274,10 @@
 
   // One fault per case. The sink of the destination stops for a while so that the flits go
   // through the store. For the landing case three 100-flit packets fill the in-order region
-  // first, and the target is the first of its flow, so it is an open packet that waits in its
-  // landing buffer. In the store case a short lead packet goes ahead of it.
-  task automatic ecc_case(bit landing, bit double_bit, longint corrected[MAX_NODES],
-                          longint uncorrected[MAX_NODES]);
+  // first, and the target has no earlier packet of its flow outstanding, so it is sent open
+  // and waits in its landing buffer. In the store case a short lead packet goes ahead of it.
+  task automatic ecc_case(bit landing, bit double_bit, int unsigned fill_wait,
+                          ref longint corrected[MAX_NODES], ref longint uncorrected[MAX_NODES]);
     int unsigned dest;
     int unsigned src;
     int unsigned filler;
@@ -307,13 +307,14 @@
         env.send(env.generators[s].make_directed(s, dest, (cls + 1) % NUM_CLASSES, 100, KEEP_W));
         filler++;
       end
-      wait_cycles(150);
+      wait_cycles(fill_wait);
     end else begin
       env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(12, 1),
                                                  $urandom_range(KEEP_W, 1)));
     end
     target = env.generators[src].make_directed(src, dest, cls, 8, $urandom_range(KEEP_W, 1));
-    beat = $urandom_range(7, 1);
+    // never the last beat, so the error is found before the delivery is reported
+    beat = $urandom_range(6, 1);
 
     // two flips inside the payload data, or one anywhere in the coded payload
     flip_a = $urandom_range(DATA_W - 1);
@@ -328,9 +329,9 @@
     if (slot < 0) tb_fail("no free fault slot");
     env.send(target);
 
-    // hold the sink until the fault has fired, well inside the stall limit
+    // hold the sink until the fault has fired, within the drain interval of the test
     start = env.now;
-    while (phk_fault_pkg::phk_fault_was_applied(slot) == 0 && env.now - start < 900) @(posedge clk);
+    while (phk_fault_pkg::phk_fault_was_applied(slot) == 0 && env.now - start < 500) @(posedge clk);
     $display("%s %s error in %s, beat %0d bits %0d %0d of %s: applied %0d after %0d cycles",
              landing ? "landing" : "store", double_bit ? "double" : "single", where, beat, flip_a, flip_b,
              target.describe(), phk_fault_pkg::phk_fault_was_applied(slot), env.now - start);
@@ -373,16 +374,21 @@
     longint corrected[MAX_NODES];
     longint uncorrected[MAX_NODES];
     int unsigned rounds;
+    int unsigned fill_wait;
 
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
+    if (!$value$plusargs("fill_wait=%d", fill_wait)) fill_wait = 400;
     foreach (corrected[n]) begin
       corrected[n] = 0;
       uncorrected[n] = 0;
     end
-    // a stopped sink holds TREADY low for up to about 1000 cycles
-    env.model.drain_interval = 1001;
+    // A stopped sink holds TREADY low for up to fill_wait + 520 cycles. The drain interval
+    // is the largest that the 20-bit stall limit can cover.
+    if (fill_wait > 440) tb_fail("fill_wait above 440 cycles leaves the drain interval");
+    env.model.drain_interval = 963;
+    apb_write(REG_STALL_LIMIT, 1088 * 963);
     for (int round = 0; round < rounds; round++)
-      for (int kind = 0; kind < 4; kind++) ecc_case(kind[1], kind[0], corrected, uncorrected);
+      for (int kind = 0; kind < 4; kind++) ecc_case(kind[1], kind[0], fill_wait, corrected, uncorrected);
     report_traffic("ecc_egress");
   endtask
 
@@ -479,6 +485,7 @@
     int unsigned held_src;
     int unsigned held_cls;
     int unsigned retired;
+    int unsigned whole;
     int unsigned sources[$];
     int unsigned candidate;
     longint start;
@@ -552,10 +559,11 @@
     $display("port %0d: %0d frames sent to it, %0d retired, TX_PACKETS %0d TX_DISCARDS %0d STALL_EVENTS %0d",
              port, sent.size(), retired, value[CNT_TX_PACKETS], value[CNT_TX_DISCARDS], value[CNT_STALL_EVENTS]);
     if (retired < 2) tb_fail($sformatf("only %0d packets retired at the dead port", retired));
-    if (value[CNT_TX_DISCARDS] != retired || value[CNT_STALL_EVENTS] != 1
-        || value[CNT_TX_PACKETS] != env.monitors[port].log.size() - 1)
-      tb_fail($sformatf("port %0d counters do not match %0d retired packets and %0d frames seen",
-                        port, retired, env.monitors[port].log.size()));
+    whole = 0;
+    foreach (env.monitors[port].log[i]) if (!env.monitors[port].log[i].error()) whole++;
+    if (value[CNT_TX_DISCARDS] != retired || value[CNT_STALL_EVENTS] != 1 || value[CNT_TX_PACKETS] != whole)
+      tb_fail($sformatf("port %0d counters do not match %0d retired packets and %0d whole frames seen",
+                        port, retired, whole));
     apb_read(REG_ERR_LOG0, first);
     if (first[31:16] != {1'b1, 3'b000, 4'(ERR_STALL), 2'b00, 6'(port)}
         && first[31:16] != {1'b1, 3'b000, 4'(ERR_EGRESS_DROP), 2'b00, 6'(port)})
