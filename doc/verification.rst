@@ -302,6 +302,86 @@ Performance and reset tests
      - every bench
      - constrained random traffic with backpressure, errors and reset on several fixed seeds
 
+Long random runs
+----------------
+
+The ``random_long`` test drives the 4x4 build with 3,400 frames per seed in
+four phases. Frame lengths are drawn from four buckets by weight, so that short
+frames dominate while every length from 1 to 288 flits occurs.
+
+=================  ======
+Flits              Weight
+=================  ======
+1 to 4             50
+5 to 32            25
+33 to 128          15
+129 to 288         10
+=================  ======
+
+Classes and destinations are uniform, and the share of frames given to each
+source varies by up to a factor of three. Between phases, with the fabric
+idle, the test writes new class weights (1 to 8), ``C0_RATE``, ``C0_BURST``,
+``GAP_LIMIT``, ``STALL_LIMIT`` and ``xy_only``, and disables up to two ports
+for the whole phase. A third of the way into each phase the class weights
+and ``xy_only`` are written again under traffic. Sinks hold TREADY low at
+random for at most two cycles in a row. In the second and fourth phases half
+of the sinks also stop for 50 to 500 cycles, about once in every 2,000 to
+6,000 cycles. Two of the four seeds make 1% of the frames malformed, spread
+over the ten fault kinds of the generator.
+
+The progress watchdog applies the bound of the specification to every good
+packet. Its drain interval ``R`` is the longest run of cycles without TREADY
+at any sink plus one, which is 3 without long stalls and 503 with them. In
+the seeds with malformed frames ``R`` is at least the gap limit plus 10,
+because a gap fault holds a beat back for that long. ``STALL_LIMIT`` is set to
+at least ``1088 * R`` in every phase, which is the condition under which the
+bound holds and no draining port is put into discard. A packet in flight when
+the weights change keeps the larger of its bounds under the old and the new
+weights.
+
+After each phase the traffic drains, and the counters of every node, the
+status bits and the error log are compared with the model. ``ERR_LOG0`` must
+hold the record of an erroring frame whose first beat was transferred at most
+64 cycles after the earliest last beat of any erroring frame of the phase.
+``ERR_LOG1`` must lie between the number of erroring frames and that number
+plus the number of frames that may have been error-tailed, since each of those
+can raise one more event at its egress.
+
+Egress ECC injection
+--------------------
+
+The ``ecc_egress`` test flips one or two bits of one payload word as it is
+written into the reorder store or a landing buffer of a random destination,
+twice for each of the four combinations. The sink of the destination is held
+low until the fault has been applied. For the landing buffer, three 100-flit
+packets first fill the in-order region, and the target has no earlier packet
+of its flow outstanding, so it is sent open and waits in its landing buffer. A fault that is not applied
+within 500 cycles fails the test. The sink is then low for at most 920 cycles,
+so the progress bound is applied with ``R`` of 963 and ``STALL_LIMIT`` of
+``1088 * 963``. Two flips fall inside the 256 data bits, and
+a single flip can hit any of the 272 bits of the coded payload.
+
+A double-bit error must deliver the packet whole in its place in the flow with
+the error flag, and count ``ECC_UNCORRECTED`` once at the destination. A
+single-bit error must deliver the packet unchanged and count
+``ECC_CORRECTED`` once. ``ERR_LOG0`` must name the destination and place 6
+(store, VC 0) or place 5 (landing buffer, a VC of the packet's class), and
+``ERR_LOG1`` must count two reports for a double-bit error and one for a
+single-bit error. Every other packet is delivered unchanged.
+
+Discard runs within a flow
+--------------------------
+
+The ``dead_flows`` test stops the sink of one port inside a frame while five
+sources keep ten flows of 1 to 24 flits, and now and then 288 flits, in flight
+to it. ``STALL_LIMIT`` is 1200 and the sink stays dead for four times that,
+so the port has exactly one discard period. After the sink returns, every
+flow to the port must show its retired packets, including the interrupted
+one, as one run of consecutive packets. The port must count one stall event,
+one ``TX_DISCARDS`` per retired packet and one ``TX_PACKETS`` per whole frame
+seen, and the first error logged must be its ``STALL`` or ``EGRESS_DROP``
+report.
+
 Cover points
 ------------
 

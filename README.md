@@ -79,6 +79,8 @@ The figures below were measured by the make target named beside each. Targets ar
 | Saturation throughput, 8x8, uniform, 1 to 39 flits | at least 0.40 flit per cycle per node | not measured yet | `make test8` (`top8/saturation8`) |
 | Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | not measured yet | `make test8` |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds) | `make test` |
+| Constrained-random runs, 4x4, 3,400 frames per seed over four phases | every packet delivered once and in order within the progress bound, counters and error log as the model | 4 of 4 seeds pass (two with 1% malformed frames), 34,251 to 38,997 cycles and 3,044 to 3,253 frames delivered per seed | `make test` (`top/random_long_*`) |
+| Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | passes, 94 of 192 packets retired, one run per flow | `make test` (`top/dead_flows`) |
 | Router synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +61 ps before placement, 177,843 cells, 19,389 flops, 35 macros | `make synth BLOCK=router` |
 | Egress synthesis, ASAP7 slow corner | no negative slack | +199 ps before placement | `make synth BLOCK=egress` |
 | Router bounded proofs (one class, two VCs, two-deep buffers) | no loss, duplication or interleaving within a VC | 6 of 6 tasks pass at depths 10 to 13 | `make formal` |
@@ -104,7 +106,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit.
 - While a port stops draining, traffic between other ports that shares its escape VCs can be delayed for up to about the stall limit before discard starts.
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
-- The top-level bench does not yet compare good-packet throughput with and without malformed frames, does not check that packets retired in one discard are consecutive within a flow, and lacks the trickling sink, two-acknowledger and far-source hot-spot cases of the review table.
+- The top-level bench does not yet compare good-packet throughput with and without malformed frames, and lacks the trickling sink, two-acknowledger and far-source hot-spot cases of the review table.
 - The router corrects a single error in the copy of a field it does not use without counting it, and header errors that arise inside its buffer are corrected at the output without being counted.
-- Double-bit errors inside the egress store are decoded but are not injected by any test.
+- `top/ecc_egress` (bit errors injected into the egress store and landing buffers) has not run to completion. In its one run the single-bit store case passed and the double-bit store packet was delivered error-marked, and then the test stopped on a bench fault (expected counts passed by value). The fixed test has not been rebuilt or run, so the landing-buffer cases and the double-bit counts are unchecked.
 - The 4x4 top-level bench takes about 6.5 minutes to build on 8 cores.
