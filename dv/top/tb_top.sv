@@ -107,6 +107,7 @@ module tb_top #(
   `include "phk_tb_tests.svh"
   `include "phk_tb_tests_perf.svh"
   `include "phk_tb_tests_corner.svh"
+  `include "phk_tb_tests_random.svh"
 
   initial begin
     string name;
@@ -159,6 +160,9 @@ module tb_top #(
       "disable_in_flight": test_disable_in_flight();
       "trickle_sink": test_trickle_sink();
       "two_ackers": test_two_ackers();
+      "random_long": test_random_long();
+      "ecc_egress": test_ecc_egress();
+      "dead_flows": test_dead_flows();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");

@@ -85,6 +85,9 @@ The figures below were measured by the make target named beside each. Targets ar
 | Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | not measured yet | `make test8` (`top8/fairness8`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds) | `make test` |
 | Router synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +135 ps before placement, 98,080 cells, 6,824 flops, 40 macros | `make synth BLOCK=router` |
+| Constrained-random runs, 4x4, 3,400 frames per seed over four phases | every packet delivered once and in order within the progress bound, counters and error log as the model | 4 of 4 seeds pass (two with 1% malformed frames), 34,251 to 38,997 cycles and 3,044 to 3,253 frames delivered per seed | `make test` (`top/random_long_*`) |
+| Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | passes, 94 of 192 packets retired, one run per flow | `make test` (`top/dead_flows`) |
+| Router synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +61 ps before placement, 177,843 cells, 19,389 flops, 35 macros | `make synth BLOCK=router` |
 | Egress synthesis, ASAP7 slow corner | no negative slack | +199 ps before placement | `make synth BLOCK=egress` |
 | Router synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +61 ps before placement, 177,843 cells, 19,389 flops, 35 macros | `make synth BLOCK=router` |
 | Egress synthesis, ASAP7 slow corner, 8x8 sizes | at most 80,000 cells and 10,000 flops, 250 ps of setup slack in every path group | 67,524 cells (53 macros), 8,222 flops, +339 ps before placement | `make synth BLOCK=egress` |
@@ -122,6 +125,9 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - `top/double_bit_head` fails: a double-bit error in header copy a of a head held in the local input buffer of its source router is repaired and the packet is delivered whole, but no `HDR_COPY` event is logged (`ERR_LOG0` reads 0). The test stops there, so `HDR_REPAIRS` was not read and its header copy b, control copy and payload cases have not run.
 - `top/hotspot_class0` fails: with every other source sending all four classes to one port, the reset configuration meets the class shares, but with `C0_RATE` 96 and weights 2, 8, 4 and 2 class 1 receives 0.258 of the port's flits against its 0.3125. Every class gets about its offered quarter, and the test does not show that every class was waiting at the port, so the fault can lie in the offered load rather than in the arbiter.
 - Double-bit errors inside the egress store are decoded but are not injected by any test.
+- The top-level bench does not yet compare good-packet throughput with and without malformed frames, and lacks the trickling sink, two-acknowledger and far-source hot-spot cases of the review table.
+- The router corrects a single error in the copy of a field it does not use without counting it, and header errors that arise inside its buffer are corrected at the output without being counted.
+- `top/ecc_egress` (bit errors injected into the egress store and landing buffers) has not run to completion. In its one run the single-bit store case passed and the double-bit store packet was delivered error-marked, and then the test stopped on a bench fault (expected counts passed by value). The fixed test has not been rebuilt or run, so the landing-buffer cases and the double-bit counts are unchecked.
 - The 4x4 top-level bench takes about 6.5 minutes to build on 8 cores.
 - The 4x4 top-level suite has not been run since the egress moved its landing payloads, descriptor fields and expected numbers into RAMs. Its build did not finish within the time available on a loaded machine, so only the egress bench (37 tests) covers that change.
 - Tile synthesis (`make synth BLOCK=node`) is configured but has not been run to completion, so there are no mapped tile figures or tile paths. A generic yosys count of the tile with the current router gives about 350,000 gates and 37,000 flops, well above the tile budget of 200,000 cells (`syn/results.rst`).
