@@ -3,7 +3,7 @@
 // testbenches, cover modules and the RAM fault hook are not part of the design
 coverage_off -file "dv/*"
 
-// Verilator's own std package
+// simulator std package
 coverage_off -file "*/verilated_std.sv"
 
 // bound checkers hold only assertions and their bookkeeping

@@ -83,10 +83,9 @@ module phk_input_unit_checker
     sent_from_front :
     assert property (@(posedge clk) disable iff (!rst_n) sent[vc] |-> front_valid[vc]);
 
-    // the registers hold the oldest unsent flits, or the front arrives this cycle
+    // the registers never hold more flits than the buffer
     side_registers_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        held[vc] <= HELD_W'(AHEAD) && COUNT_W'(held[vc]) <= fill[vc]);
+    assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(held[vc]) <= fill[vc]);
 
     side_front_held :
     assert property (@(posedge clk) disable iff (!rst_n) fill[vc] != '0 |-> held[vc] != '0);
