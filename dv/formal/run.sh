@@ -38,10 +38,15 @@ for job in dv/formal/*.sby; do
   for task in $(sby --dumptasks "$job"); do
     echo "$job $task"
   done
-done | xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "$1" "'"$out"'" "'"$limit"'"' |
-  tee "$out/summary.txt"
+done >"$out/tasks.txt"
 
+xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "$1" "'"$out"'" "'"$limit"'"' \
+  <"$out/tasks.txt" >"$out/summary.txt"
+cat "$out/summary.txt"
+
+# a task that printed no line was killed or never ran, and counts as failed
+expected=$(wc -l <"$out/tasks.txt")
 passed=$(awk '$6 == "PASS"' "$out/summary.txt" | wc -l)
-failed=$(awk '$6 != "PASS"' "$out/summary.txt" | wc -l)
+failed=$((expected - passed))
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
