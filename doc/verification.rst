@@ -330,14 +330,298 @@ test suite, with a target of 90%, and every exclusion carries a reason. The
 cover points above are written as SystemVerilog cover properties and
 covergroups and read from the coverage data file.
 
-The formal bench proves, on a router with one class, two VCs and two-flit
-buffers, that no flit is lost, duplicated or interleaved within a VC. Each
-property is written as one expression for SymbiYosys and again as concurrent
-SVA run in Verilator. A bounded proof states its depth.
+Formal proofs
+~~~~~~~~~~~~~
+
+The formal bench checks, on a router with one class, two VCs and two-flit
+buffers, that no flit is lost, duplicated or interleaved within a VC, that
+credits and routes are legal, and that the router makes progress while its
+neighbours drain it. The environment, properties and assumptions are given in
+Router formal proof, the notes kept with the proof under ``dv/formal``. Every property is
+written as one expression for SymbiYosys and again as concurrent SVA that runs
+in Verilator on the same environment with random legal stimulus
+(``formal_sva`` bench). ``make formal`` runs the SymbiYosys tasks and ends with
+``N passed, N failed``. Each line of its summary gives the task, its mode, its
+depth and its result.
+
+All proof tasks are bounded model checks. Unbounded proof with ``abc pdr``
+was tried on the ``links`` group for 20 minutes and on the ``routes`` group
+for 14 minutes, and neither converged. The other groups have not been tried,
+so no property of this router is proved for all depths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 10 30
+
+   * - Task
+     - Properties
+     - Depth
+     - Notes
+   * - ``links``
+     - credit returns and output credits, adaptive VC taken only when empty
+     - 13
+     - bounded
+   * - ``framing``
+     - head, body and tail order on every output VC
+     - 10
+     - bounded
+   * - ``packets``
+     - no interleaving of packets on an output VC
+     - 11
+     - bounded
+   * - ``order``
+     - watched VC leaves in order, once, with no gap
+     - 12
+     - bounded
+   * - ``routes``
+     - productive and dimension-order ports, lookahead route
+     - 12
+     - bounded
+   * - ``progress``
+     - no flit held for 6 cycles without an output during the drain, which
+       catches the loss of the last flit on a VC
+     - 12
+     - bounded
+   * - ``cover``
+     - reachability of tails, escape heads, the tagged flit and parallel
+       outputs
+     - 10
+     - cover
+
+The depth counts the reset step. A drain that starts after step 4 cannot
+reach the progress bound within depth 12, so the proof covers drains that
+start with up to three cycles of traffic in the router, and simulation covers
+the rest.
+
+Mutation testing
+~~~~~~~~~~~~~~~~
 
 Mutation testing uses 30 one-line faults on lines drawn once with ``shuf``
 across the units, half in control logic, each fault picked from a fixed list
-of operators. The table of old text, new text and the catching test is
-committed before any run. Each mutant is applied to a copy of the design and
-run against its test. A survivor gets a new test or is shown equivalent with
-eqy or mcy, and at most two are waived, each with a reason.
+of operators (``dv/mutants/draw.py``). The table ``dv/mutants/mutants.tsv``
+holds the old text, the new text and the catching test of every row, as
+``bench/test``. A row that names only a bench has not had its catching test
+recorded yet. A survivor gets a new test or is shown equivalent with eqy, and
+at most two are waived, each with a reason (``dv/mutants/waived.tsv``).
+
+``make mutants`` runs ``dv/mutants/run.py``. For every row it copies the
+repository, replaces the old text on the recorded line, or on the nearest line
+that holds exactly that text when lines have moved, builds the bench with the
+project's own test runner and runs the named test first, then the other tests
+of the bench until one fails. Tests listed as known failures are skipped.
+Rows that have an eqy configuration in ``dv/mutants/equiv`` are proved
+equivalent instead of simulated. The outcomes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome
+     - Meaning
+   * - killed
+     - a test failed, including by the testbench's cycle watchdog
+   * - survived
+     - every test of the bench passed
+   * - proved equivalent
+     - eqy proved the mutated design equivalent to the product
+   * - build error
+     - the mutant does not build, so the row leaves the table
+   * - line gone
+     - the old text is no longer in the file, so the row leaves the table
+   * - build killed by the system
+     - the compiler was killed (for example out of memory) twice, so the row
+       must be run again
+
+Only a kill passes. A build error, a wall-clock time-out or a missing line
+never counts as a kill. A row that leaves the table is moved to
+``dv/mutants/removed.tsv`` with its reason, and ``draw.py`` then adds rows,
+with new identifiers, to keep 30 rows, half in control logic. The script ends
+with ``N passed, N failed``, where waived rows count as neither, and exits
+nonzero when a row fails. Rows run four at a time with two compile jobs each
+(``MUTANT_PARALLEL`` and ``MUTANT_JOBS``), slow benches first.
+
+The table gives the last run of every row. The admission, register block and
+ingress rows were run earlier against their whole benches, so their catching
+tests are not recorded yet and the runner still searches their bench in test
+order. The router and egress rows were run one at a time with one compile job
+on a shared eight-core machine, which took 4,410 s for the nine router rows
+and 459 s for the three egress rows. The four top-level rows have not been
+run. Their bench takes about seven minutes to build on an idle machine, and on
+the loaded machine one build was killed for lack of memory and another could
+not finish in the time left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 24 24
+
+   * - Row
+     - File
+     - Kind
+     - Outcome
+     - Test
+   * - M01
+     - ``csr/phk_csr.sv``
+     - control
+     - killed (earlier run)
+     - bench csr
+   * - M02
+     - ``egress/phk_egress_queue.sv``
+     - control
+     - killed
+     - egress/random_seed1
+   * - M03
+     - ``admit/phk_admit.sv``
+     - control
+     - killed (earlier run)
+     - bench admit
+   * - M04
+     - ``router/phk_switch_alloc.sv``
+     - control
+     - survived
+     - bench router
+   * - M05
+     - ``top/phk_tile_stats.sv``
+     - control
+     - not run (build killed by the machine)
+     - bench top
+   * - M06
+     - ``admit/phk_admit.sv``
+     - control
+     - killed (earlier run)
+     - bench admit
+   * - M07
+     - ``admit/phk_admit.sv``
+     - control
+     - killed (earlier run)
+     - bench admit
+   * - M08
+     - ``router/phk_switch_alloc.sv``
+     - control
+     - survived
+     - bench router
+   * - M09
+     - ``router/phk_router.sv``
+     - control
+     - killed
+     - router/ecc_single
+   * - M10
+     - ``csr/phk_csr.sv``
+     - control
+     - killed (earlier run)
+     - bench csr
+   * - M11
+     - ``egress/phk_egress_landing.sv``
+     - control
+     - killed
+     - egress/random_seed1
+   * - M12
+     - ``router/phk_router.sv``
+     - control
+     - killed
+     - router/random_seed1
+   * - M13
+     - ``router/phk_output_unit.sv``
+     - control
+     - killed
+     - router/random_seed1
+   * - M14
+     - ``ingress/phk_ingress_queue.sv``
+     - control
+     - killed (earlier run)
+     - bench ingress
+   * - M15
+     - ``admit/phk_admit.sv``
+     - control
+     - killed (earlier run)
+     - bench admit
+   * - M16
+     - ``ingress/phk_ingress.sv``
+     - data
+     - killed (earlier run)
+     - bench ingress
+   * - M17
+     - ``admit/phk_admit.sv``
+     - data
+     - killed (earlier run)
+     - bench admit
+   * - M18
+     - ``egress/phk_egress_output.sv``
+     - data
+     - killed
+     - egress/error_tail_seed7
+   * - M19
+     - ``top/phk_node.sv``
+     - data
+     - not run (build stopped for time)
+     - bench top
+   * - M20
+     - ``router/phk_switch_arb.sv``
+     - data
+     - proved equivalent (eqy)
+     - bench router
+   * - M21
+     - ``admit/phk_admit.sv``
+     - data
+     - waived, equivalent by argument
+     - bench admit
+   * - M22
+     - ``csr/phk_csr.sv``
+     - data
+     - killed (earlier run)
+     - bench csr
+   * - M23
+     - ``router/phk_switch_arb.sv``
+     - data
+     - killed
+     - router/tier_wrr
+   * - M24
+     - ``router/phk_switch_arb.sv``
+     - data
+     - killed
+     - router/random_seed1
+   * - M25
+     - ``admit/phk_admit.sv``
+     - data
+     - waived, no test yet
+     - bench admit
+   * - M26
+     - ``top/phk_fabric.sv``
+     - data
+     - not run
+     - bench top
+   * - M27
+     - ``router/phk_input_unit.sv``
+     - data
+     - killed
+     - router/random_seed1
+   * - M28
+     - ``top/phk_fabric.sv``
+     - data
+     - not run
+     - bench top
+   * - M29
+     - ``csr/phk_csr.sv``
+     - data
+     - killed (earlier run)
+     - bench csr
+   * - M30
+     - ``csr/phk_csr.sv``
+     - data
+     - killed (earlier run)
+     - bench csr
+
+
+M04 and M08 survive every router test. Both corrupt the outputs that the
+switch allocator reports as taken by an input (``first_accepted`` and
+``second_accepted``), which only steer the arbiter pointers, the weighted
+round robin quotas, the class 0 bucket and the second iteration. Every flit
+still leaves on the right port in order, so the scoreboards pass. M04 marks
+every output as taken in the first iteration, so the second iteration never
+grants. M08 updates the arbiters of the outputs that the second iteration did
+not grant. A router test that measures the matching is needed: one input
+holds packets for east and north on two VCs while a second input holds
+packets for east, all receivers return credits at once, and both east and
+north must send a flit in nearly every cycle of the steady state. A second
+case loads class 0 under its rate limit with grants that come from the second
+iteration and checks its share against the profile. Until such tests land,
+both rows fail ``make mutants``.
