@@ -112,7 +112,7 @@ def run_one(row, build, jobs, timeout, eqy_timeout, keep):
     runner = load_runner(copy, name)
     started = time.time()
     for _ in range(2):
-        built, log = runner.build(bench, place / "sim", jobs)
+        built, log = runner.build(bench, place / "sim", jobs, None)
         shutil.copy(log, place / "build.log")
         # a compiler killed by the machine says nothing about the mutant, so it is tried again
         killed_by_system = any(sign in log.read_text(errors="replace") for sign in SYSTEM_KILLS)
@@ -130,7 +130,7 @@ def run_one(row, build, jobs, timeout, eqy_timeout, keep):
     outcome, detail = "survived", f"{len(tests)} tests passed"
     timed_out = []
     for test, args in tests:
-        passed, wall_limit, _, log = runner.run(bench, test, args, place / "sim", timeout)
+        passed, wall_limit, _, log = runner.run(bench, test, args, place / "sim", timeout, None)
         shutil.copy(log, place / f"{test}.log")
         if wall_limit:
             timed_out.append(test)
