@@ -5,6 +5,8 @@ module tb_router;
 
   localparam int CYCLE_LIMIT = 400000;
   localparam int STALL_LIMIT = 4000;
+  // west splits its one flit per cycle between east and north, so the pair reaches about 1.5
+  localparam real MATCH_RATE = 1.4;
 
   logic                         clk;
   logic                         rst_n;
@@ -149,6 +151,19 @@ module tb_router;
   int cover_side_read;
   int cover_second_arrival[6];
   int cover_second[PORTS];
+  int cover_second_class0;
+
+  // class 0 second iteration grants on east
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (dut.second_valid[port] && int'(dut.second_port[port]) == PORT_EAST &&
+            int'(dut.second_vc[port]) / 2 == 0) begin
+          cover_second_class0++;
+        end
+      end
+    end
+  end
 
   for (genvar port = 0; port < PORTS; port++) begin : gen_cover
     logic [VCS-1:0] granted_before;
@@ -361,7 +376,8 @@ module tb_router;
   endtask
 
   // class shares on one output port under saturation
-  task automatic run_shares(int rate, int burst, int weights[NUM_CLASSES]);
+  task automatic run_shares(int rate, int burst, int weights[NUM_CLASSES],
+                            bit cross_traffic = 0, int target = PORT_EAST);
     int inputs[NUM_CLASSES] = '{PORT_WEST, PORT_SOUTH, PORT_NORTH, PORT_LOCAL};
     int dest;
     int start_flits[NUM_CLASSES];
@@ -372,7 +388,15 @@ module tb_router;
     real used;
     real weight_sum;
     real profile;
+    int north_dest;
+    int start_second;
     dest = HERE_Y * MESH_X + (MESH_X - 1);
+    // a packet never turns back to its own port, so east stands in for local
+    if (target == PORT_LOCAL) begin
+      dest = NODE_ID;
+      inputs[3] = PORT_EAST;
+    end
+    north_dest = (MESH_Y - 1) * MESH_X + HERE_X;
     cfg.c0_rate = RATE_W'(rate);
     cfg.c0_burst = BURST_W'(burst);
     for (int cls = 0; cls < NUM_CLASSES; cls++) cfg.class_weight[cls] = WEIGHT_W'(weights[cls]);
@@ -381,29 +405,89 @@ module tb_router;
         send(fixed_packet(inputs[cls], dest, cls, MODE_OPEN, 20, count % 2));
       end
     end
+
+    // west and south also feed north, so east is often left to the second iteration
+    if (cross_traffic) begin
+      for (int count = 0; count < 260; count++) begin
+        send(fixed_packet(PORT_WEST, north_dest, 1, MODE_OPEN, 20, 0));
+        send(fixed_packet(PORT_SOUTH, north_dest, 2, MODE_OPEN, 20, 0));
+      end
+    end
+
     wait_cycles(1500);
     start_cycle = cycle;
-    start_total = scoreboard.port_flits[PORT_EAST];
+    start_second = cover_second_class0;
+    start_total = scoreboard.port_flits[target];
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      start_flits[cls] = scoreboard.class_flits[PORT_EAST][cls];
+      start_flits[cls] = scoreboard.class_flits[target][cls];
     end
     window = 6000;
     wait_cycles(window);
-    used = real'(scoreboard.port_flits[PORT_EAST] - start_total) / real'(cycle - start_cycle);
+    used = real'(scoreboard.port_flits[target] - start_total) / real'(cycle - start_cycle);
     weight_sum = 0.0;
     for (int cls = 0; cls < NUM_CLASSES; cls++) weight_sum += real'(weights[cls]);
     profile = real'(rate) / 256.0;
     if (used < 0.95) fail($sformatf("output used %0.3f of its cycles", used));
+    if (cross_traffic) begin
+      require_cover("class 0 grants to east from the second iteration",
+                    cover_second_class0 - start_second);
+    end
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       real want;
-      measured[cls] = real'(scoreboard.class_flits[PORT_EAST][cls] - start_flits[cls]) /
-          real'(scoreboard.port_flits[PORT_EAST] - start_total);
+      measured[cls] = real'(scoreboard.class_flits[target][cls] - start_flits[cls]) /
+          real'(scoreboard.port_flits[target] - start_total);
       want = (used - profile) * real'(weights[cls]) / weight_sum / used;
       if (cls == 0) want += profile / used;
       $display("class %0d share %0.4f model %0.4f", cls, measured[cls], want);
       if (measured[cls] < want - 0.02 || measured[cls] > want + 0.02) begin
         fail($sformatf("class %0d share %0.4f, model %0.4f", cls, measured[cls], want));
       end
+    end
+    wait_delivered();
+  endtask
+
+  // west feeds east and north, south feeds east, and no output may idle while a free
+  // input holds a flit for it
+  task automatic run_match();
+    int east_dest;
+    int north_dest;
+    int start_cycle;
+    int start_flits[PORTS];
+    int start_sent[PORTS];
+    real rate[PORTS];
+    real supply;
+    east_dest  = HERE_Y * MESH_X + (MESH_X - 1);
+    north_dest = (MESH_Y - 1) * MESH_X + HERE_X;
+    for (int count = 0; count < 300; count++) begin
+      send(fixed_packet(PORT_WEST, east_dest, 1, MODE_OPEN, 20, 0));
+      send(fixed_packet(PORT_WEST, north_dest, 2, MODE_OPEN, 20, 0));
+      send(fixed_packet(PORT_SOUTH, east_dest, 3, MODE_OPEN, 20, 0));
+    end
+
+    wait_cycles(500);
+    start_cycle = cycle;
+    foreach (start_flits[port]) begin
+      start_flits[port] = scoreboard.port_flits[port];
+      start_sent[port]  = senders[port].sent_flits;
+    end
+    wait_cycles(4000);
+
+    foreach (rate[port]) begin
+      rate[port] = real'(scoreboard.port_flits[port] - start_flits[port]) /
+          real'(cycle - start_cycle);
+    end
+    supply = real'(senders[PORT_WEST].sent_flits - start_sent[PORT_WEST] +
+                   senders[PORT_SOUTH].sent_flits - start_sent[PORT_SOUTH]) /
+        real'(cycle - start_cycle);
+    $display("east %0.3f north %0.3f flits per cycle, west and south links %0.3f",
+             rate[PORT_EAST], rate[PORT_NORTH], supply);
+    if (rate[PORT_EAST] < 0.95) begin
+      fail($sformatf("east sent %0.3f flits per cycle with south always waiting",
+                     rate[PORT_EAST]));
+    end
+    if (rate[PORT_EAST] + rate[PORT_NORTH] < MATCH_RATE) begin
+      fail($sformatf("east and north sent %0.3f flits per cycle together, want %0.2f",
+                     rate[PORT_EAST] + rate[PORT_NORTH], MATCH_RATE));
     end
     wait_delivered();
   endtask
@@ -927,6 +1011,9 @@ module tb_router;
       "tier_c0_light": run_class0_light();
       "tier_c0": run_shares(64, 16, '{4, 4, 4, 4});
       "tier_wrr": run_shares(0, 16, '{1, 2, 4, 8});
+      "tier_c0_cross": run_shares(64, 16, '{4, 4, 4, 4}, 1);
+      "tier_wrr_local": run_shares(0, 16, '{1, 2, 4, 8}, 0, PORT_LOCAL);
+      "switch_match": run_match();
       "tier_age": run_age();
       "adaptive_credit": run_adaptive_credit();
       "escape_stream": run_escape_stream();
