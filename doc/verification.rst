@@ -863,12 +863,15 @@ nonzero when a row fails. Rows run four at a time with two compile jobs each
 The table gives the last run of every row. The admission, register block and
 ingress rows were run earlier against their whole benches, so their catching
 tests are not recorded yet and the runner still searches their bench in test
-order. The router and egress rows were run one at a time with one compile job
-on a shared eight-core machine, which took 4,410 s for the nine router rows
-and 459 s for the three egress rows. The four top-level rows have not been
-run. Their bench takes about seven minutes to build on an idle machine, and on
-the loaded machine one build was killed for lack of memory and another could
-not finish in the time left.
+order. The router, egress and primitive rows were run two at a time with one
+compile job each on a shared eight-core machine, which took 914 s for seven
+router and egress rows, the primitive row and the M20 proof, and about 200 s
+for each of M04 and M08. The four top-level rows have not been run. Their
+bench takes about seven minutes to build on an idle machine, and the shared
+machine had no free memory for another top-level build.
+
+M27 left the table because its line is gone (the input unit now records the
+ordered mode in the side entry at arrival), and M31 was drawn in its place.
 
 .. list-table::
    :header-rows: 1
@@ -897,12 +900,12 @@ not finish in the time left.
    * - M04
      - ``router/phk_switch_alloc.sv``
      - control
-     - survived
-     - bench router
+     - killed
+     - router/switch_match
    * - M05
      - ``top/phk_tile_stats.sv``
      - control
-     - not run (build killed by the machine)
+     - not run
      - bench top
    * - M06
      - ``admit/phk_admit.sv``
@@ -917,8 +920,8 @@ not finish in the time left.
    * - M08
      - ``router/phk_switch_alloc.sv``
      - control
-     - survived
-     - bench router
+     - killed
+     - router/tier_wrr_local
    * - M09
      - ``router/phk_router.sv``
      - control
@@ -972,7 +975,7 @@ not finish in the time left.
    * - M19
      - ``top/phk_node.sv``
      - data
-     - not run (build stopped for time)
+     - not run
      - bench top
    * - M20
      - ``router/phk_switch_arb.sv``
@@ -1002,18 +1005,13 @@ not finish in the time left.
    * - M25
      - ``admit/phk_admit.sv``
      - data
-     - waived, no test yet
-     - bench admit
+     - killed (earlier run)
+     - admit/illegal_acks_seed1
    * - M26
      - ``top/phk_fabric.sv``
      - data
      - not run
      - bench top
-   * - M27
-     - ``router/phk_input_unit.sv``
-     - data
-     - killed
-     - router/random_seed1
    * - M28
      - ``top/phk_fabric.sv``
      - data
@@ -1029,19 +1027,47 @@ not finish in the time left.
      - data
      - killed (earlier run)
      - bench csr
+   * - M31
+     - ``prim/phk_age_arb.sv``
+     - data
+     - killed
+     - prim/age_arb_seed1
 
+M04 and M08 corrupt the outputs that the switch allocator reports as taken by
+an input (``first_accepted`` and ``second_accepted``). These only steer the
+arbiter pointers, the weighted round robin quotas, the class 0 bucket and the
+second iteration, so every flit still leaves on the right port in order and
+only rate and share checks can see them. Three router tests measure them at
+the ports with every receiver returning credits at once.
 
-M04 and M08 survive every router test. Both corrupt the outputs that the
-switch allocator reports as taken by an input (``first_accepted`` and
-``second_accepted``), which only steer the arbiter pointers, the weighted
-round robin quotas, the class 0 bucket and the second iteration. Every flit
-still leaves on the right port in order, so the scoreboards pass. M04 marks
-every output as taken in the first iteration, so the second iteration never
-grants. M08 updates the arbiters of the outputs that the second iteration did
-not grant. A router test that measures the matching is needed: one input
-holds packets for east and north on two VCs while a second input holds
-packets for east, all receivers return credits at once, and both east and
-north must send a flit in nearly every cycle of the steady state. A second
-case loads class 0 under its rate limit with grants that come from the second
-iteration and checks its share against the profile. Until such tests land,
-both rows fail ``make mutants``.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - Traffic and check
+     - Real design
+   * - ``switch_match``
+     - West holds class 1 packets for east and class 2 packets for north, and
+       south holds class 3 packets for east. East must send at least 0.95
+       flits per cycle, because south always has a flit for it, and east and
+       north together at least 1.4.
+     - east 0.975, north 0.508
+   * - ``tier_wrr_local``
+     - The ``tier_wrr`` weights (1, 2, 4 and 8) on the local output, fed by
+       west, south, north and east. Every class share must be within 0.02 of
+       its weight.
+     - every share within 0.0001
+   * - ``tier_c0_cross``
+     - The ``tier_c0`` profile on east with extra west and south traffic for
+       north, so that class 0 is also granted by the second iteration. East
+       must be busy in 95% of its cycles with every share within 0.02 of the
+       model.
+     - class 0 share 0.436 against 0.4375
+
+With M04 the second iteration never grants, and ``switch_match`` measures
+0.802 flits per cycle on east. ``tier_c0_cross`` also fails on M04, with east
+busy in 89% of its cycles and a class 0 share of 0.397 against 0.461. M08
+marks the local output as taken whenever some input has no second grant, so
+its quota is refilled in nearly every cycle and the weights are lost.
+``tier_wrr_local`` measures a class 1 share of 0.625 against 0.133.
