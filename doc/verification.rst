@@ -863,10 +863,10 @@ nonzero when a row fails. Rows run four at a time with two compile jobs each
 The table gives the last run of every row. The admission, register block and
 ingress rows were run earlier against their whole benches, so their catching
 tests are not recorded yet and the runner still searches their bench in test
-order. The router, egress and primitive rows were run two at a time with one
-compile job each on a shared eight-core machine, which took 914 s for seven
-router and egress rows, the primitive row and the M20 proof, and about 200 s
-for each of M04 and M08. The four top-level rows have not been run. Their
+order. The router, egress and primitive rows were run on a shared eight-core
+machine with one compile job each. Two rows at a time took 914 s for eight
+router and egress rows, the primitive row and the M20 proof, and M04 and M08
+took about 200 s each when run alone. The four top-level rows have not been run. Their
 bench takes about seven minutes to build on an idle machine, and the shared
 machine had no free memory for another top-level build.
 
