@@ -867,8 +867,9 @@ order. The router, egress and primitive rows were run on a shared eight-core
 machine with one compile job each. Two rows at a time took 914 s for eight
 router and egress rows, the primitive row and the M20 proof, and M04 and M08
 took about 200 s each when run alone. The four top-level rows have not been run. Their
-bench takes about seven minutes to build on an idle machine, and the shared
-machine had no free memory for another top-level build.
+bench takes about seven minutes to build on an idle machine. On the shared
+machine the M05 build with three compile jobs had not finished after eleven
+minutes and was stopped for time.
 
 M27 left the table because its line is gone (the input unit now records the
 ordered mode in the side entry at arrival), and M31 was drawn in its place.
