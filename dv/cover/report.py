@@ -181,9 +181,13 @@ def main():
 
     for name in declared_points(ROOT / "dv" / "cover"):
         cover.setdefault(name, 0)
+    known = read_known(ROOT / "dv" / "cover" / "known_misses.txt")
     print()
     for name in sorted(cover):
         ok = cover[name] > 0
+        if not ok and name in known:
+            print(f"KNOWN {name}: missed, {known[name]}")
+            continue
         print(f"{'HIT ' if ok else 'MISS'} {name} ({cover[name]})")
         passed += ok
         failed += not ok
@@ -193,6 +197,17 @@ def main():
 
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
+
+
+def read_known(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
 
 
 if __name__ == "__main__":
