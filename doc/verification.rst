@@ -866,10 +866,11 @@ tests are not recorded yet and the runner still searches their bench in test
 order. The router, egress and primitive rows were run on a shared eight-core
 machine with one compile job each. Two rows at a time took 914 s for eight
 router and egress rows, the primitive row and the M20 proof, and M04 and M08
-took about 200 s each when run alone. The four top-level rows have not been run. Their
-bench takes about seven minutes to build on an idle machine. On the shared
-machine the M05 build with three compile jobs had not finished after eleven
-minutes and was stopped for time.
+took about 200 s each when run alone. M05 is in the tile counters, which the
+register block bench also holds, so it runs against that bench and was killed by
+``csr/directed`` in 21 s. The three rows in ``phk_node`` and ``phk_fabric`` (M19,
+M26 and M28) need a build of the top-level bench each and have not been run, so
+CI leaves them out (``make mutants`` with every other bench).
 
 M27 left the table because its line is gone (the input unit now records the
 ordered mode in the side entry at arrival), and M31 was drawn in its place.
@@ -906,8 +907,8 @@ ordered mode in the side entry at arrival), and M31 was drawn in its place.
    * - M05
      - ``top/phk_tile_stats.sv``
      - control
-     - not run
-     - bench top
+     - killed
+     - csr/directed
    * - M06
      - ``admit/phk_admit.sv``
      - control
