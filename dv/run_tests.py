@@ -45,6 +45,9 @@ def build(bench, build_dir, jobs, coverage):
     obj.mkdir(parents=True, exist_ok=True)
     extra = ROOT / "dv" / bench / "verilator.flags"
     flags = shlex.split(extra.read_text(), comments=True) if extra.exists() else []
+    makefile = ROOT / "dv" / bench / "compile.mk"
+    if makefile.exists():
+        flags += ["--output-groups", "0", "-MAKEFLAGS", f"-f {makefile}"]
     command = ["verilator", *VERILATOR_FLAGS, *flags, "-f", f"dv/{bench}/files.f",
                "--top-module", f"tb_{bench}", "-Mdir", str(obj), "-o", f"V{bench}",
                "-j", str(jobs)]
