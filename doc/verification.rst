@@ -3,9 +3,10 @@ Verification plan
 
 Pherkad-NoC is verified by testbenches for the primitives and the hardest
 units and by a top-level testbench for both builds, all checked against one
-transaction-level reference model. This document is the plan for that work.
-None of it has been run yet, and results are reported separately as tests
-land.
+transaction-level reference model. This document describes the benches, the
+checks and the runs. Results of the 4x4 benches, coverage, proofs and mutants
+are given in their sections and in the README. The 8x8 top-level bench has not
+been built to completion, so none of its tests has run.
 
 Every expected value comes from the reference model or from an independent
 implementation written from the interface specification, never from the RTL.

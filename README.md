@@ -67,7 +67,7 @@ make lint elab test coverage formal mutants MUTANT_BENCHES="admit csr egress ing
 | `make synth BLOCK=router` | ASAP7 synthesis and slow-corner timing of one block (`router`, `egress` or the tile, `node`) through OpenROAD-flow-scripts in `$FLOW_HOME` |
 | `make pnr BLOCK=router` | place and route of one block |
 
-The 4x4 top-level bench takes about @TOPBUILD@ to build on 8 cores, most of it in one C++ file that holds the test tasks.
+The 4x4 top-level bench takes about 13 minutes to build on 8 cores, most of it in one C++ file that holds the test tasks.
 
 ## Measured results
 
@@ -91,7 +91,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 67,524 cells (53 macros), 8,222 flops, +339 ps | `make synth BLOCK=egress` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
 | Router bounded proofs (one class, two VCs, two-deep buffers) | no loss, duplication or interleaving within a VC, and every flit drains | 7 tasks pass at depths 10 to 13, none converges under induction | `make formal` |
-| Deliberate test bugs | 30 rows caught, at most two waivers | @MUTANTS@ | `make mutants` |
+| Deliberate test bugs | 30 rows caught, at most two waivers | 25 of 30 killed by their named tests, M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), M19, M26 and M28 not run yet | `make mutants` |
 | Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean | `make model` |
 
 Synthesis detail per unit and per pipeline stage is in `syn/results.rst`. Place and route of a block has not reached routing yet.
