@@ -241,7 +241,7 @@
   // double-bit and single-bit errors in the egress reorder store and landing buffers
 
   function automatic string egress_ram(int unsigned node, bit landing);
-    if (landing) return $sformatf("gen_node[%0d].u_node.u_egress.u_landing.u_ram", node);
+    if (landing) return $sformatf("gen_node[%0d].u_node.u_egress.u_landing.u_payload_ram", node);
     return $sformatf("gen_node[%0d].u_node.u_egress.u_store", node);
   endfunction
 

@@ -75,18 +75,18 @@ The figures below were measured by the make target named beside each. Targets ar
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Zero-load head latency, first beat in to first beat out, 4x4, 0 to 6 hops | at most 3H + 8 | @LATENCY@ | `make test` (`top/latency`) |
+| Zero-load head latency, first beat in to first beat out, 4x4, 0 to 6 hops | at most 3H + 8 | 3H + 6 at every distance | `make test` (`top/latency`) |
 | Router latency per hop | 3 cycles | 3 cycles for every head | `make test` (`router/latency`) |
 | Egress bypass, first flit on the link to TVALID | 1 cycle | 1 cycle | `make test` (`egress/latency`) |
 | One-flit packets through the egress | 1 flit per cycle in and out | 4,000 flits in 4,000 to 4,002 cycles, also in discard | `make test` (`egress/line_rate*`) |
 | One-flit packets on one router VC | 1 flit per cycle | passes with 3 to 16 flits buffered | `make test` (`router/escape_stream_deep`) |
-| Single-flow stream, 2-flit and 20-flit frames, 4x4 | 0.90 flit per cycle (test threshold) | @STREAM@ | `make test` (`top/stream`) |
+| Single-flow stream, 2-flit and 20-flit frames, 4x4 | 0.90 flit per cycle (test threshold) | 0.971 and 0.997 | `make test` (`top/stream`) |
 | Class shares at a port fed by every other source, 4x4 | each class c > 0 at least (1 - C0_RATE/256) w_c / W of the flits | reset values: 0.246, 0.241 and 0.257 against 0.1875; `C0_RATE` 96, weights 2, 8, 4, 2: class 1 0.258 against 0.3125 | `make test` (`top/hotspot_class0`, known failing) |
-| Constrained-random runs, 4x4, 3,400 frames per seed over four phases | every packet delivered once and in order within the progress bound, counters and error log as the model | @RANDOM@ | `make test` (`top/random_long_*`) |
-| Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | @DEADFLOWS@ | `make test` (`top/dead_flows`) |
-| 1% malformed frames, 4x4 | no good packet lost or reordered | @MALFORMED@ | `make test` |
+| Constrained-random runs, 4x4, 3,400 frames per seed over four phases | every packet delivered once and in order within the progress bound, counters and error log as the model | 3 of 4 seeds pass (one with 1% malformed frames), 32,907 to 35,282 cycles and 3,083 to 3,232 frames delivered per seed; the fourth is listed below | `make test` (`top/random_long_*`) |
+| Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | passes, 84 of 151 packets retired, one run per flow | `make test` (`top/dead_flows`) |
+| 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
 | Saturation throughput, fairness, 0 to 14 hop latency, malformed load and far-source hot spot, 8x8 | 0.40 flit per cycle per node, 15%, 3H + 8 | not measured, the 8x8 bench does not build here (known issues) | `make test8` |
-| Line and branch coverage of `rtl/` over `make test` | 90% each | @COVERAGE@ | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 90% each | 97.9% of lines and 96.7% of branches, all 57 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 98,080 cells (40 macros), 6,824 flops, +135 ps | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 67,524 cells (53 macros), 8,222 flops, +339 ps | `make synth BLOCK=egress` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
@@ -111,7 +111,8 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The formal bench keeps two-flit buffers. With four-flit buffers, which reach the side RAM path (review row R3-5), the proofs do not finish within their time limit, so that path is checked in simulation only. Every proof is bounded (depths 10 to 13) and none converged under induction.
 - Mutants M19, M26 and M28 (in `phk_node` and `phk_fabric`) need a top-level build each and have not been run, so CI leaves them out.
 - The Verilator `-Wall` lint of the 8x8 build covers the tile at 8x8 sizes. The whole 8x8 fabric is checked by slang in `make lint` and by Verilator only in `make lint8` (over half an hour, about 9 GB), and its Yosys elaboration (`make elab8`) did not finish within 25 minutes.
-@COVERAGE_ISSUES@
+- `phk_fabric` has no line or branch counted as hit (0 of 6 lines), and `phk_egress` has its protocol-error and double-bit reports uncovered (10 of 12 lines). Both are inside the overall figures.
+- `top/random_long_faults_seed2` fails and is listed: after the merge this seed admits only 2,862 of its 3,400 frames, below the 3,000 that the test requires of its own size, because more destinations were disabled at the ingress. No delivery or counter check failed.
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit. The router's ECC increments saturate at 7 per cycle, while up to 10 events per cycle are possible.
 - A double-bit error in the landing payload RAM is counted twice, at the landing buffer and again at the store. The egress descriptor and expected-number RAMs carry no ECC, as the flops before them had none.
 - An open or ordered head that carries the wrong sequence number moves its flow's expected number past its own, and the protocol error is reported a cycle later. The specification does not define the expected number after such a head.
@@ -120,4 +121,4 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
 - A release that arrives in the same cycle as, or one cycle after, a reserved head to the same destination is accepted is either not reported or frees the new reservation. The specification leaves this outcome open, and the illegal acknowledgement test avoids that window.
-@ECC_EGRESS@
+- `top/ecc_egress` fails and is listed: in the final run its store cases passed (a single-bit error corrected and counted, a double-bit error delivered error-marked), but its landing-buffer cases aimed the fault at the landing RAM that held payloads before the egress moved them to a payload RAM of their own, so the fault never fired. The target is now the payload RAM, and the test has not been run since.
