@@ -100,7 +100,7 @@ Synthesis detail per unit and per pipeline stage is in `syn/results.rst`. Place 
 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
 
-- The 8x8 top-level bench (`make test8`) does not build on this machine. A flat build needs over 12 GB in Verilator and over an hour, and Verilator 5.052 builds the tile as a hierarchical block but its top-level model still holds the whole tile and never calls that library. None of its tests has run, so the saturation (0.40), fairness (15%), 8x8 zero-load latency and malformed-load targets, the far-source hot spot and the 8x8 runs of the corner cases are unmeasured.
+- The 8x8 top-level bench (`make test8`) does not build on this machine. Its flat verilation grew past 12 GB and had not finished after 40 minutes on the shared machine, and Verilator 5.052 builds the tile as a hierarchical block but its top-level model still holds the whole tile and never calls that library. None of its tests has run, so the saturation (0.40), fairness (15%), 8x8 zero-load latency and malformed-load targets, the far-source hot spot and the 8x8 runs of the corner cases are unmeasured.
 - The router is 98,080 cells at synthesis, above its 90,000 (its flops, 6,824, meet their 7,000). Its worst paths (a route bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 135 and 138 ps of slack before placement against the 250 ps target. The same path has +249 ps in the tile run. This is the second attempt at both figures.
 - The tile is 236,456 cells against its 200,000. The router and the admission unit (54,659 cells, per-destination tables in flops) account for the excess.
 - Hold is -25 ps before placement at the buffer macro address inputs of the router and at the landing payload RAM of the egress, left to placement.
