@@ -67,7 +67,7 @@ make lint elab test coverage formal mutants MUTANT_BENCHES="admit csr egress ing
 | `make synth BLOCK=router` | ASAP7 synthesis and slow-corner timing of one block (`router`, `egress` or the tile, `node`) through OpenROAD-flow-scripts in `$FLOW_HOME` |
 | `make pnr BLOCK=router` | place and route of one block |
 
-The 4x4 top-level bench takes about 14 minutes to build on 8 cores, half of it in Verilator. In the last full `.ci/run`, lint took 5 minutes, elab 6, test 39 and coverage a few seconds, with the proofs (about 17 minutes) beside them.
+The 4x4 top-level bench takes about 14 minutes to build on 8 cores, half of it in Verilator. In the last full `.ci/run` (55 minutes), lint took 5 minutes, elab 6, test 39, coverage a few seconds and mutants 6, with the proofs beside them.
 
 ## Measured results
 
