@@ -11,6 +11,9 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TARGET = 90.0
 FIELD = re.compile(r"\x01([^\x02]+)\x02([^\x01]*)")
 
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import read_known
+
 
 def parse(path):
     points = []
@@ -197,17 +200,6 @@ def main():
 
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
-
-
-def read_known(path):
-    known = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
-    return known
 
 
 if __name__ == "__main__":
