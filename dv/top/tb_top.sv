@@ -108,6 +108,7 @@ module tb_top #(
   `include "phk_tb_tests_perf.svh"
   `include "phk_tb_tests_corner.svh"
   `include "phk_tb_tests_random.svh"
+  `include "phk_tb_tests_mutant.svh"
 
   initial begin
     string name;
@@ -163,6 +164,7 @@ module tb_top #(
       "random_long": test_random_long();
       "ecc_egress": test_ecc_egress();
       "dead_flows": test_dead_flows();
+      "reset_config": test_reset_config();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
