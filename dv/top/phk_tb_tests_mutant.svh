@@ -1,9 +1,11 @@
-  // configuration held in each tile
+  // configuration held in each tile, out of reach where the tile is a compiled library
   cfg_t tile_cfg[NODES];
 
+`ifndef PHK_TILE_LIBRARY
   for (genvar node = 0; node < NODES; node++) begin : gen_tile_cfg
     assign tile_cfg[node] = dut.gen_node[node].u_node.cfg;
   end
+`endif
 
   function automatic cfg_t reset_cfg();
     cfg_t value;
@@ -30,6 +32,10 @@
   task automatic test_reset_config();
     cfg_t written;
     int unsigned in_reset_cycles;
+
+`ifdef PHK_TILE_LIBRARY
+    tb_fail("the tile configuration register is not visible in a tile library build");
+`endif
 
     // every field away from its reset value
     written = reset_cfg();
