@@ -1,7 +1,7 @@
-  // flit layout, from the least significant field up
+  // layout of a flit in a router buffer, from the least significant field up
   localparam int unsigned PAYLOAD_LSB = 0;
   localparam int unsigned BIRTH_LSB = PAYLOAD_LSB + PAYLOAD_CODE_W;
-  localparam int unsigned HDR_B_LSB = BIRTH_LSB + TIME_W;
+  localparam int unsigned HDR_B_LSB = BIRTH_LSB + EPOCH_W;
   localparam int unsigned HDR_A_LSB = HDR_B_LSB + HEADER_CODE_W;
   localparam int unsigned CTRL_B_LSB = HDR_A_LSB + HEADER_CODE_W;
   localparam int unsigned CTRL_A_LSB = CTRL_B_LSB + CTRL_CODE_W;
@@ -365,7 +365,8 @@
     logic [31:0] expected;
     phk_tb_frame frame;
 
-    if (CTRL_A_LSB + CTRL_CODE_W != FLIT_W) tb_fail("flit field offsets do not add up to the flit width");
+    if (CTRL_A_LSB + CTRL_CODE_W != STORED_FLIT_W)
+      tb_fail("buffer word offsets do not add up to the stored flit width");
     names = '{"header copy a", "header copy b", "control copy a", "head payload"};
     flips[0] = '{HDR_A_LSB + 1, HDR_A_LSB + 20};
     flips[1] = '{HDR_B_LSB + 3, HDR_B_LSB + 30};
