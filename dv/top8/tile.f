@@ -1,0 +1,6 @@
++define+PHK_SIM_FAULTS
++incdir+dv/common
+dv/common/phk_fault_pkg.sv
+-f rtl/phk.f
+-GMESH_X=8
+-GMESH_Y=8
