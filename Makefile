@@ -10,12 +10,16 @@ all: lint elab test
 ci:
 	bash .ci/run
 
-# Verilator needs over half an hour and 9 GB for the whole 8x8 fabric, and still over eight
-# minutes with the tile as a hierarchical block, so lint takes the 8x8 build through its tile,
-# whose node number is an input, and lint8 checks the whole 8x8 fabric outside CI
+# Verilator needs over half an hour and 9 GB for the whole 8x8 fabric, so lint checks the 8x8
+# tile once, as the library that the 8x8 bench builds, and then the fabric around the wrapper
+# Verilator writes for it. lint8 is the flat check, outside CI.
 lint:
 	$(VERILATOR_LINT) -f rtl/fabric_4x4.f
-	verilator --lint-only -Wall --top-module phk_node rtl/lint.vlt -f rtl/fabric_8x8.f
+	mkdir -p $(BUILD)/lint
+	verilator -Wall --cc --lib-create phk_node --top-module phk_node rtl/lint.vlt \
+	  -f rtl/fabric_8x8.f -Mdir $(BUILD)/lint/tile
+	python3 dv/top8/tile_wrapper.py $(BUILD)/lint/tile/phk_node.sv rtl/fabric_8x8.f
+	$(VERILATOR_LINT) -f dv/top8/fabric.f -GMESH_X=8 -GMESH_Y=8 $(BUILD)/lint/tile/phk_node.sv
 	@set -e; for build in $(BUILDS); do \
 	  echo "lint: slang $$build"; slang --quiet --top phk_fabric -f rtl/fabric_$$build.f; \
 	done
@@ -30,13 +34,22 @@ elab:
 elab8:
 	BUILD_NAME=8x8 OUT=$(BUILD)/elab FLATTEN=0 bash syn/elab.sh rtl/fabric_8x8.f
 
-# the 8x8 top-level bench takes too long to build for every landing
-# every bench is built with coverage, so the test run also collects the coverage data
+# Every bench is built with coverage, so the test run also collects the coverage data. The
+# 8x8 bench runs only smoke8 here, without coverage because its tile library is not
+# instrumented. The last line is the tally of both runs.
 test:
-	python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --skip top8 --coverage $(BUILD)/sim/coverage
+	@mkdir -p $(BUILD)/sim
+	@bash -o pipefail -c 'status=0; \
+	  python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --skip top8 \
+	    --coverage $(BUILD)/sim/coverage | tee $(BUILD)/sim/tally.txt || status=1; \
+	  python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --bench top8 --test smoke8 \
+	    | tee -a $(BUILD)/sim/tally.txt || status=1; \
+	  awk "/^[0-9]+ passed, [0-9]+ failed\$$/ { p += \$$1; f += \$$3 } END { print p \" passed, \" f \" failed\" }" \
+	    $(BUILD)/sim/tally.txt; \
+	  exit $$status'
 
 test8:
-	python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --bench top8
+	python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --bench top8 --timeout 3600
 
 coverage:
 	@test -f $(BUILD)/sim/coverage/suite.txt || $(MAKE) test || true

@@ -44,30 +44,23 @@ def build_tile(bench, obj, jobs, handle):
     """Build the tile once as a library and return its wrapper and archive.
 
     Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again,
-    so the 8x8 bench makes the library itself. The generated wrapper gets the tile's
-    parameters back so that the fabric can instantiate it unchanged.
+    so the 8x8 bench makes the library itself and reworks the generated wrapper
+    (dv/top8/tile_wrapper.py) so that the fabric can instantiate it unchanged.
     """
     tile = obj / "tile"
     listing = ROOT / "dv" / bench / "tile.f"
-    sizes = dict(word[2:].split("=") for word in shlex.split(listing.read_text(), comments=True)
-                 if word.startswith("-G"))
     flags = [flag for flag in VERILATOR_FLAGS if flag != "--binary"]
-    command = ["verilator", *flags, "--cc", "--build", "--lib-create", "phk_node",
-               "--top-module", "phk_node", "-f", str(listing.relative_to(ROOT)),
-               "-Mdir", str(tile), "-j", str(jobs)]
-    if subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode:
-        return None
     wrapper = tile / "phk_node.sv"
-    text = wrapper.read_text()
-    header = "module phk_node #(\n" + ",\n".join(
-        f"    parameter int unsigned {name} = {value}" for name, value in sizes.items()) + "\n) ("
-    check = "".join(f"  if ({name} != {value}) $error(\"phk_node library built for {name} = {value}\");\n"
-                    for name, value in sizes.items())
-    if "module phk_node (" not in text:
-        return None
-    text = text.replace("module phk_node (", header, 1)
-    text = text[:text.rindex("endmodule")] + check + "endmodule\n"
-    wrapper.write_text(text)
+    commands = [
+        ["verilator", *flags, "--cc", "--lib-create", "phk_node", "--top-module", "phk_node",
+         "-f", str(listing.relative_to(ROOT)), "-Mdir", str(tile)],
+        [sys.executable, str(ROOT / "dv" / "top8" / "tile_wrapper.py"), str(wrapper), str(listing),
+         str(tile)],
+        ["make", "-C", str(tile), "-f", "Vphk_node.mk", "-j", str(jobs)],
+    ]
+    for command in commands:
+        if subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode:
+            return None
     return [str(wrapper), str(tile / "libphk_node.a")]
 
 
@@ -90,7 +83,7 @@ def build(bench, build_dir, jobs, coverage):
             library = build_tile(bench, obj, jobs, handle)
             if library is None:
                 return False, log
-            command += library
+            command += ["-Werror-USERERROR", *library]
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     return result.returncode == 0, log
 

@@ -1,11 +1,6 @@
 +define+PHK_SIM_FAULTS
 +incdir+dv/common
--f rtl/pkg/pkg.f
--f rtl/if/if.f
--f rtl/prim/prim.f
--f rtl/csr/csr.f
-rtl/top/phk_fabric.sv
-rtl/top/phk_fabric_checker.sv
+-f dv/top8/fabric.f
 +incdir+dv/top
 dv/common/phk_fault_pkg.sv
 dv/common/phk_fault.cpp

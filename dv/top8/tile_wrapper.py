@@ -1,0 +1,75 @@
+#!/usr/bin/env python3
+import pathlib
+import re
+import shlex
+import sys
+
+COMBO = "    always_comb begin\n        last_combo_seqnum__V = phk_node_protectlib_combo_update("
+EDGE = "    always @(clk) begin\n        phk_node_protectlib_combo_ignore("
+SCOPE = re.compile(r'(vlSymsp->name\(\),\s*")phk_node(?:\.|(?="))')
+
+
+def sizes(listing):
+    words = shlex.split(pathlib.Path(listing).read_text(), comments=True)
+    return dict(word[2:].split("=") for word in words if word.startswith("-G"))
+
+
+def patch(text, values):
+    """Return the generated tile wrapper with its parameters back, or None if it has changed shape."""
+    if "module phk_node (" not in text or COMBO not in text or EDGE not in text:
+        return None
+
+    # parameters the fabric passes, checked against the library
+    header = "module phk_node #(\n" + ",\n".join(
+        f"    parameter int unsigned {name} = {value}" for name, value in values.items()) + "\n) ("
+    check = "".join(f"  if ({name} != {value}) begin : check_{name.lower()}\n"
+                    f"    $error(\"phk_node library built for {name} = {value}\");\n  end\n"
+                    for name, value in values.items())
+    text = text.replace("module phk_node (", header, 1)
+
+    # Inputs are passed once at each rising edge rather than on every change, because tiles feed
+    # each other and the generated form made the fabric one combinational loop that evaluated
+    # every tile about nine times a cycle. No tile output depends combinationally on an input
+    # except TREADY on rst_n, which keeps its own update.
+    start = text.index(COMBO)
+    end = text.index("    end\n", start) + len("    end\n")
+    block = text[start:end]
+    call = block[block.index("last_combo_seqnum__V"):block.rindex(");") + 2]
+    first = text.index(EDGE) + EDGE.index("phk_node")
+    last = text.index(");", first) + 2
+    text = text[:first] + "if (clk) " + call + text[last:]
+    text = text[:start] + "    always @(rst_n) begin\n        " + call + "\n    end\n" + text[end:]
+
+    return text[:text.rindex("endmodule")] + check + "endmodule\n"
+
+
+def rename_scopes(model):
+    """Make %m inside the library read as in a flat build, and return how many were changed.
+
+    The library names its top scope after the module, so a RAM reads as
+    gen_node[27].u_node.phk_node.u_router... and fault targets written as in the flat build
+    would not match it.
+    """
+    count = 0
+    for source in pathlib.Path(model).glob("*.cpp"):
+        text, found = SCOPE.subn(r"\1", source.read_text())
+        if found:
+            source.write_text(text)
+            count += found
+    return count
+
+
+def main():
+    if len(sys.argv) not in (3, 4):
+        sys.exit("usage: tile_wrapper.py WRAPPER LISTING [MODEL_DIR]")
+    wrapper = pathlib.Path(sys.argv[1])
+    text = patch(wrapper.read_text(), sizes(sys.argv[2]))
+    if text is None:
+        sys.exit(f"{wrapper}: not the wrapper shape this script knows")
+    wrapper.write_text(text)
+    if len(sys.argv) == 4 and rename_scopes(sys.argv[3]) == 0:
+        sys.exit(f"{sys.argv[3]}: no %m scope found to rename")
+
+
+if __name__ == "__main__":
+    main()
