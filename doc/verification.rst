@@ -5,8 +5,8 @@ Pherkad-NoC is verified by testbenches for the primitives and the hardest
 units and by a top-level testbench for both builds, all checked against one
 transaction-level reference model. This document describes the benches, the
 checks and the runs. Results of the 4x4 benches, coverage, proofs and mutants
-are given in their sections and in the README. The 8x8 top-level bench has not
-been built to completion, so none of its tests has run.
+are given in their sections and in the README, and those of the 8x8
+top-level bench in its own section.
 
 Every expected value comes from the reference model or from an independent
 implementation written from the interface specification, never from the RTL.
@@ -412,34 +412,50 @@ report.
 ---------
 
 The 8x8 bench (``dv/top8``) runs the top-level testbench with ``MESH_X`` and
-``MESH_Y`` set to 8. ``make test8`` builds it once and runs the tests listed in
-``dv/top8/tests.txt``. It stays outside ``make test`` because its build alone
-takes far longer than the ten minutes CI aims at.
+``MESH_Y`` set to 8. ``make test8`` builds it once and runs every test in
+``dv/top8/tests.txt``. ``make test`` builds it without coverage and runs
+``smoke8`` only, because the tile library is not instrumented.
 
-The bench is meant to be built hierarchically. ``phk_node`` is marked as a
-hierarchical block in ``dv/top8/hier.vlt``, and the test runner adds the flags
-in ``dv/top8/verilator.flags`` to the bench's build. The library is made per
-set of parameter values, and every tile of one build has the same ``MESH_X``
-and ``MESH_Y``, so there is exactly one (``phk_node_0``). The bench runs
-single-threaded, and the runner runs several tests side by side instead.
+A flat verilation of the 8x8 bench grew past 9 GB and did not finish in 47
+minutes, and Verilator 5.052 compiles a parameterised hierarchical block into
+the top-level model again instead of calling it. The test runner therefore
+builds the tile once as a library (``--lib-create``, file list
+``dv/top8/tile.f``) and verilates the fabric and testbench
+(``dv/top8/files.f``, which leaves ``phk_node.sv`` out) over the wrapper that
+Verilator writes for it. ``dv/top8/tile_wrapper.py`` changes that wrapper in
+three ways:
 
-With Verilator 5.052 this does not work as intended. The tile library is
-verilated in about 15 seconds with under 300 MB and compiled, but the
-top-level verilation does not call it. The generated top-level model still
-contains the whole tile (its router, admission and egress units) and no call
-into the library, in the 4x4 build and in a small design with a generate loop
-of hierarchical blocks alike. The top-level verilation of the 8x8 bench
-therefore costs about as much as a flat one. It grew past 9 GB, was killed by
-the system after 16 minutes once, and had not finished after 47 minutes the
-second time, so no 8x8 test has run yet.
+* It gives the wrapper the ``MESH_X`` and ``MESH_Y`` parameters of the fabric,
+  and the build fails if they differ from the library's.
+* It passes the tile inputs once at each rising edge. The generated wrapper
+  evaluated a tile on every input change, and since tiles feed each other the
+  fabric became one combinational loop (``UNOPTFLAT``) that evaluated every
+  tile about nine times a cycle. No tile output depends combinationally on an
+  input except TREADY on ``rst_n``, which keeps an update of its own.
+  ``latency8`` and the two maps of ``fairness8`` print the same figures, cycle
+  for cycle, before and after the change. CPU time of ``latency8`` fell from
+  148 s to 121 s, so the tile models themselves take most of the time.
+* It removes the module name that the library puts at the top of every
+  ``%m``, so that paths inside a tile read as in a flat build
+  (``gen_node[27].u_node.u_router...`` rather than
+  ``gen_node[27].u_node.phk_node.u_router...``). Fault targets are written
+  against the flat paths.
 
-Fault injection relies on ``%m`` inside the tile. Because the library was not
-used, how ``%m`` reads inside a working hierarchical block has not been seen.
-The test ``fault_path`` answers it for whatever build runs it. It arms one
-single-bit fault for ``gen_node[27].`` (``gen_node[9].`` in the 4x4 build) and
-one for ``gen_node[2].``, sends a frame through the first node, and requires
-that the first fault was applied and the second was not. The corner-case
-tests that inject faults into one node depend on this result.
+The build takes about 6.5 minutes with 6 jobs and under 2 GB. The bench
+simulates between about 25 and 150 cycles per second, depending on the
+traffic and on the load of the shared machine, so ``make test8`` allows each
+test an hour. ``make lint`` checks the 8x8 build with
+``-Wall`` in two parts: the tile at 8x8 sizes, verilated as the same library,
+and then the fabric over its wrapper, about 25 seconds together. ``make
+lint8`` is the flat check outside CI.
+
+The test ``fault_path`` checks the fault hook in whichever build runs it. It
+arms one single-bit fault for the whole path of the local input buffer of node
+27 (``gen_node[27].u_node.u_router.gen_input[0].u_input.u_buffer``, node 9 in
+the 4x4 build) and one for ``gen_node[2].``, sends a frame through the first
+node, and requires that the first fault was applied and the second was not.
+The corner-case tests that inject faults into one node write their targets the
+same way.
 
 Each source of the performance tests holds an unbounded queue, kept as a
 credit of offered flits, and builds a frame when its driver has fewer than two
@@ -490,6 +506,104 @@ the window.
      - every head within ``3*H + 8`` cycles, minimum and maximum printed per
        hop count
 
+Results of the 8x8 bench
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every test of ``dv/top8/tests.txt`` was run once from the bench binary with
+the arguments of its line, four at a time on the shared machine. The tests
+without fault injection ran on the build before the last two wrapper changes,
+and ``latency8`` and ``fairness8`` printed the same figures on both. Cycles
+are simulated clock cycles, and wall times depend on the load of the machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 8 54
+
+   * - Test
+     - Result
+     - Cycles
+     - Wall
+     - Figures
+   * - ``smoke8``
+     - pass
+     - 7,600
+     - 49 s
+     - 2 frames, head latency 48 cycles
+   * - ``fault_path8``
+     - pass
+     - 300
+     - 7 s
+     - fault applied in node 27 only
+   * - ``latency8``
+     - pass
+     - 17,000
+     - 262 s
+     - ``3*H + 6`` at every distance from 0 to 14 hops, 256 frames
+   * - ``throughput8``
+     - fail
+     - 41,400
+     - 797 s
+     - class 1 accepts 0.200, 0.301, 0.342 and 0.346 at offered 0.2 to 0.5
+       and 0.344 at 1.0, against 0.40. Four classes: 0.200, 0.299, 0.378,
+       0.406 and 0.394.
+   * - ``fairness8``
+     - fail
+     - 16,200
+     - 349 s
+     - adaptive 0.726 to 1.648 of the mean (accepted 0.353), dimension order
+       0.803 to 1.512 (0.331). Corner and edge sources take the most.
+   * - ``hotspot_far8``
+     - fail
+     - 49,900
+     - 707 s
+     - adaptive 0.882 to 1.386 of the mean, dimension order 0.882 to 1.197,
+       port 0 at 1.000 flit per cycle in both
+   * - ``malformed_load8``
+     - fail
+     - 27,500
+     - 505 s
+     - good-packet throughput 0.3538 all good, 0.3507 with 92 bad frames. It
+       falls by 0.0088 against the 0.0059 of ingress frame cycles (0.0076 of
+       beats) that the bad frames took. Scoreboard, counters and status bits
+       pass.
+   * - ``truncated_wormhole8``
+     - pass
+     - 48,200
+     - 534 s
+     -
+   * - ``hotspot_class0_8``
+     - fail
+     - 33,800
+     - 324 s
+     - class 1 receives 0.2745 of port 10 against 0.3125 with ``C0_RATE`` 96
+       and weights 2, 8, 4 and 2, as in the 4x4 build
+   * - ``double_bit_head8``
+     - fail
+     - 0
+     - 0 s
+     - stops at its own layout check (flit field offsets do not add up to
+       the flit width) before any fault is armed
+   * - ``store_full_escape8``
+     - pass
+     - 14,200
+     - 136 s
+     -
+   * - ``disable_in_flight8``
+     - pass
+     - 31,700
+     - 856 s
+     -
+   * - ``trickle_sink8``
+     - pass
+     - 27,500
+     - 1,065 s
+     -
+   * - ``two_ackers8``
+     - pass
+     - 9,800
+     - 88 s
+     -
+
 Coverage
 --------
 
@@ -499,8 +613,8 @@ writes its own coverage data file as it runs, and passes and failures are
 counted as without coverage, so the test run is also the coverage run.
 ``make coverage`` merges the data files of the last whole-suite run and
 reports. It runs ``make test`` first only when no such data exists. The 8x8
-top-level bench (``make test8``) is not part of the figures, and tests listed
-as known failures are not run.
+top-level bench, including its ``smoke8`` run in ``make test``, is not part of
+the figures, and tests listed as known failures are not run.
 
 Instance paths differ between benches and parameter sets, so the merge drops
 them and keys every point by its place in the source. A point counts as hit

@@ -425,25 +425,29 @@
 
   // fault injection reaches a tile by its instance path
 
+  // The hit is armed on the whole path of the local input buffer, as the corner tests write it,
+  // so that a prefix added inside a tile library is caught as well as a wrong node.
   task automatic test_fault_path();
     int slot_hit;
     int slot_miss;
     int unsigned node;
     int unsigned other;
+    string target;
     logic [31:0] corrected;
 
     node = NODES > 27 ? 27 : NODES - 7;
     other = 2;
-    slot_hit = phk_fault_pkg::phk_fault_add($sformatf("gen_node[%0d].", node), 0, 0, 0, 3, -1);
+    target = buffer_path(node, PORT_LOCAL);
+    slot_hit = phk_fault_pkg::phk_fault_add(target, 0, 0, 0, 3, -1);
     slot_miss = phk_fault_pkg::phk_fault_add($sformatf("gen_node[%0d].", other), 0, 0, 0, 3, -1);
     env.send(env.generators[node].make_directed(node, node + 1, 1, 4, KEEP_W));
     drain(5000);
     read_counter(node, CNT_ECC_CORRECTED, corrected);
-    $display("fault at gen_node[%0d] applied %0d, at gen_node[%0d] applied %0d, ECC_CORRECTED of node %0d is %0d",
-             node, phk_fault_pkg::phk_fault_was_applied(slot_hit), other,
-             phk_fault_pkg::phk_fault_was_applied(slot_miss), node, corrected);
+    $display("fault at %s applied %0d, at gen_node[%0d] applied %0d, ECC_CORRECTED of node %0d is %0d", target,
+             phk_fault_pkg::phk_fault_was_applied(slot_hit), other, phk_fault_pkg::phk_fault_was_applied(slot_miss),
+             node, corrected);
     if (phk_fault_pkg::phk_fault_was_applied(slot_hit) == 0)
-      tb_fail($sformatf("no RAM of node %0d took the fault armed for gen_node[%0d]", node, node));
+      tb_fail($sformatf("no RAM took the fault armed for %s", target));
     if (phk_fault_pkg::phk_fault_was_applied(slot_miss) != 0)
       tb_fail($sformatf("a fault armed for gen_node[%0d] hit a RAM with no traffic", other));
     phk_fault_pkg::phk_fault_clear();
