@@ -565,7 +565,10 @@ are simulated clock cycles, and wall times depend on the load of the machine.
      - good-packet throughput 0.3538 all good, 0.3507 with 92 bad frames. It
        falls by 0.0088 against the 0.0059 of ingress frame cycles (0.0076 of
        beats) that the bad frames took. Scoreboard, counters and status bits
-       pass.
+       pass. With seed 7 it falls by 0.0065 against 0.0055, and with a
+       24,000-cycle window by 0.0116 against 0.0059. With no malformed frame
+       (``+permille=0``) the second run still delivers 0.0052 fewer good
+       flits than the first, so part of the fall comes from running second.
    * - ``truncated_wormhole8``
      - pass
      - 48,200
