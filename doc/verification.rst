@@ -434,7 +434,8 @@ three ways:
   input except TREADY on ``rst_n``, which keeps an update of its own.
   ``latency8`` and the two maps of ``fairness8`` print the same figures, cycle
   for cycle, before and after the change. CPU time of ``latency8`` fell from
-  148 s to 121 s, so the tile models themselves take most of the time.
+  148 s to 121 s on the loaded machine. Most of the remaining time is spent in
+  the clocked logic of the tile models.
 * It removes the module name that the library puts at the top of every
   ``%m``, so that paths inside a tile read as in a flat build
   (``gen_node[27].u_node.u_router...`` rather than
@@ -444,10 +445,12 @@ three ways:
 The build takes about 6.5 minutes with 6 jobs and under 2 GB. The bench
 simulates between about 25 and 150 cycles per second, depending on the
 traffic and on the load of the shared machine, so ``make test8`` allows each
-test an hour. ``make lint`` checks the 8x8 build with
-``-Wall`` in two parts: the tile at 8x8 sizes, verilated as the same library,
-and then the fabric over its wrapper, about 25 seconds together. ``make
-lint8`` is the flat check outside CI.
+test an hour.
+
+``make lint`` checks the 8x8 build with ``-Wall`` in two parts, about 25
+seconds together. The tile is verilated once at 8x8 sizes as the same kind of
+library, and the fabric is then linted over its wrapper. ``make lint8`` is the
+flat check and stays outside CI.
 
 The test ``fault_path`` checks the fault hook in whichever build runs it. It
 arms one single-bit fault for the whole path of the local input buffer of node
