@@ -434,7 +434,7 @@ three ways:
   input except TREADY on ``rst_n``, which keeps an update of its own.
   ``latency8`` and the two maps of ``fairness8`` print the same figures, cycle
   for cycle, before and after the change. CPU time of ``latency8`` fell from
-  148 s to 121 s on the loaded machine. Most of the remaining time is spent in
+  148 s to 117 s on the loaded machine. Most of the remaining time is spent in
   the clocked logic of the tile models.
 * It removes the module name that the library puts at the top of every
   ``%m``, so that paths inside a tile read as in a flat build
@@ -442,7 +442,7 @@ three ways:
   ``gen_node[27].u_node.phk_node.u_router...``). Fault targets are written
   against the flat paths.
 
-The build takes about 6.5 minutes with 6 jobs and under 2 GB. The bench
+The build takes 4.5 to 6.5 minutes on the shared machine and under 2 GB. The bench
 simulates between about 25 and 150 cycles per second, depending on the
 traffic and on the load of the shared machine, so ``make test8`` allows each
 test an hour.
@@ -513,10 +513,12 @@ Results of the 8x8 bench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every test of ``dv/top8/tests.txt`` was run once from the bench binary with
-the arguments of its line, four at a time on the shared machine. The tests
-without fault injection ran on the build before the last two wrapper changes,
-and ``latency8`` and ``fairness8`` printed the same figures on both. Cycles
-are simulated clock cycles, and wall times depend on the load of the machine.
+the arguments of its line, up to four at a time on the shared machine. The
+tests without fault injection ran on the first library build, before the
+wrapper passed inputs once per edge and renamed the scopes. ``latency8`` and
+``fairness8`` printed the same output on the final build, where ``smoke8``,
+``fault_path8`` and ``double_bit_head8`` were also run. Cycles are simulated
+clock cycles, and wall times depend on the load of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -530,13 +532,13 @@ are simulated clock cycles, and wall times depend on the load of the machine.
    * - ``smoke8``
      - pass
      - 7,600
-     - 49 s
+     - 44 s
      - 2 frames, head latency 48 cycles
    * - ``fault_path8``
      - pass
      - 300
-     - 7 s
-     - fault applied in node 27 only
+     - 4 s
+     - fault applied at the whole buffer path in node 27, none in node 2
    * - ``latency8``
      - pass
      - 17,000
