@@ -40,6 +40,30 @@ def read_tests(bench):
     return tests
 
 
+def build_tile(bench, obj, jobs, handle):
+    """Build the tile once as a library and return its wrapper and archive.
+
+    Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again,
+    so the 8x8 bench makes the library itself and reworks the generated wrapper
+    (dv/top8/tile_wrapper.py) so that the fabric can instantiate it unchanged.
+    """
+    tile = obj / "tile"
+    listing = ROOT / "dv" / bench / "tile.f"
+    flags = [flag for flag in VERILATOR_FLAGS if flag != "--binary"]
+    wrapper = tile / "phk_node.sv"
+    commands = [
+        ["verilator", *flags, "--cc", "--lib-create", "phk_node", "--top-module", "phk_node",
+         "-f", str(listing.relative_to(ROOT)), "-Mdir", str(tile)],
+        [sys.executable, str(ROOT / "dv" / "top8" / "tile_wrapper.py"), str(wrapper), str(listing),
+         str(tile)],
+        ["make", "-C", str(tile), "-f", "Vphk_node.mk", "-j", str(jobs)],
+    ]
+    for command in commands:
+        if subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode:
+            return None
+    return [str(wrapper), str(tile / "libphk_node.a")]
+
+
 def build(bench, build_dir, jobs, coverage):
     obj = build_dir / bench
     obj.mkdir(parents=True, exist_ok=True)
@@ -55,6 +79,11 @@ def build(bench, build_dir, jobs, coverage):
         command += COVERAGE_FLAGS
     log = obj / "build.log"
     with log.open("w") as handle:
+        if (ROOT / "dv" / bench / "tile.f").exists():
+            library = build_tile(bench, obj, jobs, handle)
+            if library is None:
+                return False, log
+            command += ["-Werror-USERERROR", *library]
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     return result.returncode == 0, log
 

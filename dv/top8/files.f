@@ -1,6 +1,6 @@
 +define+PHK_SIM_FAULTS
 +incdir+dv/common
--f rtl/phk.f
+-f dv/top8/fabric.f
 +incdir+dv/top
 dv/common/phk_fault_pkg.sv
 dv/common/phk_fault.cpp
