@@ -1,4 +1,5 @@
 +define+PHK_SIM_FAULTS
++define+PHK_TILE_LIBRARY
 +incdir+dv/common
 -f dv/top8/fabric.f
 +incdir+dv/top
