@@ -70,9 +70,15 @@ module phk_formal_props
 
   logic mark_single;
   logic watch_single;
+  logic local_tail_sent;
 
   assign mark_single  = (mark_out & (mark_out - 1'b1)) == '0;
   assign watch_single = (watch_out & (watch_out - 1'b1)) == '0;
+
+  always_ff @(posedge clk) begin
+    local_tail_sent <= rst_n && send_valid[PORT_LOCAL] && send_tail[PORT_LOCAL] &&
+        send_vc[PORT_LOCAL] == '0;
+  end
 
   // environment in reset
   quiet_in_reset :
@@ -100,10 +106,12 @@ module phk_formal_props
     assume property (@(posedge clk)
         !send_valid[port] || (send_head[port] != send_open[port][send_vc[port]]));
 
+    // The admission unit sends a head into the local adaptive vc with one credit, right
+    // behind a tail, so only the neighbour links keep that vc atomic.
     send_adaptive_atomic :
     assume property (@(posedge clk)
         !(send_valid[port] && send_head[port] && !send_vc[port][0]) ||
-        send_credits[port][send_vc[port]] == COUNT_W'(DEPTH));
+        port == int'(PORT_LOCAL) || send_credits[port][send_vc[port]] == COUNT_W'(DEPTH));
 
     send_route_legal :
     assume property (@(posedge clk) !(send_valid[port] && send_head[port]) || arrival_legal(
@@ -221,5 +229,10 @@ module phk_formal_props
 
   both_vcs_open :
   cover property (@(posedge clk) disable iff (!rst_n) out_open[PORT_LOCAL] == '1);
+
+  local_head_follows_tail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      local_tail_sent && send_valid[PORT_LOCAL] && send_head[PORT_LOCAL] &&
+      send_vc[PORT_LOCAL] == '0 && send_credits[PORT_LOCAL][0] != COUNT_W'(DEPTH));
 
 endmodule

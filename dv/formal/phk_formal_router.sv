@@ -229,4 +229,37 @@ module phk_formal_router
       .stall_cycles     (stall_cycles)
   );
 
+  // With more than three unsent flits in a vc, the side fields of the fourth come from the
+  // side RAM. These covers read the input units, because no link shows which path a flit took.
+  if (DEPTH > 3) begin : gen_side_ram
+    logic [NUM_PORTS-1:0]                 side_valid;
+    logic [NUM_PORTS-1:0]                 side_forward;
+    logic [NUM_PORTS-1:0][VC_INDEX_W-1:0] side_vc;
+    logic                                 watch_side_read = 1'b0;
+
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
+      assign side_valid[port] = u_env.u_router.gen_input[port].u_input.side_valid_q;
+      assign side_forward[port] = u_env.u_router.gen_input[port].u_input.side_forward_q;
+      assign side_vc[port] = u_env.u_router.gen_input[port].u_input.side_vc_q;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        watch_side_read <= 1'b0;
+      end else if (side_valid[watch_port] && side_vc[watch_port] == watch_vc) begin
+        watch_side_read <= 1'b1;
+      end
+    end
+
+    side_ram_read :
+    cover property (@(posedge clk) disable iff (!rst_n) (side_valid & ~side_forward) != '0);
+
+    side_ram_forward :
+    cover property (@(posedge clk) disable iff (!rst_n) (side_valid & side_forward) != '0);
+
+    side_flit_left :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        watch_side_read && watch_out != '0 && watch_expected == SEQ_BITS'(3));
+  end
+
 endmodule

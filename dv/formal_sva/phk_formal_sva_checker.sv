@@ -104,9 +104,11 @@ module phk_formal_sva_checker
 
     else $fatal(1, "TEST FAILED: send_framing");
 
+    // The admission unit sends a head into the local adaptive vc with one credit, right
+    // behind a tail, so only the neighbour links keep that vc atomic.
     send_adaptive_atomic :
     assume property (@(posedge clk)
-        send_valid[port] && send_head[port] && !send_vc[port][0] |->
+        send_valid[port] && send_head[port] && !send_vc[port][0] && port != int'(PORT_LOCAL) |->
         send_credits[port][send_vc[port]] == COUNT_W'(DEPTH))
 
     else $fatal(1, "TEST FAILED: send_adaptive_atomic");

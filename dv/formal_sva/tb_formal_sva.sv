@@ -192,6 +192,7 @@ module tb_formal_sva;
   int                                           escape_heads;
   int                                           parallel_cycles;
   int                                           both_open_cycles;
+  int                                           local_follows;
   int                                           failures;
   int                                           drain_start;
   int                                           drain_used;
@@ -263,7 +264,8 @@ module tb_formal_sva;
         if (send_open[port][vc]) begin
           send_valid[port] = 1'b1;
           send_tail[port]  = chance(tail_percent);
-        end else if (vc % 2 == 1 || send_credits[port][vc] == COUNT_W'(DEPTH)) begin
+        end else if (vc % 2 == 1 || port == int'(PORT_LOCAL) ||
+                     send_credits[port][vc] == COUNT_W'(DEPTH)) begin
           send_valid[port] = 1'b1;
           send_head[port]  = 1'b1;
           send_tail[port]  = chance(tail_percent);
@@ -325,6 +327,7 @@ module tb_formal_sva;
       escape_heads <= 0;
       both_open_cycles <= 0;
       parallel_cycles <= 0;
+      local_follows <= 0;
     end else begin
       flits_in  <= flits_in + $countones(send_valid);
       flits_out <= flits_out + $countones(out_valid);
@@ -334,6 +337,10 @@ module tb_formal_sva;
         if (out_open[port] == '1) both_open_cycles <= both_open_cycles + 1;
       end
       if ($countones(out_valid) > 1) parallel_cycles <= parallel_cycles + 1;
+      if (send_valid[PORT_LOCAL] && send_head[PORT_LOCAL] && send_vc[PORT_LOCAL] == '0 &&
+          send_credits[PORT_LOCAL][0] != COUNT_W'(DEPTH)) begin
+        local_follows <= local_follows + 1;
+      end
     end
   end
 
@@ -448,6 +455,7 @@ module tb_formal_sva;
 
     $display("flits in %0d out %0d, heads out %0d (escape %0d), parallel %0d, both vcs open %0d",
              flits_in, flits_out, heads_out, escape_heads, parallel_cycles, both_open_cycles);
+    $display("local heads behind a tail in vc 0: %0d", local_follows);
     $display("drain took %0d of %0d cycles, longest stall %0d of %0d", drain_used, DRAIN_CYCLES,
              longest_stall, STALL_BOUND);
     check_drained();
@@ -455,6 +463,7 @@ module tb_formal_sva;
     if (heads_out < traffic_cycles / 20) fail("too little traffic to be meaningful");
     if (escape_heads == 0) fail("no head used an escape vc");
     if (parallel_cycles == 0) fail("outputs never worked in parallel");
+    if (local_follows == 0) fail("no head followed a tail into the local adaptive vc");
     if (failures == 0) $display("TEST PASSED");
     $finish;
   end
