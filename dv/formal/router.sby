@@ -1,11 +1,14 @@
 [tasks]
-links
-framing
+# longest first, as three run at once
 packets
+deep_cover deep
 order
+framing
+deep_links deep
+links
 routes
-progress
 cover
+progress
 
 [options]
 links: mode bmc
@@ -22,6 +25,10 @@ progress: mode bmc
 progress: depth 12
 cover: mode cover
 cover: depth 10
+deep_cover: mode cover
+deep_cover: depth 11
+deep_links: mode bmc
+deep_links: depth 11
 
 [engines]
 links: abc bmc3
@@ -31,9 +38,12 @@ order: abc bmc3
 routes: abc bmc3
 progress: abc bmc3
 cover: smtbmc yices
+deep_cover: smtbmc yices
+deep_links: abc bmc3
 
 [script]
-read_slang --top phk_formal_router -f dv/formal/files.f
+~deep: read_slang --top phk_formal_router -f dv/formal/files.f
+deep: read_slang --top phk_formal_router -G DEPTH=4 -f dv/formal/files.f
 prep -top phk_formal_router
 flatten
 links: select -set keep phk_formal_router/*credit_returned_once phk_formal_router/*send_within_credit phk_formal_router/*adaptive_head_atomic
@@ -48,6 +58,10 @@ routes: select -set keep phk_formal_router/*head_port_legal phk_formal_router/*l
 routes: chformal -assert -remove t:$check @keep %d
 progress: select -set keep phk_formal_router/*drain_progress
 progress: chformal -assert -remove t:$check @keep %d
+deep_cover: select -set keep phk_formal_router/gen_side_ram.*
+deep_cover: chformal -cover -remove t:$check @keep %d
+deep_links: select -set keep phk_formal_router/*credit_returned_once phk_formal_router/*send_within_credit phk_formal_router/*adaptive_head_atomic phk_formal_router/*watch_in_order phk_formal_router/*tag_leaves_once phk_formal_router/*watch_bounded
+deep_links: chformal -assert -remove t:$check @keep %d
 
 [files]
 rtl rtl

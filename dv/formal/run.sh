@@ -2,8 +2,8 @@
 set -uo pipefail
 
 out=${1:-build/formal}
-limit=${FORMAL_TIME_LIMIT:-900}
-jobs=${FORMAL_JOBS:-4}
+limit=${FORMAL_TIME_LIMIT:-2400}
+jobs=${FORMAL_JOBS:-3}
 mkdir -p "$out"
 
 run_task() {
