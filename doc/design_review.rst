@@ -274,12 +274,13 @@ The last column names the test or run that covers each row, and says where it ha
      - The formal bench uses buffers of at least four flits, so a flit can
        arrive with three unsent flits ahead. The verification plan still
        gives two-flit buffers and must be changed to match.
-     - bounded proofs ``packets`` and ``links`` (``make formal``) with
-       four-flit buffers, not met. With four-flit buffers the ``links`` task
-       reached step 9 of its 13 in 95 s, each step taking about three times
-       the one before, so it cannot finish within the 900 s limit. The bench
-       keeps two-flit buffers, and the side RAM path is covered only by the
-       router tests of R3-1 to R3-4 and the input unit checker
+     - ``deep_links`` (the ``links`` and ``order`` groups with four-flit
+       buffers, depth 11) and ``deep_cover`` (``make formal``), passing. The
+       side RAM read is reached at step 7 and its flit leaves at step 10.
+       ``deep_links`` passes with the R3-4 fault in a copy of the input unit,
+       and ``packets`` and ``framing`` have not been run with four-flit
+       buffers, so that fault is caught only by the router tests of R3-1 to
+       R3-4 and the input unit checker. The other tasks keep two-flit buffers
    * - R3-6
      - A single-bit error is injected into one route copy in the side RAM
        word of a buffered head. The interface specification gave no count or
@@ -303,8 +304,9 @@ The last column names the test or run that covers each row, and says where it ha
        local sender following the local link rule, and a cover property must
        show a head entering the local VC 0 behind a tail before every task is
        run again.
-     - ``make formal`` (every task) and ``formal_sva`` ``random`` and
-       ``heavy``, not run yet with the changed assumption
+     - ``make formal`` (every task, with cover ``local_head_follows_tail``
+       reached at step 3) and every ``formal_sva`` test, each of which fails
+       if no local head followed a tail, passing
    * - R4-2
      - The upstream model of the router bench sends a head into an adaptive
        VC only when all of its credits are back, on the local port too, and

@@ -757,8 +757,12 @@ Formal proofs
 The formal bench checks, on a router with one class, two VCs and two-flit
 buffers, that no flit is lost, duplicated or interleaved within a VC, that
 credits and routes are legal, and that the router makes progress while its
-neighbours drain it. The environment, properties and assumptions are given in
-Router formal proof, the notes kept with the proof under ``dv/formal``. Every property is
+neighbours drain it. Two tasks repeat the credit and order checks with
+four-flit buffers, which reach the side RAM of the input unit. The local
+sender follows the local link rule and can send a head into VC 0 with one
+credit, right behind a tail, while the neighbour senders keep that VC atomic.
+The environment, properties and assumptions are given in Router formal
+proof, the notes kept with the proof under ``dv/formal``. Every property is
 written as one expression for SymbiYosys and again as concurrent SVA that runs
 in Verilator on the same environment with random legal stimulus
 (``formal_sva`` bench). ``make formal`` runs the SymbiYosys tasks and ends with
@@ -804,15 +808,30 @@ so no property of this router is proved for all depths.
      - 12
      - bounded
    * - ``cover``
-     - reachability of tails, escape heads, the tagged flit and parallel
-       outputs
+     - reachability of tails, escape heads, the tagged flit, parallel
+       outputs and a local head right behind a tail
      - 10
+     - cover
+   * - ``deep_links``
+     - the ``links`` and ``order`` groups with four-flit buffers
+     - 11
+     - bounded
+   * - ``deep_cover``
+     - side RAM read, its same-address case and the fourth flit of a VC
+       leaving, with four-flit buffers
+     - 11
      - cover
 
 The depth counts the reset step. A drain that starts after step 4 cannot
 reach the progress bound within depth 12, so the proof covers drains that
 start with up to three cycles of traffic in the router, and simulation covers
 the rest.
+
+With four-flit buffers the first side RAM read comes at step 7 and the flit
+it serves leaves at step 10. ``deep_links`` does not catch the same-address
+fault of review row R3-4, because that fault shows as a wrong head or tail,
+and the ``framing`` and ``packets`` groups have not been run with four-flit
+buffers.
 
 Mutation testing
 ~~~~~~~~~~~~~~~~
