@@ -126,10 +126,11 @@ Input unit
 Each of the five input ports has eight VCs of 16 flits in one 1R1W RAM of 128
 words behind ``phk_ram_1r1w``. Stage 1 corrects the arriving payload with
 SECDED and writes the corrected code word. A double-bit payload error sets the
-poison bit in both control copies, which are re-encoded. The control and
-header copies are decoded with ``phk_dual_select``, so a copy with a double
-error is ignored and the other is used, and both are re-encoded from the
-corrected value when the flit is sent.
+poison bit in both control copies, which are re-encoded. Both copies of the
+control word and of the header are decoded, a copy with a double error is
+ignored and the other is used, and both are written re-encoded from the value
+used. A single error is counted in either copy, including the copy that is not
+used.
 
 The allocator reads only the front flit of each VC, and of a head only its
 type, route, ordered flag and birth epoch. These side fields are not held per
@@ -231,6 +232,40 @@ Stage  Work
 
 Credit returns are registered, one per cycle per link, for every flit that
 leaves a VC buffer.
+
+Error counting
+~~~~~~~~~~~~~~
+
+A router finds copy errors in three places, each at most once per port per
+cycle.
+
+================  =========================================  ==================================
+Where             Checked                                    Detail
+================  =========================================  ==================================
+arrival           payload, both control and header copies    input port, VC of the link
+side RAM read     both copies of the side fields, unless     input port, VC read
+                  the arrival of the flit already counted
+buffer read       both control copies, and both header       input port and VC the flit was
+                  copies of a head                           read from
+================  =========================================  ==================================
+
+The buffer read is checked in stage 3 by the output unit, after the crossbar,
+and the flit leaves with both control copies and, on a head, both header
+copies re-encoded from the value used, so an error that arose in the buffer is
+counted by this router and not again downstream. A control word or head
+header lost in both copies sets the poison bit. The payload is passed through
+unchecked and a payload error in the buffer is found where the flit is next
+written.
+
+The arrival flags and the buffer read flags are registered before they are
+counted, so neither the link decode nor the crossbar path carries the sums.
+Up to 15 events of one counter can meet in one cycle while an increment
+carries at most 7. Each of ``ECC_CORRECTED``, ``ECC_UNCORRECTED`` and
+``HDR_REPAIRS`` therefore has a 6-bit backlog that takes the excess and is
+added in the following cycles, which keeps the counters exact unless 63 events
+are waiting. The router reports one event per cycle, choosing a double error
+over a copy repair over a single error, then the lowest port, then an arrival
+over a side RAM word over a buffer read.
 
 Egress
 ------

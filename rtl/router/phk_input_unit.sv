@@ -45,6 +45,7 @@ module phk_input_unit
     output logic         [    PORT_W-1:0] read_port,
     output logic         [VC_INDEX_W-1:0] read_out_vc,
     output logic                          read_head,
+    output logic         [VC_INDEX_W-1:0] read_vc,
     output stored_flit_t                  read_flit,
 
     // ecc events of the arriving flit
@@ -98,8 +99,22 @@ module phk_input_unit
   side_code_t                                  arrival_side_code;
   side_word_t                                  side_write_word;
   logic          [   EPOCH_W-1:0]              epoch_next;
-  ctrl_code_t                                  unused_ctrl_code;
-  header_code_t                                unused_header_code;
+  ctrl_t                                       ctrl_data_a;
+  ctrl_t                                       ctrl_data_b;
+  header_t                                     header_data_a;
+  header_t                                     header_data_b;
+  logic                                        ctrl_single_a;
+  logic                                        ctrl_single_b;
+  logic                                        ctrl_double_a;
+  logic                                        ctrl_double_b;
+  logic                                        header_single_a;
+  logic                                        header_single_b;
+  logic                                        header_double_a;
+  logic                                        header_double_b;
+  ctrl_code_t                                  unused_ctrl_code_a;
+  ctrl_code_t                                  unused_ctrl_code_b;
+  header_code_t                                unused_header_code_a;
+  header_code_t                                unused_header_code_b;
   logic          [ PAYLOAD_W-1:0]              unused_payload_data;
 
   logic          [       VCS-1:0][  PTR_W-1:0] write_ptr;
@@ -150,35 +165,60 @@ module phk_input_unit
   logic                                        first_head_q;
   logic                                        first_refill_q;
   logic          [    ADDR_W-1:0]              read_addr;
-  logic          [VC_INDEX_W-1:0]              read_vc;
   logic                                        read_refill;
   logic                                        credit_valid_q;
   logic          [VC_INDEX_W-1:0]              credit_vc_q;
 
-  // arriving flit decode
-  phk_dual_select #(
+  // arriving flit decode, both copies of each field, so that a single error in the
+  // copy that is not used still counts
+  phk_secded_dec #(
       .DATA_BITS(CTRL_W)
-  ) u_ctrl_select (
-      .code_a    (in_link.flit.ctrl_a),
-      .code_b    (in_link.flit.ctrl_b),
-      .data      (ctrl_in),
-      .code_fixed(unused_ctrl_code),
-      .corrected (ctrl_corrected),
-      .repaired  (ctrl_repaired),
-      .failed    (ctrl_failed)
+  ) u_ctrl_dec_a (
+      .code      (in_link.flit.ctrl_a),
+      .data      (ctrl_data_a),
+      .code_fixed(unused_ctrl_code_a),
+      .single_err(ctrl_single_a),
+      .double_err(ctrl_double_a)
   );
 
-  phk_dual_select #(
-      .DATA_BITS(HEADER_W)
-  ) u_header_select (
-      .code_a    (in_link.flit.hdr_a),
-      .code_b    (in_link.flit.hdr_b),
-      .data      (header_in),
-      .code_fixed(unused_header_code),
-      .corrected (header_corrected),
-      .repaired  (header_repaired),
-      .failed    (header_failed)
+  phk_secded_dec #(
+      .DATA_BITS(CTRL_W)
+  ) u_ctrl_dec_b (
+      .code      (in_link.flit.ctrl_b),
+      .data      (ctrl_data_b),
+      .code_fixed(unused_ctrl_code_b),
+      .single_err(ctrl_single_b),
+      .double_err(ctrl_double_b)
   );
+
+  phk_secded_dec #(
+      .DATA_BITS(HEADER_W)
+  ) u_header_dec_a (
+      .code      (in_link.flit.hdr_a),
+      .data      (header_data_a),
+      .code_fixed(unused_header_code_a),
+      .single_err(header_single_a),
+      .double_err(header_double_a)
+  );
+
+  phk_secded_dec #(
+      .DATA_BITS(HEADER_W)
+  ) u_header_dec_b (
+      .code      (in_link.flit.hdr_b),
+      .data      (header_data_b),
+      .code_fixed(unused_header_code_b),
+      .single_err(header_single_b),
+      .double_err(header_double_b)
+  );
+
+  assign ctrl_in          = (ctrl_double_a && !ctrl_double_b) ? ctrl_data_b : ctrl_data_a;
+  assign ctrl_corrected   = ctrl_single_a || ctrl_single_b;
+  assign ctrl_repaired    = ctrl_double_a != ctrl_double_b;
+  assign ctrl_failed      = ctrl_double_a && ctrl_double_b;
+  assign header_in        = (header_double_a && !header_double_b) ? header_data_b : header_data_a;
+  assign header_corrected = header_single_a || header_single_b;
+  assign header_repaired  = header_double_a != header_double_b;
+  assign header_failed    = header_double_a && header_double_b;
 
   phk_secded_dec #(
       .DATA_BITS(PAYLOAD_W)

@@ -32,7 +32,16 @@ module phk_output_unit
     input logic                          slot_valid,
     input logic         [VC_INDEX_W-1:0] slot_vc,
     input logic                          slot_head,
+    input logic         [    PORT_W-1:0] slot_source,
+    input logic         [VC_INDEX_W-1:0] slot_in_vc,
     input stored_flit_t                  flit,
+
+    // copy errors of the flit read from the input buffer, a cycle after stage 3
+    output logic                  read_corrected,
+    output logic                  read_uncorrected,
+    output logic                  read_repaired,
+    output logic [    PORT_W-1:0] read_source,
+    output logic [VC_INDEX_W-1:0] read_vc,
 
     output logic [  VCS-1:0] head_free,
     output logic [  VCS-1:0] has_credit,
@@ -70,13 +79,31 @@ module phk_output_unit
   logic                                       slot_valid_q;
   logic         [VC_INDEX_W-1:0]              slot_vc_q;
   logic                                       slot_head_q;
+  logic         [    PORT_W-1:0]              slot_source_q;
+  logic         [VC_INDEX_W-1:0]              slot_in_vc_q;
+  ctrl_t                                      ctrl;
+  ctrl_t                                      ctrl_a;
+  ctrl_t                                      ctrl_b;
+  ctrl_t                                      ctrl_out;
+  ctrl_code_t                                 ctrl_code;
   header_t                                    header;
+  header_t                                    header_a;
+  header_t                                    header_b;
   header_t                                    header_out;
   header_code_t                               header_code;
-  header_code_t                               unused_header_fixed;
-  logic                                       unused_header_corrected;
-  logic                                       unused_header_repaired;
-  logic                                       unused_header_failed;
+  logic                                       ctrl_single_a;
+  logic                                       ctrl_single_b;
+  logic                                       ctrl_double_a;
+  logic                                       ctrl_double_b;
+  logic                                       header_single_a;
+  logic                                       header_single_b;
+  logic                                       header_double_a;
+  logic                                       header_double_b;
+  logic                                       header_failed;
+  ctrl_code_t                                 unused_ctrl_fixed_a;
+  ctrl_code_t                                 unused_ctrl_fixed_b;
+  header_code_t                               unused_header_fixed_a;
+  header_code_t                               unused_header_fixed_b;
   flit_t                                      flit_out;
   logic                                       link_valid_q;
   logic         [VC_INDEX_W-1:0]              link_vc_q;
@@ -148,26 +175,101 @@ module phk_output_unit
       slot_valid_q <= 1'b0;
       slot_vc_q <= '0;
       slot_head_q <= 1'b0;
+      slot_source_q <= '0;
+      slot_in_vc_q <= '0;
     end else begin
       slot_valid_q <= slot_valid;
       slot_vc_q <= slot_vc;
       slot_head_q <= slot_head;
+      slot_source_q <= slot_source;
+      slot_in_vc_q <= slot_in_vc;
     end
   end
 
-  // lookahead route for the neighbour, both header copies re-encoded
-  phk_dual_select #(
-      .DATA_BITS(HEADER_W)
-  ) u_header_select (
-      .code_a    (flit.hdr_a),
-      .code_b    (flit.hdr_b),
-      .data      (header),
-      .code_fixed(unused_header_fixed),
-      .corrected (unused_header_corrected),
-      .repaired  (unused_header_repaired),
-      .failed    (unused_header_failed)
+  // Both copies of the buffered flit are decoded and sent re-encoded from the value
+  // used, so an error that arose in this buffer is counted here and nowhere after.
+  phk_secded_dec #(
+      .DATA_BITS(CTRL_W)
+  ) u_ctrl_dec_a (
+      .code      (flit.ctrl_a),
+      .data      (ctrl_a),
+      .code_fixed(unused_ctrl_fixed_a),
+      .single_err(ctrl_single_a),
+      .double_err(ctrl_double_a)
   );
 
+  phk_secded_dec #(
+      .DATA_BITS(CTRL_W)
+  ) u_ctrl_dec_b (
+      .code      (flit.ctrl_b),
+      .data      (ctrl_b),
+      .code_fixed(unused_ctrl_fixed_b),
+      .single_err(ctrl_single_b),
+      .double_err(ctrl_double_b)
+  );
+
+  phk_secded_dec #(
+      .DATA_BITS(HEADER_W)
+  ) u_header_dec_a (
+      .code      (flit.hdr_a),
+      .data      (header_a),
+      .code_fixed(unused_header_fixed_a),
+      .single_err(header_single_a),
+      .double_err(header_double_a)
+  );
+
+  phk_secded_dec #(
+      .DATA_BITS(HEADER_W)
+  ) u_header_dec_b (
+      .code      (flit.hdr_b),
+      .data      (header_b),
+      .code_fixed(unused_header_fixed_b),
+      .single_err(header_single_b),
+      .double_err(header_double_b)
+  );
+
+  assign ctrl = (ctrl_double_a && !ctrl_double_b) ? ctrl_b : ctrl_a;
+  assign header = (header_double_a && !header_double_b) ? header_b : header_a;
+  assign header_failed = header_double_a && header_double_b;
+
+  // a control word or head header lost in both copies poisons the packet, as on arrival
+  always_comb begin
+    ctrl_out = ctrl;
+    ctrl_out.poison = ctrl.poison || (ctrl_double_a && ctrl_double_b) ||
+        (slot_head_q && header_failed);
+  end
+
+  phk_secded_enc #(
+      .DATA_BITS(CTRL_W)
+  ) u_ctrl_enc (
+      .data(ctrl_out),
+      .code(ctrl_code)
+  );
+
+  // copy errors, registered off the link path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_corrected <= 1'b0;
+      read_uncorrected <= 1'b0;
+      read_repaired <= 1'b0;
+    end else begin
+      read_corrected <= slot_valid_q &&
+          (ctrl_single_a || ctrl_single_b || (slot_head_q && (header_single_a || header_single_b)));
+      read_uncorrected <= slot_valid_q && ((ctrl_double_a && ctrl_double_b) ||
+          (slot_head_q && header_failed));
+      read_repaired <= slot_valid_q && ((ctrl_double_a != ctrl_double_b) ||
+          (slot_head_q && (header_double_a != header_double_b)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_valid_q) begin
+      read_source <= slot_source_q;
+      read_vc <= slot_in_vc_q;
+    end
+  end
+
+  // lookahead route for the neighbour
   always_comb begin
     int dest_x;
     int dest_y;
@@ -192,8 +294,8 @@ module phk_output_unit
 
   // age level for the cycle the flit is on the link
   always_comb begin
-    flit_out.ctrl_a  = flit.ctrl_a;
-    flit_out.ctrl_b  = flit.ctrl_b;
+    flit_out.ctrl_a  = ctrl_code;
+    flit_out.ctrl_b  = ctrl_code;
     flit_out.hdr_a   = slot_head_q ? header_code : flit.hdr_a;
     flit_out.hdr_b   = slot_head_q ? header_code : flit.hdr_b;
     flit_out.birth   = flit.birth;

@@ -18,6 +18,8 @@ module phk_router
   localparam int unsigned VCS = 2 * CLASSES;
   localparam int unsigned VC_INDEX_W = $clog2(VCS);
   localparam int unsigned SUM_W = $clog2(VCS * DEPTH + 1);
+  localparam int unsigned EVENT_SUM_W = $clog2(3 * NUM_PORTS + 1);
+  localparam int unsigned BACKLOG_W = 6;
 
   function automatic err_evt_t report_event(err_evt_t current, logic found, err_kind_e kind,
                                             logic [PORT_W-1:0] port, logic [VC_INDEX_W-1:0] vc);
@@ -25,8 +27,16 @@ module phk_router
     return '{valid: 1'b1, kind: kind, detail: DETAIL_W'({port, VC_W'(vc)})};
   endfunction
 
-  function automatic logic [INC_W-1:0] saturate(logic [INC_W:0] sum);
-    return sum[INC_W] ? '1 : sum[INC_W-1:0];
+  // Up to three ecc events per port can meet in one cycle, more than one increment
+  // carries, so the excess waits in a backlog and is counted in the cycles after.
+  function automatic logic [INC_W-1:0] increment(logic [BACKLOG_W:0] total);
+    return (total > (BACKLOG_W + 1)'({INC_W{1'b1}})) ? '1 : INC_W'(total);
+  endfunction
+
+  function automatic logic [BACKLOG_W-1:0] backlog(logic [BACKLOG_W:0] total);
+    logic [BACKLOG_W:0] left;
+    left = total - (BACKLOG_W + 1)'(increment(total));
+    return left[BACKLOG_W] ? '1 : left[BACKLOG_W-1:0];
   endfunction
 
   // input side
@@ -43,11 +53,16 @@ module phk_router
   logic         [NUM_PORTS-1:0][    PORT_W-1:0]                read_port;
   logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                read_out_vc;
   logic         [NUM_PORTS-1:0]                                read_head;
+  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                read_vc;
   stored_flit_t [NUM_PORTS-1:0]                                read_flit;
   logic         [NUM_PORTS-1:0]                                ecc_corrected;
   logic         [NUM_PORTS-1:0]                                ecc_uncorrected;
   logic         [NUM_PORTS-1:0]                                hdr_repaired;
   logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                arrival_vc;
+  logic         [NUM_PORTS-1:0]                                arrival_corrected_q;
+  logic         [NUM_PORTS-1:0]                                arrival_uncorrected_q;
+  logic         [NUM_PORTS-1:0]                                arrival_repaired_q;
+  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                arrival_vc_q;
   logic         [NUM_PORTS-1:0]                                side_corrected;
   logic         [NUM_PORTS-1:0]                                side_uncorrected;
   logic         [NUM_PORTS-1:0]                                side_repaired;
@@ -84,9 +99,21 @@ module phk_router
   logic         [NUM_PORTS-1:0]                                slot_valid;
   logic         [NUM_PORTS-1:0][    PORT_W-1:0]                slot_source;
   logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                slot_vc;
+  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                slot_in_vc;
   logic         [NUM_PORTS-1:0]                                slot_head;
   stored_flit_t [NUM_PORTS-1:0]                                out_flit;
+  logic         [NUM_PORTS-1:0]                                read_corrected;
+  logic         [NUM_PORTS-1:0]                                read_uncorrected;
+  logic         [NUM_PORTS-1:0]                                read_repaired;
+  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                read_source;
+  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                read_source_vc;
 
+  logic         [BACKLOG_W-1:0]                                corrected_backlog_q;
+  logic         [BACKLOG_W-1:0]                                uncorrected_backlog_q;
+  logic         [BACKLOG_W-1:0]                                repaired_backlog_q;
+  logic         [BACKLOG_W-1:0]                                corrected_backlog_next;
+  logic         [BACKLOG_W-1:0]                                uncorrected_backlog_next;
+  logic         [BACKLOG_W-1:0]                                repaired_backlog_next;
   stat_inc_t                                                   inc_next;
   stat_inc_t                                                   inc_q;
   err_evt_t                                                    err_next;
@@ -123,6 +150,7 @@ module phk_router
         .read_port       (read_port[port]),
         .read_out_vc     (read_out_vc[port]),
         .read_head       (read_head[port]),
+        .read_vc         (read_vc[port]),
         .read_flit       (read_flit[port]),
         .ecc_corrected   (ecc_corrected[port]),
         .ecc_uncorrected (ecc_uncorrected[port]),
@@ -194,6 +222,7 @@ module phk_router
     slot_valid        = '0;
     slot_source       = '0;
     slot_vc           = '0;
+    slot_in_vc        = '0;
     slot_head         = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (first_valid[port]) begin
@@ -216,6 +245,7 @@ module phk_router
         slot_valid[read_port[port]] = 1'b1;
         slot_source[read_port[port]] = PORT_W'(port);
         slot_vc[read_port[port]] = read_out_vc[port];
+        slot_in_vc[read_port[port]] = read_vc[port];
         slot_head[read_port[port]] = read_head[port];
       end
     end
@@ -237,82 +267,135 @@ module phk_router
         .CLASSES(CLASSES),
         .DEPTH  (DEPTH)
     ) u_output (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .node_id      (node_id),
-        .now          (now),
-        .out_link     (out_link[port]),
-        .first_valid  (first_out_valid[port]),
-        .first_vc     (first_out_vc[port]),
-        .first_head   (first_out_head[port]),
-        .first_tail   (first_out_tail[port]),
-        .first_source (first_out_source[port]),
-        .second_valid (second_out_valid[port]),
-        .second_vc    (second_out_vc[port]),
-        .second_head  (second_out_head[port]),
-        .second_tail  (second_out_tail[port]),
-        .second_source(second_out_source[port]),
-        .slot_valid   (slot_valid[port]),
-        .slot_vc      (slot_vc[port]),
-        .slot_head    (slot_head[port]),
-        .flit         (out_flit[port]),
-        .head_free    (head_free[port]),
-        .has_credit   (has_credit[port]),
-        .credit_sum   (credit_sum[port])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .node_id         (node_id),
+        .now             (now),
+        .out_link        (out_link[port]),
+        .first_valid     (first_out_valid[port]),
+        .first_vc        (first_out_vc[port]),
+        .first_head      (first_out_head[port]),
+        .first_tail      (first_out_tail[port]),
+        .first_source    (first_out_source[port]),
+        .second_valid    (second_out_valid[port]),
+        .second_vc       (second_out_vc[port]),
+        .second_head     (second_out_head[port]),
+        .second_tail     (second_out_tail[port]),
+        .second_source   (second_out_source[port]),
+        .slot_valid      (slot_valid[port]),
+        .slot_vc         (slot_vc[port]),
+        .slot_head       (slot_head[port]),
+        .slot_source     (slot_source[port]),
+        .slot_in_vc      (slot_in_vc[port]),
+        .flit            (out_flit[port]),
+        .read_corrected  (read_corrected[port]),
+        .read_uncorrected(read_uncorrected[port]),
+        .read_repaired   (read_repaired[port]),
+        .read_source     (read_source[port]),
+        .read_vc         (read_source_vc[port]),
+        .head_free       (head_free[port]),
+        .has_credit      (has_credit[port]),
+        .credit_sum      (credit_sum[port])
     );
   end
 
   // fields used by other units of the tile
   assign unused_cfg = ^{cfg.port_enable, cfg.stall_limit, cfg.gap_limit};
 
-  // ecc statistics, the lowest port reported when several see errors, and an
-  // arriving flit ahead of a side RAM word of the same port
+  // arrival errors registered off the link decode
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_corrected_q <= '0;
+      arrival_uncorrected_q <= '0;
+      arrival_repaired_q <= '0;
+    end else begin
+      arrival_corrected_q <= ecc_corrected;
+      arrival_uncorrected_q <= ecc_uncorrected;
+      arrival_repaired_q <= hdr_repaired;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    arrival_vc_q <= arrival_vc;
+  end
+
+  // ecc statistics, the lowest port reported when several see errors, and within a
+  // port an arrival ahead of a side RAM word ahead of a buffer read
   always_comb begin
-    logic [INC_W:0] corrected_sum;
-    logic [INC_W:0] uncorrected_sum;
-    logic [INC_W:0] repaired_sum;
+    logic [EVENT_SUM_W-1:0] corrected_sum;
+    logic [EVENT_SUM_W-1:0] uncorrected_sum;
+    logic [EVENT_SUM_W-1:0] repaired_sum;
+    logic [BACKLOG_W:0] corrected_total;
+    logic [BACKLOG_W:0] uncorrected_total;
+    logic [BACKLOG_W:0] repaired_total;
     inc_next = '0;
     err_next = '0;
     corrected_sum = '0;
     uncorrected_sum = '0;
     repaired_sum = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      corrected_sum = corrected_sum + EVENT_SUM_W'(arrival_corrected_q[port]) +
+          EVENT_SUM_W'(side_corrected[port]) + EVENT_SUM_W'(read_corrected[port]);
+      uncorrected_sum = uncorrected_sum + EVENT_SUM_W'(arrival_uncorrected_q[port]) +
+          EVENT_SUM_W'(side_uncorrected[port]) + EVENT_SUM_W'(read_uncorrected[port]);
+      repaired_sum = repaired_sum + EVENT_SUM_W'(arrival_repaired_q[port]) +
+          EVENT_SUM_W'(side_repaired[port]) + EVENT_SUM_W'(read_repaired[port]);
+    end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      corrected_sum = corrected_sum + (INC_W + 1)'(ecc_corrected[port]) +
-          (INC_W + 1)'(side_corrected[port]);
-      uncorrected_sum = uncorrected_sum + (INC_W + 1)'(ecc_uncorrected[port]) +
-          (INC_W + 1)'(side_uncorrected[port]);
-      repaired_sum = repaired_sum + (INC_W + 1)'(hdr_repaired[port]) +
-          (INC_W + 1)'(side_repaired[port]);
+      err_next = report_event(err_next, read_corrected[port], ERR_ECC_SINGLE, read_source[port],
+                              read_source_vc[port]);
+    end
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
       err_next = report_event(err_next, side_corrected[port], ERR_ECC_SINGLE, PORT_W'(port),
                               side_vc[port]);
-      err_next = report_event(err_next, ecc_corrected[port], ERR_ECC_SINGLE, PORT_W'(port),
-                              arrival_vc[port]);
+      err_next = report_event(err_next, arrival_corrected_q[port], ERR_ECC_SINGLE, PORT_W'(port),
+                              arrival_vc_q[port]);
+    end
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      err_next = report_event(err_next, read_repaired[port], ERR_HDR_COPY, read_source[port],
+                              read_source_vc[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
       err_next =
           report_event(err_next, side_repaired[port], ERR_HDR_COPY, PORT_W'(port), side_vc[port]);
-      err_next =
-          report_event(err_next, hdr_repaired[port], ERR_HDR_COPY, PORT_W'(port), arrival_vc[port]);
+      err_next = report_event(err_next, arrival_repaired_q[port], ERR_HDR_COPY, PORT_W'(port),
+                              arrival_vc_q[port]);
+    end
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      err_next = report_event(err_next, read_uncorrected[port], ERR_ECC_DOUBLE, read_source[port],
+                              read_source_vc[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
       err_next = report_event(err_next, side_uncorrected[port], ERR_ECC_DOUBLE, PORT_W'(port),
                               side_vc[port]);
-      err_next = report_event(err_next, ecc_uncorrected[port], ERR_ECC_DOUBLE, PORT_W'(port),
-                              arrival_vc[port]);
+      err_next = report_event(err_next, arrival_uncorrected_q[port], ERR_ECC_DOUBLE, PORT_W'(port),
+                              arrival_vc_q[port]);
     end
-    // ten events in one cycle would overflow the increment, so it saturates
-    inc_next[CNT_ECC_CORRECTED] = saturate(corrected_sum);
-    inc_next[CNT_ECC_UNCORRECTED] = saturate(uncorrected_sum);
-    inc_next[CNT_HDR_REPAIRS] = saturate(repaired_sum);
+
+    corrected_total = (BACKLOG_W + 1)'(corrected_backlog_q) + (BACKLOG_W + 1)'(corrected_sum);
+    uncorrected_total = (BACKLOG_W + 1)'(uncorrected_backlog_q) + (BACKLOG_W + 1)'(uncorrected_sum);
+    repaired_total = (BACKLOG_W + 1)'(repaired_backlog_q) + (BACKLOG_W + 1)'(repaired_sum);
+    inc_next[CNT_ECC_CORRECTED] = increment(corrected_total);
+    inc_next[CNT_ECC_UNCORRECTED] = increment(uncorrected_total);
+    inc_next[CNT_HDR_REPAIRS] = increment(repaired_total);
+    corrected_backlog_next = backlog(corrected_total);
+    uncorrected_backlog_next = backlog(uncorrected_total);
+    repaired_backlog_next = backlog(repaired_total);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inc_q <= '0;
       err_q <= '0;
+      corrected_backlog_q <= '0;
+      uncorrected_backlog_q <= '0;
+      repaired_backlog_q <= '0;
     end else begin
       inc_q <= inc_next;
       err_q <= err_next;
+      corrected_backlog_q <= corrected_backlog_next;
+      uncorrected_backlog_q <= uncorrected_backlog_next;
+      repaired_backlog_q <= repaired_backlog_next;
     end
   end
 
