@@ -75,6 +75,10 @@ module tb_router;
   int           stream_input;
   int           stream_vc;
   int           failures;
+  inject_e      buffer_faults[int][int];
+  int           corrected_peak;
+  int           cover_local_head_queued;
+  int           cover_local_head_at_grant;
 
   initial begin
     clk = 1'b0;
@@ -103,6 +107,7 @@ module tb_router;
     if (running) begin
       for (int port = 0; port < PORTS; port++) begin
         if (out_valid[port]) begin
+          expect_read_event(out_flit[port]);
           scoreboard.receive(cycle - 1, now, port, int'(out_vc[port]), out_flit[port],
                              receivers[port]);
           if (int'(out_vc[port]) < VCS) receivers[port].receive(cycle, int'(out_vc[port]));
@@ -152,6 +157,27 @@ module tb_router;
   int cover_second_arrival[6];
   int cover_second[PORTS];
   int cover_second_class0;
+
+  // corrected events of the router in one cycle, and local heads queued behind a packet
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int count;
+      count = $countones(dut.arrival_corrected_q) + $countones(dut.side_corrected) +
+          $countones(dut.read_corrected);
+      if (count > corrected_peak) corrected_peak = count;
+      for (int vc = 0; vc < VCS; vc += 2) begin
+        if (dut.gen_input[PORT_LOCAL].u_input.arrive[vc] &&
+            dut.gen_input[PORT_LOCAL].u_input.fill[vc] != '0 &&
+            dut.gen_input[PORT_LOCAL].u_input.arrival_entry.side.ftype[0]) begin
+          cover_local_head_queued++;
+          if (dut.gen_input[PORT_LOCAL].u_input.sent[vc] &&
+              dut.gen_input[PORT_LOCAL].u_input.fill[vc] == 1) begin
+            cover_local_head_at_grant++;
+          end
+        end
+      end
+    end
+  end
 
   // class 0 second iteration grants on east
   always @(posedge clk) begin
@@ -285,6 +311,69 @@ module tb_router;
     expect_events.push_back(event_want);
   endfunction
 
+  // a fault written into an input buffer raises its event when the flit is read
+  function automatic void expect_read_event(flit_t flit);
+    payload_t payload;
+    int id;
+    int index;
+    err_evt_t event_want;
+    tb_packet packet;
+    payload = payload_t'(flit.payload[PAYLOAD_W-1:0]);
+    id = int'(payload.data[31:0]);
+    index = int'(payload.data[47:32]);
+    if (!buffer_faults.exists(id) || !buffer_faults[id].exists(index)) return;
+    if (!scoreboard.packets.exists(id)) return;
+    packet = scoreboard.packets[id];
+    event_want.valid  = 1'b1;
+    event_want.kind   = error_kind(buffer_faults[id][index]);
+    event_want.detail = DETAIL_W'({PORT_W'(packet.in_port), VC_W'(packet.vc)});
+    expect_events.push_back(event_want);
+  endfunction
+
+  // arm a fault on the next write of flit index of packet into the buffer of its input
+  function automatic int add_buffer_fault(tb_packet packet, int index, inject_e kind);
+    localparam int HDR_B_LSB = PAYLOAD_CODE_W + EPOCH_W;
+    localparam int HDR_A_LSB = HDR_B_LSB + HEADER_CODE_W;
+    localparam int CTRL_B_LSB = HDR_A_LSB + HEADER_CODE_W;
+    localparam int CTRL_A_LSB = CTRL_B_LSB + CTRL_CODE_W;
+    int lsb;
+    int width;
+    int first;
+    int second;
+    bit double;
+    case (kind)
+      INJECT_CTRL_SINGLE, INJECT_CTRL_A_DOUBLE: begin
+        lsb = CTRL_A_LSB;
+        width = CTRL_CODE_W;
+      end
+      INJECT_CTRL_B_SINGLE, INJECT_CTRL_B_DOUBLE: begin
+        lsb = CTRL_B_LSB;
+        width = CTRL_CODE_W;
+      end
+      INJECT_HDR_SINGLE, INJECT_HDR_A_DOUBLE: begin
+        lsb = HDR_A_LSB;
+        width = HEADER_CODE_W;
+      end
+      default: begin
+        lsb = HDR_B_LSB;
+        width = HEADER_CODE_W;
+      end
+    endcase
+    double = kind inside {INJECT_CTRL_A_DOUBLE, INJECT_CTRL_B_DOUBLE, INJECT_HDR_A_DOUBLE,
+                          INJECT_HDR_B_DOUBLE};
+    first  = $urandom_range(0, width - 1);
+    second = $urandom_range(0, width - 2);
+    if (second >= first) second++;
+    buffer_faults[packet.id][index] = kind;
+    case (error_kind(kind))
+      ERR_HDR_COPY: expect_total[CNT_HDR_REPAIRS]++;
+      default: expect_total[CNT_ECC_CORRECTED]++;
+    endcase
+    return phk_fault_add($sformatf("gen_input[%0d].u_input.u_buffer", packet.in_port), 0, 48,
+                         longint'({16'(index), 32'(packet.id)}), lsb + first,
+                         double ? lsb + second : -1);
+  endfunction
+
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
@@ -359,8 +448,8 @@ module tb_router;
             inject_e kind;
             if ($urandom_range(0, 99) >= 40) continue;
             kind = kinds[$urandom_range(0, kinds.size()-1)];
-            if ((kind == INJECT_HDR_SINGLE || kind == INJECT_HDR_A_DOUBLE ||
-                 kind == INJECT_HDR_B_DOUBLE) && index != 0) begin
+            if ((kind == INJECT_HDR_SINGLE || kind == INJECT_HDR_B_SINGLE ||
+                 kind == INJECT_HDR_A_DOUBLE || kind == INJECT_HDR_B_DOUBLE) && index != 0) begin
               continue;
             end
             expect_error(packet, index, kind);
@@ -889,6 +978,186 @@ module tb_router;
     end
   endtask
 
+  // Single and double errors written into the west input buffer, in either copy of the
+  // control word and of the header, are found when the flit is read. Other ports carry
+  // clean traffic.
+  task automatic run_ecc_buffer();
+    inject_e kinds[8] = '{
+        INJECT_CTRL_SINGLE,
+        INJECT_CTRL_B_SINGLE,
+        INJECT_CTRL_A_DOUBLE,
+        INJECT_CTRL_B_DOUBLE,
+        INJECT_HDR_SINGLE,
+        INJECT_HDR_B_SINGLE,
+        INJECT_HDR_A_DOUBLE,
+        INJECT_HDR_B_DOUBLE
+    };
+    int faults;
+    check_events = 1;
+    faults = 0;
+    for (int port = 0; port < PORTS; port++) begin
+      senders[port].idle_percent = 20;
+      receivers[port].delay_min  = 0;
+      receivers[port].delay_max  = 12;
+    end
+    for (int round = 0; round < 64; round++) begin
+      int slots[$];
+      for (int port = 0; port < PORTS; port++) begin
+        tb_packet packet;
+        packet = make_packet(port, 8);
+        packet.build();
+        if (port == PORT_WEST) begin
+          for (int index = 0; index < int'(packet.len) && slots.size() < 3; index++) begin
+            inject_e kind;
+            if ($urandom_range(0, 99) >= 50) continue;
+            // headers are checked on heads only
+            kind = kinds[(index == 0) ? $urandom_range(0, 7) : $urandom_range(0, 3)];
+            slots.push_back(add_buffer_fault(packet, index, kind));
+            faults++;
+          end
+        end
+        scoreboard.add(packet);
+        senders[port].add(packet);
+      end
+      wait_delivered();
+      foreach (slots[index]) begin
+        if (slots[index] < 0 || phk_fault_was_applied(slots[index]) == 0) begin
+          fail($sformatf("round %0d: buffer fault %0d never written", round, index));
+        end
+      end
+    end
+    if (faults == 0) fail("no error injected");
+  endtask
+
+  function automatic int escape_fill(int port);
+    case (port)
+      PORT_EAST:  return int'(dut.gen_input[PORT_EAST].u_input.fill[3]);
+      PORT_WEST:  return int'(dut.gen_input[PORT_WEST].u_input.fill[3]);
+      PORT_NORTH: return int'(dut.gen_input[PORT_NORTH].u_input.fill[3]);
+      PORT_SOUTH: return int'(dut.gen_input[PORT_SOUTH].u_input.fill[3]);
+      default:    return int'(dut.gen_input[PORT_LOCAL].u_input.fill[3]);
+    endcase
+  endfunction
+
+  // Four escape streams of one-flit packets are released together from full buffers,
+  // with single errors in the buffer and side RAM words of some buffered flits and on
+  // every flit arriving behind them, so more corrected errors meet in one cycle than
+  // one increment carries.
+  task automatic run_ecc_burst();
+    localparam int SIDE_B_LSB = EPOCH_W + 1;
+    int inputs[4] = '{PORT_WEST, PORT_EAST, PORT_SOUTH, PORT_NORTH};
+    int dests[4];
+    int slots[$];
+    dests = '{
+        HERE_Y * MESH_X + MESH_X - 1,
+        HERE_Y * MESH_X,
+        (MESH_Y - 1) * MESH_X + HERE_X,
+        HERE_X
+    };
+    foreach (dests[stream]) receivers[xy_port_of(dests[stream])].hold = 1;
+    foreach (inputs[stream]) begin
+      for (int count = 0; count < 2 * DEPTH; count++) begin
+        tb_packet packet;
+        side_t side;
+        packet = fixed_packet(inputs[stream], dests[stream], 1, MODE_ORDERED, 1, 1);
+        packet.birth = TIME_W'((stream * 2 * DEPTH + count) << AGE_SHIFT);
+        packet.build();
+        if (count == DEPTH + 6 || count == DEPTH + 7) begin
+          slots.push_back(add_buffer_fault(packet, 0, INJECT_CTRL_B_SINGLE));
+        end
+        if (count == DEPTH + 10 || count == DEPTH + 11) begin
+          side.ftype = FLIT_HEAD_TAIL;
+          side.ordered = 1'b1;
+          side.route = route_at(dests[stream], HERE_X, HERE_Y);
+          slots.push_back(phk_fault_add(
+                          $sformatf("gen_input[%0d].u_input.u_side", inputs[stream]),
+                          0,
+                          SIDE_B_LSB + SIDE_W,
+                          longint'({side, 1'b0, time_epoch(packet.birth)}),
+                          SIDE_B_LSB + $urandom_range(0, SIDE_CODE_W - 1),
+                          -1
+                          ));
+          expect_total[CNT_ECC_CORRECTED]++;
+        end
+        scoreboard.add(packet);
+        senders[inputs[stream]].add(packet);
+      end
+    end
+    wait_cycles(6 * DEPTH + 40);
+    foreach (inputs[stream]) begin
+      if (escape_fill(inputs[stream]) != DEPTH) begin
+        fail($sformatf("input %0d holds %0d flits, expected %0d", inputs[stream],
+                       escape_fill(inputs[stream]), DEPTH));
+      end
+    end
+
+    foreach (inputs[stream]) begin
+      for (int count = 0; count < 40; count++) begin
+        tb_packet packet;
+        packet = fixed_packet(inputs[stream], dests[stream], 1, MODE_ORDERED, 1, 1);
+        packet.build();
+        expect_error(packet, 0, INJECT_PAYLOAD_SINGLE);
+        scoreboard.add(packet);
+        senders[inputs[stream]].add(packet);
+      end
+    end
+    foreach (dests[stream]) receivers[xy_port_of(dests[stream])].hold = 0;
+    wait_delivered();
+    foreach (slots[index]) begin
+      if (slots[index] < 0 || phk_fault_was_applied(slots[index]) == 0) begin
+        fail($sformatf("fault %0d never written", index));
+      end
+    end
+    $display("most corrected errors in one cycle: %0d", corrected_peak);
+    if (corrected_peak <= 7) begin
+      fail($sformatf("at most %0d corrected errors met in one cycle", corrected_peak));
+    end
+  endtask
+
+  // The local source sends heads right behind tails on the adaptive vc of class 1, often
+  // with one credit and some behind error tails, while slow credits on east and north
+  // keep its packets queued, so later heads leave on the other productive port or on
+  // the escape vc.
+  task automatic run_local_follow();
+    tb_packet local_packets[$];
+    int east_dest;
+    int diagonal;
+    int on_escape;
+    int on_north;
+    east_dest = HERE_Y * MESH_X + MESH_X - 1;
+    diagonal  = (HERE_Y + 1) * MESH_X + HERE_X + 1;
+    for (int port = 0; port < PORTS; port++) begin
+      receivers[port].delay_min = 4;
+      receivers[port].delay_max = 40;
+    end
+    for (int count = 0; count < 600; count++) begin
+      tb_packet packet;
+      packet = fixed_packet(PORT_LOCAL, (count % 3 == 0) ? east_dest : diagonal,
+                            (count % 7 == 0) ? 0 : 1, MODE_OPEN, $urandom_range(1, 4), 0);
+      packet.error_tail = count % 5 == 2;
+      send(packet);
+      local_packets.push_back(packet);
+      if (count % 4 == 0) send(fixed_packet(PORT_WEST, east_dest, 1, MODE_OPEN, 3, 0));
+    end
+    wait_delivered();
+    on_escape = 0;
+    on_north  = 0;
+    foreach (local_packets[index]) begin
+      if (local_packets[index].out_vc % 2 == 1) on_escape++;
+      if (local_packets[index].out_port == PORT_NORTH) on_north++;
+    end
+    require_cover("local head sent in the cycle after the tail on its adaptive vc",
+                  senders[PORT_LOCAL].heads_behind_tail);
+    require_cover("local head sent on the last credit of its adaptive vc",
+                  senders[PORT_LOCAL].heads_on_one_credit);
+    require_cover("local head arriving behind a buffered flit of its adaptive vc",
+                  cover_local_head_queued);
+    require_cover("local head arriving as the flit ahead of it is granted",
+                  cover_local_head_at_grant);
+    require_cover("local adaptive vc packet leaving on an escape vc", on_escape);
+    require_cover("local adaptive vc packet leaving north", on_north);
+  endtask
+
   // zero-load latency from the upstream output register to ours
   task automatic run_latency();
     for (int port = 0; port < PORTS; port++) begin
@@ -965,6 +1234,9 @@ module tb_router;
     next_id = 1;
     running = 0;
     failures = 0;
+    corrected_peak = 0;
+    cover_local_head_queued = 0;
+    cover_local_head_at_grant = 0;
     check_events = 0;
     stream_port = -1;
     stream_input = -1;
@@ -1036,6 +1308,13 @@ module tb_router;
       end
       "tier_age_arrival": run_age_arrival();
       "ecc_side_ram": run_ecc_side_ram();
+      "ecc_buffer": run_ecc_buffer();
+      "ecc_burst": run_ecc_burst();
+      "local_follow": run_local_follow();
+      "ecc_single_b": begin
+        kinds = '{INJECT_CTRL_B_SINGLE, INJECT_HDR_B_SINGLE};
+        run_ecc(kinds, 0);
+      end
       "latency": run_latency();
       "ecc_single": begin
         kinds = '{INJECT_PAYLOAD_SINGLE, INJECT_CTRL_SINGLE, INJECT_HDR_SINGLE};

@@ -25,7 +25,9 @@ package tb_router_pkg;
     INJECT_CTRL_B_DOUBLE,
     INJECT_HDR_SINGLE,
     INJECT_HDR_A_DOUBLE,
-    INJECT_HDR_B_DOUBLE
+    INJECT_HDR_B_DOUBLE,
+    INJECT_CTRL_B_SINGLE,
+    INJECT_HDR_B_SINGLE
   } inject_e;
 
   // reference secded, written from the code definition: the hamming bits are the xor of
@@ -264,6 +266,14 @@ package tb_router_pkg;
           first = $urandom_range(0, HEADER_CODE_W - 1);
           driven[index].hdr_a[first] ^= 1'b1;
         end
+        INJECT_CTRL_B_SINGLE: begin
+          first = $urandom_range(0, CTRL_CODE_W - 1);
+          driven[index].ctrl_b[first] ^= 1'b1;
+        end
+        INJECT_HDR_B_SINGLE: begin
+          first = $urandom_range(0, HEADER_CODE_W - 1);
+          driven[index].hdr_b[first] ^= 1'b1;
+        end
         INJECT_HDR_A_DOUBLE, INJECT_HDR_B_DOUBLE: begin
           first  = $urandom_range(0, HEADER_CODE_W - 1);
           second = $urandom_range(0, HEADER_CODE_W - 2);
@@ -299,7 +309,9 @@ package tb_router_pkg;
     endfunction
   endclass
 
-  // upstream router model: obeys credits, atomic adaptive vcs, no interleaving
+  // Upstream model: obeys credits and never interleaves. A router keeps its adaptive
+  // output vcs atomic, while the admission unit on the local link sends a head into
+  // either vc as soon as it has one credit.
   class tb_sender;
     int port;
     int credits[VCS];
@@ -312,18 +324,26 @@ package tb_router_pkg;
     int credit_errors;
     tb_packet last_packet;
     int last_index;
+    bit atomic_adaptive;
+    int tail_cycle[VCS];
+    int heads_behind_tail;
+    int heads_on_one_credit;
 
     function new(int port);
       this.port = port;
       for (int vc = 0; vc < VCS; vc++) begin
-        credits[vc]   = DEPTH;
+        credits[vc] = DEPTH;
         in_packet[vc] = 0;
         next_flit[vc] = 0;
+        tail_cycle[vc] = -2;
       end
       idle_percent = 0;
       max_held = DEPTH;
       sent_flits = 0;
       credit_errors = 0;
+      atomic_adaptive = port != PORT_LOCAL;
+      heads_behind_tail = 0;
+      heads_on_one_credit = 0;
     endfunction
 
     function void add(tb_packet packet);
@@ -354,7 +374,7 @@ package tb_router_pkg;
         if (DEPTH - credits[v] >= max_held) continue;
         if (in_packet[v]) begin
           if (credits[v] > 0) ready.push_back(v);
-        end else if ((v % 2 == 0) ? credits[v] == DEPTH : credits[v] > 0) begin
+        end else if ((v % 2 == 0 && atomic_adaptive) ? credits[v] == DEPTH : credits[v] > 0) begin
           ready.push_back(v);
         end
       end
@@ -366,7 +386,12 @@ package tb_router_pkg;
       flit_out = packet.driven[next_flit[vc]];
       last_packet = packet;
       last_index = next_flit[vc];
-      if (next_flit[vc] == 0) packet.head_sent_cycle = cycle;
+      if (next_flit[vc] == 0) begin
+        packet.head_sent_cycle = cycle;
+        if (vc % 2 == 0 && tail_cycle[vc] == cycle - 1 && credits[vc] < DEPTH) heads_behind_tail++;
+        if (vc % 2 == 0 && credits[vc] == 1) heads_on_one_credit++;
+      end
+      if (next_flit[vc] == int'(packet.len) - 1) tail_cycle[vc] = cycle;
       credits[vc]--;
       sent_flits++;
       next_flit[vc]++;
