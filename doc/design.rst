@@ -226,8 +226,8 @@ Stage  Work
        from the link register and its ``level`` field
 2      second iteration, VC and credit state update, buffer and side RAM
        read address
-3      buffer read, crossbar, route rewrite, age level for the next link,
-       output register onto the link
+3      buffer read, crossbar, copy check, route rewrite, age level for the
+       next link, output register onto the link
 =====  ====================================================================
 
 Credit returns are registered, one per cycle per link, for every flit that
@@ -255,7 +255,9 @@ copies re-encoded from the value used, so an error that arose in the buffer is
 counted by this router and not again downstream. A control word or head
 header lost in both copies sets the poison bit. The payload is passed through
 unchecked and a payload error in the buffer is found where the flit is next
-written.
+written. The buffer word keeps no mark of an error counted at arrival, so a
+flit with one error on the link and another in the buffer is counted twice
+by the same router.
 
 The arrival flags and the buffer read flags are registered before they are
 counted, so neither the link decode nor the crossbar path carries the sums.
