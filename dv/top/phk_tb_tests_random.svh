@@ -187,6 +187,9 @@
     longint frames_start;
     longint admitted;
     longint stalls;
+    longint missing;
+    int unsigned extra;
+    int unsigned topped;
     bit changed;
     phk_tb_scoreboard board;
 
@@ -207,14 +210,30 @@
 
       // weights and route mode change under traffic part way through
       changed = 0;
-      while (!env.traffic_done()) begin
-        @(posedge clk);
-        if (!changed && board.frames_in - frames_start > frames / phases / 3) begin
-          changed = 1;
-          write_weights_live(random_weights());
-          apb_write(REG_CTRL, $urandom_range(1));
-          $display("phase %0d: weights changed under traffic at cycle %0d", phase, env.now);
+      topped = 0;
+      forever begin
+        while (!env.traffic_done()) begin
+          @(posedge clk);
+          if (!changed && board.frames_in - frames_start > frames / phases / 3) begin
+            changed = 1;
+            write_weights_live(random_weights());
+            apb_write(REG_CTRL, $urandom_range(1));
+            $display("phase %0d: weights changed under traffic at cycle %0d", phase, env.now);
+          end
         end
+
+        // The last phase tops up until enough frames were admitted, because the frames that
+        // disabled ports drop vary with the seed. The top-up is capped at half the frame count,
+        // so a run that admits too few still fails the size check.
+        if (phase != phases - 1) break;
+        missing = longint'(min_admitted) - (board.frames_in - board.frames_dropped_ingress);
+        if (missing <= 0 || topped >= frames / 2) break;
+        extra = int'(missing + missing / 2) + env.nodes;
+        if (topped + extra > frames / 2) extra = frames / 2 - topped;
+        topped += extra;
+        $display("phase %0d: %0d frames short of %0d admitted at cycle %0d, %0d more loaded", phase,
+                 missing, min_admitted, env.now, extra);
+        random_phase_load(phase, extra);
       end
 
       // ready sinks for the drain, so no error-tailed packet is still in flight at the end
@@ -232,8 +251,8 @@
     end
 
     admitted = board.frames_in - board.frames_dropped_ingress;
-    $display("random_long: %0d cycles simulated, %0d frames accepted, %0d admitted, %0d delivered",
-             env.now, board.frames_in, admitted, board.frames_delivered);
+    $display("random_long: %0d cycles simulated, %0d frames accepted (%0d of them topping up), %0d admitted, %0d delivered",
+             env.now, board.frames_in, topped, admitted, board.frames_delivered);
     if (admitted < min_admitted)
       tb_fail($sformatf("only %0d frames admitted, below %0d", admitted, min_admitted));
   endtask
