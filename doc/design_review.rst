@@ -106,8 +106,11 @@ The last column names the test or run that covers each row, and says where it ha
        sent. The measurement setup is fixed in the specification before any
        measurement. If the target is still missed, a head may enter a
        non-empty adaptive VC that can hold the whole packet.
-     - top-level ``saturation8`` in the 8x8 build (``make test8``), not run
-       yet
+     - top-level ``throughput8`` in the 8x8 build (``make test8``): 0.344
+       flit per cycle per node at offered load 1.0, so the target is missed.
+       A trial of the remedy measured 0.351 at offered 0.5 and 0.344 at 1.0,
+       because packets longer than the buffer still need an empty VC, and it
+       was not kept
    * - DR-8
      - A source streaming to one destination waits for every acknowledgement
        of delivery, and ordered packets on one atomic escape VC idle five

@@ -348,7 +348,10 @@ Classes and destinations are uniform, and the share of frames given to each
 source varies by up to a factor of three. Between phases, with the fabric
 idle, the test writes new class weights (1 to 8), ``C0_RATE``, ``C0_BURST``,
 ``GAP_LIMIT``, ``STALL_LIMIT`` and ``xy_only``, and disables up to two ports
-for the whole phase. A third of the way into each phase the class weights
+for the whole phase. Frames from or to a disabled port are dropped at the
+ingress, so the last phase keeps loading frames in the same random shares
+until 3,000 frames have been admitted in all, adding at most half the frame
+count. A run that still admits fewer than 3,000 fails. A third of the way into each phase the class weights
 and ``xy_only`` are written again under traffic. Sinks hold TREADY low at
 random for at most two cycles in a row. In the second and fourth phases half
 of the sinks also stop for 50 to 500 cycles, about once in every 2,000 to
