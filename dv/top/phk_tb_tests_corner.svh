@@ -10,23 +10,12 @@
   localparam int unsigned FLOW_FIELD_W = 2 * NODE_W + CLASS_W;
   localparam int unsigned FLOW_FIELD_LSB = HEADER_W - FLOW_FIELD_W;
 
-  // beats per class seen at every master port
-  longint class_beats[MAX_NODES][NUM_CLASSES];
   bit corner_trickling;
   bit corner_polling;
 
   initial begin
-    foreach (class_beats[p, c]) class_beats[p][c] = 0;
     corner_trickling = 0;
     corner_polling = 0;
-  end
-
-  always @(posedge clk) begin
-    m_tuser_t user;
-    for (int p = 0; p < NODES; p++) begin
-      user = m_axis_tuser[p];
-      if (rst_n && m_axis_tvalid[p] && m_axis_tready[p]) class_beats[p][user.cls[CLASS_W-1:0]]++;
-    end
   end
 
   // common steps
@@ -242,10 +231,124 @@
 
   // class 0 hot spot
 
-  task automatic run_class_shares(int unsigned hot, int unsigned weights[NUM_CLASSES], int unsigned rate,
-                                  int unsigned burst, int unsigned warmup, int unsigned window);
+  // beats per class offered, refused and taken at the ingresses and delivered at the hot port
+  bit class_watch;
+  bit class_window;
+  int unsigned class_hot;
+  longint class_offered[NUM_CLASSES];
+  longint class_refused[NUM_CLASSES];
+  longint class_taken[NUM_CLASSES];
+  longint class_delivered[NUM_CLASSES];
+  longint class_least_queued[NUM_CLASSES];
+  longint class_dry[NUM_CLASSES];
+  int unsigned ingress_class[MAX_NODES];
+  bit ingress_open[MAX_NODES];
+
+  initial begin
+    class_watch = 0;
+    class_window = 0;
+    class_hot = 0;
+    foreach (class_offered[c]) begin
+      class_offered[c] = 0;
+      class_refused[c] = 0;
+      class_taken[c] = 0;
+      class_delivered[c] = 0;
+    end
+    foreach (ingress_open[p]) ingress_open[p] = 0;
+  end
+
+  // The ingress TUSER is valid on the first beat only, so the class is held until TLAST.
+  always @(posedge clk) begin
+    s_tuser_t in_user;
+    m_tuser_t out_user;
+    int unsigned cls;
+    longint queued;
+    if (!rst_n) begin
+      foreach (ingress_open[p]) ingress_open[p] = 0;
+    end else if (class_watch) begin
+      for (int p = 0; p < NODES; p++) begin
+        if (!s_axis_tvalid[p]) continue;
+        in_user = s_axis_tuser[p];
+        cls = ingress_open[p] ? ingress_class[p] : int'(in_user.cls);
+        if (cls >= NUM_CLASSES) continue;
+        class_offered[cls]++;
+        if (!s_axis_tready[p]) begin
+          class_refused[cls]++;
+          continue;
+        end
+        class_taken[cls]++;
+        ingress_class[p] = cls;
+        ingress_open[p] = !s_axis_tlast[p];
+      end
+
+      out_user = m_axis_tuser[class_hot];
+      if (m_axis_tvalid[class_hot] && m_axis_tready[class_hot]) class_delivered[out_user.cls[CLASS_W-1:0]]++;
+
+      // flits taken at the ingress and not yet delivered at the hot port
+      if (class_window)
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          queued = class_taken[c] - class_delivered[c];
+          if (queued < class_least_queued[c]) class_least_queued[c] = queued;
+          if (queued == 0) class_dry[c]++;
+        end
+    end
+  end
+
+  // A source sends one class only. The frames of one source share its ingress, so a source that
+  // mixed the classes would have them delivered in the proportion it offered them, whatever the
+  // arbiter did. Class 0 comes from every other node in a checkerboard, the low classes take
+  // turns over the rest.
+  function automatic int unsigned source_class(int unsigned node);
+    int unsigned rank;
+    if ((node % MESH_X + node / MESH_X) % 2 == 0) return 0;
+    rank = 0;
+    for (int unsigned n = 0; n < node; n++) if ((n % MESH_X + n / MESH_X) % 2 == 1) rank++;
+    return 1 + rank % (NUM_CLASSES - 1);
+  endfunction
+
+  task automatic read_admission(output logic [31:0] value[MAX_NODES][NUM_COUNTERS]);
+    for (int n = 0; n < NODES; n++)
+      for (int i = 0; i < NUM_COUNTERS; i++)
+        if (i == CNT_RX_FLITS || i == CNT_TX_FLITS || i >= CNT_ADMIT_WAITS) read_counter(n, i, value[n][i]);
+        else value[n][i] = '0;
+  endtask
+
+  // admission per group of sources over the whole phase, from the fabric counters
+  task automatic report_admission(int unsigned hot, bit mixed, logic [31:0] at_start[MAX_NODES][NUM_COUNTERS]);
+    logic [31:0] after[MAX_NODES][NUM_COUNTERS];
+    longint sum[NUM_CLASSES][NUM_COUNTERS];
+    int unsigned sources[NUM_CLASSES];
+    int unsigned group;
+    string label;
+
+    read_admission(after);
+    foreach (sum[c, i]) sum[c][i] = 0;
+    foreach (sources[c]) sources[c] = 0;
+    for (int n = 0; n < NODES; n++) begin
+      if (n == int'(hot)) continue;
+      group = mixed ? 0 : source_class(n);
+      sources[group]++;
+      for (int i = 0; i < NUM_COUNTERS; i++) sum[group][i] += longint'(after[n][i] - at_start[n][i]);
+    end
+    $display("sources  class  RX_FLITS  ADMIT_WAITS  OPEN_SENT  ORDERED_SENT  RESERVED_SENT");
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (sources[c] == 0) continue;
+      label = mixed ? "all" : $sformatf("%0d", c);
+      $display("%7d  %5s  %8d  %11d  %9d  %12d  %13d", sources[c], label,
+               sum[c][CNT_RX_FLITS], sum[c][CNT_ADMIT_WAITS], sum[c][CNT_OPEN_SENT], sum[c][CNT_ORDERED_SENT],
+               sum[c][CNT_RESERVED_SENT]);
+    end
+    $display("TX_FLITS at port %0d: %0d", hot, after[hot][CNT_TX_FLITS] - at_start[hot][CNT_TX_FLITS]);
+  endtask
+
+  task automatic run_class_shares(int unsigned hot, bit mixed, int unsigned weights[NUM_CLASSES],
+                                  int unsigned rate, int unsigned burst, int unsigned warmup,
+                                  int unsigned window);
+    logic [31:0] counters[MAX_NODES][NUM_COUNTERS];
     longint base[NUM_CLASSES];
     longint flits[NUM_CLASSES];
+    longint offered[NUM_CLASSES];
+    longint refused[NUM_CLASSES];
     longint total;
     int unsigned weight_sum;
     real remainder;
@@ -256,23 +359,38 @@
     apb_write(REG_CLASS_WEIGHT, {8'(weights[3]), 8'(weights[2]), 8'(weights[1]), 8'(weights[0])});
     apb_write(REG_C0_RATE, rate);
     apb_write(REG_C0_BURST, burst);
+    read_admission(counters);
+    class_hot = hot;
+    class_watch = 1;
     for (int p = 0; p < NODES; p++) begin
       env.generators[p].set_uniform();
       env.generators[p].fast = 1;
       env.generators[p].hot_dest = hot;
       env.generators[p].max_flits = 39;
       env.generators[p].full_beats = 1;
+      if (!mixed) env.generators[p].fixed_class = source_class(p);
       env.drivers[p].idle_pct = 0;
       env.sinks[p].mode = SINK_ALWAYS;
       env.auto_frames[p] = p == int'(hot) ? 0 : 64'd1 << 40;
     end
     env.model.drain_interval = 1;
     wait_cycles(warmup);
-    foreach (base[c]) base[c] = class_beats[hot][c];
+
+    foreach (base[c]) begin
+      base[c] = class_delivered[c];
+      offered[c] = class_offered[c];
+      refused[c] = class_refused[c];
+      class_least_queued[c] = class_taken[c] - class_delivered[c];
+      class_dry[c] = 0;
+    end
+    class_window = 1;
     wait_cycles(window);
+    class_window = 0;
     total = 0;
     foreach (flits[c]) begin
-      flits[c] = class_beats[hot][c] - base[c];
+      flits[c] = class_delivered[c] - base[c];
+      offered[c] = class_offered[c] - offered[c];
+      refused[c] = class_refused[c] - refused[c];
       total += flits[c];
     end
     for (int p = 0; p < NODES; p++) env.auto_frames[p] = 0;
@@ -280,20 +398,25 @@
     weight_sum = 0;
     foreach (weights[c]) weight_sum += weights[c];
     remainder = 1.0 - real'(rate) / 256.0;
-    $display("port %0d, C0_RATE %0d C0_BURST %0d weights %0d %0d %0d %0d, %0d flits in %0d cycles (%.3f per cycle)",
-             hot, rate, burst, weights[0], weights[1], weights[2], weights[3], total, window,
-             real'(total) / window);
-    $display("class  flits  per cycle  share  configured");
+    $display("port %0d, %s, C0_RATE %0d C0_BURST %0d weights %0d %0d %0d %0d, %0d flits in %0d cycles (%.3f per cycle)",
+             hot, mixed ? "every source sends every class" : "one class per source", rate, burst, weights[0],
+             weights[1], weights[2], weights[3], total, window, real'(total) / window);
+    $display("class  flits  per cycle  share   configured      refused  least queued  dry cycles");
     for (int c = 0; c < NUM_CLASSES; c++) begin
       share = real'(flits[c]) / real'(total);
       if (c == 0) floor_share = real'(rate) / 256.0 + remainder * weights[0] / weight_sum;
       else floor_share = remainder * weights[c] / weight_sum;
-      $display("%5d  %5d  %9.4f  %5.4f  %s %.4f", c, flits[c], real'(flits[c]) / window, share,
-               c == 0 ? "at most" : "at least", floor_share);
+      $display("%5d  %5d  %9.4f  %5.4f  %8s %.4f  %6.1f%%  %12d  %10d", c, flits[c], real'(flits[c]) / window,
+               share, c == 0 ? "at most" : "at least", floor_share,
+               offered[c] == 0 ? 0.0 : 100.0 * refused[c] / offered[c], class_least_queued[c], class_dry[c]);
     end
     if (real'(total) < 0.9 * window)
       tb_fail($sformatf("hot port %0d carried only %0d flits in %0d cycles, so the classes did not all request",
                         hot, total, window));
+    for (int c = 0; c < NUM_CLASSES; c++)
+      if (class_dry[c] != 0)
+        tb_fail($sformatf("class %0d had no flit queued for port %0d in %0d cycles of the window, so the shares do not count",
+                          c, hot, class_dry[c]));
 
     // one weighted round of allowance per class, plus the burst for class 0
     for (int c = 1; c < NUM_CLASSES; c++)
@@ -307,6 +430,8 @@
                         window, class0_limit));
     wait_traffic();
     drain();
+    class_watch = 0;
+    report_admission(hot, mixed, counters);
   endtask
 
   task automatic test_hotspot_class0();
@@ -314,14 +439,16 @@
     int unsigned warmup;
     int unsigned window;
     int unsigned weights[NUM_CLASSES];
+    bit mixed;
 
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 3000;
     if (!$value$plusargs("window=%d", window)) window = 10000;
+    mixed = $test$plusargs("mixed_sources");
     hot = $urandom_range(NODES - 1);
     weights = '{WEIGHT_RESET, WEIGHT_RESET, WEIGHT_RESET, WEIGHT_RESET};
-    run_class_shares(hot, weights, C0_RATE_RESET, C0_BURST_RESET, warmup, window);
+    run_class_shares(hot, mixed, weights, C0_RATE_RESET, C0_BURST_RESET, warmup, window);
     weights = '{2, 8, 4, 2};
-    run_class_shares(hot, weights, 96, 32, warmup, window);
+    run_class_shares(hot, mixed, weights, 96, 32, warmup, window);
     restore_config();
     report_traffic("hotspot_class0");
     check_counters();
