@@ -19,7 +19,7 @@ review worked deadlock of the escape network, in-order delivery in the three
 modes, credits and input VC state with two packets in one local VC, error
 tails, disabled ports and the reference model through the change, and found
 no fault in the specified design. Both rows are faults of the unit-level
-checks, and their fixes have not been made yet.
+checks, and both are now fixed.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -322,7 +322,7 @@ The last column names the test or run that covers each row, and says where it ha
      - The local sender of the router bench must follow the local link rule,
        and a cover point must record a head that follows a tail into the
        local adaptive VC.
-     - top-level ``stream`` exercises the case now. Router test
-       ``local_follow`` is to be written, with heads sent one cycle after
-       each tail, error tails among them, and the later head leaving on
-       another productive port and on the escape VC
+     - router ``local_follow`` (heads one cycle after tails and on one
+       credit, behind error tails, leaving north or on the escape VC),
+       passing; the local source of the router bench follows the local link
+       rule in every router test. No cover point records the case yet

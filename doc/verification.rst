@@ -1013,9 +1013,22 @@ machine with one compile job each. Two rows at a time took 914 s for eight
 router and egress rows, the primitive row and the M20 proof, and M04 and M08
 took about 200 s each when run alone. M05 is in the tile counters, which the
 register block bench also holds, so it runs against that bench and was killed by
-``csr/directed`` in 21 s. The three rows in ``phk_node`` and ``phk_fabric`` (M19,
-M26 and M28) need a build of the top-level bench each and have not been run, so
-CI leaves them out (``make mutants`` with every other bench).
+``csr/directed`` in 21 s. The three rows in ``phk_node`` need a build of the
+4x4 top-level bench each, and CI starts them first. M19 and M32 change the
+reset value of the configuration register in each tile, which holds only while
+``rst_n`` is low and shows at no port, so ``top/reset_config`` reads that
+register in every tile through reset. M33 stops the age clock of the tile and
+is caught by ``top/hotspot_far`` on the 4x4 build. The three were run outside
+CI with two compile jobs each on the shared machine, in 2,790 s (M19) and
+2,963 s (M33) including the build.
+
+M26 and M28 left the table because they do not elaborate. Their faults index
+past the tile array and past the four links of a tile, which lint and
+elaboration reject, and the bench build accepts them only because the runner
+turns Verilator's ``SELRANGE`` warning off. Every remaining data line of
+``phk_fabric.sv`` either indexes past an array in the same way or ties off a
+mesh-edge input that is read only with its valid, so M32 and M33 were taken
+by hand from the data lines of ``phk_node.sv``.
 
 M27 left the table because its line is gone (the input unit now records the
 ordered mode in the side entry at arrival), and M31 was drawn in its place.
@@ -1122,8 +1135,8 @@ ordered mode in the side entry at arrival), and M31 was drawn in its place.
    * - M19
      - ``top/phk_node.sv``
      - data
-     - not run
-     - bench top
+     - killed
+     - top/reset_config
    * - M20
      - ``router/phk_switch_arb.sv``
      - data
@@ -1154,16 +1167,6 @@ ordered mode in the side entry at arrival), and M31 was drawn in its place.
      - data
      - killed (earlier run)
      - admit/illegal_acks_seed1
-   * - M26
-     - ``top/phk_fabric.sv``
-     - data
-     - not run
-     - bench top
-   * - M28
-     - ``top/phk_fabric.sv``
-     - data
-     - not run
-     - bench top
    * - M29
      - ``csr/phk_csr.sv``
      - data
@@ -1179,6 +1182,16 @@ ordered mode in the side entry at arrival), and M31 was drawn in its place.
      - data
      - killed
      - prim/age_arb_seed1
+   * - M32
+     - ``top/phk_node.sv``
+     - data
+     - killed
+     - top/reset_config
+   * - M33
+     - ``top/phk_node.sv``
+     - data
+     - killed
+     - top/hotspot_far
 
 M04 and M08 corrupt the outputs that the switch allocator reports as taken by
 an input (``first_accepted`` and ``second_accepted``). These only steer the

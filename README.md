@@ -81,7 +81,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | One-flit packets through the egress | 1 flit per cycle in and out | 4,000 flits in 4,000 to 4,002 cycles, also in discard | `make test` (`egress/line_rate*`) |
 | One-flit packets on one router VC | 1 flit per cycle | passes with 3 to 16 flits buffered | `make test` (`router/escape_stream_deep`) |
 | Single-flow stream, 2-flit and 20-flit frames, 4x4 | 0.90 flit per cycle (test threshold) | 0.971 and 0.997 | `make test` (`top/stream`) |
-| Class shares at a port fed by every other source, 4x4 | each class c > 0 at least (1 - C0_RATE/256) w_c / W of the flits | reset values: 0.246, 0.241 and 0.257 against 0.1875; `C0_RATE` 96, weights 2, 8, 4, 2: class 1 0.258 against 0.3125 | `make test` (`top/hotspot_class0`, known failing) |
+| Class shares at a port fed by every other source, 4x4, one class per source | class 0 at most its rate and burst, each class c > 0 at least (1 - C0_RATE/256) w_c / W of the flits | reset values: 0.250, 0.253, 0.247 and 0.250; `C0_RATE` 96, weights 2, 8, 4, 2: 0.255, 0.242, 0.248 and 0.255, class 1 against 0.3125 | `make test` (`top/hotspot_class0`, known failing) |
 | Constrained-random runs, 4x4, at least 3,000 frames admitted per seed over four phases | every packet delivered once and in order within the progress bound, counters and error log as the model | 4 of 4 seeds pass (two with 1% malformed frames), 32,602 to 35,282 cycles and 3,023 to 3,232 frames delivered per seed | `make test` (`top/random_long_*`) |
 | Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | passes, 84 of 151 packets retired, one run per flow | `make test` (`top/dead_flows`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
@@ -96,7 +96,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 67,524 cells (53 macros), 8,222 flops, +339 ps | `make synth BLOCK=egress` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 9 tasks pass: seven with two-deep buffers at depths 10 to 13, and with four-deep buffers the link and order checks and the side RAM covers at depth 11; none converges under induction | `make formal` |
-| Deliberate test bugs | 30 rows caught, at most two waivers | 25 of 30 killed by their named tests, M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), M19, M26 and M28 not run yet | `make mutants` |
+| Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed by their named tests, M20 proved equivalent with eqy and M21 argued equivalent (the two waivers); the top-level rows M19, M32 (`top/reset_config`) and M33 (`top/hotspot_far`) were run outside CI for this figure, the others in the previous `.ci/run` | `make mutants` |
 | Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean | `make model` |
 
 Synthesis detail per unit and per pipeline stage is in `syn/results.rst`. Place and route of a block has not reached routing yet.
@@ -109,11 +109,11 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The tile is 236,456 cells against its 200,000. The router and the admission unit (54,659 cells, per-destination tables in flops) account for the excess.
 - Hold is -25 ps before placement at the buffer macro address inputs of the router and at the landing payload RAM of the egress, left to placement.
 - No place and route has reached routing, and no gate-level simulation has been run.
-- `top/double_bit_head` laid out the buffer word with a 16-bit birth field and no age level, so it stopped at its own layout check. Its offsets now follow the stored flit. The router counts and logs header and control copy errors that arise in its own buffers (router `ecc_buffer_*`).
-- `top/hotspot_class0` fails: with every other source sending all four classes to one port, the reset configuration meets the class shares, but with `C0_RATE` 96 and weights 2, 8, 4 and 2 class 1 receives 0.258 of the port's flits against its 0.3125 (0.2745 in the 8x8 build). The test does not yet show that every class was waiting at the port throughout, so the fault can lie in the offered load rather than in the arbiter.
+- `top/double_bit_head` fails in its last case. It had laid out the router buffer word with a 16-bit birth field and no age level, so it stopped at its own layout check; its offsets now follow the stored flit. The router now counts and logs header and control copy errors that arise in its own buffers (router `ecc_buffer_*`), and the header copy a, header copy b and control copy a cases pass with one `HDR_COPY` event each. In the head payload case the frame is delivered error-marked with the expected `ERR_LOG0`, but `ERR_LOG1` reads 7 where the test expects 2, which has not been traced.
+- `top/hotspot_class0` fails: with each other port sending one class at full rate to one port, every class stays queued for that port through the window and its sources are refused 87 to 96% of their beats, yet the port gives every class about a quarter of its flits. With `C0_RATE` 96 and weights 2, 8, 4 and 2 class 1 receives 0.242 against its 0.3125, and with the reset values class 0 receives 0.25 where it could take 0.4375. The class weights and the class 0 profile therefore do not decide the shares at a loaded egress port. Whether the router's local output or the egress draining its landing VCs sets the split has not been traced.
 - A head may follow a tail into the adaptive VC of the local link with one credit. Its review found no fault in the design and two gaps in the unit checks (review rows R4-1 and R4-2). Both are closed: the formal environment and the router bench send such heads.
 - Most formal tasks keep two-flit buffers. With four-flit buffers, which reach the side RAM path (review row R3-5), only the link and order checks run (`deep_links`, depth 11), and they still pass with the same-address fault of review row R3-4 planted in a copy, which only the router tests catch. Every proof is bounded (depths 10 to 13), none converged under induction, and `make formal` took about 52 minutes on the loaded machine, with `deep_cover` and `packets` within 4 minutes of the 2,400 s limit per task.
-- MUTANTS_PLACEHOLDER
+- Mutants M19 and M32 change the reset value of the tile's configuration register, which holds only while `rst_n` is low and shows at no port, so `top/reset_config` reads that register inside each tile to catch them. M26 and M28 left the table because they index past an array and do not elaborate.
 - The flat Verilator lint of the whole 8x8 fabric (`make lint8`, over half an hour and about 9 GB) and its Yosys elaboration (`make elab8`, unfinished after 25 minutes) stay outside CI. `make lint` covers the 8x8 build as the tile at 8x8 sizes plus the fabric over the tile's wrapper.
 - `phk_fabric` has no line or branch counted as hit (0 of 6 lines), and `phk_egress` has its protocol-error and double-bit reports uncovered (10 of 12 lines). Both are inside the overall figures.
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit. A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog.
@@ -126,4 +126,4 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - A release that arrives in the same cycle as, or one cycle after, a reserved head to the same destination is accepted is either not reported or frees the new reservation. The specification leaves this outcome open, and the illegal acknowledgement test avoids that window.
 - `top8/malformed_load8` fails: with 1% malformed frames no good packet is lost or reordered, but good-packet throughput falls by 0.0088 flit per cycle per node against the 0.0059 share of cycles the bad frames took. The test compares two runs in a row, and with no bad frames at all the second run still delivers 0.0052 less over 8,000 cycles (0.0019 over 24,000), so part of the fall is the method. With a 24,000-cycle window the fall is 0.0116 against 0.0059, so the miss remains. A reset between the two runs would remove the bias and has not been built.
 - The 8x8 bench runs the tile as a compiled library, so it has no coverage, and a test that reads a register inside a tile (`reset_config`) cannot run there.
-- The router figures of synthesis predate the checks of both copies of the control word and header when a flit is read from a router buffer, and the ECC counter backlogs. ROUTER_SYNTH_PLACEHOLDER
+- The router and tile synthesis figures predate the checks of both copies of the control word and header when a flit is read from a router buffer, and the ECC counter backlogs. `make synth BLOCK=router` has not been re-run on the changed router.
