@@ -43,6 +43,8 @@ module phk_egress_landing
   logic payload_single;
   logic payload_double;
   ctrl_code_t ctrl_fixed_unused;
+  logic ctrl_any_unused;
+  logic hdr_any_unused;
   header_code_t hdr_fixed;
   ctrl_code_t ctrl_code;
   landing_word_t ram_word;
@@ -51,6 +53,8 @@ module phk_egress_landing
   header_t ram_hdr;
   ctrl_code_t ram_ctrl_fixed_unused;
   header_code_t ram_hdr_fixed_unused;
+  logic ram_ctrl_any_unused;
+  logic ram_hdr_any_unused;
   logic ram_ctrl_corrected;
   logic ram_ctrl_repaired;
   logic ram_ctrl_failed;
@@ -101,6 +105,7 @@ module phk_egress_landing
       .data      (ctrl),
       .code_fixed(ctrl_fixed_unused),
       .corrected (ctrl_corrected),
+      .corrected_any(ctrl_any_unused),
       .repaired  (ctrl_repaired),
       .failed    (ctrl_failed)
   );
@@ -113,6 +118,7 @@ module phk_egress_landing
       .data      (hdr),
       .code_fixed(hdr_fixed),
       .corrected (hdr_corrected),
+      .corrected_any(hdr_any_unused),
       .repaired  (hdr_repaired_raw),
       .failed    (hdr_failed)
   );
@@ -230,6 +236,7 @@ module phk_egress_landing
       .data      (ram_ctrl),
       .code_fixed(ram_ctrl_fixed_unused),
       .corrected (ram_ctrl_corrected),
+      .corrected_any(ram_ctrl_any_unused),
       .repaired  (ram_ctrl_repaired),
       .failed    (ram_ctrl_failed)
   );
@@ -242,6 +249,7 @@ module phk_egress_landing
       .data      (ram_hdr),
       .code_fixed(ram_hdr_fixed_unused),
       .corrected (ram_hdr_corrected),
+      .corrected_any(ram_hdr_any_unused),
       .repaired  (ram_hdr_repaired_raw),
       .failed    (ram_hdr_failed)
   );

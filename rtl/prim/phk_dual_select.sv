@@ -7,6 +7,7 @@ module phk_dual_select #(
     output logic [DATA_BITS-1:0] data,
     output logic [   CODE_W-1:0] code_fixed,
     output logic                 corrected,
+    output logic                 corrected_any,
     output logic                 repaired,
     output logic                 failed
 );
@@ -46,6 +47,7 @@ module phk_dual_select #(
   assign data       = use_b ? data_b : data_a;
   assign code_fixed = use_b ? fixed_b : fixed_a;
   assign corrected  = use_b ? single_b : single_a;
+  assign corrected_any = single_a || single_b;
   assign repaired   = double_a != double_b;
   assign failed     = double_a && double_b;
 

@@ -99,22 +99,10 @@ module phk_input_unit
   side_code_t                                  arrival_side_code;
   side_word_t                                  side_write_word;
   logic          [   EPOCH_W-1:0]              epoch_next;
-  ctrl_t                                       ctrl_data_a;
-  ctrl_t                                       ctrl_data_b;
-  header_t                                     header_data_a;
-  header_t                                     header_data_b;
-  logic                                        ctrl_single_a;
-  logic                                        ctrl_single_b;
-  logic                                        ctrl_double_a;
-  logic                                        ctrl_double_b;
-  logic                                        header_single_a;
-  logic                                        header_single_b;
-  logic                                        header_double_a;
-  logic                                        header_double_b;
-  ctrl_code_t                                  unused_ctrl_code_a;
-  ctrl_code_t                                  unused_ctrl_code_b;
-  header_code_t                                unused_header_code_a;
-  header_code_t                                unused_header_code_b;
+  ctrl_code_t                                  unused_ctrl_code;
+  header_code_t                                unused_header_code;
+  logic                                        unused_ctrl_corrected;
+  logic                                        unused_header_corrected;
   logic          [ PAYLOAD_W-1:0]              unused_payload_data;
 
   logic          [       VCS-1:0][  PTR_W-1:0] write_ptr;
@@ -148,14 +136,8 @@ module phk_input_unit
   logic                                        side_report;
   entry_t                                      side_entry;
   side_t                                       side_data;
-  side_t                                       side_data_a;
-  side_t                                       side_data_b;
-  side_code_t                                  unused_side_code_a;
-  side_code_t                                  unused_side_code_b;
-  logic                                        side_single_a;
-  logic                                        side_single_b;
-  logic                                        side_double_a;
-  logic                                        side_double_b;
+  side_code_t                                  unused_side_code;
+  logic                                        unused_side_corrected;
 
   logic                                        first_pending_q;
   logic          [    ADDR_W-1:0]              first_addr_q;
@@ -169,56 +151,32 @@ module phk_input_unit
   logic                                        credit_valid_q;
   logic          [VC_INDEX_W-1:0]              credit_vc_q;
 
-  // arriving flit decode, both copies of each field, so that a single error in the
-  // copy that is not used still counts
-  phk_secded_dec #(
+  // arriving flit decode, where a single error in the copy that is not used still counts
+  phk_dual_select #(
       .DATA_BITS(CTRL_W)
-  ) u_ctrl_dec_a (
-      .code      (in_link.flit.ctrl_a),
-      .data      (ctrl_data_a),
-      .code_fixed(unused_ctrl_code_a),
-      .single_err(ctrl_single_a),
-      .double_err(ctrl_double_a)
+  ) u_ctrl_select (
+      .code_a       (in_link.flit.ctrl_a),
+      .code_b       (in_link.flit.ctrl_b),
+      .data         (ctrl_in),
+      .code_fixed   (unused_ctrl_code),
+      .corrected    (unused_ctrl_corrected),
+      .corrected_any(ctrl_corrected),
+      .repaired     (ctrl_repaired),
+      .failed       (ctrl_failed)
   );
 
-  phk_secded_dec #(
-      .DATA_BITS(CTRL_W)
-  ) u_ctrl_dec_b (
-      .code      (in_link.flit.ctrl_b),
-      .data      (ctrl_data_b),
-      .code_fixed(unused_ctrl_code_b),
-      .single_err(ctrl_single_b),
-      .double_err(ctrl_double_b)
-  );
-
-  phk_secded_dec #(
+  phk_dual_select #(
       .DATA_BITS(HEADER_W)
-  ) u_header_dec_a (
-      .code      (in_link.flit.hdr_a),
-      .data      (header_data_a),
-      .code_fixed(unused_header_code_a),
-      .single_err(header_single_a),
-      .double_err(header_double_a)
+  ) u_header_select (
+      .code_a       (in_link.flit.hdr_a),
+      .code_b       (in_link.flit.hdr_b),
+      .data         (header_in),
+      .code_fixed   (unused_header_code),
+      .corrected    (unused_header_corrected),
+      .corrected_any(header_corrected),
+      .repaired     (header_repaired),
+      .failed       (header_failed)
   );
-
-  phk_secded_dec #(
-      .DATA_BITS(HEADER_W)
-  ) u_header_dec_b (
-      .code      (in_link.flit.hdr_b),
-      .data      (header_data_b),
-      .code_fixed(unused_header_code_b),
-      .single_err(header_single_b),
-      .double_err(header_double_b)
-  );
-
-  assign ctrl_in          = (ctrl_double_a && !ctrl_double_b) ? ctrl_data_b : ctrl_data_a;
-  assign ctrl_corrected   = ctrl_single_a || ctrl_single_b;
-  assign ctrl_repaired    = ctrl_double_a != ctrl_double_b;
-  assign ctrl_failed      = ctrl_double_a && ctrl_double_b;
-  assign header_in        = (header_double_a && !header_double_b) ? header_data_b : header_data_a;
-  assign header_corrected = header_single_a || header_single_b;
-  assign header_repaired  = header_double_a != header_double_b;
-  assign header_failed    = header_double_a && header_double_b;
 
   phk_secded_dec #(
       .DATA_BITS(PAYLOAD_W)
@@ -515,32 +473,19 @@ module phk_input_unit
     end
   end
 
-  // A single error in either copy counts, as it would in the flit. The dual select
-  // reports only the copy it uses, so the copies are decoded here.
-  phk_secded_dec #(
+  // a single error in either copy counts, as it would in the flit
+  phk_dual_select #(
       .DATA_BITS(SIDE_W)
-  ) u_side_dec_a (
-      .code      (side_read_word.side_a),
-      .data      (side_data_a),
-      .code_fixed(unused_side_code_a),
-      .single_err(side_single_a),
-      .double_err(side_double_a)
+  ) u_side_select (
+      .code_a       (side_read_word.side_a),
+      .code_b       (side_read_word.side_b),
+      .data         (side_data),
+      .code_fixed   (unused_side_code),
+      .corrected    (unused_side_corrected),
+      .corrected_any(side_corrected_raw),
+      .repaired     (side_repaired_raw),
+      .failed       (side_failed_raw)
   );
-
-  phk_secded_dec #(
-      .DATA_BITS(SIDE_W)
-  ) u_side_dec_b (
-      .code      (side_read_word.side_b),
-      .data      (side_data_b),
-      .code_fixed(unused_side_code_b),
-      .single_err(side_single_b),
-      .double_err(side_double_b)
-  );
-
-  assign side_data = (side_double_a && !side_double_b) ? side_data_b : side_data_a;
-  assign side_corrected_raw = side_single_a || side_single_b;
-  assign side_repaired_raw = side_double_a != side_double_b;
-  assign side_failed_raw = side_double_a && side_double_b;
 
   always_comb begin
     if (side_forward_q) begin

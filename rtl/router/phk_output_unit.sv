@@ -82,28 +82,21 @@ module phk_output_unit
   logic         [    PORT_W-1:0]              slot_source_q;
   logic         [VC_INDEX_W-1:0]              slot_in_vc_q;
   ctrl_t                                      ctrl;
-  ctrl_t                                      ctrl_a;
-  ctrl_t                                      ctrl_b;
   ctrl_t                                      ctrl_out;
   ctrl_code_t                                 ctrl_code;
   header_t                                    header;
-  header_t                                    header_a;
-  header_t                                    header_b;
   header_t                                    header_out;
   header_code_t                               header_code;
-  logic                                       ctrl_single_a;
-  logic                                       ctrl_single_b;
-  logic                                       ctrl_double_a;
-  logic                                       ctrl_double_b;
-  logic                                       header_single_a;
-  logic                                       header_single_b;
-  logic                                       header_double_a;
-  logic                                       header_double_b;
+  logic                                       ctrl_corrected;
+  logic                                       ctrl_repaired;
+  logic                                       ctrl_failed;
+  logic                                       header_corrected;
+  logic                                       header_repaired;
   logic                                       header_failed;
-  ctrl_code_t                                 unused_ctrl_fixed_a;
-  ctrl_code_t                                 unused_ctrl_fixed_b;
-  header_code_t                               unused_header_fixed_a;
-  header_code_t                               unused_header_fixed_b;
+  ctrl_code_t                                 unused_ctrl_fixed;
+  header_code_t                               unused_header_fixed;
+  logic                                       unused_ctrl_corrected;
+  logic                                       unused_header_corrected;
   flit_t                                      flit_out;
   logic                                       link_valid_q;
   logic         [VC_INDEX_W-1:0]              link_vc_q;
@@ -188,55 +181,36 @@ module phk_output_unit
 
   // Both copies of the buffered flit are decoded and sent re-encoded from the value
   // used, so an error that arose in this buffer is counted here and nowhere after.
-  phk_secded_dec #(
+  phk_dual_select #(
       .DATA_BITS(CTRL_W)
-  ) u_ctrl_dec_a (
-      .code      (flit.ctrl_a),
-      .data      (ctrl_a),
-      .code_fixed(unused_ctrl_fixed_a),
-      .single_err(ctrl_single_a),
-      .double_err(ctrl_double_a)
+  ) u_ctrl_select (
+      .code_a       (flit.ctrl_a),
+      .code_b       (flit.ctrl_b),
+      .data         (ctrl),
+      .code_fixed   (unused_ctrl_fixed),
+      .corrected    (unused_ctrl_corrected),
+      .corrected_any(ctrl_corrected),
+      .repaired     (ctrl_repaired),
+      .failed       (ctrl_failed)
   );
 
-  phk_secded_dec #(
-      .DATA_BITS(CTRL_W)
-  ) u_ctrl_dec_b (
-      .code      (flit.ctrl_b),
-      .data      (ctrl_b),
-      .code_fixed(unused_ctrl_fixed_b),
-      .single_err(ctrl_single_b),
-      .double_err(ctrl_double_b)
-  );
-
-  phk_secded_dec #(
+  phk_dual_select #(
       .DATA_BITS(HEADER_W)
-  ) u_header_dec_a (
-      .code      (flit.hdr_a),
-      .data      (header_a),
-      .code_fixed(unused_header_fixed_a),
-      .single_err(header_single_a),
-      .double_err(header_double_a)
+  ) u_header_select (
+      .code_a       (flit.hdr_a),
+      .code_b       (flit.hdr_b),
+      .data         (header),
+      .code_fixed   (unused_header_fixed),
+      .corrected    (unused_header_corrected),
+      .corrected_any(header_corrected),
+      .repaired     (header_repaired),
+      .failed       (header_failed)
   );
-
-  phk_secded_dec #(
-      .DATA_BITS(HEADER_W)
-  ) u_header_dec_b (
-      .code      (flit.hdr_b),
-      .data      (header_b),
-      .code_fixed(unused_header_fixed_b),
-      .single_err(header_single_b),
-      .double_err(header_double_b)
-  );
-
-  assign ctrl = (ctrl_double_a && !ctrl_double_b) ? ctrl_b : ctrl_a;
-  assign header = (header_double_a && !header_double_b) ? header_b : header_a;
-  assign header_failed = header_double_a && header_double_b;
 
   // a control word or head header lost in both copies poisons the packet, as on arrival
   always_comb begin
     ctrl_out = ctrl;
-    ctrl_out.poison = ctrl.poison || (ctrl_double_a && ctrl_double_b) ||
-        (slot_head_q && header_failed);
+    ctrl_out.poison = ctrl.poison || ctrl_failed || (slot_head_q && header_failed);
   end
 
   phk_secded_enc #(
@@ -253,12 +227,9 @@ module phk_output_unit
       read_uncorrected <= 1'b0;
       read_repaired <= 1'b0;
     end else begin
-      read_corrected <= slot_valid_q &&
-          (ctrl_single_a || ctrl_single_b || (slot_head_q && (header_single_a || header_single_b)));
-      read_uncorrected <= slot_valid_q && ((ctrl_double_a && ctrl_double_b) ||
-          (slot_head_q && header_failed));
-      read_repaired <= slot_valid_q && ((ctrl_double_a != ctrl_double_b) ||
-          (slot_head_q && (header_double_a != header_double_b)));
+      read_corrected <= slot_valid_q && (ctrl_corrected || (slot_head_q && header_corrected));
+      read_uncorrected <= slot_valid_q && (ctrl_failed || (slot_head_q && header_failed));
+      read_repaired <= slot_valid_q && (ctrl_repaired || (slot_head_q && header_repaired));
     end
   end
 
