@@ -118,6 +118,14 @@ module tb_egress_bench
   bit store_live[STORE_FLITS];
   int link_flip_vc[longint];
   int unsigned ecc_reports[8];
+  int unsigned double_reports[8];
+  longint expect_uncorrected = 0;
+  // double upset armed for one flit in the landing payload RAM or the store
+  tb_packet upset_target = null;
+  int upset_index;
+  bit upset_in_store;
+  int upset_address = -1;
+  bit upset_applied;
   int unsigned seed;
   string test;
 
@@ -239,7 +247,7 @@ module tb_egress_bench
     drive_vc <= VC_W'(v);
     drive_ctrl <= '{
         ftype: flit_type_e'({i == p.flits - 1, i == 0}),
-        poison: 1'b0,
+        poison: i == p.poison_at,
         error: (i == p.flits - 1) && p.error_tail
     };
     drive_hdr <= '0;
@@ -264,6 +272,10 @@ module tb_egress_bench
     if ($urandom_range(99) < flip_percent) begin
       payload_flip <= payload_code_t'(1) << $urandom_range(PAYLOAD_CODE_W - 1);
       flips_injected++;
+      link_flip_vc[cycle] = v;
+    end
+    if (i == p.link_double_at) begin
+      payload_flip <= two_data_bits();
       link_flip_vc[cycle] = v;
     end
     if (i == p.flits - 1) begin
@@ -315,6 +327,46 @@ module tb_egress_bench
     upsets++;
   endtask
 
+  function automatic payload_code_t two_data_bits();
+    int unsigned first;
+    int unsigned second;
+    first  = $urandom_range(DATA_W - 1);
+    second = $urandom_range(DATA_W - 2);
+    if (second >= first) second++;
+    return (payload_code_t'(1) << first) | (payload_code_t'(1) << second);
+  endfunction
+
+  // The armed word is found as it is written and upset after the write has landed, so the
+  // flit is read back with two bad data bits.
+  task automatic watch_upset_target();
+    logic [DATA_W-1:0] want;
+    if (upset_target == null || upset_applied || upset_address >= 0) return;
+    want = upset_target.data[upset_index];
+    if (!upset_in_store && u_dut.u_landing.u_payload_ram.wr_en &&
+        u_dut.u_landing.u_payload_ram.wr_data[DATA_W-1:0] == want) begin
+      upset_address = int'(u_dut.u_landing.u_payload_ram.wr_addr);
+    end
+    if (upset_in_store && u_dut.u_store.wr_en && u_dut.u_store.wr_data[DATA_W-1:0] == want) begin
+      upset_address = int'(u_dut.u_store.wr_addr);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    payload_code_t flip;
+    if (upset_address >= 0) begin
+      flip = two_data_bits();
+      if (upset_in_store) begin
+        u_dut.u_store.memory[upset_address] = u_dut.u_store.memory[upset_address] ^ flip;
+      end else begin
+        u_dut.u_landing.u_payload_ram.memory[upset_address] =
+            u_dut.u_landing.u_payload_ram.memory[upset_address] ^ flip;
+        upset_vcs[upset_address/VC_DEPTH] = 1'b1;
+      end
+      upset_address = -1;
+      upset_applied = 1'b1;
+    end
+  end
+
   // single upsets in the reorder store, at most one per word until it is rewritten
   task automatic upset_store();
     int unsigned address;
@@ -340,6 +392,7 @@ module tb_egress_bench
       ERR_ECC_SINGLE, ERR_ECC_DOUBLE, ERR_HDR_COPY: begin
         bit known = 1'b0;
         ecc_reports[place]++;
+        if (report.kind == ERR_ECC_DOUBLE) double_reports[place]++;
         if (report.detail[15:6] != '0) model.fail($sformatf("ecc detail %h", report.detail));
         if (place == 6) begin
           known = (vc == 0) && (store_upsets != 0) && (report.kind != ERR_HDR_COPY);
@@ -379,6 +432,7 @@ module tb_egress_bench
       drive_link();
       if (upset_percent != 0) upset_landing();
       if (store_upset_percent != 0) upset_store();
+      watch_upset_target();
       axis.tready <= !sink_block && ($urandom_range(99) < ready_percent);
       ack.ready   <= ($urandom_range(99) < ack_ready_percent);
       if (cycle > watchdog) begin
@@ -783,6 +837,84 @@ module tb_egress_bench
     end
   endtask
 
+  // Every double payload error is counted once, where it is first found: on the link, in the
+  // landing payload RAM or in the store. A flit that arrives poisoned is not counted again.
+  task automatic test_ecc_double();
+    int unsigned rounds = 40;
+    void'($value$plusargs("rounds=%d", rounds));
+    for (int unsigned round = 0; round < rounds; round++) begin
+      tb_packet p;
+      int unsigned kind;
+      int unsigned place;
+      int unsigned index;
+      longint uncorrected_before;
+      longint marked_before;
+      int unsigned reports_before[8];
+      string name;
+      kind = round % 5;
+      p = make($urandom_range(NODES - 1), $urandom_range(NUM_CLASSES - 1), $urandom_range(8, 2));
+      index = $urandom_range(p.flits - 1, 1);
+      p.poisoned = 1'b1;
+      p.bad_index = int'(index);
+      place = 5;
+      case (kind)
+        0: begin
+          name = "link";
+          p.link_double_at = int'(index);
+        end
+        1: begin
+          name = "link, poisoned";
+          p.link_double_at = int'(index);
+          p.poison_at = int'(index);
+          place = 0;
+        end
+        2, 3: begin
+          name = (kind == 2) ? "payload RAM" : "store";
+          upset_target = p;
+          upset_index = int'(index);
+          upset_in_store = (kind == 3);
+          upset_applied = 1'b0;
+          if (kind == 3) begin
+            store_upsets++;
+            place = 6;
+          end
+        end
+        default: begin
+          name = "poisoned, clean payload";
+          p.poison_at = int'(index);
+          p.bad_index = -1;
+          place = 0;
+        end
+      endcase
+      // clean traffic from other sources beside it
+      for (int unsigned other = 0; other < 2; other++) begin
+        void'(make((p.src + 1 + other) % NODES, $urandom_range(NUM_CLASSES - 1), random_len(12)));
+      end
+      uncorrected_before = counters[CNT_ECC_UNCORRECTED];
+      marked_before = counters[CNT_TX_ERROR_PACKETS];
+      reports_before = double_reports;
+      if (place != 0) expect_uncorrected++;
+      wait_drained(100);
+
+      if ((kind == 2 || kind == 3) && !upset_applied)
+        model.fail($sformatf("round %0d: %s upset of %s never applied", round, name, p.name()));
+      upset_target = null;
+      if (p.outcome != OUT_ERROR_DELIVERED)
+        model.fail($sformatf("round %0d: %s ended as %s", round, p.name(), p.outcome.name()));
+      if (counters[CNT_TX_ERROR_PACKETS] - marked_before != 1)
+        model.fail($sformatf("round %0d: %0d error-marked packets", round,
+                             counters[CNT_TX_ERROR_PACKETS] - marked_before));
+      if (counters[CNT_ECC_UNCORRECTED] - uncorrected_before != longint'(place != 0))
+        model.fail($sformatf("round %0d, %s error in flit %0d: ECC_UNCORRECTED counted %0d", round,
+                             name, index, counters[CNT_ECC_UNCORRECTED] - uncorrected_before));
+      for (int unsigned where = 5; where <= 6; where++) begin
+        if (double_reports[where] - reports_before[where] != int'(where == place))
+          model.fail($sformatf("round %0d, %s error: %0d double error reports with place %0d",
+                               round, name, double_reports[where] - reports_before[where], where));
+      end
+    end
+  endtask
+
   // a reserved packet waiting in its slot when the port enters discard is retired, even when
   // its predecessor arrives after the port has left discard
   task automatic test_slot_at_discard();
@@ -1107,6 +1239,7 @@ module tb_egress_bench
         "disable": test_disable();
         "reset": test_reset();
         "head_wait": test_head_wait();
+        "ecc_double": test_ecc_double();
         default: model.fail($sformatf("unknown test %s", test));
       endcase
       finish_test();
@@ -1132,8 +1265,9 @@ module tb_egress_bench
       model.fail($sformatf("TX_DISCARDS %0d, expected %0d", counters[CNT_TX_DISCARDS], discards));
     if (upset_percent != 0 && counters[CNT_ECC_CORRECTED] + counters[CNT_HDR_REPAIRS] == 0)
       model.fail($sformatf("%0d landing upsets and no correction counted", upsets));
-    if (counters[CNT_ECC_UNCORRECTED] != 0)
-      model.fail($sformatf("%0d uncorrectable errors counted", counters[CNT_ECC_UNCORRECTED]));
+    if (counters[CNT_ECC_UNCORRECTED] != expect_uncorrected)
+      model.fail($sformatf("%0d uncorrectable errors counted, expected %0d",
+                           counters[CNT_ECC_UNCORRECTED], expect_uncorrected));
     if (flip_percent == 0 && upset_percent == 0 && store_upset_percent == 0 &&
         counters[CNT_ECC_CORRECTED] != 0)
       model.fail("ECC corrections counted without injected errors");

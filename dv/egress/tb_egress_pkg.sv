@@ -35,6 +35,11 @@ package tb_egress_pkg;
     bit released;
     bit droppable;
     outcome_e outcome;
+    // a poisoned packet is delivered error-marked, with the data of its bad flit unchecked
+    bit poisoned;
+    int bad_index;
+    int poison_at;
+    int link_double_at;
 
     function new(int unsigned src, int unsigned cls, int unsigned len);
       this.src = src;
@@ -52,6 +57,10 @@ package tb_egress_pkg;
       this.first_beat_cycle = -1;
       this.outcome = OUT_PENDING;
       this.last_bytes = $urandom_range(32, 1);
+      this.poisoned = 1'b0;
+      this.bad_index = -1;
+      this.poison_at = -1;
+      this.link_double_at = -1;
     endfunction
 
     function void fill();
@@ -246,7 +255,8 @@ package tb_egress_pkg;
         return;
       end
       for (int unsigned i = 0; i < data_beats; i++) begin
-        if (beats[i] !== p.data[i]) fail($sformatf("%s beat %0d data differs", p.name(), i));
+        if (beats[i] !== p.data[i] && int'(i) != p.bad_index)
+          fail($sformatf("%s beat %0d data differs", p.name(), i));
         if (!closed && bytes[i] != p.bytes_of(i))
           fail($sformatf("%s beat %0d carries %0d bytes", p.name(), i, bytes[i]));
       end
@@ -257,7 +267,7 @@ package tb_egress_pkg;
       end else begin
         if (data_beats != p.flits)
           fail($sformatf("%s delivered with %0d of %0d beats", p.name(), data_beats, p.flits));
-        if (error != p.error_tail)
+        if (error != (p.error_tail || p.poisoned))
           fail($sformatf("%s delivered with error flag %0d", p.name(), error));
         p.outcome = error ? OUT_ERROR_DELIVERED : OUT_DELIVERED;
         frames_whole++;

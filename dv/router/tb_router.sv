@@ -289,9 +289,15 @@ module tb_router;
     endcase
   endfunction
 
+  // a payload double error on a flit that arrives poisoned was counted upstream
+  function automatic bit counted(inject_e kind);
+    return !(kind inside {INJECT_NONE, INJECT_POISONED_DOUBLE});
+  endfunction
+
   // expected statistics of one injected error
   function automatic void expect_error(tb_packet packet, int index, inject_e kind);
     packet.inject(index, kind);
+    if (!counted(kind)) return;
     case (error_kind(
         kind
     ))
@@ -304,7 +310,7 @@ module tb_router;
   // error event expected in the order the errored flits reach the router
   function automatic void expect_event(int port, tb_packet packet, int index);
     err_evt_t event_want;
-    if (packet.injected[index] == INJECT_NONE) return;
+    if (!counted(packet.injected[index])) return;
     event_want.valid  = 1'b1;
     event_want.kind   = error_kind(packet.injected[index]);
     event_want.detail = DETAIL_W'({PORT_W'(port), VC_W'(packet.vc)});
@@ -1322,6 +1328,10 @@ module tb_router;
       end
       "ecc_double_payload": begin
         kinds = '{INJECT_PAYLOAD_DOUBLE};
+        run_ecc(kinds, 0);
+      end
+      "ecc_poisoned_payload": begin
+        kinds = '{INJECT_POISONED_DOUBLE, INJECT_POISONED_SINGLE, INJECT_PAYLOAD_DOUBLE};
         run_ecc(kinds, 0);
       end
       "ecc_double_header": begin

@@ -27,7 +27,9 @@ package tb_router_pkg;
     INJECT_HDR_A_DOUBLE,
     INJECT_HDR_B_DOUBLE,
     INJECT_CTRL_B_SINGLE,
-    INJECT_HDR_B_SINGLE
+    INJECT_HDR_B_SINGLE,
+    INJECT_POISONED_SINGLE,
+    INJECT_POISONED_DOUBLE
   } inject_e;
 
   // reference secded, written from the code definition: the hamming bits are the xor of
@@ -273,6 +275,22 @@ package tb_router_pkg;
         INJECT_HDR_B_SINGLE: begin
           first = $urandom_range(0, HEADER_CODE_W - 1);
           driven[index].hdr_b[first] ^= 1'b1;
+        end
+        // flits poisoned upstream, with the payload error that poisoned them or a new one
+        INJECT_POISONED_SINGLE, INJECT_POISONED_DOUBLE: begin
+          ctrl_t ctrl;
+          ctrl = ctrl_t'(driven[index].ctrl_a[CTRL_W-1:0]);
+          ctrl.poison = 1'b1;
+          driven[index].ctrl_a = encode_ctrl(ctrl);
+          driven[index].ctrl_b = driven[index].ctrl_a;
+          first = $urandom_range(48, PAYLOAD_CODE_W - 1);
+          driven[index].payload[first] ^= 1'b1;
+          if (kind == INJECT_POISONED_DOUBLE) begin
+            second = $urandom_range(48, PAYLOAD_CODE_W - 2);
+            if (second >= first) second++;
+            driven[index].payload[second] ^= 1'b1;
+          end
+          poisoned[index] = 1'b1;
         end
         INJECT_HDR_A_DOUBLE, INJECT_HDR_B_DOUBLE: begin
           first  = $urandom_range(0, HEADER_CODE_W - 1);

@@ -261,6 +261,7 @@ module phk_egress
       .link_from          (link_from),
       .link_to            (link_to),
       .popped_payload     (popped_payload),
+      .popped_error       (payload_uncorrected),
       .store_write        (store_write),
       .store_addr         (store_write_addr),
       .store_data         (store_write_data),

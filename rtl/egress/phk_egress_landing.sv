@@ -63,8 +63,11 @@ module phk_egress_landing
   logic ram_hdr_failed;
   logic [PAYLOAD_W-1:0] popped_data_unused;
   payload_code_t popped_raw;
+  payload_code_t popped_fixed;
+  payload_code_t popped_recoded;
   logic popped_single;
   logic popped_double;
+  logic popped_poison_q;
   logic [PAYLOAD_W-1:0] payload_data_unused;
   logic is_head;
 
@@ -167,8 +170,9 @@ module phk_egress_landing
 
   assign ecc_corrected = from_router.valid &&
       (payload_single || ctrl_corrected || (is_head && hdr_corrected));
+  // a poisoned flit was counted where its payload error was first found
   assign ecc_uncorrected = from_router.valid &&
-      (payload_double || ctrl_failed || (is_head && hdr_failed));
+      ((payload_double && !ctrl.poison) || ctrl_failed || (is_head && hdr_failed));
   assign hdr_repaired = from_router.valid && (ctrl_repaired || (is_head && hdr_repaired_raw));
 
   // per vc flow
@@ -270,7 +274,7 @@ module phk_egress_landing
 
   // Payloads of every landed flit, direct or not, wait here until the writer pops the
   // flit, so the front registers hold side fields only. A popped payload is corrected on
-  // its way to the store. A double error is left in the word for the store read to find.
+  // its way to the store.
   phk_ram_1r1w #(
       .WIDTH(PAYLOAD_CODE_W),
       .DEPTH(BUFFER_SLOTS)
@@ -289,13 +293,25 @@ module phk_egress_landing
   ) u_popped_dec (
       .code      (popped_raw),
       .data      (popped_data_unused),
-      .code_fixed(popped_payload),
+      .code_fixed(popped_fixed),
       .single_err(popped_single),
       .double_err(popped_double)
   );
 
+  // A double error goes to the store with check bits recomputed from the bad data, so the
+  // store read finds only errors that arise in the store. The writer marks the packet instead.
+  phk_secded_enc #(
+      .DATA_BITS(PAYLOAD_W)
+  ) u_popped_enc (
+      .data(popped_raw[PAYLOAD_W-1:0]),
+      .code(popped_recoded)
+  );
+
+  assign popped_payload = popped_double ? popped_recoded : popped_fixed;
+
+  // a poisoned flit was counted at its arrival or upstream
   assign payload_corrected = popped_q && popped_single;
-  assign payload_uncorrected = popped_q && popped_double;
+  assign payload_uncorrected = popped_q && popped_double && !popped_poison_q;
   assign payload_vc = popped_vc_q;
 
   always_ff @(posedge clk) begin
@@ -304,6 +320,7 @@ module phk_egress_landing
       payload_read_q <= '0;
       popped_q <= 1'b0;
       popped_vc_q <= '0;
+      popped_poison_q <= 1'b0;
     end else begin
       if (from_router.valid) begin
         payload_write_q[from_router.vc] <= payload_write_q[from_router.vc] + 1'b1;
@@ -313,6 +330,7 @@ module phk_egress_landing
       end
       popped_q <= pop_valid;
       popped_vc_q <= pop_vc;
+      popped_poison_q <= front_first_q[pop_vc].ctrl.poison;
     end
   end
 

@@ -22,6 +22,7 @@ module phk_egress_writer
     output logic           [      PAGE_W-1:0] link_from,
     output logic           [      PAGE_W-1:0] link_to,
     input  payload_code_t                     popped_payload,
+    input  logic                              popped_error,
     output logic                              store_write,
     output logic           [STORE_ADDR_W-1:0] store_addr,
     output payload_code_t                     store_data,
@@ -51,6 +52,8 @@ module phk_egress_writer
   logic [NUM_VCS-1:0][DESC_W-1:0] next_desc_q;
   logic [NUM_VCS-1:0][PAGE_W-1:0] first_page_q;
   logic [NUM_VCS-1:0] error_seen_q;
+  logic [VC_W-1:0] popped_vc_q;
+  logic progress_error_q;
 
   logic [NUM_VCS-1:0] request;
   logic [NUM_VCS-1:0] grant;
@@ -67,6 +70,7 @@ module phk_egress_writer
   logic is_first;
   logic [PAGE_W-1:0] first_page;
   logic error_seen;
+  logic earlier_error;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -133,7 +137,11 @@ module phk_egress_writer
   assign write_desc = desc_q[pop_vc];
   assign is_first   = (index == '0);
   assign first_page = is_first ? page : first_page_q[pop_vc];
-  assign error_seen = (!is_first && error_seen_q[pop_vc]) || flit.ctrl.poison || flit.ctrl.error;
+  // A double error in the landing payload RAM is found a cycle after the pop, in time for
+  // the progress word of that flit and for the next pop of the same vc.
+  assign earlier_error = error_seen_q[pop_vc] || (popped_error && (popped_vc_q == pop_vc));
+  assign error_seen = (!is_first && earlier_error) || flit.ctrl.poison || flit.ctrl.error;
+  assign progress_error = progress_error_q || popped_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -149,7 +157,7 @@ module phk_egress_writer
     progress_page <= page;
     progress_written <= index + 1'b1;
     progress_tail <= is_tail;
-    progress_error <= error_seen;
+    progress_error_q <= error_seen;
     progress_error_tail <= is_tail && flit.ctrl.error;
   end
 
@@ -166,7 +174,12 @@ module phk_egress_writer
       next_desc_q <= '0;
       first_page_q <= '0;
       error_seen_q <= '0;
+      popped_vc_q <= '0;
     end else begin
+      popped_vc_q <= pop_vc;
+      if (popped_error) begin
+        error_seen_q[popped_vc_q] <= 1'b1;
+      end
       for (int v = 0; v < NUM_VCS; v++) begin
         if (abandon_valid && (state_q[v] == VC_STORE) && (desc_q[v] == abandon_desc)) begin
           state_q[v] <= VC_DROP;

@@ -248,8 +248,10 @@ module phk_input_unit
 
   assign ecc_corrected = in_link.valid &&
       (payload_single || ctrl_corrected || (arrival_head && header_corrected));
+  // The payload of a poisoned flit keeps its bad check bits on every hop, so a double error
+  // in it was counted where it was first found and is not counted again here.
   assign ecc_uncorrected = in_link.valid &&
-      (payload_double || ctrl_failed || (arrival_head && header_failed));
+      ((payload_double && !ctrl_in.poison) || ctrl_failed || (arrival_head && header_failed));
   assign hdr_repaired = in_link.valid && (ctrl_repaired || (arrival_head && header_repaired));
 
   // side fields of the arriving flit, corrected
