@@ -259,6 +259,12 @@ written. The buffer word keeps no mark of an error counted at arrival, so a
 flit with one error on the link and another in the buffer is counted twice
 by the same router.
 
+A payload with a double error keeps its check bits, so every later router
+finds the error again. The arrival check therefore counts a payload double
+error only when the decoded control word of the flit has the poison bit
+clear. The gate adds one level to the arrival flags, which are registered
+before they are counted, and none to the allocation path.
+
 The arrival flags and the buffer read flags are registered before they are
 counted, so neither the link decode nor the crossbar path carries the sums.
 Up to 15 events of one counter can meet in one cycle while an increment
@@ -285,9 +291,18 @@ slot. Its control and header fields go to one of three front registers of its
 VC, or to the side RAM behind them when the front is full, and the side RAM
 keeps those fields as two coded copies. The decision stage and the writer see
 only the front registers. When the writer pops a flit it reads the payload, so
-the payload reaches the store a cycle after the pop, corrected on the way. A
-double error found there is left in the word, and the store read reports it
-again, so the packet leaves with its error flag.
+the payload reaches the store a cycle after the pop, corrected on the way.
+
+A payload double error is counted at the landing input or at the payload read
+only on a flit whose poison bit is clear, as in the routers. The payload read
+takes the poison bit from the front register of the popped flit. A payload
+with a double error goes to the store with check bits computed from the
+received data, the same sums the decoder forms, so the store read finds only
+errors that arose in the store. The double error flag selects them, which
+adds one multiplexer to the path from the payload RAM to the store. The
+writer adds a double error found at the payload read to the progress word of
+the flit, which is written in the same cycle, and to the error of the later
+flits of the packet, so the packet leaves with its error flag.
 
 Head decision
 ~~~~~~~~~~~~~

@@ -580,7 +580,7 @@ those of the destination port at the egress node.
      - corrected, no other effect
      - ``ECC_CORRECTED``
      - ``ECC_SINGLE``
-   * - double-bit error in a payload, in a router buffer or the store
+   * - double-bit error in a payload, in a router buffer, a landing buffer or the store
      - packet delivered error-marked
      - ``ECC_UNCORRECTED`` where found, then ``TX_PACKETS`` and ``TX_ERROR_PACKETS``
      - ``ECC_DOUBLE`` where found, then ``ERROR_DELIVERY``
@@ -615,7 +615,22 @@ and at most once per flit with the flit's own errors. An error in a payload
 held in a router buffer is found and corrected where the flit is next written
 (the next router's input or the egress landing buffer). Errors in the egress
 landing buffer or store are found when the egress reads the flit. The delivery
-of a poisoned packet is counted at the destination. Errors beyond these, such
+of a poisoned packet is counted at the destination.
+
+A double-bit payload error cannot be corrected. The check that finds it counts
+it and marks the packet, which is then delivered error-marked. In a router or
+at the landing buffer input the mark is the poison bit of the flit, and the
+payload travels on with the same bad bits. Every later check ignores a
+double-bit payload error in a flit whose poison bit is already set, whatever
+set it. When the egress reads a payload with a double-bit error from the
+landing buffer, it writes the payload into the store with check bits computed
+from its data, so the store read counts only errors that arose in the store.
+A single-bit payload error and any control or header copy error are counted
+in a poisoned flit as in any other. Note that a second double-bit payload
+error in a poisoned flit is not counted, because it cannot be told from the
+first.
+
+Errors beyond these, such
 as both copies of a field uncorrectable, are counted as ``ECC_UNCORRECTED`` and
 their outcome is not specified. The birth epoch and the age level are not
 protected, and an error in them changes only arbitration.
