@@ -630,10 +630,10 @@ in a poisoned flit as in any other. Note that a second double-bit payload
 error in a poisoned flit is not counted, because it cannot be told from the
 first.
 
-Errors beyond these, such
-as both copies of a field uncorrectable, are counted as ``ECC_UNCORRECTED`` and
-their outcome is not specified. The birth epoch and the age level are not
-protected, and an error in them changes only arbitration.
+Errors beyond these, such as both copies of a field uncorrectable, are counted
+as ``ECC_UNCORRECTED`` and their outcome is not specified. The birth epoch and
+the age level are not protected, and an error in them changes only
+arbitration.
 
 Stall and discard
 ~~~~~~~~~~~~~~~~~
