@@ -398,6 +398,20 @@ single-bit error must deliver the packet unchanged and count
 ``ERR_LOG1`` must count two reports for a double-bit error and one for a
 single-bit error. Every other packet is delivered unchanged.
 
+Two unit tests check that a double-bit payload error is counted once. The
+router test ``ecc_poisoned_payload`` drives flits on the west input that
+arrive poisoned with a double-bit payload error, poisoned with a single-bit
+payload error, or unpoisoned with a double-bit payload error. Only the last two
+are counted, as ``ECC_UNCORRECTED`` with ``ECC_DOUBLE`` and as
+``ECC_CORRECTED`` with ``ECC_SINGLE``, and every such flit leaves poisoned.
+The egress test ``ecc_double`` sends 40 packets, each with one double-bit
+payload error in a flit after the head, placed in turn on the link, on the link
+in a flit that arrives poisoned, in the landing payload RAM and in the store,
+and one packet carries a poisoned flit with a clean payload. Every packet is
+delivered error-marked and counted once in ``TX_ERROR_PACKETS``, and
+``ECC_UNCORRECTED`` and ``ECC_DOUBLE`` count one at the place where the error
+arose and none for a poisoned arrival.
+
 Discard runs within a flow
 --------------------------
 

@@ -109,7 +109,6 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The tile is 236,456 cells against its 200,000. The router and the admission unit (54,659 cells, per-destination tables in flops) account for the excess.
 - Hold is -25 ps before placement at the buffer macro address inputs of the router and at the landing payload RAM of the egress, left to placement.
 - No place and route has reached routing, and no gate-level simulation has been run.
-- `top/double_bit_head` fails in its last case. It had laid out the router buffer word with a 16-bit birth field and no age level, so it stopped at its own layout check; its offsets now follow the stored flit. The router now counts and logs header and control copy errors that arise in its own buffers (router `ecc_buffer_*`), and the header copy a, header copy b and control copy a cases pass with one `HDR_COPY` event each. In the head payload case the frame is delivered error-marked with the expected `ERR_LOG0`, but `ERR_LOG1` reads 7 where the test expects 2, which has not been traced.
 - `top/hotspot_class0` fails: with each other port sending one class at full rate to one port, every class stays queued for that port through the window and its sources are refused 87 to 96% of their beats, yet the port gives every class about a quarter of its flits. With `C0_RATE` 96 and weights 2, 8, 4 and 2 class 1 receives 0.242 against its 0.3125, and with the reset values class 0 receives 0.25 where it could take 0.4375. The class weights and the class 0 profile therefore do not decide the shares at a loaded egress port. Whether the router's local output or the egress draining its landing VCs sets the split has not been traced.
 - A head may follow a tail into the adaptive VC of the local link with one credit. Its review found no fault in the design and two gaps in the unit checks (review rows R4-1 and R4-2). Both are closed: the formal environment and the router bench send such heads.
 - Most formal tasks keep two-flit buffers. With four-flit buffers, which reach the side RAM path (review row R3-5), only the link and order checks run (`deep_links`, depth 11), and they still pass with the same-address fault of review row R3-4 planted in a copy, which only the router tests catch. Every proof is bounded (depths 10 to 13), none converged under induction, and `make formal` took about 52 minutes on the loaded machine, with `deep_cover` and `packets` within 4 minutes of the 2,400 s limit per task.
@@ -117,7 +116,8 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The flat Verilator lint of the whole 8x8 fabric (`make lint8`, over half an hour and about 9 GB) and its Yosys elaboration (`make elab8`, unfinished after 25 minutes) stay outside CI. `make lint` covers the 8x8 build as the tile at 8x8 sizes plus the fabric over the tile's wrapper.
 - `phk_fabric` has no line or branch counted as hit (0 of 6 lines), and `phk_egress` has its protocol-error and double-bit reports uncovered (10 of 12 lines). Both are inside the overall figures.
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit. A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog.
-- `top/ecc_egress` fails and is listed: a double-bit error written into the landing payload RAM is delivered error-marked, but `ECC_UNCORRECTED` counts 2 at the destination where the specification counts each flit once, because the landing read and the store read each count it. The store cases and the landing single-bit case pass. The test stops at this failure, so its `ERR_LOG1` check and its second round have not run. The egress descriptor and expected-number RAMs carry no ECC, as the flops before them had none.
+- The egress descriptor and expected-number RAMs carry no ECC, as the flops before them had none.
+- A second double-bit payload error in a flit that is already poisoned is not counted, because routers pass a poisoned payload on with its check bits unchanged and cannot tell a new error from the first (interface specification, Errors).
 - An open or ordered head that carries the wrong sequence number moves its flow's expected number past its own, and the protocol error is reported a cycle later. The specification does not define the expected number after such a head.
 - The cycle-level ordering model reads the egress expected number in the decision cycle, while the RTL reads it a cycle ahead from RAM with forwarding. The read ahead is covered by the egress tests only.
 - While a port stops draining, traffic between other ports that shares its escape VCs can be delayed for up to about the stall limit before discard starts.
