@@ -90,7 +90,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | adaptive 0.726 to 1.648 of the mean; dimension order beside it 0.803 to 1.512 | `make test8` (`top8/fairness8`, known failing) |
 | Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | adaptive 0.882 to 1.386; dimension order 0.882 to 1.197 | `make test8` (`top8/hotspot_far8`, known failing) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of cycles of bad frames | none lost or reordered; fall 0.0088 against a share of 0.0059 | `make test8` (`top8/malformed_load8`, known failing) |
-| Corner cases, 8x8 | as in the 4x4 build | truncated wormhole, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
+| Corner cases, 8x8 | as in the 4x4 build | truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 97.9% of lines and 96.7% of branches, all 57 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 98,080 cells (40 macros), 6,824 flops, +135 ps | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 67,524 cells (53 macros), 8,222 flops, +339 ps | `make synth BLOCK=egress` |
