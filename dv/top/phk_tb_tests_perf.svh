@@ -20,6 +20,9 @@
   int unsigned perf_next_flits[MAX_NODES];
   fault_e perf_next_fault[MAX_NODES];
   phk_tb_frame perf_frames[$];
+  bit perf_fixed_payload = 0;
+  int unsigned perf_payload_seed;
+  int unsigned perf_redirect_permille;
 
   function automatic int unsigned perf_draw(int unsigned node, int unsigned range);
     longint unsigned x;
@@ -89,6 +92,7 @@
         while (perf_credit[p] >= real'(perf_next_flits[p]) && env.drivers[p].pending.size() < PERF_DEPTH) begin
           frame = env.generators[p].make_directed(p, perf_next_dest[p], perf_next_class[p], perf_next_flits[p],
                                                   KEEP_W, perf_next_fault[p]);
+          if (perf_fixed_payload) perf_fill(frame);
           env.send(frame);
           perf_frames.push_back(frame);
           perf_credit[p] -= real'(perf_next_flits[p]);
@@ -352,71 +356,179 @@
 
   // one frame in a hundred malformed, against the same offered frames all good
 
+  // Payload is hashed from the seed, source and frame id. The bad frames draw from $urandom
+  // while they are built, so payload drawn there would differ for every later good frame.
+  function automatic logic [63:0] perf_mix(logic [63:0] value);
+    value ^= value >> 30;
+    value *= 64'hBF58_476D_1CE4_E5B9;
+    value ^= value >> 27;
+    value *= 64'h94D0_49BB_1331_11EB;
+    value ^= value >> 31;
+    return value;
+  endfunction
+
+  function automatic void perf_fill(phk_tb_frame frame);
+    logic [63:0] base;
+    base = perf_mix((64'(perf_payload_seed) << 40) ^ (64'(frame.src) << 32) ^ 64'(frame.id));
+    foreach (frame.data[b])
+      for (int w = 0; w < DATA_W / 64; w++)
+        frame.data[b][64*w+:64] = perf_mix(base ^ 64'(b * (DATA_W / 64) + w + 1));
+    frame.data[0][31:0] = frame.id;
+
+    // good frames sent elsewhere at the rate of the bad ones, to show the noise of the method
+    if (perf_mix(base ^ 64'hFFFF_FFFF) % 1000 < perf_redirect_permille) begin
+      frame.dest = perf_mix(base ^ 64'hFFFF_FFFE) % (NODES - 1);
+      if (frame.dest >= frame.src) frame.dest++;
+      frame.tuser.dest = frame.dest;
+    end
+  endfunction
+
+  // Every run starts from a fabric reset, so that no reservation, sequence number or store
+  // content left by the run before changes the one measured. Later beats repeat the head's
+  // TUSER, because junk drawn there from $urandom would differ between the runs.
+  task automatic malformed_restart();
+    env.request_reset(8);
+    do @(posedge clk); while (!env.in_reset);
+    wait_reset_done();
+    perf_setup();
+    for (int p = 0; p < env.nodes; p++) begin
+      env.generators[p].next_id = 1;
+      env.drivers[p].junk_user = 0;
+    end
+  endtask
+
+  // Port cycles inside the window that each frame held, from the cycle its first beat was
+  // presented to its last beat. Cycles a head waits for TREADY belong to the frame that waits.
+  function automatic void malformed_occupancy(longint first, longint last, output longint bad_frames,
+                                              output longint bad_cycles, output longint all_cycles,
+                                              output longint bad_beats, output longint all_beats);
+    phk_tb_frame frame;
+    longint from;
+    longint to;
+    bad_frames = 0;
+    bad_cycles = 0;
+    all_cycles = 0;
+    bad_beats = 0;
+    all_beats = 0;
+    foreach (perf_frames[i]) begin
+      frame = perf_frames[i];
+      if (frame.t_present < 0 || frame.t_present > last) continue;
+      if (frame.t_last_in >= 0 && frame.t_last_in < first) continue;
+      from = frame.t_present < first ? first : frame.t_present;
+      to = frame.t_last_in < 0 || frame.t_last_in > last ? last : frame.t_last_in;
+      all_cycles += to - from + 1;
+      if (frame.t_present >= first) all_beats += frame.beats;
+      if (frame.fault == FAULT_NONE) continue;
+      bad_cycles += to - from + 1;
+      if (frame.t_present >= first) begin
+        bad_frames++;
+        bad_beats += frame.beats;
+      end
+    end
+  endfunction
+
+  // counter totals over the nodes, for what the bad frames changed at the ports
+  task automatic malformed_tally(string label);
+    counter_e indices[$];
+    logic [31:0] value;
+    longint total;
+    string line;
+    indices = '{CNT_RX_ERROR_TAILS, CNT_TX_ERROR_PACKETS, CNT_TX_DISCARDS, CNT_ADMIT_WAITS, CNT_RESERVED_SENT,
+                CNT_ORDERED_SENT, CNT_OPEN_SENT};
+    line = $sformatf("%s counters:", label);
+    foreach (indices[i]) begin
+      total = 0;
+      for (int n = 0; n < env.nodes; n++) begin
+        read_counter(n, indices[i], value);
+        total += value;
+      end
+      line = {line, $sformatf(" %s %0d", indices[i].name(), total)};
+    end
+    $display("%s", line);
+  endtask
+
   task automatic test_malformed_load();
     int unsigned seed;
     int unsigned warmup;
     int unsigned window;
     int unsigned permille;
+    int unsigned redirect;
     int unsigned load_pct;
-    longint flits[MAX_NODES];
+    string names[2];
+    longint flits[2][MAX_NODES];
     longint good[2];
     longint bad_frames;
     longint bad_cycles;
     longint all_cycles;
     longint bad_beats;
     longint all_beats;
-    longint start;
+    longint first;
+    longint differ;
     real accepted;
+    real rate[2];
     real fall;
     real share;
-    phk_tb_frame frame;
 
     perf_plusargs(1500, 8000, seed, warmup, window);
     if (!$value$plusargs("permille=%d", permille)) permille = 10;
     if (!$value$plusargs("load_pct=%d", load_pct)) load_pct = 100;
-    perf_setup();
+    if (!$value$plusargs("redirect_permille=%d", redirect)) redirect = 0;
+    names = '{"all good", permille > 0 ? "malformed" : redirect > 0 ? "redirected" : "all good again"};
+    perf_payload_seed = seed;
+    perf_fixed_payload = 1;
     for (int run = 0; run < 2; run++) begin
+      malformed_restart();
+
+      // The faults of the bad frames are drawn from $urandom, so it is reseeded to keep them
+      // apart from whatever the bench drew before the run.
+      void'($urandom(seed));
       perf_fault_permille = run == 0 ? 0 : permille;
+      perf_redirect_permille = run == 0 ? 0 : redirect;
       perf_start(real'(load_pct) / 100.0, seed);
       wait_cycles(warmup);
       good[run] = -env.scoreboard.good_flits_delivered;
-      start = env.now;
-      perf_frames.delete();
-      perf_window(0, window, flits, accepted);
+      first = env.now + 1;
+      perf_window(0, window, flits[run], accepted);
       good[run] += env.scoreboard.good_flits_delivered;
-
-      // ingress occupancy of the frames that started in the window
-      bad_frames = 0;
-      bad_cycles = 0;
-      all_cycles = 0;
-      bad_beats = 0;
-      all_beats = 0;
-      foreach (perf_frames[i]) begin
-        frame = perf_frames[i];
-        if (frame.t_first_in <= start || frame.t_first_in > start + window || frame.t_last_in < 0) continue;
-        all_cycles += frame.t_last_in - frame.t_first_in + 1;
-        all_beats += frame.beats;
-        if (frame.fault != FAULT_NONE) begin
-          bad_frames++;
-          bad_cycles += frame.t_last_in - frame.t_first_in + 1;
-          bad_beats += frame.beats;
-        end
-      end
-      perf_stop();
-      $display("%s: %0d good flits delivered in %0d cycles, %.4f flit per cycle per node", run == 0 ? "all good" :
-               "malformed", good[run], window, real'(good[run]) / real'(NODES) / real'(window));
+      rate[run] = real'(good[run]) / real'(NODES) / real'(window);
       if (run == 1)
-        $display("malformed: %0d bad frames, %0d of %0d ingress frame cycles (%.4f), %0d of %0d beats (%.4f)",
-                 bad_frames, bad_cycles, all_cycles, real'(bad_cycles) / real'(all_cycles), bad_beats, all_beats,
-                 real'(bad_beats) / real'(all_beats));
+        malformed_occupancy(first, first + window - 1, bad_frames, bad_cycles, all_cycles, bad_beats, all_beats);
+      perf_stop();
+      $display("%s: %0d good flits delivered in %0d cycles, %.4f flit per cycle per node", names[run], good[run],
+               window, rate[run]);
+      report_traffic(names[run]);
+      check_counters();
+      check_kinds();
+      malformed_tally(names[run]);
     end
+    perf_fixed_payload = 0;
+    perf_redirect_permille = 0;
+
+    // both in the same unit, a fraction of the all-good run
+    differ = 0;
+    for (int s = 0; s < env.nodes; s++) if (flits[0][s] != flits[1][s]) differ++;
     share = real'(bad_cycles) / real'(all_cycles);
     fall = 1.0 - real'(good[1]) / real'(good[0]);
-    $display("good-packet throughput falls by %.4f, bad frames occupied %.4f of the ingress frame cycles", fall,
-             share);
-    report_traffic("malformed_load");
-    check_counters();
-    check_kinds();
+    $display("%s: %0d bad frames, %0d of %0d port cycles held by frames in the window (%.4f), %0d of %0d beats (%.4f)",
+             names[1], bad_frames, bad_cycles, all_cycles, share, bad_beats, all_beats,
+             real'(bad_beats) / real'(all_beats));
+    $display("good-packet throughput %.4f all good, %.4f %s, falls by %.4f flit per cycle per node (%.4f of the all-good rate)",
+             rate[0], rate[1], names[1], rate[0] - rate[1], fall);
+    $display("bad frames held %.4f of the ingress frame cycles, %.4f flit per cycle per node of the all-good rate",
+             share, share * rate[0]);
+    $display("%0d of %0d sources delivered a different number of flits in the two windows", differ, env.nodes);
+
+    // a redirected run only shows the spread of the method
+    if (permille == 0 && redirect > 0) return;
+
+    // Both runs present the same frames on the same cycles after a reset, so with no bad frame
+    // any difference is state that the reset left behind.
+    if (permille == 0) begin
+      if (good[0] != good[1] || differ != 0)
+        tb_fail($sformatf("with no malformed frame the runs delivered %0d and %0d good flits, %0d sources differ",
+                          good[0], good[1], differ));
+      return;
+    end
     if (bad_frames == 0) tb_fail("no malformed frame started in the window");
     if (fall > share)
       tb_fail($sformatf("good-packet throughput fell by %.4f, more than the %.4f share of the bad frames", fall,
