@@ -515,11 +515,17 @@ the window.
    * - ``malformed_load8``
      - Class 1, uniform, offered load 1.0, first with every frame good and
        then with 10 frames in 1,000 malformed (plusarg ``permille``), the
-       fault drawn from the generator's list. Both runs offer the same
-       headers. 1,500-cycle warm-up and 8,000-cycle window each.
-     - scoreboard, counters and status bits pass, and good-packet throughput
-       falls by no more than the share of ingress frame cycles (first beat
-       to last, gaps and stalls included) that the bad frames took
+       fault drawn from the generator's list. Each run starts from a fabric
+       reset and offers the same headers, lengths and payload on the same
+       cycles after it. 1,500-cycle warm-up and 8,000-cycle window each.
+     - scoreboard, counters and status bits pass after each run, and
+       good-packet throughput falls, as a fraction of the all-good run, by no
+       more than the share of port cycles in the window that bad frames held,
+       from the first presentation of the head to the last beat
+   * - ``malformed_load8_method``
+     - As ``malformed_load8`` with ``+permille=0``, also run in the 4x4 build
+       as ``malformed_load_method``.
+     - both windows deliver exactly the same good flits from every source
    * - ``latency8``
      - One frame at a time from nodes 0, 63, 7 and one random node to every
        node, covering 0 to 14 hops.
@@ -534,7 +540,7 @@ the arguments of its line, up to four at a time on the shared machine. The
 tests without fault injection ran on the first library build, before the
 wrapper passed inputs once per edge and renamed the scopes. ``latency8`` and
 ``fairness8`` printed the same output on the final build, where ``smoke8``,
-``fault_path8`` and ``double_bit_head8`` were also run. Cycles are simulated
+``fault_path8`` and ``double_bit_head8`` were also run. ``double_bit_head8`` was run again after the payload counting change, and the malformed-load tests after the reset between runs was added. Cycles are simulated
 clock cycles, and wall times depend on the load of the machine.
 
 .. list-table::
@@ -581,16 +587,25 @@ clock cycles, and wall times depend on the load of the machine.
      - adaptive 0.882 to 1.386 of the mean, dimension order 0.882 to 1.197,
        port 0 at 1.000 flit per cycle in both
    * - ``malformed_load8``
-     - fail
-     - 27,500
-     - 505 s
-     - good-packet throughput 0.3538 all good, 0.3507 with 92 bad frames. It
-       falls by 0.0088 against the 0.0059 of ingress frame cycles (0.0076 of
-       beats) that the bad frames took. Scoreboard, counters and status bits
-       pass. With seed 7 it falls by 0.0065 against 0.0055, and with a
-       24,000-cycle window by 0.0116 against 0.0059. With no malformed frame
-       (``+permille=0``) the second run still delivers 0.0052 fewer good
-       flits than the first, so part of the fall comes from running second.
+     - pass
+     - 41,000
+     - 820 s
+     - good-packet throughput 0.3538 all good and 0.3525 malformed, a fall of
+       0.0035 of the all-good rate against the 0.0055 share of port cycles
+       the bad frames held (0.0077 of beats). Seeds 7, 8 and 9 fall by
+       0.0027, -0.0138 and 0.0029 against 0.0061 to 0.0069, and a
+       24,000-cycle window with seed 6 by 0.0056 against 0.0062. Sending 1%
+       of good frames to another destination instead
+       (``+permille=0 +redirect_permille=10``) moves good throughput by
+       -0.0033 to 0.0145, so one pair of runs does not resolve the target.
+   * - ``malformed_load8_method``
+     - pass
+     - 41,000
+     - 900 s
+     - both runs deliver 181,124 good flits, no source differs, and every
+       counter total is the same. A copy of the test without the reset
+       between the runs fails it (75,244 against 75,539 flits in the 4x4
+       build, all 16 sources differ).
    * - ``truncated_wormhole8``
      - pass
      - 48,200
@@ -603,11 +618,12 @@ clock cycles, and wall times depend on the load of the machine.
      - class 1 receives 0.2745 of port 10 against 0.3125 with ``C0_RATE`` 96
        and weights 2, 8, 4 and 2, as in the 4x4 build
    * - ``double_bit_head8``
-     - fail
-     - 0
-     - 0 s
-     - stops at its own layout check (flit field offsets do not add up to
-       the flit width) before any fault is armed
+     - pass
+     -
+     - 130 s
+     - the four cases of the 4x4 build, each with one error report for the
+       fault and, for the head payload, one ``ECC_DOUBLE`` and one
+       ``ERROR_DELIVERY`` report
    * - ``store_full_escape8``
      - pass
      - 14,200

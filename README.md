@@ -89,7 +89,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | 0.342, 0.346 and 0.344 at offered 0.4, 0.5 and 1.0; the four-class mix 0.378, 0.406 and 0.394 | `make test8` (`top8/throughput8`, known failing) |
 | Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | adaptive 0.726 to 1.648 of the mean; dimension order beside it 0.803 to 1.512 | `make test8` (`top8/fairness8`, known failing) |
 | Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | adaptive 0.882 to 1.386; dimension order 0.882 to 1.197 | `make test8` (`top8/hotspot_far8`, known failing) |
-| 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of cycles of bad frames | none lost or reordered; fall 0.0088 against a share of 0.0059 | `make test8` (`top8/malformed_load8`, known failing) |
+| 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of cycles of bad frames | none lost or reordered; fall 0.0035 of the all-good rate against a share of 0.0055 (seed 6), within the spread of the method; runs without bad frames match exactly | `make test8` (`top8/malformed_load8`) |
 | Corner cases, 8x8 | as in the 4x4 build | truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 97.9% of lines and 96.7% of branches, all 57 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 98,080 cells (40 macros), 6,824 flops, +135 ps | `make synth BLOCK=router` |
@@ -124,6 +124,6 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
 - A release that arrives in the same cycle as, or one cycle after, a reserved head to the same destination is accepted is either not reported or frees the new reservation. The specification leaves this outcome open, and the illegal acknowledgement test avoids that window.
-- `top8/malformed_load8` fails: with 1% malformed frames no good packet is lost or reordered, but good-packet throughput falls by 0.0088 flit per cycle per node against the 0.0059 share of cycles the bad frames took. The test compares two runs in a row, and with no bad frames at all the second run still delivers 0.0052 less over 8,000 cycles (0.0019 over 24,000), so part of the fall is the method. With a 24,000-cycle window the fall is 0.0116 against 0.0059, so the miss remains. A reset between the two runs would remove the bias and has not been built.
+- The malformed-load measurement cannot resolve its target. `top8/malformed_load8` passes: with each run started from a fabric reset, good-packet throughput falls by 0.0035 of the all-good rate against the 0.0055 share of port cycles that the bad frames held (seed 6), and seeds 7 to 9 give 0.0027, -0.0138 and 0.0029 against 0.0061 to 0.0069. Sending 1% of good frames to another destination instead (`+permille=0 +redirect_permille=10`) changes good throughput by -0.0033 to 0.0145 in the same window, so one pair of runs cannot show that the fall stays below the share. Summing fall and share over several seed pairs would, at several hours of simulation per test.
 - The 8x8 bench runs the tile as a compiled library, so it has no coverage, and a test that reads a register inside a tile (`reset_config`) cannot run there.
 - The router and tile synthesis figures predate the checks of both copies of the control word and header when a flit is read from a router buffer, and the ECC counter backlogs. `make synth BLOCK=router` has not been re-run on the changed router.
