@@ -266,7 +266,9 @@ The last column names the test or run that covers each row, and says where it ha
        and ``escape_stream_deep``, both passing. With three side registers
        the read meets the write only for an iteration 2 grant of a VC with
        three unsent flits and an arrival, because an iteration 1 grant reads
-       a cycle later
+       a cycle later. Formal does not catch it within depth 11. A copy of the
+       input unit with the fault passes ``deep_links`` and ``deep_packets``
+       (``dv/formal/side_fault.sh``)
    * - R3-5
      - The formal bench uses two-flit buffers, where a flit never has two
        unsent flits ahead of it. Every flit then goes into the registers, and
@@ -278,12 +280,14 @@ The last column names the test or run that covers each row, and says where it ha
        arrive with three unsent flits ahead. The verification plan still
        gives two-flit buffers and must be changed to match.
      - ``deep_links`` (the ``links`` and ``order`` groups with four-flit
-       buffers, depth 11) and ``deep_cover`` (``make formal``), passing. The
-       side RAM read is reached at step 7 and its flit leaves at step 10.
-       ``deep_links`` passes with the R3-4 fault in a copy of the input unit,
-       and ``packets`` and ``framing`` have not been run with four-flit
-       buffers, so that fault is caught only by the router tests of R3-1 to
-       R3-4 and the input unit checker. The other tasks keep two-flit buffers
+       buffers, depth 11) and ``deep_cover`` (``make formal``), and
+       ``deep_packets`` (the ``framing``, ``packets`` and ``routes`` groups
+       with four-flit buffers on the local and west inputs, depth 11, run on
+       its own), passing. The side RAM read is reached at step 7 and its flit
+       leaves at step 10. Both bounded
+       tasks pass with the R3-4 fault in a copy of the input unit, so that
+       fault is caught only by the router tests of R3-1 to R3-4 and the input
+       unit checker. The other tasks keep two-flit buffers
    * - R3-6
      - A single-bit error is injected into one route copy in the side RAM
        word of a buffered head. The interface specification gave no count or

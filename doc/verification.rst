@@ -882,17 +882,18 @@ Formal proofs
 The formal bench checks, on a router with one class, two VCs and two-flit
 buffers, that no flit is lost, duplicated or interleaved within a VC, that
 credits and routes are legal, and that the router makes progress while its
-neighbours drain it. Two tasks repeat the credit and order checks with
-four-flit buffers, which reach the side RAM of the input unit. The local
-sender follows the local link rule and can send a head into VC 0 with one
-credit, right behind a tail, while the neighbour senders keep that VC atomic.
-The environment, properties and assumptions are given in Router formal
-proof, the notes kept with the proof under ``dv/formal``. Every property is
-written as one expression for SymbiYosys and again as concurrent SVA that runs
-in Verilator on the same environment with random legal stimulus
-(``formal_sva`` bench). ``make formal`` runs the SymbiYosys tasks and ends with
-``N passed, N failed``. Each line of its summary gives the task, its mode, its
-depth and its result.
+neighbours drain it. Three tasks use four-flit buffers, which reach the side
+RAM of the input unit. One repeats the credit and order checks on every input,
+one the packet, framing and route checks with only the local and west inputs
+sending, and one covers the side RAM paths. The local sender follows the local
+link rule and can send a head into VC 0 with one credit, right behind a tail,
+while the neighbour senders keep that VC atomic. The environment, properties
+and assumptions are given in Router formal proof, the notes kept with the
+proof under ``dv/formal``. Every property is written as one expression for
+SymbiYosys and again as concurrent SVA that runs in Verilator on the same
+environment with random legal stimulus (``formal_sva`` bench). ``make formal``
+runs the SymbiYosys tasks and ends with ``N passed, N failed``. Each line of
+its summary gives the task, its mode, its depth and its result.
 
 All proof tasks are bounded model checks. Unbounded proof with ``abc pdr``
 was tried on the ``links`` group for 20 minutes and on the ``routes`` group
@@ -941,6 +942,11 @@ so no property of this router is proved for all depths.
      - the ``links`` and ``order`` groups with four-flit buffers
      - 11
      - bounded
+   * - ``deep_packets``
+     - the ``framing``, ``packets`` and ``routes`` groups with four-flit
+       buffers, local and west inputs only
+     - 11
+     - bounded
    * - ``deep_cover``
      - side RAM read, its same-address case and the fourth flit of a VC
        leaving, with four-flit buffers
@@ -952,11 +958,14 @@ reach the progress bound within depth 12, so the proof covers drains that
 start with up to three cycles of traffic in the router, and simulation covers
 the rest.
 
-With four-flit buffers the first side RAM read comes at step 7 and the flit
-it serves leaves at step 10. ``deep_links`` does not catch the same-address
-fault of review row R3-4, because that fault shows as a wrong head or tail,
-and the ``framing`` and ``packets`` groups have not been run with four-flit
-buffers.
+With four-flit buffers the first side RAM read comes at step 7 and the flit it
+serves leaves at step 10. No task catches the same-address fault of review row
+R3-4 within depth 11. A copy of the input unit with the fault passes
+``deep_links`` and ``deep_packets``, so if the link checks see it at all, they
+need depth 12 or more, and a step beyond 11 of ``deep_packets`` takes longer
+than the limit. The fault is caught by the router tests.
+``dv/formal/side_fault.sh`` makes the fault copy under ``build`` and runs one
+task on it, and it passes only if the task fails.
 
 Mutation testing
 ~~~~~~~~~~~~~~~~
