@@ -284,10 +284,10 @@ The last column names the test or run that covers each row, and says where it ha
        ``deep_packets`` (the ``framing``, ``packets`` and ``routes`` groups
        with four-flit buffers on the local and west inputs, depth 11, run on
        its own), passing. The side RAM read is reached at step 7 and its flit
-       leaves at step 10. Both bounded
-       tasks pass with the R3-4 fault in a copy of the input unit, so that
-       fault is caught only by the router tests of R3-1 to R3-4 and the input
-       unit checker. The other tasks keep two-flit buffers
+       leaves at step 10. Both bounded tasks pass with the R3-4 fault in a
+       copy of the input unit, so that fault is caught only by the router
+       tests of R3-1 to R3-4 and the input unit checker. The other tasks keep
+       two-flit buffers
    * - R3-6
      - A single-bit error is injected into one route copy in the side RAM
        word of a buffered head. The interface specification gave no count or
