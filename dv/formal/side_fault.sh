@@ -26,5 +26,10 @@ started=$(date +%s)
 seconds=$(($(date +%s) - started))
 status=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$out/router_$task.log" | tail -n 1)
 grep -h 'Assert failed\|failed assertion\|BMC failed\|Writing trace' "$out/router_$task.log" | head -n 5
-echo "fault $task ${status:-ERROR} ${seconds}s"
-[ "$status" = FAIL ]
+echo "fault copy $task ${status:-ERROR} ${seconds}s"
+if [ "$status" = FAIL ]; then
+  echo "fault caught"
+  exit 0
+fi
+echo "fault escaped"
+exit 1
