@@ -266,9 +266,10 @@ The last column names the test or run that covers each row, and says where it ha
        and ``escape_stream_deep``, both passing. With three side registers
        the read meets the write only for an iteration 2 grant of a VC with
        three unsent flits and an arrival, because an iteration 1 grant reads
-       a cycle later. Formal does not catch it within depth 11. A copy of the
-       input unit with the fault passes ``deep_links`` and ``deep_packets``
-       (``dv/formal/side_fault.sh``)
+       a cycle later. Formal does not catch it, because the flit served by a
+       same-address read leaves at step 11 at the earliest, beyond depth 11.
+       A copy of the input unit with the fault passes ``deep_links`` and
+       ``deep_packets`` (``dv/formal/side_fault.sh``)
    * - R3-5
      - The formal bench uses two-flit buffers, where a flit never has two
        unsent flits ahead of it. Every flit then goes into the registers, and
