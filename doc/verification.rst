@@ -962,8 +962,8 @@ With four-flit buffers the first side RAM read comes at step 7 and the flit it
 serves leaves at step 10. No task catches the same-address fault of review row
 R3-4. The flit served by a same-address read leaves at step 11 at the
 earliest, so the link checks need depth 12 to see the fault, and step 11 of
-``deep_packets`` would take longer than the limit. A copy of the input unit with
-the fault passes ``deep_links`` and ``deep_packets`` at depth 11, and the
+``deep_packets`` would take longer than the limit. A copy of the input unit
+with the fault passes ``deep_links`` and ``deep_packets`` at depth 11, and the
 fault is caught by the router tests. ``dv/formal/side_fault.sh`` makes the
 fault copy under ``build`` and runs one task on it, and it passes only if the
 task fails.
