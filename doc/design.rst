@@ -296,9 +296,11 @@ All heads pass one decision stage, one per cycle, which reads the expected
 number per source and class and the reserved slot table, with the previous
 decision forwarded. A reserved head is written into its source's slot. An
 in-order head is admitted when the in-order region has pages for its declared
-length and one of the 64 in-order descriptors is free. Waiting in-order heads
-are admitted oldest first by arrival, and pages freed while the oldest does
-not fit are kept for it. An admitted in-order head, or a slot holding the
+length and one of the 64 in-order descriptors is free. Among the waiting
+in-order heads the class tiers below choose a class, and within the class the
+head that reached the front of its landing VC first is taken. The chosen head
+is held until it is admitted, and pages freed while it does not fit are kept
+for it. An admitted in-order head, or a slot holding the
 expected number, is appended to the ready FIFO, the expected number advances,
 and a sequenced acknowledgement is queued. The slot of the flow is checked
 after every append, every retirement and every slot write. A dropped reserved
@@ -338,6 +340,62 @@ decision cycle, so the read a cycle ahead is checked by the egress tests
 (``reserved_after_append`` sweeps the reserved decision across the cycles
 after its predecessor's append) and not by the model.
 
+Class tiers
+~~~~~~~~~~~
+
+At a loaded port the store and the landing VCs set the pace, not the router.
+The in-order region fills with admitted packets, the heads that do not fit
+wait at the front of their landing VCs, and the router's local output can only
+send on the VCs that the egress drains. The class of each admitted packet
+therefore decides the port's flit slots, because packets leave the ready FIFO
+in admission order. The egress applies the tiers of the interface
+specification when it chooses a waiting in-order head, counting whole packets
+by their declared length.
+
+The class 0 bucket gains ``C0_RATE / 256`` flit for every flit sent on the
+port, up to ``C0_BURST`` flits, and starts full after reset. A class 0 head is
+in profile when the bucket holds its declared length, or when the bucket is
+full and the packet is longer than the burst. An in-profile head is chosen
+first and its length is taken from the bucket, which may go negative.
+
+Otherwise each class has a quota in flits. The requesting classes with a
+positive quota are served in round-robin order from a pointer, and the pointer
+stays on a class until its quota is spent. The declared length of the chosen
+head is taken from the quota of its class, so a long packet leaves a debt.
+When no requesting class has a positive quota, every quota gains its class
+weight, up to the weight. A class of weight 0 therefore never gains quota and
+is chosen only when no class of nonzero weight requests, by the same pointer.
+
+A class requests when one of its two landing VCs holds a waiting in-order
+head. While at least 16 pages of the in-order region are in use, a class also
+requests while either of its landing VCs is writing a packet or holds flits,
+and a chosen class without a waiting head is held until its next head lands
+or its landing VCs run empty. Most landing VCs of a loaded port are busy with
+admitted packets, so the favoured class would otherwise seldom have a head
+waiting at the moment of the decision, and the store holds enough work for the
+port meanwhile. A class 0 head in profile is taken during such a wait. In the
+same state a refill that
+leaves every requesting class without quota uses the decision cycle without
+choosing, which keeps the shares exact when packets are longer than the
+weights. Below 16 pages a refill always chooses, so an idle port never waits
+for quota.
+
+Each decision is charged to the bucket or the quota in the next cycle, which
+keeps the adders off the decision path. The bucket is not used in the cycle
+after a class 0 charge. A quota can be overdrawn by one packet in that cycle,
+and the debt is carried into the next round. Reserved heads and heads taken
+straight off the link are charged to the quota of their class. Heads retired
+in discard are not charged.
+
+==================  ===========================================================
+State               Content
+==================  ===========================================================
+bucket              22-bit signed, 1/256 flit
+quota               12 bits signed per class, flits, never below -1024
+pointer             class the weighted round robin serves next
+hold                chosen class and whether it was chosen in profile
+==================  ===========================================================
+
 Store
 ~~~~~
 
@@ -373,7 +431,7 @@ Discard
 ~~~~~~~
 
 A stall counter counts cycles with TVALID high and TREADY low, and a second
-counts the cycles the oldest in-order head has waited for region space. When
+counts the cycles the chosen in-order head has waited for region space. When
 either reaches ``stall_limit`` the port enters discard. The interrupted
 packet is retired at once, the store contents are released, and heads are
 then retired from the landing buffers at line rate without store space, each

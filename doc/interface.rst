@@ -263,6 +263,20 @@ port's flit slots, where ``w_k`` are the class weights. With the reset values th
 0.1875 flit per cycle for each of classes 1 to 3, and class 0 receives the
 rest.
 
+The egress port applies the same tiers to whole packets when it admits the
+heads waiting in its landing buffers into the store, because at a loaded port
+the store decides the order in which flits leave. There the bucket gains
+``C0_RATE / 256`` flit for every flit sent on the port, a class 0 packet is in
+profile when the bucket holds its declared length or is full, and the
+weighted round robin counts declared lengths. Within a class the head that
+landed first is taken. Over a window in which a port sends ``T`` flits and
+every class has packets waiting for it, class ``c > 0`` receives at least
+``(1 - C0_RATE/256) * w_c / W * T - W - 2 * L`` flits, where ``W`` is the sum
+of the weights and ``L`` is the longest packet in flits. Class 0 receives at
+most ``C0_RATE / 256 * T + C0_BURST + L`` flits in the first tier and
+``w_0 / W`` of the rest. It can receive less, because its packets are taken in
+the first tier only when a class 0 head is waiting at the port.
+
 End-to-end ordering
 -------------------
 

@@ -120,6 +120,7 @@ module tb_egress_bench
   int unsigned ecc_reports[8];
   int unsigned seed;
   string test;
+  longint class_beats[NUM_CLASSES];
 
   // only the bench of the requested mesh size runs its clock
   initial begin
@@ -147,6 +148,7 @@ module tb_egress_bench
       user = axis.tuser;
       if (!axis.tlast && user.error) model.fail("error flag without tlast");
       if (frame_beats.size() == 0) frame_first = cycle - 1;
+      class_beats[user.cls]++;
       frame_beats.push_back(axis.tdata);
       frame_bytes.push_back(bytes);
       if (axis.tlast) begin
@@ -820,6 +822,111 @@ module tb_egress_bench
     end
   endtask
 
+  // packets of the class not yet on the link, at the sources or in the network
+  function automatic int unsigned queued_packets(int unsigned cls);
+    int unsigned count = 0;
+    for (int s = 0; s < NODES; s++) begin
+      if (s % NUM_CLASSES == cls) count += source_queue[s].size();
+    end
+    foreach (network[i]) if (network[i].cls == cls) count++;
+    for (int v = 2 * cls; v < 2 * cls + 2; v++) count += vc_queue[v].size();
+    return count;
+  endfunction
+
+  // Every other source sends one class at full rate, so every class stays queued for the port
+  // through the window, and the flits of each class are counted at the output.
+  task automatic test_class_shares();
+    int unsigned weights[NUM_CLASSES];
+    int unsigned rate;
+    int unsigned burst;
+    int unsigned classes = NUM_CLASSES;
+    int unsigned warmup = 3000;
+    int unsigned window = 10000;
+    int unsigned max_len = 39;
+    int unsigned per_source;
+    int unsigned weight_sum;
+    longint base[NUM_CLASSES];
+    longint flits[NUM_CLASSES];
+    int unsigned least_queued[NUM_CLASSES];
+    longint total;
+    real remainder;
+    real floor_share;
+    real class0_limit;
+    real class0_floor;
+    bit check_class0_floor;
+    foreach (weights[c]) weights[c] = cfg.class_weight[c];
+    rate = cfg.c0_rate;
+    burst = cfg.c0_burst;
+    void'($value$plusargs("classes=%d", classes));
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("maxlen=%d", max_len));
+    check_class0_floor = $test$plusargs("class0_floor");
+    ready_percent = 100;
+    max_delay = 8;
+
+    // enough flits per source to outlast the window at the full port rate
+    per_source = 2 * (warmup + window) / (max_len / 2 + 1) * classes / (NODES - 1) + 20;
+    for (int n = 0; n < per_source; n++) begin
+      for (int s = 0; s < NODES; s++) begin
+        if (s == NODE_ID || s % NUM_CLASSES >= classes) continue;
+        void'(make(s, s % NUM_CLASSES, $urandom_range(max_len, 1)));
+      end
+    end
+
+    wait_cycles(warmup);
+    foreach (base[c]) base[c] = class_beats[c];
+    foreach (least_queued[c]) least_queued[c] = queued_packets(c);
+    repeat (window) begin
+      @(posedge clk);
+      for (int c = 0; c < classes; c++) begin
+        int unsigned queued = queued_packets(c);
+        if (queued < least_queued[c]) least_queued[c] = queued;
+      end
+    end
+    total = 0;
+    foreach (flits[c]) begin
+      flits[c] = class_beats[c] - base[c];
+      total += flits[c];
+    end
+    for (int c = 0; c < classes; c++) begin
+      if (least_queued[c] == 0) model.fail($sformatf("class %0d ran out of packets in the window", c));
+    end
+
+    weight_sum = 0;
+    for (int c = 0; c < classes; c++) weight_sum += weights[c];
+    remainder = 1.0 - real'(rate) / 256.0;
+    $display("C0_RATE %0d C0_BURST %0d weights %0d %0d %0d %0d, %0d flits in %0d cycles", rate, burst,
+             weights[0], weights[1], weights[2], weights[3], total, window);
+    if (real'(total) < 0.95 * window)
+      model.fail($sformatf("port carried %0d flits in %0d cycles", total, window));
+    for (int c = 0; c < classes; c++) begin
+      if (weight_sum == 0) floor_share = 0.0;
+      else floor_share = remainder * weights[c] / weight_sum;
+      if (c == 0) floor_share += real'(rate) / 256.0;
+      $display("class %0d: %0d flits, share %.4f, expected %.4f, at least %0d packets queued", c, flits[c],
+               real'(flits[c]) / total, floor_share, least_queued[c]);
+      // one weighted round of allowance per class, plus the longest packet at the window edges
+      if (c > 0 && real'(flits[c] + weight_sum + 2 * max_len) < floor_share * total)
+        model.fail($sformatf("class %0d received %0d of %0d flits, below its share %.4f", c, flits[c], total,
+                             floor_share));
+      if (weights[c] == 0 && flits[c] > 2 * max_len)
+        model.fail($sformatf("class %0d of weight 0 received %0d flits while every class had traffic",
+                             c, flits[c]));
+    end
+    class0_limit = real'(rate) / 256.0 * total + burst + max_len;
+    if (weight_sum != 0) class0_limit += (real'(total) - class0_limit) * weights[0] / weight_sum;
+    class0_limit += weight_sum + 2 * max_len;
+    if (real'(flits[0]) > class0_limit)
+      model.fail($sformatf("class 0 received %0d of %0d flits, above its profile and share (%.0f)",
+                           flits[0], total, class0_limit));
+    class0_floor = real'(rate) / 256.0 * total;
+    if (weight_sum != 0) class0_floor += remainder * total * weights[0] / weight_sum;
+    if (check_class0_floor && real'(flits[0] + weight_sum + 2 * max_len) < class0_floor)
+      model.fail($sformatf("class 0 received %0d of %0d flits, below its profile and share (%.0f)",
+                           flits[0], total, class0_floor));
+    wait_drained(400);
+  endtask
+
   // a 288-flit head among many short ones at a sink taking 90% of cycles
   task automatic test_large_head();
     tb_packet big_heads[$];
@@ -1042,6 +1149,7 @@ module tb_egress_bench
   initial begin
     int unsigned mesh;
     int unsigned stall_limit;
+    int unsigned setting;
     mesh = 4;
     void'($value$plusargs("mesh=%d", mesh));
     if (mesh == MESH_X) begin
@@ -1055,6 +1163,14 @@ module tb_egress_bench
       cfg.port_enable = {MAX_NODES{1'b1}} >> (MAX_NODES - NODES);
       cfg.stall_limit = STALL_LIMIT_RESET;
       cfg.gap_limit = GAP_LIMIT_RESET;
+      cfg.class_weight = {NUM_CLASSES{WEIGHT_RESET}};
+      cfg.c0_rate = C0_RATE_RESET;
+      cfg.c0_burst = C0_BURST_RESET;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if ($value$plusargs($sformatf("w%0d=%%d", c), setting)) cfg.class_weight[c] = WEIGHT_W'(setting);
+      end
+      if ($value$plusargs("rate=%d", setting)) cfg.c0_rate = RATE_W'(setting);
+      if ($value$plusargs("burst=%d", setting)) cfg.c0_burst = BURST_W'(setting);
       ready_percent = 80;
       ack_ready_percent = 100;
       link_idle_percent = 0;
@@ -1097,6 +1213,7 @@ module tb_egress_bench
         "predecessor_meets_reserved": test_predecessor_meets_reserved(1'b0);
         "reserved_after_append": test_predecessor_meets_reserved(1'b1);
         "large_head": test_large_head();
+        "class_shares": test_class_shares();
         "promote_then_output": test_promote_then_output();
         "release_beside_decision": test_release_beside_decision();
         "late_error_tail": test_late_error_tail();

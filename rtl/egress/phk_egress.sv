@@ -11,7 +11,7 @@ module phk_egress
     input logic                           rst_n,
     input logic              [NODE_W-1:0] node_id,
     // verilator lint_off UNUSEDSIGNAL
-    // the egress reads only its port enable and the stall limit
+    // the egress reads its port enable, the stall limit and the class settings
     input cfg_t                           cfg,
     // verilator lint_on UNUSEDSIGNAL
           phk_link_if.rx                  from_router,
@@ -213,6 +213,10 @@ module phk_egress
       .discard           (discard),
       .ack_room          (ack_room),
       .output_idle       (output_idle),
+      .port_flit         (tx_flit),
+      .class_weight      (cfg.class_weight),
+      .c0_rate           (cfg.c0_rate),
+      .c0_burst          (cfg.c0_burst),
       .pool_release_valid(pool_release_valid),
       .pool_release_id   (pool_release_id),
       .region_release    (region_release),

@@ -28,7 +28,14 @@ module phk_egress_checker
     input logic                                    ack_ready,
     input ack_msg_t                                ack_msg,
     input logic                                    decide_take,
+    input logic                                    decide_front,
     input logic                                    decide_reserved,
+    input logic     [      CLASS_W-1:0]            decide_cls,
+    input logic                                    hold_valid,
+    input logic     [      CLASS_W-1:0]            hold_cls,
+    input logic     [  NUM_CLASSES-1:0]            class_request,
+    input logic     [ BURST_W+9:0]                 bucket,
+    input logic     [      BURST_W-1:0]            c0_burst,
     input logic                                    decide_discard,
     input logic     [       NODE_W-1:0]            decide_src,
     input logic     [        NODES-1:0]            slot_valid,
@@ -214,6 +221,16 @@ module phk_egress_checker
       ack_msg
   ));
 
+  // class tiers
+  held_class_goes_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_take && decide_front && !decide_reserved && !decide_discard && hold_valid &&
+      class_request[hold_cls] |-> decide_cls == hold_cls);
+
+  bucket_within_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $signed(bucket) <= $signed({2'b00, c0_burst, 8'd0}));
+
   discard_takes_no_store :
   assert property (@(posedge clk) disable iff (!rst_n) decide_discard |-> !init_valid);
 
@@ -244,7 +261,14 @@ bind phk_egress phk_egress_checker #(
     .ack_ready         (ack_out.ready),
     .ack_msg           (ack_out.msg),
     .decide_take       (u_decide.take),
+    .decide_front      (u_decide.take_front),
     .decide_reserved   (u_decide.reserved),
+    .decide_cls        (u_decide.hdr.cls),
+    .hold_valid        (u_decide.hold_q),
+    .hold_cls          (u_decide.hold_cls_q),
+    .class_request     (u_decide.class_request),
+    .bucket            (u_decide.bucket_q),
+    .c0_burst          (cfg.c0_burst),
     .decide_discard    (discard),
     .decide_src        (u_decide.hdr.src),
     .slot_valid        (u_decide.slot_valid_q),

@@ -27,6 +27,10 @@ module phk_egress_decide
     input  logic                          discard,
     input  logic                          ack_room,
     input  logic                          output_idle,
+    input  logic                          port_flit,
+    input  logic           [NUM_CLASSES-1:0][WEIGHT_W-1:0] class_weight,
+    input  logic           [  RATE_W-1:0] c0_rate,
+    input  logic           [ BURST_W-1:0] c0_burst,
     input  logic                          pool_release_valid,
     input  logic           [  POOL_W-1:0] pool_release_id,
     input  logic           [  PAGE_W-1:0] region_release,
@@ -75,13 +79,12 @@ module phk_egress_decide
   landing_entry_t [NUM_VCS-1:0] head;
   logic [NUM_VCS-1:0] pending;
   logic [NUM_VCS-1:0] ranked;
-  logic [NUM_VCS-1:0] unranked;
   logic [NUM_VCS-1:0] pending_inorder;
   logic [NUM_VCS-1:0] pending_reserved;
-  logic [NUM_VCS-1:0] oldest;
+  logic [NUM_VCS-1:0] class_first;
   logic [NUM_VCS-1:0] rise;
-  logic any_oldest;
-  logic [VC_W-1:0] oldest_vc;
+  logic chosen_valid;
+  logic [VC_W-1:0] chosen_vc;
   logic [VC_W-1:0] reserved_vc;
   logic [NUM_VCS-1:0] reserved_grant;
   logic [NUM_VCS-1:0] reserved_others;
@@ -94,9 +97,52 @@ module phk_egress_decide
   logic [PAGE_W-1:0] region_free;
   logic pool_available;
   logic [POOL_W-1:0] pool_pick;
-  logic oldest_fits;
+  logic chosen_fits;
   logic arrival_reserved;
   logic arrival_fits;
+
+  // class tiers over the waiting in-order heads, charged a cycle after each decision
+  localparam int unsigned BUCKET_W = BURST_W + 8 + 2;
+  localparam int unsigned QUOTA_W = WEIGHT_W + 4;
+  localparam int unsigned LOADED_PAGES = 16;
+  localparam logic signed [QUOTA_W-1:0] QUOTA_FLOOR = -(1 << (QUOTA_W - 2));
+
+  logic signed [BUCKET_W-1:0] bucket_q;
+  logic signed [BUCKET_W-1:0] bucket_next;
+  logic signed [BUCKET_W-1:0] bucket_cap;
+  logic signed [BUCKET_W-1:0] class0_cost;
+  logic in_profile;
+  logic pick_profile;
+  logic signed [QUOTA_W-1:0] quota_q[NUM_CLASSES];
+  logic signed [QUOTA_W-1:0] quota_next[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] positive_q;
+  logic [NUM_CLASSES-1:0] positive_next;
+  logic [NUM_CLASSES-1:0] refill_positive_q;
+  logic [NUM_CLASSES-1:0] refill_positive_next;
+  logic [CLASS_W-1:0] pointer_q;
+  logic [CLASS_W-1:0] pointer_next;
+  logic charge_q;
+  logic charge_bucket_q;
+  logic [CLASS_W-1:0] charge_cls_q;
+  logic [LEN_W-1:0] charge_len_q;
+  logic hold_q;
+  logic hold_profile_q;
+  logic [CLASS_W-1:0] hold_cls_q;
+  logic hold_keep;
+  logic [NUM_CLASSES-1:0] class_request;
+  logic [NUM_CLASSES-1:0] class_active;
+  logic [NUM_CLASSES-1:0] candidates;
+  logic [CLASS_W-1:0] chosen_cls;
+  logic [CLASS_W-1:0] picked_cls;
+  logic chosen_profile;
+  logic overtake;
+  logic [NUM_CLASSES-1:0] weight_set;
+  logic [NUM_CLASSES-1:0] eligible;
+  logic [NUM_CLASSES-1:0] refill_set;
+  logic [NUM_CLASSES-1:0] weighted;
+  logic [NUM_CLASSES-1:0] pick;
+  logic refill;
+  logic loaded;
 
   logic take;
   logic take_front;
@@ -155,21 +201,108 @@ module phk_egress_decide
     end
   end
 
-  // a head is ranked from its second pending cycle, once its age row is written
-  // heads that became pending this cycle are younger than every ranked one, and among
-  // themselves the lower vc counts as older, as in the age row update
+  // A head is ranked from its second pending cycle, once its age row is written. Heads that
+  // became pending this cycle are younger than every ranked one, and among themselves the
+  // lower vc counts as older, as in the age row update.
   always_comb begin
-    ranked   = pending_inorder & pending_q;
-    unranked = pending_inorder & ~pending_q;
+    ranked = pending_inorder & pending_q;
     for (int v = 0; v < NUM_VCS; v++) begin
-      oldest[v] = ranked[v];
-      for (int w = 0; w < NUM_VCS; w++) begin
-        if ((w != v) && ranked[w] && !older_q[v][w]) oldest[v] = 1'b0;
+      int w;
+      logic other_older;
+      w = v ^ 1;
+      if (ranked[w] && ranked[v]) other_older = older_q[w][v];
+      else if (ranked[w] || ranked[v]) other_older = ranked[w];
+      else other_older = (w < v);
+      class_first[v] = pending_inorder[v] && !(pending_inorder[w] && other_older);
+    end
+  end
+
+  // class tiers
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_request[c] = pending_inorder[2*c] || pending_inorder[2*c+1];
+      class_active[c] = class_request[c] || (front_valid[2*c+:2] != '0) ||
+          (vc_idle[2*c+:2] != 2'b11);
+      weight_set[c] = (class_weight[c] != '0);
+    end
+    candidates = loaded ? class_active : class_request;
+    eligible = candidates & positive_q;
+    refill_set = candidates & refill_positive_q;
+    weighted = candidates & weight_set;
+  end
+
+  function automatic logic [NUM_CLASSES-1:0] rotate_pick(logic [NUM_CLASSES-1:0] set,
+                                                         logic [CLASS_W-1:0] start);
+    logic [NUM_CLASSES-1:0] result;
+    result = '0;
+    for (int offset = NUM_CLASSES - 1; offset >= 0; offset--) begin
+      logic [CLASS_W-1:0] cls;
+      cls = start + CLASS_W'(offset);
+      if (set[cls]) begin
+        result = '0;
+        result[cls] = 1'b1;
       end
     end
-    if (ranked == '0) begin
-      oldest = unranked & (~unranked + 1'b1);
+    return result;
+  endfunction
+
+  // A class 0 head is in profile when the bucket holds its whole length, or is full for a
+  // packet longer than the burst, and the bucket may then go into debt. The bucket is charged
+  // a cycle after the decision, so it is not used in that cycle.
+  assign bucket_cap = BUCKET_W'({c0_burst, 8'd0});
+  assign class0_cost = BUCKET_W'({head[class_first[0] ? 0 : 1].hdr.len, 8'd0});
+  assign in_profile = class_request[0] && !(charge_q && charge_bucket_q) &&
+      ((bucket_q >= class0_cost) || (bucket_q >= bucket_cap));
+
+  // When no requesting class has quota left every quota is refilled. While the region holds
+  // enough admitted flits a refill that frees no class costs a decision cycle and no port
+  // cycle, which keeps the shares exact for packets longer than the weights.
+  assign loaded = (region_used_q >= PAGE_W'(LOADED_PAGES));
+
+  always_comb begin
+    pick = '0;
+    pick_profile = 1'b0;
+    refill = 1'b0;
+    if (!hold_q && (candidates != '0)) begin
+      if (in_profile) begin
+        pick = NUM_CLASSES'(1);
+        pick_profile = 1'b1;
+      end else if (eligible != '0) begin
+        pick = rotate_pick(eligible, pointer_q);
+      end else begin
+        refill = 1'b1;
+        if (refill_set != '0) begin
+          pick = rotate_pick(refill_set, pointer_q);
+        end else if (weighted == '0) begin
+          pick = rotate_pick(candidates, pointer_q);
+        end else if (!loaded) begin
+          pick = rotate_pick(weighted, pointer_q);
+        end
+      end
     end
+  end
+
+  // The chosen class is held until its head is admitted, so the pages freed meanwhile are kept
+  // for it. While the region holds enough admitted flits the port also waits for the next head
+  // of a class that still has a packet in its landing buffers, because at a loaded port most
+  // landing VCs are busy with admitted packets and the weighted class would otherwise rarely
+  // have a head waiting when the decision is made. A class 0 head in profile is taken during
+  // that wait, so the bucket does not overflow behind it.
+  assign overtake = hold_q && !class_request[hold_cls_q] && in_profile;
+
+  always_comb begin
+    picked_cls = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (pick[c]) picked_cls = CLASS_W'(c);
+    end
+    if (overtake) chosen_cls = '0;
+    else if (hold_q) chosen_cls = hold_cls_q;
+    else chosen_cls = picked_cls;
+    chosen_profile = overtake || (hold_q ? hold_profile_q : pick_profile);
+    chosen_valid = (hold_q || (pick != '0)) && class_request[chosen_cls];
+    chosen_vc = class_first[2*chosen_cls] ? VC_W'(2 * chosen_cls) : VC_W'(2 * chosen_cls + 1);
+    hold_keep = hold_q ? (class_active[hold_cls_q] && (loaded || class_request[hold_cls_q])) :
+        (pick != '0);
   end
 
   assign reserved_ready = select_valid_q && pending_reserved[select_vc_q];
@@ -206,17 +339,13 @@ module phk_egress_decide
   );
 
   always_comb begin
-    oldest_vc   = '0;
     reserved_vc = '0;
     pending_vc  = '0;
     for (int v = NUM_VCS - 1; v >= 0; v--) begin
-      if (oldest[v]) oldest_vc = VC_W'(v);
       if (reserved_grant[v]) reserved_vc = VC_W'(v);
       if (pending_grant[v]) pending_vc = VC_W'(v);
     end
   end
-
-  assign any_oldest = |oldest;
 
   // region and descriptor room
   always_comb begin
@@ -228,12 +357,12 @@ module phk_egress_decide
 
   assign pool_available = |pool_free_q;
   assign region_free = PAGE_W'(INORDER_PAGES) - region_used_q;
-  assign oldest_fits = pool_available && (head[oldest_vc].pages <= region_free);
+  assign chosen_fits = pool_available && (head[chosen_vc].pages <= region_free);
   assign arrival_reserved = (arrival.hdr.mode == MODE_RESERVED);
   assign arrival_fits = pool_available && (arrival.pages <= region_free);
 
   // in-order and reserved heads take turns when both are ready, so neither starves
-  assign contended = reserved_ready && (discard ? (|discard_request) : (any_oldest && oldest_fits));
+  assign contended = reserved_ready && (discard ? (|discard_request) : (chosen_valid && chosen_fits));
 
   // Candidate choice, one head per cycle. A reserved head arriving on the link waits in
   // its landing buffer for the selection, because its expected number is not read yet.
@@ -256,22 +385,23 @@ module phk_egress_decide
         end else if (arrival_head && !arrival_reserved) begin
           take = 1'b1;
         end
-      end else if (any_oldest && oldest_fits && !(contended && prefer_reserved_q)) begin
+      end else if (chosen_valid && chosen_fits && !(contended && prefer_reserved_q)) begin
         take = 1'b1;
         take_front = 1'b1;
-        take_vc = oldest_vc;
+        take_vc = chosen_vc;
       end else if (reserved_ready) begin
         take = 1'b1;
         take_front = 1'b1;
         take_vc = select_vc_q;
         take_reserved = 1'b1;
-      end else if (arrival_head && !arrival_reserved && !(|pending_inorder) && arrival_fits) begin
+      end else if (arrival_head && !arrival_reserved && !(|pending_inorder) && arrival_fits &&
+                   !hold_q && ((pick == '0) || pick[arrival.hdr.cls])) begin
         take = 1'b1;
       end
     end
   end
 
-  assign head_wait = any_oldest && !oldest_fits && !discard;
+  assign head_wait = chosen_valid && !chosen_fits && !discard;
 
   assign candidate = take_front ? head[take_vc] : arrival;
   assign hdr = candidate.hdr;
@@ -477,6 +607,77 @@ module phk_egress_decide
           end
         end
       end
+    end
+  end
+
+  // Class state. A decision is charged in the next cycle, so a class can overdraw its quota by
+  // one packet, and the debt is carried into the next round.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic signed [QUOTA_W-1:0] weight;
+      logic signed [QUOTA_W-1:0] kept;
+      logic signed [QUOTA_W-1:0] filled;
+      logic signed [QUOTA_W-1:0] cost;
+      weight = QUOTA_W'(class_weight[c]);
+      kept = quota_q[c];
+      filled = kept + weight;
+      if (filled > weight) filled = weight;
+      cost = (charge_q && !charge_bucket_q && (charge_cls_q == CLASS_W'(c))) ?
+          QUOTA_W'(charge_len_q) : '0;
+      kept = kept - cost;
+      filled = filled - cost;
+      if (kept < QUOTA_FLOOR) kept = QUOTA_FLOOR;
+      if (filled < QUOTA_FLOOR) filled = QUOTA_FLOOR;
+      quota_next[c] = refill ? filled : kept;
+      positive_next[c] = (quota_next[c] > 0);
+      refill_positive_next[c] = (quota_next[c] + weight > 0);
+    end
+
+    pointer_next = pointer_q;
+    if (charge_q && !charge_bucket_q) begin
+      pointer_next = positive_next[charge_cls_q] ? charge_cls_q : charge_cls_q + 1'b1;
+    end
+  end
+
+  // the bucket fills with every flit the port sends, so a slow sink does not widen class 0
+  always_comb begin
+    logic signed [BUCKET_W-1:0] filled;
+    logic signed [BUCKET_W-1:0] gain;
+    logic signed [BUCKET_W-1:0] cost;
+    gain = port_flit ? BUCKET_W'(c0_rate) : '0;
+    cost = (charge_q && charge_bucket_q) ? BUCKET_W'({charge_len_q, 8'd0}) : '0;
+    filled = bucket_q + gain;
+    if (filled > bucket_cap) filled = bucket_cap;
+    bucket_next = filled - cost;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bucket_q <= BUCKET_W'({c0_burst, 8'd0});
+      quota_q <= '{default: '0};
+      positive_q <= '0;
+      refill_positive_q <= weight_set;
+      pointer_q <= '0;
+      charge_q <= 1'b0;
+      hold_q <= 1'b0;
+    end else begin
+      bucket_q <= bucket_next;
+      quota_q <= quota_next;
+      positive_q <= positive_next;
+      refill_positive_q <= refill_positive_next;
+      pointer_q <= pointer_next;
+      charge_q <= take && !discard;
+      hold_q <= hold_keep && !discard && (overtake || !(take && take_front && !take_reserved));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    charge_bucket_q <= take_front && !take_reserved && chosen_profile;
+    charge_cls_q <= hdr.cls;
+    charge_len_q <= hdr.len;
+    if (!hold_q) begin
+      hold_cls_q <= picked_cls;
+      hold_profile_q <= pick_profile;
     end
   end
 
