@@ -12,7 +12,11 @@ module phk_egress_decide_cover (
     input logic held_behind,
     input logic bypass_valid,
     input logic contended,
-    input logic prefer_reserved
+    input logic prefer_reserved,
+    input logic class_wait,
+    input logic overtake,
+    input logic refill,
+    input logic chose
 );
 
   // reserved packets
@@ -48,6 +52,16 @@ module phk_egress_decide_cover (
   bypass :
   cover property (@(posedge clk) disable iff (!rst_n) bypass_valid);
 
+  // class tiers
+  wait_for_class_head :
+  cover property (@(posedge clk) disable iff (!rst_n) class_wait);
+
+  class0_during_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) overtake && take);
+
+  refill_without_choice :
+  cover property (@(posedge clk) disable iff (!rst_n) refill && !chose);
+
 endmodule
 
 bind phk_egress_decide phk_egress_decide_cover u_decide_cover (
@@ -61,8 +75,12 @@ bind phk_egress_decide phk_egress_decide_cover u_decide_cover (
     .slot_dropped   (slot_dropped_q[source]),
     .slot_cut       (slot_cut_q[source]),
     .head_wait      (head_wait),
-    .held_behind    ((pending_inorder & ~oldest) != '0),
+    .held_behind    ((pending_inorder & ~(NUM_VCS'(1) << chosen_vc)) != '0),
     .bypass_valid   (bypass_valid),
     .contended      (contended),
-    .prefer_reserved(prefer_reserved_q)
+    .prefer_reserved(prefer_reserved_q),
+    .class_wait     (hold_q && !class_request[hold_cls_q]),
+    .overtake       (overtake),
+    .refill         (refill),
+    .chose          (pick != '0)
 );
