@@ -227,9 +227,10 @@ module phk_egress_checker
       decide_take && decide_front && !decide_reserved && !decide_discard && hold_valid &&
       class_request[hold_cls] |-> decide_cls == hold_cls);
 
+  // the cap of the cycle before applies, because C0_BURST can be lowered at any time
   bucket_within_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $signed(bucket) <= $signed({2'b00, c0_burst, 8'd0}));
+      $signed(bucket) <= $signed({2'b00, $past(c0_burst), 8'd0}));
 
   discard_takes_no_store :
   assert property (@(posedge clk) disable iff (!rst_n) decide_discard |-> !init_valid);
