@@ -20,6 +20,17 @@ modes, credits and input VC state with two packets in one local VC, error
 tails, disabled ports and the reference model through the change, and found
 no fault in the specified design. Both rows are faults of the unit-level
 checks, and both are now fixed.
+Rows R5-1 to R5-5 come from a review of the change that chooses waiting
+in-order heads at the egress by the class tiers. That review also worked
+in-order delivery per flow, the reserved selection and its forwarded expected
+number with heads decided in the new order, the order of a head sent past the
+store in its arrival cycle, a held class whose landing VCs stay busy with a slowly written
+or reserved packet, a 288-flit head behind a stream of short packets of a
+favoured class, classes of weight 0, discard entry and exit and disabled ports,
+and found no fault there. In a generic Yosys mapping of the 8x8 decision module
+the longest path grows from 78 to 81 two-input gate levels, and the change adds
+under 100 flops. The egress has not been synthesized again. None of the fixes
+of rows R5-1 to R5-5 is applied yet.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -326,3 +337,79 @@ The last column names the test or run that covers each row, and says where it ha
        credit, behind error tails, leaving north or on the escape VC),
        passing; the local source of the router bench follows the local link
        rule in every router test. No cover point records the case yet
+   * - R5-1
+     - Classes 0 and 1 are both backlogged at one port with ``C0_RATE`` 128,
+       ``C0_BURST`` 64 and weights 1 and 7. Class 0 should receive 0.5625 of
+       the port and receives 0.509 to 0.522 of 10,000 flits (seeds 4, 11, 12
+       and 13). A class 0 head is taken in profile only when one is waiting
+       at the front in the decision cycle. Under load both class 0 landing
+       VCs are mostly writing admitted packets, a class held for region space
+       cannot be overtaken, and a class 0 head chosen by the round robin is
+       charged to its quota while the bucket stays full, so the bucket gain
+       is lost. The interface specification only says class 0 can receive
+       less, which gives no figure for the strict priority the statement of
+       work asks for. The change's own test of that floor fails and is not
+       listed as a known failure.
+     - major
+     - While the port is loaded class 0 must count as requesting in the first
+       tier whenever a landing VC of its own is busy, and be held for its next
+       head as a weighted class is. A class 0 head must be charged to the
+       bucket whenever the bucket holds its length at admission. The interface
+       specification must then give a class 0 floor of
+       ``(C0_RATE/256 + (1 - C0_RATE/256) * w_0 / W) * T`` less the same
+       allowance as the other classes.
+     - egress ``class0_profile``, failing, and not yet in the known failures
+   * - R5-2
+     - Every class is backlogged with reset weights, ``C0_RATE`` 64 and
+       ``C0_BURST`` 1000. In the 10,000 flits from 3,000 cycles after reset
+       class 1 receives 1,765, below the stated floor of 1,781
+       (``0.1875 * T - W - 2 * L`` with ``L`` 39). Class 0 spends the rest
+       of its burst in the window, which costs class ``c`` up to
+       ``w_c / W * (C0_BURST + L)`` flits, and the bound has no such term. A
+       reserved head is also charged when it is written to its slot and sent
+       only when it is appended, so up to 720 flits in the 4x4 build (504 in
+       the 8x8 build) can be charged to a class and not yet sent at the end
+       of a window. A head taken straight off the link in a loaded cycle adds
+       one more packet of overdraw (R5-3).
+     - major
+     - The interface specification must subtract ``w_c / W * (C0_BURST + L)``
+       in the bound, and reserved heads must be charged when they are
+       appended, or the bound must also subtract the reserved slots of the
+       port.
+     - egress ``class_shares_burst``, failing
+   * - R5-3
+     - At a loaded port with no in-order head waiting, class 2 is picked and
+       its next head is taken straight off the link. The hold is cleared only
+       by a head taken from a landing buffer, so class 2 stays held and its
+       next landed head is taken without a new pick and without quota, while
+       the design description says the chosen head is held until it is
+       admitted.
+     - minor
+     - Every in-order take of the picked class, including one off the link,
+       must clear the hold.
+     - no test yet
+   * - R5-4
+     - The progress argument of the interface specification (step 4) still
+       relies on the oldest waiting head being admitted first with at most
+       seven heads ahead of it, and its stall rules still start discard when
+       the oldest waiting head has waited ``STALL_LIMIT`` cycles. The design
+       now counts the wait of the chosen head, and a head of a class of
+       weight 0 can be the oldest for longer than ``STALL_LIMIT`` at a
+       draining port without discard, which a testbench written from the
+       interface specification reports as a missed entry.
+     - minor
+     - Both passages must name the head chosen by the class tiers, and step 4
+       must bound the wait of a head of nonzero weight by one weighted round
+       and the pages kept for the held head.
+     - no test yet
+   * - R5-5
+     - Software lowers ``C0_BURST`` from 64 to 8 while the bucket is full,
+       which the register map allows at any time. The bucket holds 64 flits
+       until the next edge, so ``bucket_within_burst`` in the egress checker
+       is false in the first cycle of the new value. A probe in the egress
+       bench showed the bucket at 64 flits in that cycle and at 8 flits after
+       it, and Verilator did not report the assertion.
+     - minor
+     - The assertion must compare the bucket with the burst of the previous
+       cycle, or hold only while ``C0_BURST`` is stable.
+     - no test yet
