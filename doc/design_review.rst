@@ -29,8 +29,9 @@ or reserved packet, a 288-flit head behind a stream of short packets of a
 favoured class, classes of weight 0, discard entry and exit and disabled ports,
 and found no fault there. In a generic Yosys mapping of the 8x8 decision module
 the longest path grows from 78 to 81 two-input gate levels, and the change adds
-under 100 flops. The egress has not been synthesized again. None of the fixes
-of rows R5-1 to R5-5 is applied yet.
+under 100 flops. The egress has not been synthesized again. The fixes of rows R5-3, R5-4 and
+R5-5 are applied. Those of R5-1 and R5-2 are not, and their tests are listed
+as failing.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -392,7 +393,9 @@ The last column names the test or run that covers each row, and says where it ha
      - minor
      - Every in-order take of the picked class, including one off the link,
        must clear the hold.
-     - no test yet
+     - egress checker assertion ``link_take_ends_hold``, which fails in six
+       egress tests (``random_seed1``, ``large_head``, ``class_shares_mesh8``
+       and others) without the fix and passes with it
    * - R5-4
      - The progress argument of the interface specification (step 4) still
        relies on the oldest waiting head being admitted first with at most
@@ -406,7 +409,8 @@ The last column names the test or run that covers each row, and says where it ha
      - Both passages must name the head chosen by the class tiers, and step 4
        must bound the wait of a head of nonzero weight by one weighted round
        and the pages kept for the held head.
-     - no test yet
+     - interface specification corrected (in-order head decision, progress
+       step 4, stall rules), no test of the weight-0 wait
    * - R5-5
      - Software lowers ``C0_BURST`` from 64 to 8 while the bucket is full,
        which the register map allows at any time. The bucket holds 64 flits
@@ -417,4 +421,5 @@ The last column names the test or run that covers each row, and says where it ha
      - minor
      - The assertion must compare the bucket with the burst of the previous
        cycle, or hold only while ``C0_BURST`` is stable.
-     - no test yet
+     - the assertion compares with the burst of the cycle before, no test
+       lowers ``C0_BURST`` while the bucket is full

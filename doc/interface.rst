@@ -363,10 +363,11 @@ boundaries.
 Every head passes one decision stage, one head per cycle. A reserved head is
 always taken into its source's slot. An in-order head is taken only when the
 in-order region has room for its whole declared length and a descriptor is
-free. Waiting in-order heads are taken oldest first, in the order in which
-they reached the front of their landing VC (the lower VC first when two did so
-in the same cycle), and while the oldest does not fit no later in-order head is
-taken. When a reserved head and an in-order head are both ready, the decision
+free. Among the waiting in-order heads the class tiers of the egress (see
+Classes and arbitration) choose a class, and within the class the head that
+reached the front of its landing VC first is chosen (the lower VC first when
+two did so in the same cycle). The chosen head is held until it is taken, and
+while it does not fit no other in-order head is taken. When a reserved head and an in-order head are both ready, the decision
 stage alternates between the two kinds.
 An in-order head always carries the expected number of its flow, so it is
 appended to the ready queue when taken. After every append, every retirement
@@ -402,12 +403,17 @@ appended. The argument has six steps.
 4. The in-order region therefore empties once the sink has accepted at most
    the 1024 flits held by the store. The region holds at least 72 pages, room
    for one packet of the maximum 288 flits, and every descriptor belongs to a
-   packet in the ready queue, so the oldest waiting in-order head fits once
-   the region has emptied. Because younger heads are held back while it does not
-   fit, freed pages are kept for it. At most seven other heads are ahead of it
-   at the fronts of the other landing VCs, so every in-order head that reaches
-   the front of its landing VC is taken after a bounded number of region
-   drains.
+   packet in the ready queue, so the chosen in-order head fits once the
+   region has emptied. Because other heads are held back while it does not
+   fit, freed pages are kept for it. A waiting head of a class of nonzero
+   weight is chosen within one round of the weighted round robin, in which
+   every other class is chosen only until its quota of at most its weight is
+   spent, plus the class 0 heads the bucket allows, and at most one head of
+   its own class (in the other landing VC) is ahead of it. Every in-order head
+   of a class of nonzero weight that reaches the front of its landing VC is
+   therefore taken after a bounded number of region drains. A head of a class
+   of weight 0 is chosen only when no class of nonzero weight requests, so its
+   wait is bounded only by the traffic of the other classes.
 5. A reserved head is taken within two decisions of reaching the decision
    stage, because the stage alternates between reserved and in-order heads,
    and the slot check after every append, retirement and slot write appends it
@@ -656,8 +662,7 @@ An egress port enters discard when either of these has held for
 ``STALL_LIMIT`` consecutive cycles:
 
 * TVALID high and TREADY low
-* the oldest waiting in-order head has waited for region space or a
-  descriptor
+* the chosen in-order head has waited for region space or a descriptor
 
 A ``STALL_LIMIT`` of zero disables both. Entry counts one stall event.
 

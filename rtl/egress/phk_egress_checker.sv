@@ -227,6 +227,11 @@ module phk_egress_checker
       decide_take && decide_front && !decide_reserved && !decide_discard && hold_valid &&
       class_request[hold_cls] |-> decide_cls == hold_cls);
 
+  // a head taken off the link ends the hold, so the next head of its class is picked again
+  link_take_ends_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_take && !decide_front && !decide_discard |=> !hold_valid);
+
   // the cap of the cycle before applies, because C0_BURST can be lowered at any time
   bucket_within_burst :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -667,7 +667,7 @@ module phk_egress_decide
       refill_positive_q <= refill_positive_next;
       pointer_q <= pointer_next;
       charge_q <= take && !discard;
-      hold_q <= hold_keep && !discard && (overtake || !(take && take_front && !take_reserved));
+      hold_q <= hold_keep && !discard && (overtake || !(take && !take_reserved));
     end
   end
 
