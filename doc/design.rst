@@ -209,6 +209,19 @@ pointer, the age levels and the free-credit sums are registered a cycle ahead.
 Each input port accepts one grant, and a head granted two productive ports
 takes the one with more free credits summed over its VCs.
 
+The age level counts epochs from the birth epoch, and each output unit adds
+``AGE_HOP`` epochs to the birth epoch of every flit it sends. Oldest-first
+alone gives each source a share of a congested port in proportion to the
+packets it keeps in flight, and a far source keeps more of them in the
+longer chain of buffers behind it, so the far sources of a hot spot take the
+largest shares. Round robin alone has the opposite fault and halves a
+source's share at every merge. The hop charge takes back part of the travel
+time that oldest-first rewards. The output unit subtracts the charge from
+its epoch count when it computes the link level, so no adder sits between
+the buffer read and the level. Because the charge can move a birth epoch
+ahead of the clock, a difference in the top eighth of the epoch range reads
+as level 0.
+
 Iteration 2 of slot ``S`` runs in the same cycle as iteration 1 of slot
 ``S + 1``. Iteration 1 therefore excludes every input VC, output VC and credit
 that the overlapping iteration 2 can still take, using the registered stage 1

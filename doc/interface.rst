@@ -157,8 +157,8 @@ Field        Bits  Content
 ``ctrl_b``   8     control word, second copy
 ``hdr_a``    48    header (41 data bits), first copy
 ``hdr_b``    48    header, second copy
-``birth``    9     birth epoch, bits [15:7] of the ingress time of the frame's
-                   first beat, not protected
+``birth``    9     birth epoch, bits [12:4] of the ingress time of the frame's
+                   first beat plus ``AGE_HOP`` per hop taken, not protected
 ``level``    8     age level of the packet in the cycle the flit is on the
                    link, not protected
 ``payload``  272   byte count (6 bits) and data (256 bits)
@@ -249,12 +249,14 @@ tiers. Body and tail flits belong to the class of their packet.
    ``c`` receiving ``CLASS_WEIGHT`` field ``c`` flits per round. The tier is
    work conserving. A class of weight 0 is served only when no class of
    nonzero weight requests, and classes of weight 0 share by round robin.
-3. Within the chosen class, the oldest head. The age level is
-   ``min(255, (now[15:7] - birth) mod 512)``, where ``now`` is the tile's
-   16-bit cycle counter and ``birth`` is bits [15:7] of its value when the
-   frame's first beat was presented at the ingress. All tiles leave reset
-   together, so their counters agree. The level of a head on a link is the
-   level for the cycle it is on the link.
+3. Within the chosen class, the oldest head. With ``d = (now[12:4] - birth)
+   mod 512``, the age level is ``min(255, d)``, or 0 when ``d`` is 448 or
+   more, where ``now`` is the tile's 13-bit cycle counter. The ingress sets
+   ``birth`` to bits [12:4] of ``now`` when the frame's first beat was
+   presented, and every router adds ``AGE_HOP`` (2) to it as the flit leaves
+   on a link, so a packet is charged 32 cycles of age for every hop. All
+   tiles leave reset together, so their counters agree. The level of a head
+   on a link is the level for the cycle it is on the link.
 4. Round robin among equal levels.
 
 When every class requests an output port, class ``c > 0`` therefore receives
@@ -894,9 +896,13 @@ Known limitations
   be put into discard by the region wait, although it drains.
 * A packet waiting at admission holds TREADY of its source low, so later frames
   from that source to other destinations wait behind it.
-* Age levels saturate after 255 epochs (32,640 cycles) and the 9-bit birth
-  epoch wraps after 512 epochs (65,536 cycles), after which a waiting packet
-  looks young again.
+* Age levels count 16-cycle epochs, saturate at 255 (4,080 cycles), and the
+  9-bit birth epoch wraps every 512 epochs (8,192 cycles). A packet that has
+  waited longer than 7,168 cycles reads as level 0 until its epoch count wraps
+  and then rises again. Arbitration alone is affected. In every 8,192 cycles
+  such a packet spends 3,072 at level 255, where no head outranks it and the
+  round robin among equal levels serves it, so it is delayed but never
+  starved.
 * A unit reports one error event per cycle, so an error that coincides with
   another in the same unit is counted but sets no status bit.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of

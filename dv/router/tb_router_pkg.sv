@@ -600,8 +600,10 @@ package tb_router_pkg;
              want.hdr_a
              ));
       end
-      if (flit.birth != want.birth) fail($sformatf("packet %0d flit %0d birth", id, index));
-      if (flit.level != age_level(time_epoch(link_now), want.birth)) begin
+      if (flit.birth != want.birth + EPOCH_W'(AGE_HOP)) begin
+        fail($sformatf("packet %0d flit %0d birth", id, index));
+      end
+      if (flit.level != age_level(time_epoch(link_now), want.birth + EPOCH_W'(AGE_HOP))) begin
         fail($sformatf("packet %0d flit %0d level %0d", id, index, flit.level));
       end
       if (!packet.poisoned[index] && flit.payload != want.payload) begin

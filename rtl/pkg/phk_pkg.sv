@@ -34,10 +34,12 @@ package phk_pkg;
   localparam int unsigned BYTE_LEN_W = 14;
   localparam int unsigned LEN_W = 9;
   localparam int unsigned SEQ_W = 12;
-  localparam int unsigned TIME_W = 16;
+  localparam int unsigned TIME_W = 13;
 
-  // age seen by the switch allocator, in epochs of 2**AGE_SHIFT cycles
-  localparam int unsigned AGE_SHIFT = 7;
+  // age seen by the switch allocator, in epochs of 2**AGE_SHIFT cycles, less AGE_HOP
+  // epochs for every hop taken
+  localparam int unsigned AGE_SHIFT = 4;
+  localparam int unsigned AGE_HOP = 2;
   localparam int unsigned AGE_W = 8;
   localparam int unsigned EPOCH_W = TIME_W - AGE_SHIFT;
 
@@ -190,11 +192,13 @@ package phk_pkg;
     return EPOCH_W'(time_value >> AGE_SHIFT);
   endfunction
 
-  // age level in epochs since birth, saturating
+  // Age level in epochs since birth, saturating. Hop charges can put the birth up to 28
+  // epochs ahead of the clock in the 8x8 build, so the top eighth of the range reads as 0.
   function automatic logic [AGE_W-1:0] age_level(logic [EPOCH_W-1:0] epoch_now,
                                                  logic [EPOCH_W-1:0] birth);
     logic [EPOCH_W-1:0] elapsed;
     elapsed = epoch_now - birth;
+    if (elapsed[EPOCH_W-1-:3] == '1) return '0;
     return (elapsed > EPOCH_W'((1 << AGE_W) - 1)) ? '1 : elapsed[AGE_W-1:0];
   endfunction
 

@@ -263,14 +263,16 @@ module phk_output_unit
       .code(header_code)
   );
 
-  // age level for the cycle the flit is on the link
+  // Every hop moves the birth epoch AGE_HOP epochs later, so that a far packet does not
+  // outrank near ones by its travel time alone. The level takes the hop off the clock
+  // instead of the birth, which keeps the adder off the flit path.
   always_comb begin
     flit_out.ctrl_a  = ctrl_code;
     flit_out.ctrl_b  = ctrl_code;
     flit_out.hdr_a   = slot_head_q ? header_code : flit.hdr_a;
     flit_out.hdr_b   = slot_head_q ? header_code : flit.hdr_b;
-    flit_out.birth   = flit.birth;
-    flit_out.level   = age_level(time_epoch(now + 1'b1), flit.birth);
+    flit_out.birth   = flit.birth + EPOCH_W'(AGE_HOP);
+    flit_out.level   = age_level(time_epoch(now + 1'b1) - EPOCH_W'(AGE_HOP), flit.birth);
     flit_out.payload = flit.payload;
   end
 
