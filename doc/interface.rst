@@ -471,8 +471,10 @@ cycle ``t_in``, let
 
 * ``Y`` be the number of flits in packets to the same destination, of any class
   and source, whose first beat was transferred at an ingress before
-  ``t_in + 128`` and that were neither delivered nor retired at ``t_in``,
-  ``P`` excluded (the packets ahead of it)
+  ``t_in + 16 + 32*D`` and that were neither delivered nor retired at
+  ``t_in``, ``P`` excluded (the packets ahead of it), where ``D`` is the
+  mesh diameter in hops (14 in the 8x8 build, 6 in the 4x4 build), because a
+  packet born that much later with fewer hops behind it can outrank ``P``
 * ``K`` be ``W / w_0`` for class 0 and
   ``(W / w_c) * 256 / (256 - C0_RATE)`` for the other classes, where
   ``W = w_0 + w_1 + w_2 + w_3`` and ``w_c`` is at least 1

@@ -95,6 +95,12 @@ class phk_tb_model;
     end
   endfunction
 
+  // packets accepted up to this many cycles after P can outrank it, one epoch plus the hop
+  // charge over the diameter
+  function longint age_window();
+    return 16 + 32 * longint'(mesh_x + mesh_y - 2);
+  endfunction
+
   function int unsigned hops(int unsigned src, int unsigned dest);
     int dx;
     int dy;

@@ -93,11 +93,11 @@ class phk_tb_scoreboard;
     if (frame.outcome == OUTCOME_GOOD) unbounded.push_back(frame);
   endfunction
 
-  // the bound counts packets to the same port accepted up to 128 cycles later
+  // the bound counts packets to the same port accepted up to an age window later
   function void settle_bounds(longint now);
     phk_tb_frame frame;
     longint start;
-    while (unbounded.size() != 0 && unbounded[0].t_first_in + 128 <= now) begin
+    while (unbounded.size() != 0 && unbounded[0].t_first_in + model.age_window() <= now) begin
       frame = unbounded.pop_front();
       frame.ahead += model.admitted_flits[frame.dest] - frame.admitted_before - frame.flits;
       start = frame.t_first_in > resume_at[frame.dest] ? frame.t_first_in : resume_at[frame.dest];
@@ -107,12 +107,12 @@ class phk_tb_scoreboard;
   endfunction
 
   // The bound assumes the sink drained all along, so after a planned stop it restarts at the
-  // resume cycle, with everything outstanding or still to arrive in 128 cycles counted ahead.
+  // resume cycle, with everything outstanding or still to arrive in an age window counted ahead.
   function void resume(int unsigned dest, longint now);
     longint ahead;
     longint deadline;
     resume_at[dest] = now;
-    ahead = model.outstanding_flits[dest] + longint'(nodes) * (128 + MAX_FLITS);
+    ahead = model.outstanding_flits[dest] + longint'(nodes) * (model.age_window() + MAX_FLITS);
     foreach (watched[i]) begin
       if (watched[i].dest != dest || watched[i].resolved) continue;
       deadline = now + model.progress_bound(watched[i], ahead);
