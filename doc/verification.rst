@@ -540,7 +540,7 @@ the arguments of its line, up to four at a time on the shared machine. The
 tests without fault injection ran on the first library build, before the
 wrapper passed inputs once per edge and renamed the scopes. ``latency8`` and
 ``fairness8`` printed the same output on the final build, where ``smoke8``,
-``fault_path8`` and ``double_bit_head8`` were also run. ``double_bit_head8`` was run again after the payload counting change, and the malformed-load tests after the reset between runs was added. Cycles are simulated
+``fault_path8`` and ``double_bit_head8`` were also run. ``double_bit_head8`` was run again after the payload counting change, the malformed-load tests after the reset between runs was added, and ``throughput8``, ``fairness8`` and ``hotspot_far8`` with the hop charge, on a build of a copy of the tree that computed the level as ``age_level(epoch, birth + AGE_HOP)``, equal to the committed form modulo 512. Cycles are simulated
 clock cycles, and wall times depend on the load of the machine.
 
 .. list-table::
@@ -570,22 +570,24 @@ clock cycles, and wall times depend on the load of the machine.
    * - ``throughput8``
      - fail
      - 41,400
-     - 797 s
-     - class 1 accepts 0.200, 0.301, 0.342 and 0.346 at offered 0.2 to 0.5
-       and 0.344 at 1.0, against 0.40. Four classes: 0.200, 0.299, 0.378,
-       0.406 and 0.394.
+     -
+     - class 1 accepts 0.326, 0.326 and 0.331 at offered 0.4, 0.5 and 1.0,
+       against 0.40 (0.342, 0.346 and 0.344 before the hop charge). Four
+       classes: 0.380, 0.407 and 0.401.
    * - ``fairness8``
      - fail
      - 16,200
-     - 349 s
-     - adaptive 0.726 to 1.648 of the mean (accepted 0.353), dimension order
-       0.803 to 1.512 (0.331). Corner and edge sources take the most.
+     -
+     - adaptive 0.774 to 1.428 of the mean (accepted 0.333), dimension order
+       0.790 to 1.252. Corner and edge sources take the most. Before the hop
+       charge: adaptive 0.726 to 1.648, dimension order 0.803 to 1.512.
    * - ``hotspot_far8``
-     - fail
+     - pass
      - 49,900
-     - 707 s
-     - adaptive 0.882 to 1.386 of the mean, dimension order 0.882 to 1.197,
-       port 0 at 1.000 flit per cycle in both
+     -
+     - adaptive 0.882 to 1.112 of the mean, dimension order 0.945 to 1.071,
+       port 0 at 1.000 flit per cycle in both. Before the hop charge: adaptive
+       0.882 to 1.386.
    * - ``malformed_load8``
      - pass
      - 41,000

@@ -86,9 +86,9 @@ The figures below were measured by the make target named beside each. Targets ar
 | Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | passes, 84 of 151 packets retired, one run per flow | `make test` (`top/dead_flows`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
 | Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | 3H + 6 at every distance (256 frames) | `make test8` (`top8/latency8`) |
-| Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | 0.342, 0.346 and 0.344 at offered 0.4, 0.5 and 1.0; the four-class mix 0.378, 0.406 and 0.394 | `make test8` (`top8/throughput8`, known failing) |
-| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | adaptive 0.726 to 1.648 of the mean; dimension order beside it 0.803 to 1.512 | `make test8` (`top8/fairness8`, known failing) |
-| Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | adaptive 0.882 to 1.386; dimension order 0.882 to 1.197 | `make test8` (`top8/hotspot_far8`, known failing) |
+| Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | 0.326, 0.326 and 0.331 at offered 0.4, 0.5 and 1.0; the four-class mix 0.380, 0.407 and 0.401 | `make test8` (`top8/throughput8`, known failing) |
+| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | adaptive 0.774 to 1.428 of the mean; dimension order beside it 0.790 to 1.252 | `make test8` (`top8/fairness8`, known failing) |
+| Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | adaptive 0.882 to 1.112; dimension order 0.945 to 1.071 | `make test8` (`top8/hotspot_far8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of cycles of bad frames | none lost or reordered; fall 0.0035 of the all-good rate against a share of 0.0055 (seed 6), within the spread of the method; runs without bad frames match exactly | `make test8` (`top8/malformed_load8`) |
 | Corner cases, 8x8 | as in the 4x4 build | truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 97.9% of lines and 96.7% of branches, all 57 cover points hit | `make coverage` |
@@ -104,7 +104,7 @@ Synthesis detail per unit and per pipeline stage is in `syn/results.rst`. Place 
 ## Known issues
 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
-- Three 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.344 flit per cycle per node against 0.40 (`throughput8`), as design review row DR-7 estimated for two adaptive VCs per class. The design's first remedy, a head entering a non-empty adaptive VC that has room for its whole packet, was built and measured as a trial and gave 0.351 at offered 0.5 and 0.344 at 1.0, because packets longer than the 16-flit buffer carry most of the flits. It was not kept, since it added about 480 flops to a router at its flop budget for no gain. At offered load 1.0 the accepted throughput per source spans 0.726 to 1.648 of the mean with adaptive routing (`fairness8`) and 0.803 to 1.512 with dimension order, corner and edge sources taking the most, and in the far-source hot spot it spans 0.882 to 1.386 (`hotspot_far8`, dimension order 0.882 to 1.197). These are the first measurements of fairness, so no change has been tried.
+- Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.331 flit per cycle per node against 0.40 (`throughput8`), as design review row DR-7 estimated for two adaptive VCs per class. The design's first remedy, a head entering a non-empty adaptive VC that has room for its whole packet, was built and measured as a trial and gave 0.351 at offered 0.5 and 0.344 at 1.0, because packets longer than the 16-flit buffer carry most of the flits. It was not kept, since it added about 480 flops to a router at its flop budget for no gain. At offered load 1.0 the accepted throughput per source spans 0.774 to 1.428 of the mean with adaptive routing (`fairness8`) and 0.790 to 1.252 with dimension order. The second attempt at fairness counts age in 16-cycle epochs and charges every packet two epochs (32 cycles) of age per hop, which brought the far-source hot spot within 15% (0.882 to 1.112, from 0.882 to 1.386) and narrowed the uniform spread from 0.726 to 1.648, at a cost of 0.013 in saturation throughput (0.344 before). Finer epochs alone changed nothing, oldest-first at the accept stage did not help, and a charge of four epochs per hop evened the corners but starved the second column (0.590) and lowered throughput to 0.308. Corner and edge sources still take the most, because their first links carry no through traffic.
 - The router is 98,080 cells at synthesis, above its 90,000 (its flops, 6,824, meet their 7,000). Its worst paths (a route bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 135 and 138 ps of slack before placement against the 250 ps target. The same path has +249 ps in the tile run. This is the second attempt at both figures.
 - The tile is 236,456 cells against its 200,000. The router and the admission unit (54,659 cells, per-destination tables in flops) account for the excess.
 - Hold is -25 ps before placement at the buffer macro address inputs of the router and at the landing payload RAM of the egress, left to placement.
