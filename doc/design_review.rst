@@ -33,6 +33,29 @@ under 100 flops. The egress has not been synthesized again. The fixes of rows R5
 R5-5 are applied. Those of R5-1 and R5-2 are not, and their tests are listed
 as failing.
 
+Rows R6-1 to R6-4 come from a review of the change that counts age in 16-cycle
+epochs and adds ``AGE_HOP`` epochs to the birth epoch at every router output.
+That review worked the hot spot of R2-5 with 288-flit packets, the lead of a
+charged birth over the clock, the progress bound, a local head against through
+traffic, the class tiers and the timing of the new arithmetic. On the longest
+path of the 8x8 build a head waits at the input of its last router with 14
+charges (28 epochs), and at 3 cycles a hop it needs at least 42 cycles to get
+there, so its birth leads the clock by at most 26 epochs. The ejection link carries 30
+charges, but the egress reads neither birth nor level. Both leads fall well
+inside the 64-epoch band that reads as level 0. The charge on the birth and the
+charge taken off the clock for the link level agree modulo 512, so they stay
+consistent across the 8,192-cycle wrap, and the router bench compares every
+link birth and level with that rule. A local head outranks a through head from
+``h`` hops away unless the through head was born more than ``32*h`` cycles
+earlier, and the two tie once both are at level 255. The class 0 and weighted
+tiers never read the level, and ``tier_c0``, ``tier_c0_cross``, ``tier_wrr``
+and ``tier_wrr_local`` pass. The birth adder of the output unit lies on the
+flit path into the link register, unlike the level arithmetic, but it is a
+9-bit increment beside the deeper level subtraction, and stage 3 had 886 ps of
+slack. The zero band adds a three-input AND and a mux to the level, which the
+input unit registers a cycle ahead. The router has not been synthesized again.
+The fixes of R6-1 to R6-4 are not applied.
+
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
 .. list-table::
@@ -423,3 +446,73 @@ The last column names the test or run that covers each row, and says where it ha
        cycle, or hold only while ``C0_BURST`` is stable.
      - the assertion compares with the burst of the cycle before, no test
        lowers ``C0_BURST`` while the bucket is full
+   * - R6-1
+     - The hot spot of R2-5 returns. 63 sources keep 288-flit packets waiting
+       for one port, so a fair wait reaches 63 x 288 = 18,144 cycles. Every
+       head that has waited 4,080 to 7,167 cycles reads level 255, so the
+       heads tie and round robin at each merge decides, which is the failing
+       case of R2-5. A head that has waited 7,168 to 8,191 cycles reads 0 and
+       loses to every other head. After 8,192 cycles it ranks as if it had just
+       arrived. The oldest heads of the hot spot are ranked last. The measured
+       fairness runs use 20-flit frames, whose fair wait of 1,260 cycles never
+       reaches saturation. In the router bench a head that waited 7,300 cycles
+       leaves after one that waited 300, 8,500 after 1,500 and 18,000 after
+       4,000, and one that waited 6,000 left after one that waited 4,200 in two
+       rounds of four.
+     - major
+     - The level must not saturate, read 0 or wrap within the longest fair wait
+       plus the hop lead. With 16-cycle epochs this needs a 12-bit birth epoch
+       (65,536-cycle wrap) and an 11-bit level that saturates at 32,752
+       cycles, with the zero band kept for the top 32 epochs only. Each flit
+       and side RAM word grows by three bits.
+     - router ``tier_age_long_wait``, failing. The 8x8 ``hotspot_far`` run
+       with 288-flit frames has not been run
+   * - R6-2
+     - The age limitation bullet of the interface specification says a head
+       that has waited long is delayed but never starved, because it spends
+       3,072 of every 8,192 cycles at level 255. It spends 3,088 cycles there
+       (epochs 255 to 447), and round robin among equal levels gives it no
+       turn within that window. In the case of R6-1 the port sends fewer than
+       11 packets of 288 flits in 3,088 cycles, while with fair service about
+       21 waiting heads would be at level 255 at a time (waits of 4,080 to 7,167 cycles and of
+       12,272 to 15,359 cycles). A head must win at every router of its path,
+       and one that misses the window falls to level 0 and starts again as a
+       new packet. No bound on its delay follows.
+     - minor
+     - The bullet must be withdrawn, or replaced by a bound once R6-1 is
+       fixed.
+     - no test yet
+   * - R6-3
+     - The progress bound counts in ``Y`` only packets that entered before
+       ``t_in + 16 + 32*D``, which holds while every level is below 255. A
+       288-flit packet ``P`` of class 1 from node 63 to port 0 enters at cycle
+       0 and waits behind the hot spot of R6-1. A packet ``Q`` from node 1
+       enters at cycle 2,000, outside the 464-cycle window. From about cycle
+       6,100 to 7,600 both read level 255 and round robin can send ``Q``
+       first. Once ``P``
+       reads 0 or has wrapped, every packet entering later outranks it. ``Y``
+       then leaves out packets that go ahead of ``P``, and only the slack of
+       ``K`` covers them. The bound also keeps the 128-flit term that came with
+       128-cycle epochs, and the specification does not say what it stands
+       for. A larger term is harmless.
+     - major
+     - With the fix of R6-1 the window holds for every ``P`` delivered before
+       its level saturates, and the bound must say so, or ``Y`` must count every
+       packet to the destination that enters before ``P`` is delivered and
+       reaches level 255 while ``P`` is there. The 128-flit term must be
+       derived or dropped.
+     - no test yet
+   * - R6-4
+     - ``Y`` counts packets by the cycle their first beat is transferred, but
+       the ingress stamps the birth when the first beat is presented. A frame
+       presented within the window and held by back-pressure (a packet of its
+       source waiting at admission) enters later with its earlier birth. A
+       frame presented 100 cycles after ``P`` and transferred 1,000 cycles
+       after it outranks ``P`` at a merge where ``P`` has four charges more,
+       although it is not counted in ``Y``. With
+       128-cycle epochs and no charge this case was limited to a tie in one
+       epoch.
+     - minor
+     - The window must count packets by the cycle their first beat was
+       presented, or the ingress must stamp the birth at the transfer.
+     - no test yet

@@ -908,6 +908,42 @@ module tb_router;
     require_cover("head into an empty vc losing its first request", cover_head_lost_first);
   endtask
 
+  // Two heads of one class meet at one output after true waits longer than the
+  // level covers. The older one must leave first, as the fairness requirement asks.
+  task automatic run_age_long_wait();
+    int waits[5][2] = '{'{7300, 300}, '{8500, 1500}, '{18000, 4000}, '{6000, 4200}, '{6000, 4200}};
+    int dest;
+    int late;
+    dest = HERE_Y * MESH_X + (MESH_X - 1);
+    cfg.c0_rate = RATE_W'(255);
+    cfg.c0_burst = BURST_W'(4095);
+    late = 0;
+    for (int round = 0; round < 10; round++) begin
+      tb_packet old_packet;
+      tb_packet young_packet;
+      int start;
+      int pick;
+      pick = round % 5;
+      start = cycle + 2;
+      old_packet = fixed_packet(round % 2 ? PORT_SOUTH : PORT_WEST, dest, 1, MODE_OPEN, 4, 0);
+      young_packet = fixed_packet(round % 2 ? PORT_WEST : PORT_SOUTH, dest, 1, MODE_OPEN, 4, 0);
+      old_packet.birth = now - TIME_W'(waits[pick][0]);
+      young_packet.birth = now - TIME_W'(waits[pick][1]);
+      old_packet.release_cycle = start;
+      young_packet.release_cycle = start;
+      send(old_packet);
+      send(young_packet);
+      wait_delivered();
+      if (old_packet.head_out_cycle > young_packet.head_out_cycle) begin
+        $display("round %0d: head that waited %0d cycles left after one that waited %0d",
+                 round, waits[pick][0], waits[pick][1]);
+        late++;
+      end
+      wait_cycles(30);
+    end
+    if (late != 0) fail($sformatf("older head left second in %0d of 10 rounds", late));
+  endtask
+
   // bit errors in the side RAM word of buffered one-flit packets, alone or after an
   // error in the flit itself, which is then the only one counted
   task automatic run_ecc_side_ram();
@@ -1313,6 +1349,7 @@ module tb_router;
         require_cover("side RAM read of the address written", cover_same_address);
       end
       "tier_age_arrival": run_age_arrival();
+      "tier_age_long_wait": run_age_long_wait();
       "ecc_side_ram": run_ecc_side_ram();
       "ecc_buffer": run_ecc_buffer();
       "ecc_burst": run_ecc_burst();
