@@ -363,8 +363,22 @@ The last column names the test or run that covers each row, and says where it ha
        bucket whenever the bucket holds its length at admission. The interface
        specification must then give a class 0 floor of
        ``(C0_RATE/256 + (1 - C0_RATE/256) * w_0 / W) * T`` less the same
-       allowance as the other classes.
-     - egress ``class0_profile``, failing, and not yet in the known failures
+       allowance as the other classes. The fix is not applied, because it
+       makes egress ``large_head_class0_priority`` fail. With both changes
+       class 0 receives 0.555 to 0.562 (seeds 4, 11, 12 and 13), and either
+       change alone gives 0.560 to 0.563 with seed 4. The worst wait of a
+       288-flit class 3 head then exceeds the test's bound of 2,475 cycles
+       (3,789 cycles with both changes, 4,489 with the bucket charge alone
+       and 2,631 with the held class 0 alone, against 1,994 on the current
+       design). In that test class 0 sends about 0.28 flit per cycle, all of
+       it in profile, so with the sink taking 90% of cycles class 3 is left
+       about 0.21 flit per cycle for 288 flits every 1,500 cycles. Its quota
+       is still in debt from the previous 288-flit head when the next one
+       lands, and the bound allows two drains of the store but no wait for
+       the class's turn. On the current design the waits of the six heads
+       already grow from 113 to 1,994 cycles.
+     - egress ``class0_profile``, failing, and not yet in the known failures.
+       Egress ``large_head_class0_priority`` passes only without the fix
    * - R5-2
      - Every class is backlogged with reset weights, ``C0_RATE`` 64 and
        ``C0_BURST`` 1000. In the 10,000 flits from 3,000 cycles after reset
