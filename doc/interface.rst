@@ -408,9 +408,11 @@ appended. The argument has six steps.
    packet in the ready queue, so the chosen in-order head fits once the
    region has emptied. Because other heads are held back while it does not
    fit, freed pages are kept for it. A waiting head of a class of nonzero
-   weight is chosen within one round of the weighted round robin, in which
-   every other class is chosen only until its quota of at most its weight is
-   spent, plus the class 0 heads the bucket allows, and at most one head of
+   weight is chosen within one round of the weighted round robin once its
+   class has regained a positive quota, which takes at most
+   ``(debt + w_c) / w_c`` rounds after a long packet left the class in debt.
+   In a round every other class is chosen only until its quota of at most its
+   weight is spent, plus the class 0 heads the bucket allows, and at most one head of
    its own class (in the other landing VC) is ahead of it. Every in-order head
    of a class of nonzero weight that reaches the front of its landing VC is
    therefore taken after a bounded number of region drains. A head of a class

@@ -81,7 +81,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | One-flit packets through the egress | 1 flit per cycle in and out | 4,000 flits in 4,000 to 4,002 cycles, also in discard | `make test` (`egress/line_rate*`) |
 | One-flit packets on one router VC | 1 flit per cycle | passes with 3 to 16 flits buffered | `make test` (`router/escape_stream_deep`) |
 | Single-flow stream, 2-flit and 20-flit frames, 4x4 | 0.90 flit per cycle (test threshold) | 0.971 and 0.997 | `make test` (`top/stream`) |
-| Class shares at a port fed by every other source, 4x4, one class per source | class 0 at most its rate and burst, each class c > 0 at least (1 - C0_RATE/256) w_c / W of the flits | reset values: 0.250, 0.253, 0.247 and 0.250; `C0_RATE` 96, weights 2, 8, 4, 2: 0.255, 0.242, 0.248 and 0.255, class 1 against 0.3125 | `make test` (`top/hotspot_class0`, known failing) |
+| Class shares at a port fed by every other source, 4x4, one class per source | class 0 at most its rate and burst, each class c > 0 at least (1 - C0_RATE/256) w_c / W of the flits | reset values: 0.435, 0.186, 0.188 and 0.191 against at most 0.4375 and at least 0.1875 less the allowance of W flits; `C0_RATE` 96, weights 2, 8, 4, 2: 0.403, 0.342, 0.171 and 0.085, class 1 against 0.3125 | `make test` (`top/hotspot_class0`) |
 | Constrained-random runs, 4x4, at least 3,000 frames admitted per seed over four phases | every packet delivered once and in order within the progress bound, counters and error log as the model | 4 of 4 seeds pass (two with 1% malformed frames), 32,602 to 35,282 cycles and 3,023 to 3,232 frames delivered per seed | `make test` (`top/random_long_*`) |
 | Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | passes, 84 of 151 packets retired, one run per flow | `make test` (`top/dead_flows`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
@@ -109,7 +109,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The tile is 236,456 cells against its 200,000. The router and the admission unit (54,659 cells, per-destination tables in flops) account for the excess.
 - Hold is -25 ps before placement at the buffer macro address inputs of the router and at the landing payload RAM of the egress, left to placement.
 - No place and route has reached routing, and no gate-level simulation has been run.
-- `top/hotspot_class0` fails: with each other port sending one class at full rate to one port, every class stays queued for that port through the window and its sources are refused 87 to 96% of their beats, yet the port gives every class about a quarter of its flits. With `C0_RATE` 96 and weights 2, 8, 4 and 2 class 1 receives 0.242 against its 0.3125, and with the reset values class 0 receives 0.25 where it could take 0.4375. The class weights and the class 0 profile therefore do not decide the shares at a loaded egress port. Whether the router's local output or the egress draining its landing VCs sets the split has not been traced.
+- The class weights and the class 0 profile set the shares of a loaded egress port through the egress head decision, which applies the class tiers to whole packets when it admits waiting in-order heads into the store (design description, Class tiers). Two faults of it from its review are open. At a loaded port class 0 receives less than its profile: with classes 0 and 1 backlogged, `C0_RATE` 128, `C0_BURST` 64 and weights 1 and 7, it receives 0.509 to 0.522 of the port against 0.5625 (egress `class0_profile`, review row R5-1). The reviewed fix reaches 0.555 to 0.562 but takes the waits of 288-flit class 3 heads in egress `large_head_class0_priority` past that test's bound, so it is not applied. The floor the interface specification states for classes 1 to 3 has no term for class 0's burst or for reserved heads charged before they are sent, and with `C0_BURST` 1000 class 1 falls 16 flits under it (egress `class_shares_burst`, review row R5-2). Because the tiers act per packet, a class can sit a few flits under its floor over a window, and `top/hotspot_class0` passes with the reset values with 7 flits to spare.
 - A head may follow a tail into the adaptive VC of the local link with one credit. Its review found no fault in the design and two gaps in the unit checks (review rows R4-1 and R4-2). Both are closed: the formal environment and the router bench send such heads.
 - Most formal tasks keep two-flit buffers. With four-flit buffers, which reach the side RAM path (review row R3-5), only the link and order checks run (`deep_links`, depth 11), and they still pass with the same-address fault of review row R3-4 planted in a copy, which only the router tests catch. Every proof is bounded (depths 10 to 13), none converged under induction, and `make formal` took about 52 minutes on the loaded machine, with `deep_cover` and `packets` within 4 minutes of the 2,400 s limit per task.
 - Mutants M19 and M32 change the reset value of the tile's configuration register, which holds only while `rst_n` is low and shows at no port, so `top/reset_config` reads that register inside each tile to catch them. M26 and M28 left the table because they index past an array and do not elaborate.
