@@ -409,7 +409,9 @@ weights. Below 16 pages a refill always chooses, so an idle port never waits
 for quota.
 
 Each decision is charged to the bucket or the quota in the next cycle, which
-keeps the adders off the decision path. The bucket is not used in the cycle
+keeps the adders off the decision path. The full flag of the bucket and the flags of nonzero
+weight are registered from the configuration, so a new ``C0_BURST`` or
+``CLASS_WEIGHT`` reaches the decision a cycle later. The bucket is not used in the cycle
 after a class 0 charge. A quota can be overdrawn by one packet in that cycle,
 and the debt is carried into the next round. Reserved heads and heads taken
 straight off the link are charged to the quota of their class. Heads retired

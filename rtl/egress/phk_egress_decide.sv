@@ -137,6 +137,8 @@ module phk_egress_decide
   logic chosen_profile;
   logic overtake;
   logic [NUM_CLASSES-1:0] weight_set;
+  logic [NUM_CLASSES-1:0] weight_set_q;
+  logic bucket_full_q;
   logic [NUM_CLASSES-1:0] eligible;
   logic [NUM_CLASSES-1:0] refill_set;
   logic [NUM_CLASSES-1:0] weighted;
@@ -228,7 +230,7 @@ module phk_egress_decide
     candidates = loaded ? class_active : class_request;
     eligible = candidates & positive_q;
     refill_set = candidates & refill_positive_q;
-    weighted = candidates & weight_set;
+    weighted = candidates & weight_set_q;
   end
 
   function automatic logic [NUM_CLASSES-1:0] rotate_pick(logic [NUM_CLASSES-1:0] set,
@@ -248,11 +250,13 @@ module phk_egress_decide
 
   // A class 0 head is in profile when the bucket holds its whole length, or is full for a
   // packet longer than the burst, and the bucket may then go into debt. The bucket is charged
-  // a cycle after the decision, so it is not used in that cycle.
+  // a cycle after the decision, so it is not used in that cycle. The full flag and the weight
+  // flags are registered to keep the configuration inputs off the decision path, so a new
+  // C0_BURST or CLASS_WEIGHT takes effect a cycle later.
   assign bucket_cap = BUCKET_W'({c0_burst, 8'd0});
   assign class0_cost = BUCKET_W'({head[class_first[0] ? 0 : 1].hdr.len, 8'd0});
   assign in_profile = class_request[0] && !(charge_q && charge_bucket_q) &&
-      ((bucket_q >= class0_cost) || (bucket_q >= bucket_cap));
+      ((bucket_q >= class0_cost) || bucket_full_q);
 
   // When no requesting class has quota left every quota is refilled. While the region holds
   // enough admitted flits a refill that frees no class costs a decision cycle and no port
@@ -654,6 +658,8 @@ module phk_egress_decide
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bucket_q <= BUCKET_W'({c0_burst, 8'd0});
+      bucket_full_q <= 1'b1;
+      weight_set_q <= weight_set;
       quota_q <= '{default: '0};
       positive_q <= '0;
       refill_positive_q <= weight_set;
@@ -662,6 +668,8 @@ module phk_egress_decide
       hold_q <= 1'b0;
     end else begin
       bucket_q <= bucket_next;
+      bucket_full_q <= (bucket_next >= bucket_cap);
+      weight_set_q <= weight_set;
       quota_q <= quota_next;
       positive_q <= positive_next;
       refill_positive_q <= refill_positive_next;
