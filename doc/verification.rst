@@ -615,10 +615,15 @@ clock cycles, and wall times depend on the load of the machine.
      -
    * - ``hotspot_class0_8``
      - fail
-     - 33,800
-     - 324 s
-     - class 1 receives 0.2745 of port 10 against 0.3125 with ``C0_RATE`` 96
-       and weights 2, 8, 4 and 2, as in the 4x4 build
+     -
+     -
+     - with the egress class tiers and the reset configuration, classes 0 to
+       3 receive 0.4335, 0.1915, 0.1895 and 0.1855 of port 10, so class 3 is
+       20 flits under its 0.1875 share against the test's allowance of 16
+       (the interface specification allows ``W + 2L`` for the per-packet
+       tiers). The second configuration did not run. Before the egress class
+       tiers class 1 received 0.2745 against 0.3125 with ``C0_RATE`` 96 and
+       weights 2, 8, 4 and 2.
    * - ``double_bit_head8``
      - pass
      -
