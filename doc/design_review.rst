@@ -465,8 +465,14 @@ The last column names the test or run that covers each row, and says where it ha
        (65,536-cycle wrap) and an 11-bit level that saturates at 32,752
        cycles, with the zero band kept for the top 32 epochs only. Each flit
        and side RAM word grows by three bits.
-     - router ``tier_age_long_wait``, failing. The 8x8 ``hotspot_far`` run
-       with 288-flit frames has not been run
+     - router ``tier_age_long_wait``, failing. A trial that kept the 9-bit
+       birth passed it and the rest of the router suite. It counted 64-cycle
+       epochs, charged one epoch at routers with odd ``x + y`` and read the
+       level as ``d`` below 128 epochs and ``128 + (d - 128) / 4`` above.
+       ``hotspot_far8`` then gave 0.882 to 1.197 of the mean with adaptive
+       routing and 0.882 to 1.134 with dimension order, outside 15%, and
+       ``fairness8`` 0.683 to 1.586, so the trial was not kept. The 8x8
+       ``hotspot_far`` run with 288-flit frames has not been run
    * - R6-2
      - The age limitation bullet of the interface specification says a head
        that has waited long is delayed but never starved, because it spends
