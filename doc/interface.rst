@@ -491,7 +491,8 @@ cycle::
        + S * STALL_LIMIT
 
 The bound holds when ``R * 1088 <= STALL_LIMIT``, so that a draining port is
-never put into discard. With the reset values this allows ``R`` up to 3, and
+never put into discard, and while no head waits long enough for its age level
+to saturate (4,080 cycles, see Known limitations). With the reset values this allows ``R`` up to 3, and
 ``K`` is 4 for class 0 and about 5.33 for the other classes.
 
 Performance
@@ -935,12 +936,14 @@ Known limitations
 * A packet waiting at admission holds TREADY of its source low, so later frames
   from that source to other destinations wait behind it.
 * Age levels count 16-cycle epochs, saturate at 255 (4,080 cycles), and the
-  9-bit birth epoch wraps every 512 epochs (8,192 cycles). A packet that has
-  waited longer than 7,168 cycles reads as level 0 until its epoch count wraps
-  and then rises again. Arbitration alone is affected. In every 8,192 cycles
-  such a packet spends 3,072 at level 255, where no head outranks it and the
-  round robin among equal levels serves it, so it is delayed but never
-  starved.
+  9-bit birth epoch wraps every 512 epochs (8,192 cycles). Heads that have
+  waited 4,080 to 7,167 cycles tie at level 255 and are served by round
+  robin, a head that has waited longer reads as level 0 until its epoch count
+  wraps, and after 8,192 cycles it ranks as if it had just arrived. Oldest-first
+  order is therefore kept only for waits below 4,080 cycles. A hot spot of
+  288-flit packets from 63 sources, whose fair waits reach 18,144 cycles, is
+  not served oldest first, and the levels alone give no bound on the delay of
+  one packet there.
 * A unit reports one error event per cycle, so an error that coincides with
   another in the same unit is counted but sets no status bit.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
