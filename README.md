@@ -92,8 +92,8 @@ The figures below were measured by the make target named beside each. Targets ar
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of cycles of bad frames | none lost or reordered; fall 0.0035 of the all-good rate against a share of 0.0055 (seed 6), within the spread of the method; runs without bad frames match exactly | `make test8` (`top8/malformed_load8`) |
 | Corner cases, 8x8 | as in the 4x4 build | truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 97.9% of lines and 96.7% of branches, all 57 cover points hit | `make coverage` |
-| Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 98,080 cells (40 macros), 6,824 flops, +135 ps | `make synth BLOCK=router` |
-| Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 67,524 cells (53 macros), 8,222 flops, +339 ps | `make synth BLOCK=egress` |
+| Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 101,662 cells (40 macros), 6,897 flops, +138 ps | `make synth BLOCK=router` |
+| Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 71,498 cells (53 macros), 8,539 flops, +309 ps | `make synth BLOCK=egress` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 9 tasks pass: seven with two-deep buffers at depths 10 to 13, and with four-deep buffers the link and order checks and the side RAM covers at depth 11; none converges under induction | `make formal` |
 | Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed by their named tests, M20 proved equivalent with eqy and M21 argued equivalent (the two waivers); the top-level rows M19, M32 (`top/reset_config`) and M33 (`top/hotspot_far`) were run outside CI for this figure, the others in the previous `.ci/run` | `make mutants` |
@@ -106,7 +106,7 @@ Synthesis detail per unit and per pipeline stage is in `syn/results.rst`. Place 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
 - Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.331 flit per cycle per node against 0.40 (`throughput8`), as design review row DR-7 estimated for two adaptive VCs per class. The design's first remedy, a head entering a non-empty adaptive VC that has room for its whole packet, was built and measured as a trial and gave 0.351 at offered 0.5 and 0.344 at 1.0, because packets longer than the 16-flit buffer carry most of the flits. It was not kept, since it added about 480 flops to a router at its flop budget for no gain. At offered load 1.0 the accepted throughput per source spans 0.774 to 1.428 of the mean with adaptive routing (`fairness8`) and 0.790 to 1.252 with dimension order. The second attempt at fairness counts age in 16-cycle epochs and charges every packet two epochs (32 cycles) of age per hop, which brought the far-source hot spot within 15% (0.882 to 1.112, from 0.882 to 1.386) and narrowed the uniform spread from 0.726 to 1.648, at a cost of 0.013 in saturation throughput (0.344 before). Finer epochs alone changed nothing, oldest-first at the accept stage did not help, and a charge of four epochs per hop evened the corners but starved the second column (0.590) and lowered throughput to 0.308. Corner and edge sources still take the most, because their first links carry no through traffic.
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets, whose fair waits reach 18,144 cycles, is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 128-cycle epochs before covered 32,000 cycles but left the far-source hot spot with 20-flit frames outside 15%. A trial with 64-cycle epochs and a one-epoch charge at routers with odd x + y passed `tier_age_long_wait` but widened that hot spot to 0.882 to 1.197 of the mean and fairness to 0.683 to 1.586, so it was not kept. A wider birth field would cover both and has not been built. The 8x8 hot spot with 288-flit frames has not been run.
-- The router is 98,080 cells at synthesis, above its 90,000 (its flops, 6,824, meet their 7,000). Its worst paths (a route bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 135 and 138 ps of slack before placement against the 250 ps target. The same path has +249 ps in the tile run. This is the second attempt at both figures.
+- The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target. The same kind of path had +249 ps in the last tile run. The second attempt at both figures was made before the buffer-read checks, the ECC counter backlogs and the age hop charge added about 3,600 cells.
 - The tile is 236,456 cells against its 200,000. The router and the admission unit (54,659 cells, per-destination tables in flops) account for the excess.
 - Hold is -25 ps before placement at the buffer macro address inputs of the router and at the landing payload RAM of the egress, left to placement.
 - No place and route has reached routing, and no gate-level simulation has been run.
@@ -127,4 +127,4 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - A release that arrives in the same cycle as, or one cycle after, a reserved head to the same destination is accepted is either not reported or frees the new reservation. The specification leaves this outcome open, and the illegal acknowledgement test avoids that window.
 - The malformed-load measurement cannot resolve its target. `top8/malformed_load8` passes: with each run started from a fabric reset, good-packet throughput falls by 0.0035 of the all-good rate against the 0.0055 share of port cycles that the bad frames held (seed 6), and seeds 7 to 9 give 0.0027, -0.0138 and 0.0029 against 0.0061 to 0.0069. Sending 1% of good frames to another destination instead (`+permille=0 +redirect_permille=10`) changes good throughput by -0.0033 to 0.0145 in the same window, so one pair of runs cannot show that the fall stays below the share. Summing fall and share over several seed pairs would, at several hours of simulation per test.
 - The 8x8 bench runs the tile as a compiled library, so it has no coverage, and a test that reads a register inside a tile (`reset_config`) cannot run there.
-- The router and tile synthesis figures predate the checks of both copies of the control word and header when a flit is read from a router buffer, and the ECC counter backlogs. `make synth BLOCK=router` has not been re-run on the changed router.
+- The tile synthesis figures (`make synth BLOCK=node`) predate the buffer-read checks, the ECC counter backlogs, the age hop charge, the payload counting change and the egress class tiers, and have not been run again.
