@@ -265,7 +265,7 @@ module phk_output_unit
 
   // Every hop moves the birth epoch AGE_HOP epochs later, so that a far packet does not
   // outrank near ones by its travel time alone. The level takes the hop off the clock
-  // instead of the birth, which keeps the adder off the flit path.
+  // instead of the birth, so the level does not wait for the birth adder.
   always_comb begin
     flit_out.ctrl_a  = ctrl_code;
     flit_out.ctrl_b  = ctrl_code;
