@@ -540,7 +540,7 @@ the arguments of its line, up to four at a time on the shared machine. The
 tests without fault injection ran on the first library build, before the
 wrapper passed inputs once per edge and renamed the scopes. ``latency8`` and
 ``fairness8`` printed the same output on the final build, where ``smoke8``,
-``fault_path8`` and ``double_bit_head8`` were also run. ``double_bit_head8`` was run again after the payload counting change, the malformed-load tests after the reset between runs was added, and ``throughput8``, ``fairness8`` and ``hotspot_far8`` with the hop charge, on a build of a copy of the tree that computed the level as ``age_level(epoch, birth + AGE_HOP)``, equal to the committed form modulo 512. Cycles are simulated
+``fault_path8`` and ``double_bit_head8`` were also run. ``double_bit_head8`` was run again after the payload counting change, the malformed-load tests after the reset between runs was added, and ``throughput8``, ``fairness8`` and ``hotspot_far8`` with the hop charge, first on a build of a copy of the tree that computed the level as ``age_level(epoch, birth + AGE_HOP)``, equal to the committed form modulo 512, and then ``fairness8`` and ``hotspot_far8`` again on the final RTL. Cycles are simulated
 clock cycles, and wall times depend on the load of the machine.
 
 .. list-table::
@@ -578,16 +578,19 @@ clock cycles, and wall times depend on the load of the machine.
      - fail
      - 16,200
      -
-     - adaptive 0.774 to 1.428 of the mean (accepted 0.333), dimension order
-       0.790 to 1.252. Corner and edge sources take the most. Before the hop
-       charge: adaptive 0.726 to 1.648, dimension order 0.803 to 1.512.
+     - adaptive 0.668 to 1.409 of the mean (accepted 0.330), dimension order
+       0.814 to 1.256, on the final RTL. Corner and edge sources take the
+       most. With the hop charge before the egress class tiers: adaptive 0.774
+       to 1.428. Before the hop charge: adaptive 0.726 to 1.648, dimension
+       order 0.803 to 1.512.
    * - ``hotspot_far8``
      - pass
      - 49,900
      -
-     - adaptive 0.882 to 1.112 of the mean, dimension order 0.945 to 1.071,
-       port 0 at 1.000 flit per cycle in both. Before the hop charge: adaptive
-       0.882 to 1.386.
+     - adaptive 0.882 to 1.071 of the mean, dimension order 0.882 to 1.071,
+       port 0 at 1.000 flit per cycle in both, on the final RTL. With the hop
+       charge before the egress class tiers: adaptive 0.882 to 1.112. Before
+       the hop charge: adaptive 0.882 to 1.386.
    * - ``malformed_load8``
      - pass
      - 41,000

@@ -87,8 +87,8 @@ The figures below were measured by the make target named beside each. Targets ar
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
 | Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | 3H + 6 at every distance (256 frames) | `make test8` (`top8/latency8`) |
 | Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | 0.326, 0.326 and 0.331 at offered 0.4, 0.5 and 1.0; the four-class mix 0.380, 0.407 and 0.401 | `make test8` (`top8/throughput8`, known failing) |
-| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | adaptive 0.774 to 1.428 of the mean; dimension order beside it 0.790 to 1.252 | `make test8` (`top8/fairness8`, known failing) |
-| Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | adaptive 0.882 to 1.112; dimension order 0.945 to 1.071 | `make test8` (`top8/hotspot_far8`) |
+| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | adaptive 0.668 to 1.409 of the mean; dimension order beside it 0.814 to 1.256 | `make test8` (`top8/fairness8`, known failing) |
+| Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | adaptive 0.882 to 1.071; dimension order 0.882 to 1.071 | `make test8` (`top8/hotspot_far8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of cycles of bad frames | none lost or reordered; fall 0.0035 of the all-good rate against a share of 0.0055 (seed 6), within the spread of the method; runs without bad frames match exactly | `make test8` (`top8/malformed_load8`) |
 | Corner cases, 8x8 | as in the 4x4 build | truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 97.9% of lines and 96.7% of branches, all 57 cover points hit | `make coverage` |
@@ -104,7 +104,7 @@ Synthesis detail per unit and per pipeline stage is in `syn/results.rst`. Place 
 ## Known issues
 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
-- Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.331 flit per cycle per node against 0.40 (`throughput8`), as design review row DR-7 estimated for two adaptive VCs per class. The design's first remedy, a head entering a non-empty adaptive VC that has room for its whole packet, was built and measured as a trial and gave 0.351 at offered 0.5 and 0.344 at 1.0, because packets longer than the 16-flit buffer carry most of the flits. It was not kept, since it added about 480 flops to a router at its flop budget for no gain. At offered load 1.0 the accepted throughput per source spans 0.774 to 1.428 of the mean with adaptive routing (`fairness8`) and 0.790 to 1.252 with dimension order. The second attempt at fairness counts age in 16-cycle epochs and charges every packet two epochs (32 cycles) of age per hop, which brought the far-source hot spot within 15% (0.882 to 1.112, from 0.882 to 1.386) and narrowed the uniform spread from 0.726 to 1.648, at a cost of 0.013 in saturation throughput (0.344 before). Finer epochs alone changed nothing, oldest-first at the accept stage did not help, and a charge of four epochs per hop evened the corners but starved the second column (0.590) and lowered throughput to 0.308. Corner and edge sources still take the most, because their first links carry no through traffic.
+- Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.331 flit per cycle per node against 0.40 (`throughput8`), as design review row DR-7 estimated for two adaptive VCs per class. The design's first remedy, a head entering a non-empty adaptive VC that has room for its whole packet, was built and measured as a trial and gave 0.351 at offered 0.5 and 0.344 at 1.0, because packets longer than the 16-flit buffer carry most of the flits. It was not kept, since it added about 480 flops to a router at its flop budget for no gain. At offered load 1.0 the accepted throughput per source spans 0.668 to 1.409 of the mean with adaptive routing (`fairness8`) and 0.814 to 1.256 with dimension order. The second attempt at fairness counts age in 16-cycle epochs and charges every packet two epochs (32 cycles) of age per hop. Measured before the egress class tiers were merged, it brought the far-source hot spot within 15% (0.882 to 1.112, from 0.882 to 1.386) and narrowed the uniform spread to 0.774 to 1.428 (from 0.726 to 1.648), at a cost of 0.013 in saturation throughput (0.344 before). On the final RTL the hot spot spans 0.882 to 1.071 and the uniform spread 0.668 to 1.409, the lowest source now at (1,5). Finer epochs alone changed nothing, oldest-first at the accept stage did not help, and a charge of four epochs per hop evened the corners but starved the second column (0.590) and lowered throughput to 0.308. Corner and edge sources still take the most, because their first links carry no through traffic.
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets, whose fair waits reach 18,144 cycles, is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 128-cycle epochs before covered 32,000 cycles but left the far-source hot spot with 20-flit frames outside 15%. A trial with 64-cycle epochs and a one-epoch charge at routers with odd x + y passed `tier_age_long_wait` but widened that hot spot to 0.882 to 1.197 of the mean and fairness to 0.683 to 1.586, so it was not kept. A wider birth field would cover both and has not been built. The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target. The same kind of path had +249 ps in the last tile run. The second attempt at both figures was made before the buffer-read checks, the ECC counter backlogs and the age hop charge added about 3,600 cells.
 - The tile is 236,456 cells against its 200,000. The router and the admission unit (54,659 cells, per-destination tables in flops) account for the excess.
