@@ -540,7 +540,7 @@ the arguments of its line, up to four at a time on the shared machine. The
 tests without fault injection ran on the first library build, before the
 wrapper passed inputs once per edge and renamed the scopes. ``latency8`` and
 ``fairness8`` printed the same output on the final build, where ``smoke8``,
-``fault_path8`` and ``double_bit_head8`` were also run. ``double_bit_head8`` was run again after the payload counting change, the malformed-load tests after the reset between runs was added, and ``throughput8``, ``fairness8`` and ``hotspot_far8`` with the hop charge, first on a build of a copy of the tree that computed the level as ``age_level(epoch, birth + AGE_HOP)``, equal to the committed form modulo 512, and then ``fairness8`` and ``hotspot_far8`` again on the final RTL. Cycles are simulated
+``fault_path8`` and ``double_bit_head8`` were also run. ``double_bit_head8`` was run again after the payload counting change, the malformed-load tests after the reset between runs was added, and ``throughput8``, ``fairness8`` and ``hotspot_far8`` with the hop charge, first on a build of a copy of the tree that computed the level as ``age_level(epoch, birth + AGE_HOP)``, equal to the committed form modulo 512, and then all three again on the final RTL. Cycles are simulated
 clock cycles, and wall times depend on the load of the machine.
 
 .. list-table::
@@ -571,9 +571,9 @@ clock cycles, and wall times depend on the load of the machine.
      - fail
      - 41,400
      -
-     - class 1 accepts 0.326, 0.326 and 0.331 at offered 0.4, 0.5 and 1.0,
-       against 0.40 (0.342, 0.346 and 0.344 before the hop charge). Four
-       classes: 0.380, 0.407 and 0.401.
+     - class 1 accepts 0.323, 0.327 and 0.331 at offered 0.4, 0.5 and 1.0 on
+       the final RTL, against 0.40 (0.342, 0.346 and 0.344 before the hop
+       charge). Four classes: 0.378, 0.404 and 0.393.
    * - ``fairness8``
      - fail
      - 16,200

@@ -86,7 +86,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | passes, 84 of 151 packets retired, one run per flow | `make test` (`top/dead_flows`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
 | Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | 3H + 6 at every distance (256 frames) | `make test8` (`top8/latency8`) |
-| Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | 0.326, 0.326 and 0.331 at offered 0.4, 0.5 and 1.0; the four-class mix 0.380, 0.407 and 0.401 | `make test8` (`top8/throughput8`, known failing) |
+| Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | 0.323, 0.327 and 0.331 at offered 0.4, 0.5 and 1.0; the four-class mix 0.378, 0.404 and 0.393 | `make test8` (`top8/throughput8`, known failing) |
 | Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | adaptive 0.668 to 1.409 of the mean; dimension order beside it 0.814 to 1.256 | `make test8` (`top8/fairness8`, known failing) |
 | Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | adaptive 0.882 to 1.071; dimension order 0.882 to 1.071 | `make test8` (`top8/hotspot_far8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of cycles of bad frames | none lost or reordered; fall 0.0035 of the all-good rate against a share of 0.0055 (seed 6), within the spread of the method; runs without bad frames match exactly | `make test8` (`top8/malformed_load8`) |
