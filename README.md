@@ -59,7 +59,7 @@ make lint elab test coverage formal mutants
 | `make elab` | Yosys through `read_slang` on the 4x4 fabric: no latch, initial value, combinational loop, undriven or multiply driven net |
 | `make test` | every testbench under `dv/` with fixed seeds, built with coverage, then the 8x8 bench without coverage running `smoke8` only, ending with the sum of both runs as `N passed, N failed` |
 | `make coverage` | line and branch coverage of `rtl/` merged over the last `make test`, per unit and overall, and the cover points of `dv/cover/` by name |
-| `make formal` | SymbiYosys bounded proofs on a one-class, two-VC router with two-deep buffers, and two tasks with four-deep buffers, each task with its depth |
+| `make formal` | SymbiYosys bounded proofs on a one-class, two-VC router with two-deep buffers, and three tasks with four-deep buffers, each task with its depth |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the design against its catching test |
 | `make lint8`, `make elab8` | Verilator and Yosys on the whole 8x8 fabric, flat (outside CI) |
 | `make test8` | every test of the 8x8 top-level bench: latency, throughput, fairness, far-source hot spot, malformed load and the corner cases (outside CI, up to an hour per test) |
