@@ -95,7 +95,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 101,662 cells (40 macros), 6,897 flops, +138 ps | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 71,498 cells (53 macros), 8,539 flops, +309 ps | `make synth BLOCK=egress` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
-| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 9 tasks pass: seven with two-deep buffers at depths 10 to 13, and with four-deep buffers the link and order checks and the side RAM covers at depth 11; none converges under induction | `make formal` |
+| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: seven with two-deep buffers at depths 10 to 13, and with four-deep buffers the link and order checks, the framing, packet and route checks on two inputs, and the side RAM covers, each at depth 11 (31 to 669 s per task); none converges under induction | `make formal` |
 | Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed by their named tests, M20 proved equivalent with eqy and M21 argued equivalent (the two waivers); the top-level rows M19, M32 (`top/reset_config`) and M33 (`top/hotspot_far`) were run outside CI for this figure, the others in the previous `.ci/run` | `make mutants` |
 | Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean | `make model` |
 
