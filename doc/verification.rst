@@ -722,124 +722,184 @@ counts every instance.
      - Hits
    * - ``phk_admit_cover.open_sent``
      - a head sent open
-     - not built
+     - 130556
    * - ``phk_admit_cover.ordered_sent``
      - a head sent ordered
-     - not built
+     - 43191
    * - ``phk_admit_cover.reserved_sent``
      - a head sent reserved
-     - not built
+     - 17288
    * - ``phk_admit_cover.head_waits``
      - a head starting to wait at the admission unit
-     - not built
+     - 8583
    * - ``phk_admit_cover.wait_ends_ordered``
      - a wait ending with the head sent ordered
-     - not built
+     - 8090
    * - ``phk_admit_cover.wait_ends_reserved``
      - a wait ending with the head sent reserved
-     - not built
+     - 493
    * - ``phk_admit_cover.sequence_wraps``
      - a flow's sequence number wrapping from 4095 to 0
-     - not built
+     - 12
    * - ``phk_egress_decide_cover.reserved_in_sequence``
      - a reserved head that is the expected one, appended at its own slot write
-     - 1045
+     - 2825
    * - ``phk_egress_decide_cover.reserved_to_slot``
      - a reserved head stored in its slot out of order
-     - 493
+     - 700
    * - ``phk_egress_decide_cover.promote_after_append``
      - a slot promoted after an in-order append
-     - 461
+     - 667
    * - ``phk_egress_decide_cover.promote_after_retire``
      - a slot promoted after an in-order head is retired in discard
-     - 26
+     - 29
    * - ``phk_egress_decide_cover.dropped_reserved_retired``
      - a reserved packet dropped in discard retired when it becomes expected
-     - 17
+     - 20
    * - ``phk_egress_decide_cover.cut_reserved_retired``
      - a slot packet cut at discard entry retired when it becomes expected
-     - 40
+     - 39
    * - ``phk_egress_decide_cover.oldest_does_not_fit``
-     - the oldest in-order head not fitting the region
-     - 534898
+     - the chosen in-order head not fitting the region
+     - 556639
    * - ``phk_egress_decide_cover.held_behind_oldest``
-     - an in-order head held back behind an older head that does not fit
-     - 488666
+     - an in-order head held back behind a chosen head that does not fit
+     - 489751
    * - ``phk_egress_decide_cover.reserved_turn``
      - a reserved head taking its turn over an in-order head that fits
-     - 4
+     - 26
    * - ``phk_egress_decide_cover.bypass``
      - a head going from the landing buffer to the output register
-     - 215
+     - 9847
+   * - ``phk_egress_decide_cover.class0_during_wait``
+     - a class 0 head in profile taken while another class is held
+     - 7771
+   * - ``phk_egress_decide_cover.refill_without_choice``
+     - a quota refill at a loaded port that leaves no class to choose
+     - 232467
+   * - ``phk_egress_decide_cover.wait_for_class_head``
+     - the chosen class held at a loaded port while its next head has not landed
+     - 1580263
+   * - ``phk_router_cover.local_head_follows_tail``
+     - a head entering an adaptive VC of the local input in the cycle after the tail, while that VC is still owed credits
+     - 27213
+   * - ``phk_stat_cover.class_range``
+     - a tile reporting error kind ``CLASS_RANGE``
+     - 84
+   * - ``phk_stat_cover.dest_disabled``
+     - a tile reporting error kind ``DEST_DISABLED``
+     - 1163
+   * - ``phk_stat_cover.dest_range``
+     - a tile reporting error kind ``DEST_RANGE``
+     - 76
+   * - ``phk_stat_cover.ecc_double``
+     - a tile reporting error kind ``ECC_DOUBLE``
+     - 383
+   * - ``phk_stat_cover.ecc_single``
+     - a tile reporting error kind ``ECC_SINGLE``
+     - 3787
+   * - ``phk_stat_cover.egress_drop``
+     - a tile reporting error kind ``EGRESS_DROP``
+     - 1891
+   * - ``phk_stat_cover.error_delivery``
+     - a tile reporting error kind ``ERROR_DELIVERY``
+     - 128
+   * - ``phk_stat_cover.gap``
+     - a tile reporting error kind ``GAP``
+     - 134
+   * - ``phk_stat_cover.hdr_copy``
+     - a tile reporting error kind ``HDR_COPY``
+     - 2071
+   * - ``phk_stat_cover.keep_hole``
+     - a tile reporting error kind ``KEEP_HOLE``
+     - 406
+   * - ``phk_stat_cover.len_range``
+     - a tile reporting error kind ``LEN_RANGE``
+     - 175
+   * - ``phk_stat_cover.long_frame``
+     - a tile reporting error kind ``LONG_FRAME``
+     - 189
+   * - ``phk_stat_cover.port_disabled``
+     - a tile reporting error kind ``PORT_DISABLED``
+     - 5367
+   * - ``phk_stat_cover.protocol``
+     - a tile reporting error kind ``PROTOCOL``
+     - 50347
+   * - ``phk_stat_cover.short_frame``
+     - a tile reporting error kind ``SHORT_FRAME``
+     - 206
+   * - ``phk_stat_cover.stall``
+     - a tile reporting error kind ``STALL``
+     - 18
    * - ``phk_egress_output_cover.enter_on_stall``
      - discard entered on the TREADY stall limit
-     - 9
+     - 8
    * - ``phk_egress_output_cover.enter_on_region_wait``
      - discard entered on the region wait limit
-     - 5
+     - 10
    * - ``phk_egress_output_cover.enter_on_disable``
      - discard entered because the port is disabled
-     - 1
+     - 59
    * - ``phk_egress_output_cover.leave_discard``
      - discard left
-     - 14
+     - 67
    * - ``phk_egress_output_cover.closing_beat``
      - a closing beat ending a cut frame
-     - 13
+     - 19
    * - ``phk_egress_output_cover.held_last_beat``
      - a held beat with TLAST transferred in discard
-     - 2
+     - 1
    * - ``phk_ingress_cover.body_error_drop``
      - a body error dropping a frame whose head has not left
      - 191
    * - ``phk_ingress_cover.body_error_tail``
      - a body error closing a packet with an error tail
-     - 166
+     - 215
    * - ``phk_ingress_cover.gap_drop``
      - an idle gap dropping a frame whose head has not left
      - 34
    * - ``phk_ingress_cover.gap_tail``
      - an idle gap closing a packet with a tail of its own
-     - 89
+     - 100
    * - ``phk_ingress_cover.one_beat_frame_error``
      - a body error on the first and last beat of a frame
-     - 225
+     - 238
    * - ``phk_stat_cover.*``
      - each of the 16 error kinds reported by some unit (one point per kind, named after it)
      - 15 of 16 kinds hit, missed: ``protocol``
    * - ``phk_switch_arb_cover.class0_in_profile``
      - a first-iteration grant to class 0 in profile
-     - 1489088
+     - 2460795
    * - ``phk_switch_arb_cover.class0_beyond_profile``
      - a grant to class 0 beyond its profile, in the weighted tier
-     - 26545
+     - 212115
    * - ``phk_switch_arb_cover.weighted_among_classes``
      - a weighted round robin choice among several classes
-     - 63377
+     - 642578
    * - ``phk_switch_arb_cover.weights_refilled``
      - a grant that refills the class quotas
-     - 17249
+     - 943445
    * - ``phk_switch_arb_cover.second_iteration_grant``
      - a grant in the second iteration
-     - 20565
+     - 162183
    * - ``phk_switch_age_cover.oldest_wins``
      - a grant decided by age
-     - 252597
+     - 655980
    * - ``phk_switch_age_cover.equal_age_round_robin``
      - a grant between equal ages decided by round robin
-     - 72630
+     - 261079
    * - ``phk_switch_accept_cover.two_ports_granted``
      - a head granted two ports
-     - 18416
+     - 33110
    * - ``phk_switch_accept_cover.more_credits_chosen``
      - a head granted two ports taking the higher port for its free credits
-     - 8378
+     - 15460
    * - ``phk_output_unit_cover.escape_head_behind_tail``
      - a head entering an escape VC while flits of the last packet are still downstream
-     - 229942
+     - 302111
    * - ``phk_csr_cover.several_tiles_report``
      - several tiles reporting errors in one cycle
-     - 2
+     - 55
    * - ``phk_csr_cover.status_set_and_clear``
      - a status bit cleared by a write and set by a report in one cycle
      - 58
@@ -850,13 +910,10 @@ counts every instance.
 Results
 ~~~~~~~
 
-The figures below were taken with ``make coverage`` over the data of one
-``make test`` run. The coverage build of the top-level bench had not finished
-when they were taken, so they cover the eight unit benches only, and
-``phk_fabric`` and ``phk_node`` contribute no points. The admission bench was
-built before its cover points were added, so those points show as not built.
-The ``top`` row is ``phk_tile_stats``, which the register block bench
-instantiates.
+The figures below were taken with ``make coverage`` over the data of the
+``make test`` run of the last ``.ci/run``, with every bench except the 8x8 one
+built with coverage. Every one of the 61 cover points was hit. The ``top`` row
+holds ``phk_fabric``, ``phk_node`` and ``phk_tile_stats``.
 
 .. list-table::
    :header-rows: 1
@@ -868,20 +925,20 @@ instantiates.
      - Branch points hit
      - Branch coverage
    * - admit
-     - 42/43
-     - 97.7%
-     - 47/50
-     - 94.0%
+     - 43/43
+     - 100.0%
+     - 46/48
+     - 95.8%
    * - csr
      - 40/40
      - 100.0%
      - 36/37
      - 97.3%
    * - egress
-     - 99/101
-     - 98.0%
-     - 223/228
-     - 97.8%
+     - 129/130
+     - 99.2%
+     - 293/298
+     - 98.3%
    * - ingress
      - 36/36
      - 100.0%
@@ -890,28 +947,27 @@ instantiates.
    * - prim
      - 19/19
      - 100.0%
-     - 42/42
+     - 43/43
      - 100.0%
    * - router
-     - 107/107
+     - 126/126
      - 100.0%
-     - 137/139
-     - 98.6%
+     - 153/157
+     - 97.5%
    * - top
-     - 8/8
-     - 100.0%
-     - 20/20
-     - 100.0%
+     - 10/16
+     - 62.5%
+     - 24/32
+     - 75.0%
    * - overall
-     - 351/354
-     - 99.2%
-     - 562/574
-     - 97.9%
+     - 403/410
+     - 98.3%
+     - 652/673
+     - 96.9%
 
-The least covered files are ``phk_egress.sv`` (10 of 12 line points, 6 of 8
-branch points), whose protocol-error and double-bit error reports no unit test
-reaches, and ``phk_admit.sv`` (31 of 32 and 39 of 42), whose protocol-error
-report needs an acknowledgement that the egress never sends.
+The least covered files are ``phk_fabric.sv`` (0 of 6 line points, 0 of 8
+branch points), none of which is counted as hit, and ``phk_egress.sv`` (11 of
+12 and 7 of 10), whose protocol-error report no test reaches.
 
 Formal and mutation
 -------------------

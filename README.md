@@ -91,7 +91,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | adaptive 0.882 to 1.071; dimension order 0.882 to 1.071 | `make test8` (`top8/hotspot_far8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of cycles of bad frames | none lost or reordered; fall 0.0035 of the all-good rate against a share of 0.0055 (seed 6), within the spread of the method; runs without bad frames match exactly | `make test8` (`top8/malformed_load8`) |
 | Corner cases, 8x8 | as in the 4x4 build | truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
-| Line and branch coverage of `rtl/` over `make test` | 90% each | 97.9% of lines and 96.7% of branches, all 57 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 90% each | 98.3% of lines and 96.9% of branches, all 61 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 101,662 cells (40 macros), 6,897 flops, +138 ps | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 71,498 cells (53 macros), 8,539 flops, +309 ps | `make synth BLOCK=egress` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
@@ -115,7 +115,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Most formal tasks keep two-flit buffers. With four-flit buffers, which reach the side RAM path (review row R3-5), the link and order checks run at depth 11 (`deep_links`), and the framing, packet and route checks at depth 11 with only the local and west inputs sending (`deep_packets`). Both still pass with the same-address fault of review row R3-4 planted in a copy (`dv/formal/side_fault.sh`), because the flit served by a same-address read leaves a link at step 11 at the earliest, so the checks need depth 12, which does not fit the 2,400 s limit per task. Only the router tests `side_ram_same_address` and `escape_stream_deep` and the input unit checker catch that fault. Every proof is bounded (depths 10 to 13), none converged under induction, and `deep_packets` alone takes about 22 minutes.
 - Mutants M19 and M32 change the reset value of the tile's configuration register, which holds only while `rst_n` is low and shows at no port, so `top/reset_config` reads that register inside each tile to catch them. M26 and M28 left the table because they index past an array and do not elaborate.
 - The flat Verilator lint of the whole 8x8 fabric (`make lint8`, over half an hour and about 9 GB) and its Yosys elaboration (`make elab8`, unfinished after 25 minutes) stay outside CI. `make lint` covers the 8x8 build as the tile at 8x8 sizes plus the fabric over the tile's wrapper.
-- `phk_fabric` has no line or branch counted as hit (0 of 6 lines), and `phk_egress` has its protocol-error and double-bit reports uncovered (10 of 12 lines). Both are inside the overall figures.
+- `phk_fabric` has no line or branch counted as hit (0 of 6 lines), and `phk_egress` has its protocol-error report uncovered (11 of 12 lines). Both are inside the overall figures.
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit. A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog.
 - The egress descriptor and expected-number RAMs carry no ECC, as the flops before them had none.
 - A second double-bit payload error in a flit that is already poisoned is not counted, because routers pass a poisoned payload on with its check bits unchanged and cannot tell a new error from the first (interface specification, Errors).
