@@ -96,7 +96,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 71,498 cells (53 macros), 8,539 flops, +309 ps | `make synth BLOCK=egress` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: seven with two-deep buffers at depths 10 to 13, and with four-deep buffers the link and order checks, the framing, packet and route checks on two inputs, and the side RAM covers, each at depth 11 (31 to 669 s per task); none converges under induction | `make formal` |
-| Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed by their named tests, M20 proved equivalent with eqy and M21 argued equivalent (the two waivers); the top-level rows M19, M32 (`top/reset_config`) and M33 (`top/hotspot_far`) were run outside CI for this figure, the others in the previous `.ci/run` | `make mutants` |
+| Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed (M13 by `router/ecc_buffer_seed1` rather than its named test), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), all in the last `.ci/run` | `make mutants` |
 | Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean | `make model` |
 
 Synthesis detail per unit and per pipeline stage is in `syn/results.rst`. Place and route of a block has not reached routing yet.
@@ -126,5 +126,6 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
 - A release that arrives in the same cycle as, or one cycle after, a reserved head to the same destination is accepted is either not reported or frees the new reservation. The specification leaves this outcome open, and the illegal acknowledgement test avoids that window.
 - The malformed-load measurement cannot resolve its target. `top8/malformed_load8` passes: with each run started from a fabric reset, good-packet throughput falls by 0.0035 of the all-good rate against the 0.0055 share of port cycles that the bad frames held (seed 6), and seeds 7 to 9 give 0.0027, -0.0138 and 0.0029 against 0.0061 to 0.0069. Sending 1% of good frames to another destination instead (`+permille=0 +redirect_permille=10`) changes good throughput by -0.0033 to 0.0145 in the same window, so one pair of runs cannot show that the fall stays below the share. Summing fall and share over several seed pairs would, at several hours of simulation per test.
+- `.ci/run` takes about 74 minutes on 8 cores against its half-hour aim. `make test` takes 42 minutes, most of it the flat 4x4 top-level build with coverage and its tests, `make mutants` 24 minutes, most of it three flat top-level builds, and `make formal` runs its ten tasks on three cores beside them for as long as both.
 - The 8x8 bench runs the tile as a compiled library, so it has no coverage, and a test that reads a register inside a tile (`reset_config`) cannot run there.
 - The tile synthesis figures (`make synth BLOCK=node`) predate the buffer-read checks, the ECC counter backlogs, the age hop charge, the payload counting change and the egress class tiers, and have not been run again.
