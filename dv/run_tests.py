@@ -5,8 +5,10 @@ import os
 import pathlib
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -40,7 +42,7 @@ def read_tests(bench):
     return tests
 
 
-def build_tile(bench, obj, jobs, handle):
+def build_tile(bench, obj, jobs, coverage, handle):
     """Build the tile once as a library and return its wrapper and archive.
 
     Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again,
@@ -53,7 +55,8 @@ def build_tile(bench, obj, jobs, handle):
     wrapper = tile / "phk_node.sv"
     commands = [
         ["verilator", *flags, "--cc", "--lib-create", "phk_node", "--top-module", "phk_node",
-         "-f", str(listing.relative_to(ROOT)), "-Mdir", str(tile)],
+         "-f", str(listing.relative_to(ROOT)), "-Mdir", str(tile),
+         *(COVERAGE_FLAGS if coverage else [])],
         [sys.executable, str(ROOT / "dv" / "top8" / "tile_wrapper.py"), str(wrapper), str(listing),
          str(tile)],
         ["make", "-C", str(tile), "-f", "Vphk_node.mk", "-j", str(jobs)],
@@ -80,7 +83,7 @@ def build(bench, build_dir, jobs, coverage):
     log = obj / "build.log"
     with log.open("w") as handle:
         if (ROOT / "dv" / bench / "tile.f").exists():
-            library = build_tile(bench, obj, jobs, handle)
+            library = build_tile(bench, obj, jobs, coverage, handle)
             if library is None:
                 return False, log
             command += ["-Werror-USERERROR", *library]
@@ -96,19 +99,29 @@ def run(bench, name, args, build_dir, timeout, coverage):
         data = coverage / bench / f"{name}.dat"
         data.unlink(missing_ok=True)
         command.append(f"+verilator+coverage+file+{data}")
+
+    # The simulation writes straight into the log, line buffered, so the log of a test stopped
+    # at the wall-clock limit shows how far it ran.
+    if shutil.which("stdbuf"):
+        command = ["stdbuf", "-oL", "-eL", *command]
     started = time.time()
-    try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
-                                timeout=timeout, stdin=subprocess.DEVNULL)
-        output = result.stdout + result.stderr
-        status = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
-        status = -1
-    log.write_text(output)
+    with log.open("w") as handle:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = -1
+    seconds = time.time() - started
+    if status == -1:
+        with log.open("a") as handle:
+            handle.write(f"\nwall-clock time-out after {seconds:.0f} s\n")
+    output = log.read_text(errors="replace")
     passed = (status == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
               and "%Error" not in output)
-    return passed, status == -1, time.time() - started, log
+    return passed, status == -1, seconds, log
 
 
 def main():
@@ -131,40 +144,47 @@ def main():
         path.parent.name for path in (ROOT / "dv").glob("*/tests.txt")
         if path.parent.name not in options.skip)
     known = read_known(ROOT / "dv" / "known_failures.txt")
-    passed = failed = 0
+    tally = {"passed": 0, "failed": 0}
+    lock = threading.Lock()
 
-    for bench in benches:
-        ok, log = build(bench, build_dir, options.jobs, coverage)
-        if coverage and not options.test:
-            shutil.rmtree(coverage / bench, ignore_errors=True)
-        if coverage:
-            (coverage / bench).mkdir(parents=True, exist_ok=True)
-        tests = [test for test in read_tests(bench)
-                 if not options.test or test[0] in options.test]
-        if not ok:
-            print(f"FAIL {bench}: build failed, see {log.relative_to(ROOT)}", flush=True)
-            failed += len(tests)
-            continue
-        pending = []
-        for name, args in tests:
-            full = f"{bench}/{name}"
-            if full in known:
-                print(f"KNOWN {full}: not run, {known[full]}", flush=True)
+    def report(full, future):
+        ok, timed_out, seconds, log = future.result()
+        verdict = "PASS" if ok else "TIMEOUT" if timed_out else "FAIL"
+        with lock:
+            print(f"{verdict} {full} {seconds:.0f} s"
+                  + ("" if ok else f", see {log.relative_to(ROOT)}"), flush=True)
+            tally["passed" if ok else "failed"] += 1
+
+    # The benches build one at a time, those with their own make rules (the top level) first,
+    # and the tests of a bench start as soon as it is built, so they overlap the later builds.
+    benches = sorted(benches, key=lambda bench: not (ROOT / "dv" / bench / "compile.mk").exists())
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for bench in benches:
+            started = time.time()
+            ok, log = build(bench, build_dir, options.jobs, coverage)
+            if coverage and not options.test:
+                shutil.rmtree(coverage / bench, ignore_errors=True)
+            if coverage:
+                (coverage / bench).mkdir(parents=True, exist_ok=True)
+            tests = [test for test in read_tests(bench)
+                     if not options.test or test[0] in options.test]
+            if not ok:
+                with lock:
+                    print(f"FAIL {bench}: build failed, see {log.relative_to(ROOT)}", flush=True)
+                    tally["failed"] += len(tests)
                 continue
-            pending.append((full, name, args))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            futures = {pool.submit(run, bench, name, args, build_dir, options.timeout,
-                                   coverage): full
-                       for full, name, args in pending}
-            for future in concurrent.futures.as_completed(futures):
-                full = futures[future]
-                ok, timed_out, seconds, log = future.result()
-                verdict = "PASS" if ok else "TIMEOUT" if timed_out else "FAIL"
-                print(f"{verdict} {full} ({seconds:.1f} s)"
-                      + ("" if ok else f", see {log.relative_to(ROOT)}"), flush=True)
-                passed += ok
-                failed += not ok
+            with lock:
+                print(f"built {bench} in {time.time() - started:.0f} s", flush=True)
+            for name, args in tests:
+                full = f"{bench}/{name}"
+                if full in known:
+                    with lock:
+                        print(f"KNOWN {full}: not run, {known[full]}", flush=True)
+                    continue
+                future = pool.submit(run, bench, name, args, build_dir, options.timeout, coverage)
+                future.add_done_callback(lambda done, full=full: report(full, done))
 
+    passed, failed = tally["passed"], tally["failed"]
     print(f"{passed} passed, {failed} failed")
     if whole_suite:
         (coverage / "suite.txt").write_text("".join(f"{bench}\n" for bench in benches))

@@ -104,6 +104,15 @@ module tb_top #(
     pstrb = env.apb.pstrb;
   end
 
+  // Progress every 20,000 cycles, flushed with the rest of the output so that the log of a
+  // run stopped at its wall-clock limit shows how far it got.
+  always @(posedge clk) begin
+    if (env != null && env.now != 0 && env.now % 20000 == 0) begin
+      $display("cycle %0d: %0d frames delivered", env.now, env.scoreboard.good_delivered);
+      $fflush();
+    end
+  end
+
   `include "phk_tb_tests.svh"
   `include "phk_tb_tests_perf.svh"
   `include "phk_tb_tests_corner.svh"
