@@ -35,8 +35,8 @@ elab8:
 	BUILD_NAME=8x8 OUT=$(BUILD)/elab FLATTEN=0 bash syn/elab.sh rtl/fabric_8x8.f
 
 # Every bench is built with coverage, so the test run also collects the coverage data. The
-# 8x8 bench runs only smoke8 here, without coverage because its tile library is not
-# instrumented. The last line is the tally of both runs.
+# 8x8 bench runs only smoke8 here, without coverage, because the 4x4 run covers the same RTL.
+# The last line is the tally of both runs.
 test:
 	@mkdir -p $(BUILD)/sim
 	@bash -o pipefail -c 'status=0; \

@@ -1,8 +1,10 @@
 +define+PHK_SIM_FAULTS
++define+PHK_TILE_LIBRARY
 +incdir+dv/common
--f rtl/phk.f
+-f dv/top/fabric.f
 +incdir+dv/top
 dv/common/phk_fault_pkg.sv
 dv/common/phk_fault.cpp
+dv/top/phk_tile_probe.cpp
 dv/top/phk_tb_pkg.sv
 dv/top/tb_top.sv

@@ -5,7 +5,8 @@ import shlex
 import sys
 
 COMBO = "    always_comb begin\n        last_combo_seqnum__V = phk_node_protectlib_combo_update("
-EDGE = "    always @(clk) begin\n        phk_node_protectlib_combo_ignore("
+EDGE = re.compile(r"    always @\(clk[^)]*\) begin\n        (phk_node_protectlib_combo_ignore\()")
+FINAL = "        handlep__V->final();\n        delete handlep__V;\n"
 SCOPE = re.compile(r'(vlSymsp->name\(\),\s*")phk_node(?:\.|(?="))')
 
 
@@ -16,7 +17,7 @@ def sizes(listing):
 
 def patch(text, values):
     """Return the generated tile wrapper with its parameters back, or None if it has changed shape."""
-    if "module phk_node (" not in text or COMBO not in text or EDGE not in text:
+    if "module phk_node (" not in text or COMBO not in text or not EDGE.search(text):
         return None
 
     # parameters the fabric passes, checked against the library
@@ -35,7 +36,7 @@ def patch(text, values):
     end = text.index("    end\n", start) + len("    end\n")
     block = text[start:end]
     call = block[block.index("last_combo_seqnum__V"):block.rindex(");") + 2]
-    first = text.index(EDGE) + EDGE.index("phk_node")
+    first = EDGE.search(text).start(1)
     last = text.index(");", first) + 2
     text = text[:first] + "if (clk) " + call + text[last:]
     text = text[:start] + "    always @(rst_n) begin\n        " + call + "\n    end\n" + text[end:]
@@ -59,6 +60,20 @@ def rename_scopes(model):
     return count
 
 
+def keep_models(model):
+    """Leave each tile model allocated after its final process, and return False if none was found.
+
+    The testbench writes the coverage data after every final block has run, and that data holds
+    counters inside the tile models, so deleting them there makes the write crash.
+    """
+    source = pathlib.Path(model) / "phk_node.cpp"
+    text = source.read_text()
+    if FINAL not in text:
+        return False
+    source.write_text(text.replace(FINAL, "        handlep__V->final();\n"))
+    return True
+
+
 def main():
     if len(sys.argv) not in (3, 4):
         sys.exit("usage: tile_wrapper.py WRAPPER LISTING [MODEL_DIR]")
@@ -69,6 +84,8 @@ def main():
     wrapper.write_text(text)
     if len(sys.argv) == 4 and rename_scopes(sys.argv[3]) == 0:
         sys.exit(f"{sys.argv[3]}: no %m scope found to rename")
+    if len(sys.argv) == 4 and not keep_models(sys.argv[3]):
+        sys.exit(f"{sys.argv[3]}: final function not the shape this script knows")
 
 
 if __name__ == "__main__":
