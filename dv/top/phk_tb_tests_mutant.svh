@@ -1,10 +1,26 @@
-  // configuration held in each tile, out of reach where the tile is a compiled library
+  // configuration held in each tile
   cfg_t tile_cfg[NODES];
 
 `ifndef PHK_TILE_LIBRARY
   for (genvar node = 0; node < NODES; node++) begin : gen_tile_cfg
     assign tile_cfg[node] = dut.gen_node[node].u_node.cfg;
   end
+`else
+  // a compiled tile reports its register through the probe bound into it
+  import "DPI-C" function int phk_tile_cfg_read(
+    input int unsigned node,
+    input int unsigned words,
+    output bit [$bits(cfg_t)-1:0] value
+  );
+
+  function automatic void read_tile_cfg();
+    bit [$bits(cfg_t)-1:0] value;
+    for (int n = 0; n < NODES; n++) begin
+      if (phk_tile_cfg_read(n, ($bits(cfg_t) + 31) / 32, value) == 0)
+        tb_fail($sformatf("node %0d has not reported its configuration", n));
+      tile_cfg[n] = value;
+    end
+  endfunction
 `endif
 
   function automatic cfg_t reset_cfg();
@@ -20,6 +36,9 @@
   endfunction
 
   function automatic void check_tile_cfg(cfg_t expected, string when);
+`ifdef PHK_TILE_LIBRARY
+    read_tile_cfg();
+`endif
     for (int n = 0; n < NODES; n++)
       if (tile_cfg[n] !== expected)
         tb_fail($sformatf("node %0d holds configuration %h %s, expected %h", n, tile_cfg[n], when,
@@ -32,10 +51,6 @@
   task automatic test_reset_config();
     cfg_t written;
     int unsigned in_reset_cycles;
-
-`ifdef PHK_TILE_LIBRARY
-    tb_fail("the tile configuration register is not visible in a tile library build");
-`endif
 
     // every field away from its reset value
     written = reset_cfg();

@@ -4,3 +4,4 @@ dv/common/phk_fault_pkg.sv
 -f rtl/phk.f
 -GMESH_X=8
 -GMESH_Y=8
+dv/top/phk_tile_probe.sv
