@@ -94,7 +94,51 @@ def prove_one(row, place, copy, jobs, eqy_timeout):
         time.time() - started
 
 
-def run_one(row, build, jobs, timeout, eqy_timeout, keep):
+def in_tile_only(copy, bench, path):
+    # a file compiled into the tile library and not into the fabric around it
+    target = str(copy / path)
+    return (target in file_list(copy, f"dv/{bench}/tile.f")
+            and target not in file_list(copy, f"dv/{bench}/files.f"))
+
+
+def build_base(bench, build, jobs):
+    # the product's own bench, whose fabric objects every tile mutant of the bench relinks
+    runner = load_runner(ROOT, "product")
+    built, log = runner.build(bench, build / "base", jobs, None)
+    return (build / "base" / bench) if built else None
+
+
+def relink(runner, bench, sim, base_build, jobs):
+    """Build the mutated tile library and link it with the fabric objects of the product bench.
+
+    Returns None for built when the product bench did not build or the tile ports differ from
+    the product's, so that the caller builds the whole bench instead.
+    """
+    obj = sim / bench
+    obj.mkdir(parents=True, exist_ok=True)
+    log = obj / "build.log"
+    with log.open("w") as handle:
+        library = runner.build_tile(bench, obj, jobs, None, handle)
+        if library is None:
+            return False, log
+        wrapper, archive = library
+        base = base_build.result()
+        if base is None:
+            handle.write("the product bench did not build, so the mutant is built whole\n")
+            return None, log
+        if pathlib.Path(wrapper).read_text() != (base / "tile" / "phk_node.sv").read_text():
+            handle.write("the mutated tile has other ports, so the mutant is built whole\n")
+            return None, log
+        shutil.copytree(base, obj, dirs_exist_ok=True,
+                        ignore=shutil.ignore_patterns("tile", "*.log", f"V{bench}"))
+        handle.flush()
+        result = subprocess.run(["make", "-C", str(obj), "-f", f"Vtb_{bench}.mk", f"V{bench}",
+                                 f"VM_USER_LDLIBS={archive}"],
+                                stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+    return result.returncode == 0, log
+
+
+def run_one(row, build, jobs, timeout, eqy_timeout, keep, bases):
     name = row[0]
     bench = bench_of(row)
     named = row[6].split("/", 1)[1] if "/" in row[6] else None
@@ -111,13 +155,18 @@ def run_one(row, build, jobs, timeout, eqy_timeout, keep):
 
     runner = load_runner(copy, name)
     started = time.time()
-    for _ in range(2):
+    built = None
+    if bench in bases and in_tile_only(copy, bench, row[1]):
+        built, log = relink(runner, bench, place / "sim", bases[bench], jobs)
+        shutil.copy(log, place / "build.log")
+    for _ in range(0 if built is not None else 2):
         built, log = runner.build(bench, place / "sim", jobs, None)
         shutil.copy(log, place / "build.log")
         # a compiler killed by the machine says nothing about the mutant, so it is tried again
         killed_by_system = any(sign in log.read_text(errors="replace") for sign in SYSTEM_KILLS)
         if built or not killed_by_system:
             break
+    killed_by_system = any(sign in log.read_text(errors="replace") for sign in SYSTEM_KILLS)
     if not built:
         outcome = "build killed by the system" if killed_by_system else "build error"
         return name, outcome, f"see {(place / 'build.log').relative_to(ROOT)}", \
@@ -181,9 +230,14 @@ def main():
 
     started = time.time()
     outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.parallel) as pool:
+    library_benches = sorted({bench_of(row) for row in rows
+                              if (ROOT / "dv" / bench_of(row) / "tile.f").exists()})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(library_benches))) as builder, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=options.parallel) as pool:
+        bases = {bench: builder.submit(build_base, bench, build, options.jobs)
+                 for bench in library_benches}
         futures = [pool.submit(run_one, row, build, options.jobs, options.timeout,
-                               options.eqy_timeout, options.keep)
+                               options.eqy_timeout, options.keep, bases)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
             name, outcome, detail, seconds = future.result()
