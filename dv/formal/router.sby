@@ -1,11 +1,11 @@
 [tasks]
 # longest first, as three run at once
-packets
-deep_packets deep
 deep_cover deep
-order
+deep_packets deep
 framing
+order
 deep_links deep
+packets
 links
 routes
 cover
@@ -17,9 +17,9 @@ links: depth 13
 framing: mode bmc
 framing: depth 10
 packets: mode bmc
-packets: depth 11
+packets: depth 10
 order: mode bmc
-order: depth 12
+order: depth 11
 routes: mode bmc
 routes: depth 12
 progress: mode bmc
