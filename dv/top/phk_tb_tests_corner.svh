@@ -818,7 +818,7 @@
     longint earlier;
     longint delivered;
 
-    limit = 1200;
+    limit = 600;
     apb_write(REG_STALL_LIMIT, limit);
     clear_all_counters();
     port = $urandom_range(NODES - 1);
