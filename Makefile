@@ -35,15 +35,17 @@ elab8:
 	BUILD_NAME=8x8 OUT=$(BUILD)/elab FLATTEN=0 bash syn/elab.sh rtl/fabric_8x8.f
 
 # Every bench is built with coverage, so the test run also collects the coverage data. The
-# 8x8 bench runs only smoke8 here, without coverage, because the 4x4 run covers the same RTL.
-# The last line is the tally of both runs.
+# 8x8 bench runs only smoke8 here, on two jobs beside the rest and without coverage, because
+# the 4x4 run covers the same RTL. The last line is the tally of both runs.
 test:
 	@mkdir -p $(BUILD)/sim
 	@bash -o pipefail -c 'status=0; \
+	  python3 dv/run_tests.py --build $(BUILD)/sim --jobs 2 --bench top8 --test smoke8 \
+	    >$(BUILD)/sim/tally8.txt 2>&1 & smoke8=$$!; \
 	  python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --skip top8 \
 	    --coverage $(BUILD)/sim/coverage | tee $(BUILD)/sim/tally.txt || status=1; \
-	  python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --bench top8 --test smoke8 \
-	    | tee -a $(BUILD)/sim/tally.txt || status=1; \
+	  wait $$smoke8 || status=1; \
+	  cat $(BUILD)/sim/tally8.txt | tee -a $(BUILD)/sim/tally.txt; \
 	  awk "/^[0-9]+ passed, [0-9]+ failed\$$/ { p += \$$1; f += \$$3 } END { print p \" passed, \" f \" failed\" }" \
 	    $(BUILD)/sim/tally.txt; \
 	  exit $$status'
