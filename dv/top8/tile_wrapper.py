@@ -28,10 +28,12 @@ def patch(text, values):
                     for name, value in values.items())
     text = text.replace("module phk_node (", header, 1)
 
-    # Inputs are passed once at each rising edge rather than on every change, because tiles feed
-    # each other and the generated form made the fabric one combinational loop that evaluated
-    # every tile about nine times a cycle. No tile output depends combinationally on an input
-    # except TREADY on rst_n, which keeps its own update.
+    # The combinational inputs are passed with the clocked ones at the rising edge rather than on
+    # every change, because tiles feed each other and the generated form made the fabric one
+    # combinational loop that evaluated every tile about nine times a cycle. No tile output
+    # depends combinationally on an input except TREADY on rst_n, which keeps its own update.
+    # The clocked block keeps the other events Verilator lists for it, which differ between
+    # builds (node_id alone at 8x8, also rst_n and the ingress inputs in the 4x4 coverage build).
     start = text.index(COMBO)
     end = text.index("    end\n", start) + len("    end\n")
     block = text[start:end]
