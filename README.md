@@ -51,13 +51,13 @@ The machine needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, Pytho
 make lint elab test coverage formal mutants
 ```
 
-`.ci/run` starts the proofs on three cores beside the other steps, writes each step's log to `build/ci/`, and ends with the sum of every step's `N passed, N failed`. Tests listed in `dv/known_failures.txt` and cover points listed in `dv/cover/known_misses.txt` are reported by name and not run or counted.
+`.ci/run` starts the proofs on three cores, and lint and elaboration on one core each, beside the test step, then runs coverage and the mutants. It writes each step's log to `build/ci/`, prints each step's time, and ends with the sum of every step's `N passed, N failed`. Tests listed in `dv/known_failures.txt` and cover points listed in `dv/cover/known_misses.txt` are reported by name and not run or counted.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` on the 4x4 fabric, on the tile at 8x8 sizes and on the 8x8 fabric over the tile's library wrapper, and slang on both builds (waivers in `rtl/lint.vlt`) |
 | `make elab` | Yosys through `read_slang` on the 4x4 fabric: no latch, initial value, combinational loop, undriven or multiply driven net |
-| `make test` | every testbench under `dv/` with fixed seeds, built with coverage, then the 8x8 bench without coverage running `smoke8` only, ending with the sum of both runs as `N passed, N failed` |
+| `make test` | every testbench under `dv/` with fixed seeds, built with coverage, and beside it the 8x8 bench without coverage running `smoke8` only, ending with the sum of both runs as `N passed, N failed` |
 | `make coverage` | line and branch coverage of `rtl/` merged over the last `make test`, per unit and overall, and the cover points of `dv/cover/` by name |
 | `make formal` | SymbiYosys bounded proofs on a one-class, two-VC router with two-deep buffers, and three tasks with four-deep buffers, each task with its depth |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the design against its catching test |
@@ -67,8 +67,39 @@ make lint elab test coverage formal mutants
 | `make synth BLOCK=router` | ASAP7 synthesis and slow-corner timing of one block (`router`, `egress` or the tile, `node`) through OpenROAD-flow-scripts in `$FLOW_HOME` |
 | `make pnr BLOCK=router` | place and route of one block |
 
-The 4x4 top-level bench takes about 14 minutes to build on 8 cores, half of it in Verilator. The 8x8 bench builds the tile once as a Verilator library and the fabric over its wrapper, in 4.5 to 6.5 minutes and under 2 GB, and simulates 25 to 150 cycles per second. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here; the build is described in `doc/verification.rst`.
+Both top-level benches build the tile once as a Verilator library (`--lib-create`, file list `tile.f` in the bench folder) and the fabric and testbench over the wrapper that Verilator writes for it. `dv/top8/tile_wrapper.py` reworks that wrapper as described in `doc/verification.rst`. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here. The 4x4 library is built with coverage. Its points go into the coverage file of the simulation and are merged with the other benches by source line. The generated wrapper deletes every tile model in its final block, before the coverage file is written, so the script leaves the models allocated. Inside a tile, `%m` reads as in a flat build, so the RAM fault hook of `dv/common` finds its targets by the same names. `top/reset_config` reads the configuration register of every tile through a probe bound into the library (`dv/top/phk_tile_probe.sv`), which reports each change through DPI.
 
+The runner starts the tests of a bench as soon as that bench is built, the top level first, and prints each test's wall time (`PASS top/trickle_sink 212 s`). A simulation writes into its log line by line, with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. A mutant in a tile unit builds the tile library on its copy first and relinks the fabric objects of the product bench, which is built once per run, when the wrapper of the mutated library matches the product's. The wrapper carries a hash of the whole library, so at present it never matches and every top-level row is built whole after its library.
+
+Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so on a loaded machine a test spends most of its wall time waiting. In the run below `top/dead_sink` used 43 s of processor time in the simulation and took 334 s.
+
+The last `.ci/run` ran on a fresh clone while the rest of the team used the same eight cores, at a load average of 22 to 35, so every step took several times as long as it would alone. Five proofs ran out of their 2,400-second limit at that load, and the mutants and the last two proofs had not finished when this table was written.
+
+| Step | Wall time | Result |
+| --- | --- | --- |
+| `make lint` (beside `make test`) | 2,038 s | pass |
+| `make elab` (beside `make test`) | 3,182 s | pass |
+| `make test` | 4,082 s | 173 passed, 0 failed |
+| `make coverage` | 12 s | 98.3% of lines, 96.9% of branches, all 61 cover points hit |
+| `make mutants` | unfinished after 1,300 s | 4 rows killed, 26 still running |
+| `make formal` (beside the rest) | unfinished after 5,400 s | `packets` (depth 10, 1,591 s), `cover` (291 s) and `progress` (109 s) pass, `framing`, `order`, `deep_links`, `deep_packets` and `deep_cover` out of time, `links` and `routes` still running |
+
+The slowest tests of that run, with the processor time of the simulation beside the wall time, were:
+
+| Test | Wall time | Simulation processor time |
+| --- | --- | --- |
+| `top/dead_sink` | 335 s | 43 s |
+| `top/random_long_seed1` | 300 s | 90 s |
+| `top/random_long_seed2` | 289 s | 88 s |
+| `top/dead_flows` | 259 s | 38 s |
+| `top/trickle_sink` | 250 s | 37 s |
+| `top/random_long_faults_seed1` | 249 s | 75 s |
+| `top/random_long_faults_seed2` | 220 s | 71 s |
+| `top/disable_in_flight` | 149 s | 38 s |
+| `top/disable` | 147 s | 32 s |
+| `top/malformed_load_method` | 105 s | 70 s |
+
+The 4x4 bench, tile library and fabric together, took 2,065 s to build in that run and the 8x8 bench 2,201 s. An earlier `make test` on four jobs, at a load average near 20, built the 4x4 bench in 530 s, against about 14 minutes on eight cores for the flat build it replaces.
 ## Measured results
 
 The figures below were measured by the make target named beside each. Targets are those of the specification.
@@ -95,7 +126,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 101,662 cells (40 macros), 6,897 flops, +138 ps | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 71,498 cells (53 macros), 8,539 flops, +309 ps | `make synth BLOCK=egress` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
-| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: seven with two-deep buffers at depths 10 to 13, and with four-deep buffers the link and order checks, the framing, packet and route checks on two inputs, and the side RAM covers, each at depth 11 (31 to 669 s per task); none converges under induction | `make formal` |
+| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: seven with two-deep buffers at depths 10 to 13 (`links` 13, `order`, `routes` and `progress` 12, `packets` 11, `framing` and `cover` 10; CI now runs `packets` at 10 and `order` at 11), and with four-deep buffers the link and order checks, the framing, packet and route checks on two inputs, and the side RAM covers, each at depth 11 (31 to 669 s per task); none converges under induction | `make formal` |
 | Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed (M13 by `router/ecc_buffer_seed1` rather than its named test), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), all in the last `.ci/run` | `make mutants` |
 | Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean | `make model` |
 
