@@ -81,7 +81,7 @@ The last `.ci/run` ran on a fresh clone while the rest of the team used the same
 | `make elab` (beside `make test`) | 3,182 s | pass |
 | `make test` | 4,082 s | 173 passed, 0 failed |
 | `make coverage` | 12 s | 98.3% of lines, 96.9% of branches, all 61 cover points hit |
-| `make mutants` | unfinished after 1,300 s | 4 rows killed, 26 still running |
+| `make mutants` | unfinished after 1,300 s | 4 rows killed, 26 not finished |
 | `make formal` (beside the rest) | unfinished after 5,400 s | `packets` (depth 10, 1,591 s), `cover` (291 s) and `progress` (109 s) pass, `framing`, `order`, `deep_links`, `deep_packets` and `deep_cover` out of time, `links` and `routes` still running |
 
 The slowest tests of that run, with the processor time of the simulation beside the wall time, were:
