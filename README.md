@@ -73,7 +73,7 @@ The runner starts the tests of a bench as soon as that bench is built, the top l
 
 Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so on a loaded machine a test spends most of its wall time waiting. In the run below `top/dead_sink` used 43 s of processor time in the simulation and took 334 s.
 
-The last `.ci/run` ran on a fresh clone while the rest of the team used the same eight cores, at a load average of 22 to 35, so every step took several times as long as it would alone. Five proofs ran out of their 2,400-second limit at that load, and the mutants and the last two proofs had not finished when this table was written.
+The last `.ci/run` ran on a fresh clone while the rest of the team used the same eight cores, at a load average of 22 to 35, so every step took several times as long as it would alone. Five proofs ran out of their 2,400-second limit at that load, and the mutants and the last proof had not finished when this table was written.
 
 | Step | Wall time | Result |
 | --- | --- | --- |
@@ -82,7 +82,7 @@ The last `.ci/run` ran on a fresh clone while the rest of the team used the same
 | `make test` | 4,082 s | 173 passed, 0 failed |
 | `make coverage` | 12 s | 98.3% of lines, 96.9% of branches, all 61 cover points hit |
 | `make mutants` | unfinished after 1,300 s | 4 rows killed, 26 not finished |
-| `make formal` (beside the rest) | unfinished after 5,400 s | `packets` (depth 10, 1,591 s), `cover` (291 s) and `progress` (109 s) pass, `framing`, `order`, `deep_links`, `deep_packets` and `deep_cover` out of time, `links` and `routes` still running |
+| `make formal` (beside the rest) | unfinished after 5,600 s | `links` (depth 13, 1,588 s), `packets` (depth 10, 1,591 s), `cover` (291 s) and `progress` (109 s) pass, `framing`, `order`, `deep_links`, `deep_packets` and `deep_cover` out of time, `routes` still running |
 
 The slowest tests of that run, with the processor time of the simulation beside the wall time, were:
 
