@@ -237,6 +237,12 @@ module phk_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       $signed(bucket) <= $signed({2'b00, $past(c0_burst), 8'd0}));
 
+  // a packet is charged to the bucket only while the bucket is above zero, so the debt stays
+  // under one packet
+  bucket_debt_below_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $signed(bucket) > -$signed((BURST_W + 10)'(MAX_FLITS * 256)));
+
   discard_takes_no_store :
   assert property (@(posedge clk) disable iff (!rst_n) decide_discard |-> !init_valid);
 

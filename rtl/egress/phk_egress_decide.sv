@@ -111,7 +111,10 @@ module phk_egress_decide
   logic signed [BUCKET_W-1:0] bucket_next;
   logic signed [BUCKET_W-1:0] bucket_cap;
   logic signed [BUCKET_W-1:0] class0_cost;
+  logic bucket_ready;
+  logic bucket_holds;
   logic in_profile;
+  logic charge_bucket;
   logic pick_profile;
   logic signed [QUOTA_W-1:0] quota_q[NUM_CLASSES];
   logic signed [QUOTA_W-1:0] quota_next[NUM_CLASSES];
@@ -255,8 +258,15 @@ module phk_egress_decide
   // C0_BURST or CLASS_WEIGHT takes effect a cycle later.
   assign bucket_cap = BUCKET_W'({c0_burst, 8'd0});
   assign class0_cost = BUCKET_W'({head[class_first[0] ? 0 : 1].hdr.len, 8'd0});
-  assign in_profile = class_request[0] && !(charge_q && charge_bucket_q) &&
-      ((bucket_q >= class0_cost) || bucket_full_q);
+  assign bucket_ready = !(charge_q && charge_bucket_q);
+  assign bucket_holds = (bucket_q >= class0_cost) || bucket_full_q;
+
+  // At a loaded port class 0 also takes the first tier while a landing VC of its own is busy
+  // and the bucket is above zero, and is then held for its next head. Its landing VCs are
+  // mostly writing admitted packets, so waiting for a head at the moment of the decision
+  // would leave the bucket gain unused.
+  assign in_profile = bucket_ready && (class_request[0] ? bucket_holds :
+      (loaded && class_active[0] && (bucket_q > 0)));
 
   // When no requesting class has quota left every quota is refilled. While the region holds
   // enough admitted flits a refill that frees no class costs a decision cycle and no port
@@ -679,8 +689,13 @@ module phk_egress_decide
     end
   end
 
+  // a class 0 head is charged to the bucket whenever the bucket holds it, even if the round
+  // robin chose it, so the gain is not lost while the bucket is full
+  assign charge_bucket = take_front && !take_reserved && (chosen_cls == '0) &&
+      (chosen_profile || (bucket_ready && bucket_holds));
+
   always_ff @(posedge clk) begin
-    charge_bucket_q <= take_front && !take_reserved && chosen_profile;
+    charge_bucket_q <= charge_bucket;
     charge_cls_q <= hdr.cls;
     charge_len_q <= hdr.len;
     if (!hold_q) begin
