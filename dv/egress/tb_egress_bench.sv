@@ -129,6 +129,9 @@ module tb_egress_bench
   int unsigned seed;
   string test;
   longint class_beats[NUM_CLASSES];
+  // longest wait of a presented beat, the drain interval R of the progress bound
+  int unsigned sink_wait = 0;
+  int unsigned drain_interval = 1;
 
   // only the bench of the requested mesh size runs its clock
   initial begin
@@ -142,6 +145,12 @@ module tb_egress_bench
 
   // returned credits, output beats, acknowledgements and counters
   task automatic sample_outputs();
+    if (axis.tvalid && !axis.tready) begin
+      sink_wait++;
+      if (sink_wait + 1 > drain_interval) drain_interval = sink_wait + 1;
+    end else begin
+      sink_wait = 0;
+    end
     if (link.credit_valid) begin
       credits[link.credit_vc]++;
       if (credits[link.credit_vc] > VC_DEPTH) model.fail("credit returned beyond the vc depth");
@@ -160,7 +169,7 @@ module tb_egress_bench
       frame_beats.push_back(axis.tdata);
       frame_bytes.push_back(bytes);
       if (axis.tlast) begin
-        model.frame(user.src, user.cls, user.error, frame_beats, frame_bytes, frame_first);
+        model.frame(user.src, user.cls, user.error, frame_beats, frame_bytes, frame_first, cycle - 1);
         frame_beats.delete();
         frame_bytes.delete();
       end
@@ -981,10 +990,10 @@ module tb_egress_bench
     longint flits[NUM_CLASSES];
     int unsigned least_queued[NUM_CLASSES];
     longint total;
+    longint unsequenced[NUM_CLASSES];
     real remainder;
     real floor_share;
     real class0_limit;
-    real class0_floor;
     bit check_class0_floor;
     foreach (weights[c]) weights[c] = cfg.class_weight[c];
     rate = cfg.c0_rate;
@@ -992,7 +1001,10 @@ module tb_egress_bench
     void'($value$plusargs("classes=%d", classes));
     void'($value$plusargs("window=%d", window));
     void'($value$plusargs("maxlen=%d", max_len));
-    check_class0_floor = $test$plusargs("class0_floor");
+    // the class 0 floor holds only with a burst that covers a wait for store space
+    check_class0_floor = real'(burst) >= max_len + real'(rate) / 256.0 * (max_len + 4);
+    if ($test$plusargs("class0_floor") && !check_class0_floor)
+      model.fail($sformatf("C0_BURST %0d too small for the class 0 floor", burst));
     ready_percent = 100;
     max_delay = 8;
 
@@ -1020,6 +1032,16 @@ module tb_egress_bench
       flits[c] = class_beats[c] - base[c];
       total += flits[c];
     end
+
+    // reserved packets landed and not yet sequenced, which may be charged and not yet sent
+    foreach (unsequenced[c]) unsequenced[c] = 0;
+    foreach (model.flow[k]) begin
+      foreach (model.flow[k][i]) begin
+        tb_packet p = model.flow[k][i];
+        if (p.mode == MODE_RESERVED && p.head_cycle >= 0 && !p.sequenced)
+          unsequenced[p.cls] += p.flits;
+      end
+    end
     for (int c = 0; c < classes; c++) begin
       if (least_queued[c] == 0) model.fail($sformatf("class %0d ran out of packets in the window", c));
     end
@@ -1032,15 +1054,19 @@ module tb_egress_bench
     if (real'(total) < 0.95 * window)
       model.fail($sformatf("port carried %0d flits in %0d cycles", total, window));
     for (int c = 0; c < classes; c++) begin
+      real least;
       if (weight_sum == 0) floor_share = 0.0;
       else floor_share = remainder * weights[c] / weight_sum;
       if (c == 0) floor_share += real'(rate) / 256.0;
-      $display("class %0d: %0d flits, share %.4f, expected %.4f, at least %0d packets queued", c, flits[c],
-               real'(flits[c]) / total, floor_share, least_queued[c]);
-      // one weighted round of allowance per class, plus the longest packet at the window edges
-      if (c > 0 && real'(flits[c] + weight_sum + 2 * max_len) < floor_share * total)
-        model.fail($sformatf("class %0d received %0d of %0d flits, below its share %.4f", c, flits[c], total,
-                             floor_share));
+      // one weighted round, the longest packet at each window edge, the share of the weighted
+      // tier that class 0 can take with its burst, and the reserved packets not yet sequenced
+      least = floor_share * total - weight_sum - 2 * max_len - unsequenced[c];
+      if (c > 0 && weight_sum != 0) least -= real'(weights[c]) / weight_sum * (burst + max_len);
+      $display("class %0d: %0d flits, share %.4f, expected %.4f, floor %.0f, %0d reserved flits unsequenced, at least %0d packets queued",
+               c, flits[c], real'(flits[c]) / total, floor_share, least, unsequenced[c], least_queued[c]);
+      if ((c > 0 || check_class0_floor) && real'(flits[c]) < least)
+        model.fail($sformatf("class %0d received %0d of %0d flits, below its floor %.0f", c, flits[c],
+                             total, least));
       if (weights[c] == 0 && flits[c] > 2 * max_len)
         model.fail($sformatf("class %0d of weight 0 received %0d flits while every class had traffic",
                              c, flits[c]));
@@ -1051,26 +1077,56 @@ module tb_egress_bench
     if (real'(flits[0]) > class0_limit)
       model.fail($sformatf("class 0 received %0d of %0d flits, above its profile and share (%.0f)",
                            flits[0], total, class0_limit));
-    class0_floor = real'(rate) / 256.0 * total;
-    if (weight_sum != 0) class0_floor += remainder * total * weights[0] / weight_sum;
-    if (check_class0_floor && real'(flits[0] + weight_sum + 2 * max_len) < class0_floor)
-      model.fail($sformatf("class 0 received %0d of %0d flits, below its profile and share (%.0f)",
-                           flits[0], total, class0_floor));
     wait_drained(400);
   endtask
 
-  // a 288-flit head among many short ones at a sink taking 90% of cycles
+  // Progress bound of the interface specification for a packet sent to the port, with the
+  // hops of the mesh the bench stands for and the drain interval measured over the run.
+  // The flits ahead are those sent up to the age window after it and not delivered when it
+  // was sent.
+  function automatic longint progress_deadline(tb_packet p);
+    localparam int unsigned DIAMETER = MESH_X + MESH_Y - 2;
+    int unsigned hops;
+    int unsigned weight_sum = 0;
+    int unsigned weight;
+    int unsigned rate;
+    longint ahead = 0;
+    real factor;
+    hops = ((p.src % MESH_X > NODE_ID % MESH_X) ? p.src % MESH_X - NODE_ID % MESH_X :
+            NODE_ID % MESH_X - p.src % MESH_X) +
+        ((p.src / MESH_X > NODE_ID / MESH_X) ? p.src / MESH_X - NODE_ID / MESH_X :
+         NODE_ID / MESH_X - p.src / MESH_X);
+    foreach (model.flow[k]) begin
+      foreach (model.flow[k][i]) begin
+        tb_packet q = model.flow[k][i];
+        if (q == p || q.sent_cycle >= p.sent_cycle + 16 + 32 * DIAMETER) continue;
+        if (q.last_beat_cycle >= 0 && q.last_beat_cycle <= p.sent_cycle) continue;
+        ahead += q.flits;
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) weight_sum += cfg.class_weight[c];
+    weight = cfg.class_weight[p.cls];
+    rate = cfg.c0_rate;
+    factor = real'(weight_sum) / real'(weight);
+    if (p.cls != 0) factor = factor * 256.0 / real'(256 - rate);
+    return p.sent_cycle + 8 * hops + 256 + cfg.c0_burst + longint'($ceil(
+        factor * drain_interval *
+        (p.flits + ahead + STORE_FLITS + 128 + MAX_FLITS * (hops + 2))));
+  endfunction
+
+  // A 288-flit head among many short ones at a sink taking 90% of cycles. Its wait depends on
+  // the share of its class, so it is checked against the progress bound and the longest wait
+  // is printed.
   task automatic test_large_head();
     tb_packet big_heads[$];
-    int unsigned bound;
     int unsigned worst = 0;
+    longint least_margin = -1;
     int unsigned packets = 2500;
     void'($value$plusargs("packets=%d", packets));
     ready_percent = 90;
     max_delay = 30;
-    // everything ahead of the head, at most the whole store, drains before its admission and
-    // again before its first beat
-    bound = 2 * STORE_FLITS * 100 / ready_percent + 200;
+    // the bound needs STALL_LIMIT of at least 1088 drain intervals
+    cfg.stall_limit = '1;
     for (int n = 0; n < packets; n++) begin
       int unsigned src = $urandom_range(NODES - 1);
       if (src == 1) src = 0;
@@ -1082,15 +1138,26 @@ module tb_egress_bench
       big_heads.push_back(p);
     end
     wait_drained(400);
+    if (drain_interval * 1088 > cfg.stall_limit)
+      model.fail($sformatf("drain interval %0d too long for the progress bound", drain_interval));
     foreach (big_heads[i]) begin
-      int unsigned wait_time = big_heads[i].first_beat_cycle - big_heads[i].head_cycle;
+      longint deadline;
+      int unsigned wait_time;
+      if (big_heads[i].last_beat_cycle < 0) begin
+        model.fail($sformatf("%s not delivered", big_heads[i].name()));
+        continue;
+      end
+      deadline = progress_deadline(big_heads[i]);
+      wait_time = big_heads[i].first_beat_cycle - big_heads[i].head_cycle;
       if (wait_time > worst) worst = wait_time;
-      if (wait_time > bound)
-        model.fail($sformatf(
-                   "%s waited %0d cycles, bound %0d", big_heads[i].name(), wait_time, bound));
+      if (least_margin < 0 || deadline - big_heads[i].last_beat_cycle < least_margin)
+        least_margin = deadline - big_heads[i].last_beat_cycle;
+      if (big_heads[i].last_beat_cycle > deadline)
+        model.fail($sformatf("%s delivered at %0d, progress bound %0d", big_heads[i].name(),
+                             big_heads[i].last_beat_cycle, deadline));
     end
-    $display("288-flit heads: worst %0d cycles from landing to first beat, bound %0d", worst,
-             bound);
+    $display("288-flit heads: worst %0d cycles from landing to first beat, drain interval %0d, least margin to the progress bound %0d cycles",
+             worst, drain_interval, least_margin);
   endtask
 
   // sequenced acknowledgements at append, before delivery, naming this node

@@ -31,6 +31,7 @@ package tb_egress_pkg;
     longint head_cycle;
     longint tail_cycle;
     longint first_beat_cycle;
+    longint last_beat_cycle;
     bit sequenced;
     bit released;
     bit droppable;
@@ -55,6 +56,7 @@ package tb_egress_pkg;
       this.head_cycle = -1;
       this.tail_cycle = -1;
       this.first_beat_cycle = -1;
+      this.last_beat_cycle = -1;
       this.outcome = OUT_PENDING;
       this.last_bytes = $urandom_range(32, 1);
       this.poisoned = 1'b0;
@@ -218,7 +220,7 @@ package tb_egress_pkg;
 
     // a delivered frame must be the next undelivered packet of its flow
     function void frame(int unsigned src, int unsigned cls, bit error, logic [DATA_W-1:0] beats[$],
-                        int unsigned bytes[$], longint first_cycle);
+                        int unsigned bytes[$], longint first_cycle, longint last_cycle);
       int unsigned k;
       tb_packet p;
       bit closed;
@@ -250,6 +252,7 @@ package tb_egress_pkg;
         p.outcome = OUT_DROPPED;
       end
       p.first_beat_cycle = first_cycle;
+      p.last_beat_cycle = last_cycle;
       if (data_beats > p.flits) begin
         fail($sformatf("%s delivered with %0d beats", p.name(), data_beats));
         return;
