@@ -384,7 +384,9 @@ The class 0 bucket gains ``C0_RATE / 256`` flit for every flit sent on the
 port, up to ``C0_BURST`` flits, and starts full after reset. A class 0 head is
 in profile when the bucket holds its declared length, or when the bucket is
 full and the packet is longer than the burst. An in-profile head is chosen
-first and its length is taken from the bucket, which may go negative.
+first and its length is taken from the bucket, which may go negative. A class
+0 head chosen by the round robin is also charged to the bucket when the
+bucket holds it, so the gain is not lost while class 0 waits for its turn.
 
 Otherwise each class has a quota in flits. The requesting classes with a
 positive quota are served in round-robin order from a pointer, and the pointer
@@ -397,16 +399,19 @@ is chosen only when no class of nonzero weight requests, by the same pointer.
 A class requests when one of its two landing VCs holds a waiting in-order
 head. While at least 16 pages of the in-order region are in use, a class also
 requests while either of its landing VCs is writing a packet or holds flits,
-and a chosen class without a waiting head is held until its next head lands
-or its landing VCs run empty. Most landing VCs of a loaded port are busy with
+and a chosen class without a waiting head is held until its next head lands or
+its landing VCs run empty. Most landing VCs of a loaded port are busy with
 admitted packets, so the favoured class would otherwise seldom have a head
 waiting at the moment of the decision, and the store holds enough work for the
-port meanwhile. A class 0 head in profile is taken during such a wait. In the
-same state a refill that
-leaves every requesting class without quota uses the decision cycle without
-choosing, which keeps the shares exact when packets are longer than the
-weights. Below 16 pages a refill always chooses, so an idle port never waits
-for quota.
+port meanwhile. Class 0 is treated the same way in the first tier. While one
+of its landing VCs is busy and the bucket is above zero it is chosen in
+profile and held, and its next head is charged to the bucket whatever its
+length, so the debt stays under one packet. A class 0 head in profile is also
+taken while another class waits for its next head. In the same state a refill
+that leaves every requesting class without quota uses the decision cycle
+without choosing, which keeps the shares exact when packets are longer than
+the weights. Below 16 pages a refill always chooses, so an idle port never
+waits for quota.
 
 Each decision is charged to the bucket or the quota in the next cycle, which
 keeps the adders off the decision path. The full flag of the bucket and the flags of nonzero
@@ -416,6 +421,13 @@ after a class 0 charge. A quota can be overdrawn by one packet in that cycle,
 and the debt is carried into the next round. Reserved heads and heads taken
 straight off the link are charged to the quota of their class. Heads retired
 in discard are not charged.
+
+A 288-flit packet leaves its class in debt for many rounds, and its next head
+waits until the other classes have been served for those rounds. With a high
+``C0_RATE`` and class 0 backlogged this wait is several drains of the store
+(3,851 cycles at ``C0_RATE`` 192 in egress ``large_head_class0_priority``,
+``make test``), so such heads are bounded by the progress bound of the
+interface specification and not by a store drain.
 
 ==================  ===========================================================
 State               Content

@@ -29,9 +29,8 @@ or reserved packet, a 288-flit head behind a stream of short packets of a
 favoured class, classes of weight 0, discard entry and exit and disabled ports,
 and found no fault there. In a generic Yosys mapping of the 8x8 decision module
 the longest path grows from 78 to 81 two-input gate levels, and the change adds
-under 100 flops. The egress has not been synthesized again. The fixes of rows R5-3, R5-4 and
-R5-5 are applied. Those of R5-1 and R5-2 are not, and their tests are listed
-as failing.
+under 100 flops. The egress has not been synthesized again. The fixes of rows R5-1 to R5-5
+are applied.
 
 Rows R6-1 to R6-4 come from a review of the change that counts age in 16-cycle
 epochs and adds ``AGE_HOP`` epochs to the birth epoch at every router output.
@@ -386,22 +385,25 @@ The last column names the test or run that covers each row, and says where it ha
        bucket whenever the bucket holds its length at admission. The interface
        specification must then give a class 0 floor of
        ``(C0_RATE/256 + (1 - C0_RATE/256) * w_0 / W) * T`` less the same
-       allowance as the other classes. The fix is not applied, because it
-       makes egress ``large_head_class0_priority`` fail. With both changes
-       class 0 receives 0.555 to 0.562 (seeds 4, 11, 12 and 13), and either
-       change alone gives 0.560 to 0.563 with seed 4. The worst wait of a
-       288-flit class 3 head then exceeds the test's bound of 2,475 cycles
-       (3,789 cycles with both changes, 4,489 with the bucket charge alone
-       and 2,631 with the held class 0 alone, against 1,994 on the current
-       design). In that test class 0 sends about 0.28 flit per cycle, all of
-       it in profile, so with the sink taking 90% of cycles class 3 is left
-       about 0.21 flit per cycle for 288 flits every 1,500 cycles. Its quota
-       is still in debt from the previous 288-flit head when the next one
-       lands, and the bound allows two drains of the store but no wait for
-       the class's turn. On the current design the waits of the six heads
-       already grow from 113 to 1,994 cycles.
-     - egress ``class0_profile``, failing, and not yet in the known failures.
-       Egress ``large_head_class0_priority`` passes only without the fix
+       allowance as the other classes. With both changes applied class 0
+       receives 0.5587 to 0.5634 of 10,000 flits against a floor of 0.5539
+       (seed 4 in ``make test``, seeds 11, 12 and 13 run alone with the same
+       arguments). The 288-flit class 3 heads of
+       ``large_head_class0_priority`` then wait up to 3,851 cycles, beyond
+       that test's bound of 2,475 cycles. That bound came from the oldest-first
+       admission of DR-2 and is not the specification's. With ``C0_RATE`` 192
+       and classes 0 to 2 backlogged, the specification gives class 3 only
+       0.0625 of the port, which cannot carry 288 flits every 1,500 cycles,
+       so the test now checks each such head against the progress bound of
+       the interface specification. The class 0 floor holds when ``C0_BURST``
+       is at least ``L + C0_RATE/256 * (L + 4)``, because the bucket stops
+       gaining while it is full behind a head of another class that waits for
+       store space.
+     - egress ``class0_profile`` (class 0 floor, seed 4: 5,587 flits against
+       5,539), ``class0_profile_reset``, ``class_shares_reset`` and
+       ``class_shares_burst`` (class 0 floor checked whenever the burst
+       allows it), ``large_head_class0_priority`` (progress bound, worst
+       wait 3,851 cycles), all passing
    * - R5-2
      - Every class is backlogged with reset weights, ``C0_RATE`` 64 and
        ``C0_BURST`` 1000. In the 10,000 flits from 3,000 cycles after reset
@@ -418,8 +420,14 @@ The last column names the test or run that covers each row, and says where it ha
      - The interface specification must subtract ``w_c / W * (C0_BURST + L)``
        in the bound, and reserved heads must be charged when they are
        appended, or the bound must also subtract the reserved slots of the
-       port.
-     - egress ``class_shares_burst``, failing
+       port. The specification now subtracts both, the second as ``R_c``,
+       the reserved packets of the class that have reached the port and are
+       not yet sequenced at the end of the window (at most 720 flits in the
+       4x4 build). Reserved heads are still charged when written to their
+       slot.
+     - egress ``class_shares_burst`` (class 1 receives 1,862 of 10,000
+       flits against the corrected floor of 1,521) and the other
+       ``class_shares`` tests, which check the same floor, all passing
    * - R5-3
      - At a loaded port with no in-order head waiting, class 2 is picked and
        its next head is taken straight off the link. The hold is cleared only

@@ -268,16 +268,41 @@ rest.
 The egress port applies the same tiers to whole packets when it admits the
 heads waiting in its landing buffers into the store, because at a loaded port
 the store decides the order in which flits leave. There the bucket gains
-``C0_RATE / 256`` flit for every flit sent on the port, a class 0 packet is in
-profile when the bucket holds its declared length or is full, and the
-weighted round robin counts declared lengths. Within a class the head that
-landed first is taken. Over a window in which a port sends ``T`` flits and
-every class has packets waiting for it, class ``c > 0`` receives at least
-``(1 - C0_RATE/256) * w_c / W * T - W - 2 * L`` flits, where ``W`` is the sum
-of the weights and ``L`` is the longest packet in flits. Class 0 receives at
-most ``C0_RATE / 256 * T + C0_BURST + L`` flits in the first tier and
-``w_0 / W`` of the rest. It can receive less, because its packets are taken in
-the first tier only when a class 0 head is waiting at the port.
+``C0_RATE / 256`` flit for every flit sent on the port, and the weighted round
+robin counts declared lengths. A class 0 packet is in profile when the bucket
+holds its declared length or is full. While a class 0 packet is arriving at a
+loaded port, class 0 also takes the first tier with the bucket above zero and
+the port waits for that packet. A class 0 packet is charged to the bucket
+whenever the bucket holds it, whichever tier chose it, so the bucket can go
+below zero by less than one packet. Within a class the head that landed first
+is taken.
+
+The shares below hold over a window in which the port sends ``T`` flits and
+every class has packets waiting for it. ``W`` is the sum of the weights, ``L``
+is the longest packet in flits, and ``R_c`` is the sum of the declared lengths
+of the reserved packets of class ``c`` whose heads reached the port before the
+end of the window and whose sequenced acknowledgement had not been sent by
+then. ``R_c`` is at most ``(NODES - 1) * 4 * res_pages(NODES)`` flits (720 in
+the 4x4 build and 504 in the 8x8 build), because a reserved head is charged
+when it is written to its slot.
+
+=============  ==================================================================
+Class          Flits in the window
+=============  ==================================================================
+``c > 0``      at least ``(1 - C0_RATE/256) * w_c / W * T - W - 2 * L -
+               w_c / W * (C0_BURST + L) - R_c``
+0, first tier  at most ``C0_RATE/256 * T + C0_BURST + L``
+0, total       at most the first tier and ``w_0 / W`` of the rest, and at least
+               ``(C0_RATE/256 + (1 - C0_RATE/256) * w_0 / W) * T - W - 2 * L -
+               R_0`` when ``C0_BURST`` is at least
+               ``L + C0_RATE/256 * (L + 4)``
+=============  ==================================================================
+
+The term ``w_c / W * (C0_BURST + L)`` is the part of the weighted tier that
+class 0 can take with a full bucket at the start of the window and one packet
+of debt at its end. The class 0 floor needs the larger burst because the
+bucket stops gaining while it is full, and it can fill while a head of
+another class waits for store space.
 
 End-to-end ordering
 -------------------
