@@ -282,9 +282,10 @@ every class has packets waiting for it. ``W`` is the sum of the weights, ``L``
 is the longest packet in flits, and ``R_c`` is the sum of the declared lengths
 of the reserved packets of class ``c`` whose heads reached the port before the
 end of the window and whose sequenced acknowledgement had not been sent by
-then. ``R_c`` is at most ``(NODES - 1) * 4 * res_pages(NODES)`` flits (720 in
-the 4x4 build and 504 in the 8x8 build), because a reserved head is charged
-when it is written to its slot.
+then. A reserved head is charged when it is written to its slot, which can be
+long before it is sent. Each other source holds at most one reservation at the
+port, so ``R_c`` is at most ``(NODES - 1) * 4 * res_pages(NODES)`` flits (720
+in the 4x4 build and 504 in the 8x8 build).
 
 =============  ==================================================================
 Class          Flits in the window
