@@ -395,14 +395,16 @@ The last column names the test or run that covers each row, and says where it ha
        and classes 0 to 2 backlogged, the specification gives class 3 only
        0.0625 of the port, which cannot carry 288 flits every 1,500 cycles,
        so the test now checks each such head against the progress bound of
-       the interface specification. The class 0 floor holds when ``C0_BURST``
-       is at least ``L + C0_RATE/256 * (L + 4)``, because the bucket stops
-       gaining while it is full behind a head of another class that waits for
-       store space.
+       the interface specification. The class 0 floor is stated for a
+       ``C0_BURST`` of at least ``L + C0_RATE/256 * (L + 4)`` and no reserved
+       packets sent, because the bucket stops gaining while it is full behind
+       a head of another class that waits for store space. It is not proven
+       for a head chosen in the cycle after a class 0 charge, whose wait can
+       start with the bucket near full.
      - egress ``class0_profile`` (class 0 floor, seed 4: 5,587 flits against
        5,539), ``class0_profile_reset``, ``class_shares_reset`` and
        ``class_shares_burst`` (class 0 floor checked whenever the burst
-       allows it), ``large_head_class0_priority`` (progress bound, worst
+       allows it and no reserved packet leaves in the window), ``large_head_class0_priority`` (progress bound, worst
        wait 3,851 cycles), all passing
    * - R5-2
      - Every class is backlogged with reset weights, ``C0_RATE`` 64 and

@@ -296,14 +296,21 @@ Class          Flits in the window
 0, total       at most the first tier and ``w_0 / W`` of the rest, and at least
                ``(C0_RATE/256 + (1 - C0_RATE/256) * w_0 / W) * T - W - 2 * L -
                R_0`` when ``C0_BURST`` is at least
-               ``L + C0_RATE/256 * (L + 4)``
+               ``L + C0_RATE/256 * (L + 4)`` and no reserved packet is sent
 =============  ==================================================================
 
 The term ``w_c / W * (C0_BURST + L)`` is the part of the weighted tier that
 class 0 can take with a full bucket at the start of the window and one packet
-of debt at its end. The class 0 floor needs the larger burst because the
-bucket stops gaining while it is full, and it can fill while a head of
-another class waits for store space.
+of debt at its end.
+
+The bucket stops gaining while it is full, and it can fill while a head of
+another class waits for store space. Such a wait sends at most ``L + 3`` flits
+of in-order packets, so a bucket that starts the wait below one class 0 packet
+does not fill when ``C0_BURST`` meets the condition in the table. Reserved
+packets sent during the wait add to the gain, and a head chosen in the cycle
+after a class 0 charge starts its wait with the bucket of that cycle, so the
+class 0 floor is not guaranteed while reserved packets are sent at the port
+and is not proven for the second case.
 
 End-to-end ordering
 -------------------

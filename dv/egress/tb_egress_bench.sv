@@ -991,6 +991,8 @@ module tb_egress_bench
     int unsigned least_queued[NUM_CLASSES];
     longint total;
     longint unsequenced[NUM_CLASSES];
+    longint window_start;
+    int unsigned reserved_sent = 0;
     real remainder;
     real floor_share;
     real class0_limit;
@@ -1001,7 +1003,7 @@ module tb_egress_bench
     void'($value$plusargs("classes=%d", classes));
     void'($value$plusargs("window=%d", window));
     void'($value$plusargs("maxlen=%d", max_len));
-    // the class 0 floor holds only with a burst that covers a wait for store space
+    // the class 0 floor needs a burst that covers a wait for store space, and no reserved packets
     check_class0_floor = real'(burst) >= max_len + real'(rate) / 256.0 * (max_len + 4);
     if ($test$plusargs("class0_floor") && !check_class0_floor)
       model.fail($sformatf("C0_BURST %0d too small for the class 0 floor", burst));
@@ -1018,6 +1020,7 @@ module tb_egress_bench
     end
 
     wait_cycles(warmup);
+    window_start = cycle;
     foreach (base[c]) base[c] = class_beats[c];
     foreach (least_queued[c]) least_queued[c] = queued_packets(c);
     repeat (window) begin
@@ -1040,8 +1043,16 @@ module tb_egress_bench
         tb_packet p = model.flow[k][i];
         if (p.mode == MODE_RESERVED && p.head_cycle >= 0 && !p.sequenced)
           unsequenced[p.cls] += p.flits;
+        if (p.mode == MODE_RESERVED && p.first_beat_cycle >= window_start) reserved_sent++;
       end
     end
+    if (reserved_sent != 0) begin
+      if ($test$plusargs("class0_floor"))
+        model.fail($sformatf("%0d reserved packets sent in the window, no class 0 floor", reserved_sent));
+      check_class0_floor = 1'b0;
+    end
+    $display("class 0 floor %0s, %0d reserved packets sent in the window",
+             check_class0_floor ? "checked" : "not checked", reserved_sent);
     for (int c = 0; c < classes; c++) begin
       if (least_queued[c] == 0) model.fail($sformatf("class %0d ran out of packets in the window", c));
     end
