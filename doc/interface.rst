@@ -270,9 +270,10 @@ heads waiting in its landing buffers into the store, because at a loaded port
 the store decides the order in which flits leave. There the bucket gains
 ``C0_RATE / 256`` flit for every flit sent on the port, and the weighted round
 robin counts declared lengths. A class 0 packet is in profile when the bucket
-holds its declared length or is full. While a class 0 packet is arriving at a
-loaded port, class 0 also takes the first tier with the bucket above zero and
-the port waits for that packet. A class 0 packet is charged to the bucket
+holds its declared length or is full. While at least 16 pages of the
+in-order region are in use and a class 0 packet is arriving at the port, class
+0 also takes the first tier with the bucket above zero and the port waits for
+that packet. A class 0 packet is charged to the bucket
 whenever the bucket holds it, whichever tier chose it, so the bucket can go
 below zero by less than one packet. Within a class the head that landed first
 is taken.
