@@ -114,6 +114,7 @@ module phk_egress_decide
   logic bucket_ready;
   logic bucket_holds;
   logic in_profile;
+  logic class0_wait;
   logic charge_bucket;
   logic pick_profile;
   logic signed [QUOTA_W-1:0] quota_q[NUM_CLASSES];
@@ -261,12 +262,15 @@ module phk_egress_decide
   assign bucket_ready = !(charge_q && charge_bucket_q);
   assign bucket_holds = (bucket_q >= class0_cost) || bucket_full_q;
 
+  assign in_profile = class_request[0] && bucket_ready && bucket_holds;
+
   // At a loaded port class 0 also takes the first tier while a landing VC of its own is busy
   // and the bucket is above zero, and is then held for its next head. Its landing VCs are
   // mostly writing admitted packets, so waiting for a head at the moment of the decision
-  // would leave the bucket gain unused.
-  assign in_profile = bucket_ready && (class_request[0] ? bucket_holds :
-      (loaded && class_active[0] && (bucket_q > 0)));
+  // would leave the bucket gain unused. The wait only blocks in-order takes and sets the
+  // hold, which keeps it out of the class pick ahead of the take.
+  assign class0_wait = !hold_q && bucket_ready && loaded && class_active[0] &&
+      !class_request[0] && (bucket_q > 0);
 
   // When no requesting class has quota left every quota is refilled. While the region holds
   // enough admitted flits a refill that frees no class costs a decision cycle and no port
@@ -313,10 +317,10 @@ module phk_egress_decide
     else if (hold_q) chosen_cls = hold_cls_q;
     else chosen_cls = picked_cls;
     chosen_profile = overtake || (hold_q ? hold_profile_q : pick_profile);
-    chosen_valid = (hold_q || (pick != '0)) && class_request[chosen_cls];
+    chosen_valid = (hold_q || (pick != '0)) && class_request[chosen_cls] && !class0_wait;
     chosen_vc = class_first[2*chosen_cls] ? VC_W'(2 * chosen_cls) : VC_W'(2 * chosen_cls + 1);
     hold_keep = hold_q ? (class_active[hold_cls_q] && (loaded || class_request[hold_cls_q])) :
-        (pick != '0);
+        ((pick != '0) || class0_wait);
   end
 
   assign reserved_ready = select_valid_q && pending_reserved[select_vc_q];
@@ -409,7 +413,8 @@ module phk_egress_decide
         take_vc = select_vc_q;
         take_reserved = 1'b1;
       end else if (arrival_head && !arrival_reserved && !(|pending_inorder) && arrival_fits &&
-                   !hold_q && ((pick == '0) || pick[arrival.hdr.cls])) begin
+                   !hold_q && (class0_wait ? (arrival.hdr.cls == '0) :
+                   ((pick == '0) || pick[arrival.hdr.cls]))) begin
         take = 1'b1;
       end
     end
@@ -642,7 +647,7 @@ module phk_egress_decide
       filled = filled - cost;
       if (kept < QUOTA_FLOOR) kept = QUOTA_FLOOR;
       if (filled < QUOTA_FLOOR) filled = QUOTA_FLOOR;
-      quota_next[c] = refill ? filled : kept;
+      quota_next[c] = (refill && !class0_wait) ? filled : kept;
       positive_next[c] = (quota_next[c] > 0);
       refill_positive_next[c] = (quota_next[c] + weight > 0);
     end
@@ -699,8 +704,8 @@ module phk_egress_decide
     charge_cls_q <= hdr.cls;
     charge_len_q <= hdr.len;
     if (!hold_q) begin
-      hold_cls_q <= picked_cls;
-      hold_profile_q <= pick_profile;
+      hold_cls_q <= class0_wait ? '0 : picked_cls;
+      hold_profile_q <= class0_wait || pick_profile;
     end
   end
 
