@@ -29,8 +29,11 @@ or reserved packet, a 288-flit head behind a stream of short packets of a
 favoured class, classes of weight 0, discard entry and exit and disabled ports,
 and found no fault there. In a generic Yosys mapping of the 8x8 decision module
 the longest path grows from 78 to 81 two-input gate levels, and the change adds
-under 100 flops. The egress has not been synthesized again. The fixes of rows R5-1 to R5-5
-are applied.
+under 100 flops. The fixes of rows R5-1 to R5-5 are applied. With them
+``make synth BLOCK=egress`` gives 71,053 cells and 8,486 ``DFFHQx4`` flops with
++259 ps of worst setup slack, against 71,498 cells, the same flops and +309 ps
+for the RTL before R5-1. The class 0 wait is kept out of the class pick, because
+a first version that fed it into the profile tier left +228 ps.
 
 Rows R6-1 to R6-4 come from a review of the change that counts age in 16-cycle
 epochs and adds ``AGE_HOP`` epochs to the birth epoch at every router output.
