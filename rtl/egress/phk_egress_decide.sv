@@ -111,7 +111,11 @@ module phk_egress_decide
   logic signed [BUCKET_W-1:0] bucket_next;
   logic signed [BUCKET_W-1:0] bucket_cap;
   logic signed [BUCKET_W-1:0] class0_cost;
+  logic bucket_ready;
+  logic bucket_holds;
   logic in_profile;
+  logic class0_wait;
+  logic charge_bucket;
   logic pick_profile;
   logic signed [QUOTA_W-1:0] quota_q[NUM_CLASSES];
   logic signed [QUOTA_W-1:0] quota_next[NUM_CLASSES];
@@ -255,8 +259,18 @@ module phk_egress_decide
   // C0_BURST or CLASS_WEIGHT takes effect a cycle later.
   assign bucket_cap = BUCKET_W'({c0_burst, 8'd0});
   assign class0_cost = BUCKET_W'({head[class_first[0] ? 0 : 1].hdr.len, 8'd0});
-  assign in_profile = class_request[0] && !(charge_q && charge_bucket_q) &&
-      ((bucket_q >= class0_cost) || bucket_full_q);
+  assign bucket_ready = !(charge_q && charge_bucket_q);
+  assign bucket_holds = (bucket_q >= class0_cost) || bucket_full_q;
+
+  assign in_profile = class_request[0] && bucket_ready && bucket_holds;
+
+  // At a loaded port class 0 also takes the first tier while a landing VC of its own is busy
+  // and the bucket is above zero, and is then held for its next head. Its landing VCs are
+  // mostly writing admitted packets, so waiting for a head at the moment of the decision
+  // would leave the bucket gain unused. The wait only blocks in-order takes and sets the
+  // hold, which keeps it out of the class pick ahead of the take.
+  assign class0_wait = !hold_q && bucket_ready && loaded && class_active[0] &&
+      !class_request[0] && (bucket_q > 0);
 
   // When no requesting class has quota left every quota is refilled. While the region holds
   // enough admitted flits a refill that frees no class costs a decision cycle and no port
@@ -303,10 +317,10 @@ module phk_egress_decide
     else if (hold_q) chosen_cls = hold_cls_q;
     else chosen_cls = picked_cls;
     chosen_profile = overtake || (hold_q ? hold_profile_q : pick_profile);
-    chosen_valid = (hold_q || (pick != '0)) && class_request[chosen_cls];
+    chosen_valid = (hold_q || (pick != '0)) && class_request[chosen_cls] && !class0_wait;
     chosen_vc = class_first[2*chosen_cls] ? VC_W'(2 * chosen_cls) : VC_W'(2 * chosen_cls + 1);
     hold_keep = hold_q ? (class_active[hold_cls_q] && (loaded || class_request[hold_cls_q])) :
-        (pick != '0);
+        ((pick != '0) || class0_wait);
   end
 
   assign reserved_ready = select_valid_q && pending_reserved[select_vc_q];
@@ -399,7 +413,8 @@ module phk_egress_decide
         take_vc = select_vc_q;
         take_reserved = 1'b1;
       end else if (arrival_head && !arrival_reserved && !(|pending_inorder) && arrival_fits &&
-                   !hold_q && ((pick == '0) || pick[arrival.hdr.cls])) begin
+                   !hold_q && (class0_wait ? (arrival.hdr.cls == '0) :
+                   ((pick == '0) || pick[arrival.hdr.cls]))) begin
         take = 1'b1;
       end
     end
@@ -632,7 +647,7 @@ module phk_egress_decide
       filled = filled - cost;
       if (kept < QUOTA_FLOOR) kept = QUOTA_FLOOR;
       if (filled < QUOTA_FLOOR) filled = QUOTA_FLOOR;
-      quota_next[c] = refill ? filled : kept;
+      quota_next[c] = (refill && !class0_wait) ? filled : kept;
       positive_next[c] = (quota_next[c] > 0);
       refill_positive_next[c] = (quota_next[c] + weight > 0);
     end
@@ -679,13 +694,18 @@ module phk_egress_decide
     end
   end
 
+  // a class 0 head is charged to the bucket whenever the bucket holds it, even if the round
+  // robin chose it, so the gain is not lost while the bucket is full
+  assign charge_bucket = take_front && !take_reserved && (chosen_cls == '0) &&
+      (chosen_profile || (bucket_ready && bucket_holds));
+
   always_ff @(posedge clk) begin
-    charge_bucket_q <= take_front && !take_reserved && chosen_profile;
+    charge_bucket_q <= charge_bucket;
     charge_cls_q <= hdr.cls;
     charge_len_q <= hdr.len;
     if (!hold_q) begin
-      hold_cls_q <= picked_cls;
-      hold_profile_q <= pick_profile;
+      hold_cls_q <= class0_wait ? '0 : picked_cls;
+      hold_profile_q <= class0_wait || pick_profile;
     end
   end
 
