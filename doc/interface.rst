@@ -331,10 +331,10 @@ or the mode is not one of the three. A release is unexpected when the source
 holds no reservation at the acknowledging node. The admission unit leaves its
 tables unchanged for the unexpected part, applies any expected part, and
 reports ``PROTOCOL``. Other flows and destinations are not affected. The
-outcome is not specified when the unexpected acknowledgement reaches the
-admission unit in the same cycle as, or one cycle after, the head of a packet
-of the same flow and mode (for a release, of a reserved packet to the same
-destination) is accepted from the ingress, because the two meet in the tables.
+outcome is not specified when the head of a packet of the same flow and mode
+(for a release, of a reserved packet to the same destination) is sent to the
+router in the cycle in which the unexpected acknowledgement reaches the
+admission unit or in the next cycle, because the two meet in the tables.
 
 Reorder store
 ~~~~~~~~~~~~~
@@ -615,6 +615,14 @@ those of the destination port at the egress node.
      - other copy used, no other effect
      - ``HDR_REPAIRS``
      - ``HDR_COPY``
+   * - single-bit error in a state table word
+     - corrected, no other effect
+     - ``ECC_CORRECTED``
+     - ``ECC_SINGLE``
+   * - double-bit error in one copy of a state table word
+     - other copy used, no other effect
+     - ``ECC_UNCORRECTED``
+     - ``ECC_DOUBLE``
    * - sink stalled, or in-order head waiting past the stall limit
      - port enters discard
      - ``STALL_EVENTS`` once, ``TX_DISCARDS`` per packet
@@ -657,10 +665,50 @@ in a poisoned flit as in any other. Note that a second double-bit payload
 error in a poisoned flit is not counted, because it cannot be told from the
 first.
 
-Errors beyond these, such as both copies of a field uncorrectable, are counted
-as ``ECC_UNCORRECTED`` and their outcome is not specified. The birth epoch and
+Errors beyond these, such as both copies of a field or of a state table word
+uncorrectable, are counted as ``ECC_UNCORRECTED`` and their outcome is not
+specified. The birth epoch and
 the age level are not protected, and an error in them changes only
 arbitration.
+
+State tables
+~~~~~~~~~~~~
+
+The admission unit and the egress keep their per-flow and per-packet state in
+RAM. Every word carries SECDED check bits and is stored in two copies that
+receive the same writes, and each read reads both copies at the same address.
+A single-bit error in a copy is corrected. A copy with a double-bit error is
+not used, and the word is taken from the other copy. In both cases the flow or
+packet that owns the word behaves exactly as without the error: its packets
+keep their sequence numbers, modes, order and delivery, none is dropped or
+error-marked because of it, and other flows are not affected.
+
+=====  ==========  ==================================  ================================================
+Table  Unit        Word, per entry                     Read and checked
+=====  ==========  ==================================  ================================================
+0      admission   next sequence number and sent       when a head of the flow is decided, and (counts
+                   counts per mode, per flow           only) when a sequenced acknowledgement of the
+                                                       flow arrives
+1      admission   acknowledged counts per mode,       as table 0
+                   per flow
+2      egress      declared pages, source and class,   when the packet is taken from the ready FIFO
+                   per descriptor
+3      egress      writer progress, per descriptor     as table 2, once its first flit is stored
+4      egress      expected number, per flow           when a reserved head of the flow is decided,
+                                                       and after an open or ordered head of the flow
+                                                       is decided
+=====  ==========  ==================================  ================================================
+
+An error is found when such a read takes the damaged copy from RAM, and it is
+counted at that node once per read: ``ECC_CORRECTED`` when a copy has a
+single-bit error and ``ECC_UNCORRECTED`` when a copy has a double-bit error,
+so a read can count one of each. The event is ``ECC_SINGLE`` or ``ECC_DOUBLE``
+with place 7 and the table number in the detail. A damaged word keeps its
+error until it is written again, so every read before that write finds it
+again. A read is replaced by the value of a write to the same word in the same
+or the previous cycle, and then finds nothing. In particular, an error written
+into a word that is next read at least four cycles later, with no write to the
+word in between, is found by that read.
 
 Stall and discard
 ~~~~~~~~~~~~~~~~~
@@ -813,8 +861,9 @@ Kind  Name                    Event                                Detail
 6     ``LONG_FRAME``          no TLAST at the declared length      beat index
 7     ``KEEP_HOLE``           TKEEP hole                           beat index
 8     ``GAP``                 idle gap longer than ``GAP_LIMIT``   beat index
-9     ``ECC_DOUBLE``          double-bit payload error, or a       as kind 0
-                              field lost in both copies
+9     ``ECC_DOUBLE``          double-bit payload error, a field    as kind 0
+                              lost in both copies, or a double-bit
+                              error in a state table copy
 10    ``HDR_COPY``            one copy unusable, other used        as kind 0
 11    ``ERROR_DELIVERY``      packet delivered error-marked        ``[15:8]`` source, ``[7:4]`` class
 12    ``EGRESS_DROP``         packet retired without delivery      as kind 11
@@ -831,7 +880,8 @@ index of a body error is the index, counted from 0, of the beat on which the
 error was found, and for a gap the number of beats transferred before it. In
 the ECC details, place 0 to 4 is the router input port (local, east, west,
 north, south), place 5 the egress landing buffer and place 6 the egress store,
-where the VC field is 0. In the egress details, bits ``[3:0]`` are not
+where the VC field is 0. Place 7 is a state table, and the VC field holds the
+table number (see `State tables`_). In the egress details, bits ``[3:0]`` are not
 specified, and a ``STALL`` event with no interrupted packet has source and
 class zero. A ``PROTOCOL`` event at the source carries the acknowledging node
 in ``[15:8]``, the class in ``[7:4]``, the sequenced and release bits of the
@@ -864,8 +914,8 @@ Index  Name                    Counts at its node
 5      ``TX_FLITS``            beats of packet data transferred, closing beats excluded
 6      ``TX_ERROR_PACKETS``    packets delivered whole with the error flag
 7      ``TX_DISCARDS``         packets retired without being delivered whole
-8      ``ECC_CORRECTED``       flits in which a single-bit error was corrected
-9      ``ECC_UNCORRECTED``     flits poisoned, or with a field lost in both copies
+8      ``ECC_CORRECTED``       flits and state table reads in which a single-bit error was corrected
+9      ``ECC_UNCORRECTED``     flits poisoned or with a field lost in both copies, and state table reads that found a double-bit error
 10     ``HDR_REPAIRS``         flits in which one copy was replaced by the other
 11     ``STALL_EVENTS``        entries into discard by a stall
 12     ``ADMIT_WAITS``         packets that waited at admission
