@@ -96,6 +96,21 @@ module tb_prim;
       .clk(clk)
   );
 
+  tb_prim_ram_ecc #(
+      .WIDTH (24),
+      .DEPTH (16),
+      .COPIES(2)
+  ) u_ram_ecc_two (
+      .clk(clk)
+  );
+  tb_prim_ram_ecc #(
+      .WIDTH (12),
+      .DEPTH (10),
+      .COPIES(1)
+  ) u_ram_ecc_one (
+      .clk(clk)
+  );
+
   int errors;
   int checks;
   string first_failure;
@@ -187,6 +202,12 @@ module tb_prim;
         join
         collect(u_ram_16.errors, u_ram_16.checks, u_ram_16.first_failure);
         collect(u_ram_10.errors, u_ram_10.checks, u_ram_10.first_failure);
+      end
+      "ram_ecc": begin
+        u_ram_ecc_two.run();
+        u_ram_ecc_one.run();
+        collect(u_ram_ecc_two.errors, u_ram_ecc_two.checks, u_ram_ecc_two.first_failure);
+        collect(u_ram_ecc_one.errors, u_ram_ecc_one.checks, u_ram_ecc_one.first_failure);
       end
       default: begin
         $display("TEST FAILED: unknown test '%s'", test_name);
