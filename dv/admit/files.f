@@ -1,6 +1,10 @@
++define+PHK_SIM_FAULTS
++incdir+dv/common
 -f rtl/pkg/pkg.f
 -f rtl/if/if.f
 -f rtl/prim/prim.f
 -f rtl/admit/admit.f
+dv/common/phk_fault_pkg.sv
+dv/common/phk_fault.cpp
 dv/admit/tb_admit_pkg.sv
 dv/admit/tb_admit.sv

@@ -1,6 +1,7 @@
 module tb_admit;
   import phk_pkg::*;
   import tb_admit_pkg::*;
+  import phk_fault_pkg::*;
 
   localparam int unsigned MESH_X = 4;
   localparam int unsigned MESH_Y = 4;
@@ -10,6 +11,11 @@ module tb_admit;
   localparam int unsigned WATCHDOG = 2000000;
   // acknowledgement driven at one edge, registered, then reported
   localparam int unsigned REPORT_DELAY = 3;
+  localparam logic [2:0] ECC_PLACE_TABLE = 3'd7;
+  localparam int unsigned TABLES = 2;
+  localparam int unsigned COUNTS_W = 12;
+  localparam int unsigned SENT_CODE_W = SEQ_W + COUNTS_W + secded_check_w(SEQ_W + COUNTS_W);
+  localparam int unsigned COUNTS_CODE_W = COUNTS_W + secded_check_w(COUNTS_W);
 
   logic clk = 1'b0;
   logic rst_n;
@@ -85,6 +91,9 @@ module tb_admit;
   int unsigned illegal_percent;
   int unsigned dest_choice     [$];
   int unsigned class_limit;
+  int unsigned fault_interval;
+  int unsigned fault_copy;
+  int unsigned min_meets;
 
   task automatic fail(string reason);
     $display("TEST FAILED: %s", reason);
@@ -105,6 +114,9 @@ module tb_admit;
     error_percent = 2;
     illegal_percent = 0;
     class_limit = NUM_CLASSES;
+    fault_interval = 0;
+    fault_copy = 0;
+    min_meets = 0;
     for (int node = 0; node < NODES; node++) dest_choice.push_back(node);
     case (test_name)
       "random": ;
@@ -155,6 +167,25 @@ module tb_admit;
         num_packets = 10000;
         illegal_percent = 20;
       end
+      "busy_flows": begin
+        dest_choice = {9};
+        class_limit = 2;
+        max_len = 1;
+        ack_min = 2;
+        ack_max = 12;
+        drain_percent = 100;
+        gap_percent = 0;
+        num_packets = 6000;
+        min_meets = 200;
+      end
+      "ecc_tables": begin
+        num_packets = 8000;
+        max_len = 8;
+        ack_min = 5;
+        ack_max = 60;
+        fault_interval = 40;
+        fault_copy = seed % 2;
+      end
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
   end
@@ -181,14 +212,14 @@ module tb_admit;
   bit           model_waited;
   int unsigned  cycle;
   int unsigned  idle_cycles;
-  inject_flit_t expected_flit    [      $];
-  int unsigned  expected_vc      [      $];
-  int unsigned  buffer_count     [NUM_VCS];
-  pending_ack_t pending          [      $];
-  int unsigned  last_due         [  NODES] [NUM_CLASSES];
-  int unsigned  expect_sent      [      3];
+  inject_flit_t expected_flit     [      $];
+  int unsigned  expected_vc       [      $];
+  int unsigned  buffer_count      [NUM_VCS];
+  pending_ack_t pending           [      $];
+  int unsigned  last_due          [  NODES] [NUM_CLASSES];
+  int unsigned  expect_sent       [      3];
   int unsigned  expect_waits;
-  int unsigned  seen_sent        [      3];
+  int unsigned  seen_sent         [      3];
   int unsigned  seen_waits;
   int unsigned  waited_then_sent;
   int unsigned  ack_switches;
@@ -197,14 +228,33 @@ module tb_admit;
   int unsigned  last_ack_cycle;
 
   // unexpected acknowledgements driven on purpose and the reports they must raise
-  report_t      reports          [      $];
+  report_t      reports           [      $];
   bit           ack_illegal;
   bit           presenting_head;
   int unsigned  presenting_dest;
   int unsigned  presenting_cls;
   int unsigned  illegal_sent;
-  int unsigned  illegal_kinds    [      3];
+  int unsigned  illegal_kinds     [      3];
   int unsigned  release_meets;
+
+  // staged flit as the unit should hold it
+  bit           model_stage_valid;
+  inject_flit_t model_stage;
+  bit           delayed_ack;
+  ack_msg_t     delayed_msg;
+  int           last_go_flow;
+  int unsigned  back_to_back;
+  int unsigned  meets_same;
+  int unsigned  meets_other;
+
+  // faults in the flow tables and the reports they may raise
+  int           fault_slot;
+  int unsigned  fault_table;
+  bit           fault_double;
+  int unsigned  faults_applied    [ TABLES] [          2];
+  int unsigned  events_seen       [ TABLES] [          2];
+  int unsigned  seen_corrected;
+  int unsigned  seen_uncorrected;
 
   initial begin
     rst_n = 1'b0;
@@ -220,6 +270,22 @@ module tb_admit;
       rst_n <= 1'b1;
     end
   end
+
+  function automatic int unsigned applied_total(int unsigned kind);
+    int unsigned total;
+    total = 0;
+    for (int which_table = 0; which_table < TABLES; which_table++)
+    total += faults_applied[which_table][kind];
+    return total;
+  endfunction
+
+  function automatic int unsigned events_total(int unsigned kind);
+    int unsigned total;
+    total = 0;
+    for (int which_table = 0; which_table < TABLES; which_table++)
+    total += events_seen[which_table][kind];
+    return total;
+  endfunction
 
   function automatic payload_code_t random_payload();
     payload_code_t value;
@@ -372,6 +438,19 @@ module tb_admit;
       illegal_sent = 0;
       foreach (illegal_kinds[kind]) illegal_kinds[kind] = 0;
       release_meets = 0;
+      model_stage_valid = 1'b0;
+      delayed_ack = 1'b0;
+      last_go_flow = -1;
+      fault_slot = -1;
+      foreach (faults_applied[which_table, kind]) begin
+        faults_applied[which_table][kind] = 0;
+        events_seen[which_table][kind] = 0;
+      end
+      seen_corrected = 0;
+      seen_uncorrected = 0;
+      back_to_back = 0;
+      meets_same = 0;
+      meets_other = 0;
       if (inject.ready) fail("inject ready during reset");
     end else begin
       cycle++;
@@ -381,7 +460,25 @@ module tb_admit;
       seen_sent[0] += int'(stat.inc[CNT_OPEN_SENT]);
       seen_sent[1] += int'(stat.inc[CNT_ORDERED_SENT]);
       seen_sent[2] += int'(stat.inc[CNT_RESERVED_SENT]);
-      if (stat.err.valid) begin
+      seen_corrected += int'(stat.inc[CNT_ECC_CORRECTED]);
+      seen_uncorrected += int'(stat.inc[CNT_ECC_UNCORRECTED]);
+      if (stat.err.valid && (stat.err.kind == ERR_ECC_SINGLE || stat.err.kind == ERR_ECC_DOUBLE)
+          && !(reports.size() != 0 && reports[0].due == cycle)) begin
+        int unsigned which_table;
+        int unsigned kind;
+        which_table = int'(stat.err.detail[2:0]);
+        kind = (stat.err.kind == ERR_ECC_DOUBLE) ? 1 : 0;
+        if (stat.err.detail[15:3] != 13'(ECC_PLACE_TABLE) || which_table >= TABLES) begin
+          fail($sformatf("%s detail %04h names no flow table", stat.err.kind.name(), stat.err.detail
+               ));
+        end
+        events_seen[which_table][kind]++;
+        // a damaged word is found again on every read until it is written
+        if (faults_applied[which_table][kind] == 0) begin
+          fail($sformatf(
+               "%s in table %0d before any fault of that kind", stat.err.kind.name(), which_table));
+        end
+      end else if (stat.err.valid) begin
         if (reports.size() == 0 || reports[0].due != cycle) begin
           fail($sformatf("error event %s detail %04h", stat.err.kind.name(), stat.err.detail));
         end
@@ -428,31 +525,21 @@ module tb_admit;
       end
       if (expected_flit.size() != 0) fail("accepted flit did not reach the link in one cycle");
 
-      // admission decision for the flit presented this cycle
-      if (inject.valid) begin
-        inject_flit_t flit;
+      // admission decision for the staged flit, then the ingress handshake
+      begin
+        bit go;
         bit want_ready;
-        flit = inject.flit;
-        if (!model_in_packet) begin
+        inject_flit_t flit;
+        flit = model_stage;
+        go   = 1'b0;
+        if (model_stage_valid && !model_in_packet) begin
           decision_e   decision;
           int unsigned dest;
           int unsigned cls;
           dest = int'(flit.hdr.dest);
           cls = int'(flit.hdr.cls);
           decision = model.decide(dest, cls, int'(flit.hdr.len), model_waited);
-          want_ready = (decision != DECIDE_WAIT) && model.vc_free(decision, cls);
-          if (inject.ready !== want_ready) begin
-            fail($sformatf(
-                 "head to %0d class %0d: ready %b, model %s with vc free %b",
-                 dest,
-                 cls,
-                 inject.ready,
-                 decision.name(),
-                 model.vc_free(
-                     decision, cls
-                 )
-                 ));
-          end
+          go = (decision != DECIDE_WAIT) && model.vc_free(decision, cls);
           if (decision == DECIDE_WAIT && model.ordered_count[dest][cls] >= ORDERED_MAX) begin
             limit_waits++;
           end
@@ -460,8 +547,9 @@ module tb_admit;
             model_waited = 1'b1;
             expect_waits++;
           end
-          if (want_ready) begin
+          if (go) begin
             inject_flit_t want;
+            int flow;
             want = flit;
             want.hdr.src = NODE_W'(NODE_ID);
             want.hdr.seq = SEQ_W'(model.next_seq[dest][cls]);
@@ -476,6 +564,13 @@ module tb_admit;
               release_meets++;
             end
             if (decision == DECIDE_OPEN && model_waited) fail("model sent a waited packet open");
+            flow = int'(dest * NUM_CLASSES + cls);
+            if (flow == last_go_flow) back_to_back++;
+            last_go_flow = flow;
+            if (ack.valid && !ack_illegal && ack.msg.kind[0]) begin
+              if (int'(ack.msg.acker) == dest && int'(ack.msg.cls) == cls) meets_same++;
+              else meets_other++;
+            end
             model.send_head(dest, cls, decision);
             model.credits[model.vc_of(decision, cls)]--;
             model_vc = model.vc_of(decision, cls);
@@ -483,18 +578,12 @@ module tb_admit;
             model_waited = 1'b0;
             expect_sent[int'(mode_of(decision))]++;
             schedule_acks(dest, cls, decision);
+          end else begin
+            last_go_flow = -1;
           end
-        end else begin
-          want_ready = (model.credits[model_vc] > 0);
-          if (inject.ready !== want_ready) begin
-            fail($sformatf(
-                 "body flit: ready %b, %0d credits on vc %0d",
-                 inject.ready,
-                 model.credits[model_vc],
-                 model_vc
-                 ));
-          end
-          if (want_ready) begin
+        end else if (model_stage_valid) begin
+          go = (model.credits[model_vc] > 0);
+          if (go) begin
             inject_flit_t want;
             want = flit;
             want.hdr = '0;
@@ -503,15 +592,45 @@ module tb_admit;
             model.credits[model_vc]--;
             if (flit.ctrl.ftype[1]) model_in_packet = 1'b0;
           end
+        end else begin
+          last_go_flow = -1;
+        end
+
+        want_ready = !model_stage_valid || go;
+        if (inject.ready !== want_ready) begin
+          fail($sformatf(
+               "ready %b, expected %b (staged %b, in packet %b, staged flit sent %b)",
+               inject.ready,
+               want_ready,
+               model_stage_valid,
+               model_in_packet,
+               go
+               ));
+        end
+        if (inject.valid && inject.ready) begin
+          model_stage_valid = 1'b1;
+          model_stage = inject.flit;
+        end else if (go) begin
+          model_stage_valid = 1'b0;
         end
       end
 
       // acknowledgements and credits of this cycle
       if (ack.valid && !ack.ready) fail("acknowledgement refused");
+      // A sequenced acknowledgement reaches the decision a cycle after a release does, because
+      // its count is read from RAM and written back first.
+      if (delayed_ack) begin
+        string problem;
+        problem = model.take_ack(int'(delayed_msg.acker), int'(delayed_msg.cls), delayed_msg.mode,
+                                 1'b1, 1'b0);
+        if (problem != "") fail($sformatf("testbench sent a bad acknowledgement: %s", problem));
+      end
+      delayed_ack = ack.valid && !ack_illegal && ack.msg.kind[0];
+      delayed_msg = ack.msg;
       if (ack.valid && !ack_illegal) begin
         string problem;
-        problem = model.take_ack(int'(ack.msg.acker), int'(ack.msg.cls), ack.msg.mode,
-                                 ack.msg.kind[0], ack.msg.kind[1]);
+        problem = model.take_ack(int'(ack.msg.acker), int'(ack.msg.cls), ack.msg.mode, 1'b0,
+                                 ack.msg.kind[1]);
         if (problem != "") fail($sformatf("testbench sent a bad acknowledgement: %s", problem));
         if (last_acker >= 0 && last_acker != int'(ack.msg.acker) && cycle - last_ack_cycle <= 2) begin
           ack_switches++;
@@ -532,23 +651,19 @@ module tb_admit;
         flit_index = 0;
         packets_made++;
       end
-      presenting_head = 1'b0;
       if (inject.valid && !inject.ready) begin
         inject.valid <= 1'b1;
-        presenting_head = inject.flit.ctrl.ftype[0];
-        presenting_dest = int'(inject.flit.hdr.dest);
-        presenting_cls  = int'(inject.flit.hdr.cls);
       end else if (have_packet && $urandom_range(99) >= gap_percent) begin
-        inject_flit_t flit;
-        flit = make_flit(current, flit_index);
         inject.valid <= 1'b1;
-        inject.flit  <= flit;
-        presenting_head = flit.ctrl.ftype[0];
-        presenting_dest = int'(flit.hdr.dest);
-        presenting_cls  = int'(flit.hdr.cls);
+        inject.flit  <= make_flit(current, flit_index);
       end else begin
         inject.valid <= 1'b0;
       end
+
+      // the staged head of the next cycle may be decided together with its acknowledgement
+      presenting_head = model_stage_valid && !model_in_packet;
+      presenting_dest = int'(model_stage.hdr.dest);
+      presenting_cls  = int'(model_stage.hdr.cls);
 
       // router input buffers drain and return credits
       link.credit_valid <= 1'b0;
@@ -605,8 +720,40 @@ module tb_admit;
       end
 
       // end of test
+      // one fault at a time in one copy of a flow table
+      if (fault_slot >= 0 && phk_fault_was_applied(fault_slot) != 0) begin
+        faults_applied[fault_table][int'(fault_double)]++;
+        fault_slot = -1;
+      end
+      if (fault_interval != 0 && fault_slot < 0 && cycle % fault_interval == 0) begin
+        string ram;
+        int unsigned which;
+        int unsigned code_w;
+        int flip_a;
+        int flip_b;
+        which = $urandom_range(3);
+        fault_table = which % 2;
+        fault_double = $urandom_range(1);
+        case (which)
+          0: ram = "u_sent_head";
+          1: ram = "u_acked_head";
+          2: ram = "u_sent_ack";
+          default: ram = "u_acked_ack";
+        endcase
+        code_w = (which == 0) ? SENT_CODE_W : COUNTS_CODE_W;
+        flip_a = $urandom_range(code_w - 1);
+        flip_b = -1;
+        if (fault_double) begin
+          do flip_b = $urandom_range(code_w - 1); while (flip_b == flip_a);
+        end
+        fault_slot = phk_fault_add($sformatf("u_dut.%s.gen_copy[%0d].u_ram", ram, fault_copy), 0, 0,
+                                   0, flip_a, flip_b);
+        if (fault_slot < 0) fail("no free fault slot");
+      end
+
       if (packets_made == num_packets && !have_packet && !inject.valid && pending.size() == 0
-          && reports.size() == 0 && model.idle() && !link.valid && !ack.valid) begin
+          && reports.size() == 0 && model.idle() && !link.valid && !ack.valid
+          && !model_stage_valid && !delayed_ack) begin
         idle_cycles++;
       end else begin
         idle_cycles = 0;
@@ -631,6 +778,50 @@ module tb_admit;
         if (test_name == "ordered_limit" && limit_waits == 0) begin
           fail("the ordered count never reached its limit");
         end
+        if (min_meets != 0 && (back_to_back < min_meets || meets_same < min_meets
+                               || meets_other < min_meets)) begin
+          fail($sformatf(
+               "heads of one flow in consecutive cycles %0d, sends meeting an acknowledgement of their own flow %0d and of another %0d",
+               back_to_back,
+               meets_same,
+               meets_other
+               ));
+        end
+        if ((applied_total(
+                0
+            ) == 0 && seen_corrected != 0) || (applied_total(
+                1
+            ) == 0 && seen_uncorrected != 0) || seen_corrected < events_total(
+                0
+            ) || seen_uncorrected < events_total(
+                1
+            )) begin
+          fail($sformatf(
+               "ecc counters %0d corrected, %0d uncorrected for %0d and %0d faults",
+               seen_corrected,
+               seen_uncorrected,
+               applied_total(
+                   0
+               ),
+               applied_total(
+                   1
+               )
+               ));
+        end
+        if (fault_interval != 0) begin
+          for (int which_table = 0; which_table < TABLES; which_table++) begin
+            if (events_seen[which_table][0] < 3 || events_seen[which_table][1] < 3) begin
+              fail($sformatf(
+                   "table %0d: %0d single and %0d double errors found of %0d and %0d",
+                   which_table,
+                   events_seen[which_table][0],
+                   events_seen[which_table][1],
+                   faults_applied[which_table][0],
+                   faults_applied[which_table][1]
+                   ));
+            end
+          end
+        end
         if (test_name == "two_destinations" && ack_switches < 100) begin
           fail("acknowledgements from the two destinations rarely met");
         end
@@ -649,6 +840,14 @@ module tb_admit;
         $display("waited then sent %0d, adjacent acknowledgements from two nodes %0d",
                  waited_then_sent, ack_switches);
         $display("cycles waiting on the ordered count limit %0d", limit_waits);
+        $display(
+            "heads of one flow in consecutive cycles %0d, meeting an acknowledgement of their flow %0d, of another %0d",
+            back_to_back, meets_same, meets_other);
+        $display(
+            "faults applied single %0d/%0d double %0d/%0d, found single %0d/%0d double %0d/%0d, counted %0d and %0d",
+            faults_applied[0][0], faults_applied[1][0], faults_applied[0][1], faults_applied[1][1],
+            events_seen[0][0], events_seen[1][0], events_seen[0][1], events_seen[1][1],
+            seen_corrected, seen_uncorrected);
         $display(
             "unexpected acknowledgements %0d (sequenced %0d, release %0d, both %0d), %0d releases met a reserved head",
             illegal_sent, illegal_kinds[0], illegal_kinds[1], illegal_kinds[2], release_meets);

@@ -28,87 +28,226 @@ module phk_admit
   localparam int unsigned SINGLE_W = 2;
   localparam int unsigned CREDIT_W = $clog2(VC_DEPTH + 1);
   localparam logic [ORDERED_W-1:0] ORDERED_MAX = '1;
-  // incoming flit
+  localparam logic [2:0] ECC_PLACE_TABLE = 3'd7;
+  localparam logic [2:0] TABLE_SENT = 3'd0;
+  localparam logic [2:0] TABLE_ACKED = 3'd1;
+
+  typedef struct packed {
+    logic [SINGLE_W-1:0]  open;
+    logic [ORDERED_W-1:0] ordered;
+    logic [SINGLE_W-1:0]  reserved;
+  } counts_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    counts_t          counts;
+  } sent_t;
+
+  // staged flit, decided a cycle after the ingress hands it over
   inject_flit_t              in_flit;
+  logic                      stage_valid;
+  logic                      stage_fresh;
+  logic                      load;
+  logic                      next_head;
+  logic         [FLOW_W-1:0] next_flow;
   logic                      in_head;
   logic                      in_tail;
   logic         [DEST_W-1:0] head_dest;
   logic         [FLOW_W-1:0] head_flow;
 
-  assign in_flit   = inject.flit;
+  assign next_head = inject.flit.ctrl.ftype[0];
+  assign next_flow = {inject.flit.hdr.dest[DEST_W-1:0], inject.flit.hdr.cls};
   assign in_head   = in_flit.ctrl.ftype[0];
   assign in_tail   = in_flit.ctrl.ftype[1];
   assign head_dest = in_flit.hdr.dest[DEST_W-1:0];
   assign head_flow = {head_dest, in_flit.hdr.cls};
 
-  // flow tables
-  logic  [    SEQ_W-1:0] seq_table        [  FLOWS];
-  logic  [ SINGLE_W-1:0] open_count       [  FLOWS];
-  logic  [ORDERED_W-1:0] ordered_count    [  FLOWS];
-  logic  [ SINGLE_W-1:0] reserved_count   [  FLOWS];
-  logic  [    NODES-1:0] reservation_held;
+  // Sends and acknowledgements count in separate tables, so both can be written in one
+  // cycle. A flow's outstanding packets per mode are its sent count less its acknowledged
+  // count, modulo the field width.
+  logic    [   NODES-1:0] reservation_held;
+  logic    [   FLOWS-1:0] sent_known;
+  logic    [   FLOWS-1:0] acked_known;
 
-  // updates of the previous cycle, applied now and forwarded to the read
-  logic                  send_valid;
-  logic  [   FLOW_W-1:0] send_flow;
-  mode_e                 send_mode;
-  logic                  ack_valid;
-  logic  [   FLOW_W-1:0] ack_flow;
-  mode_e                 ack_mode;
-  logic                  ack_sequenced;
-  logic                  ack_release;
+  // table writes, each applied a cycle after it is decided
+  logic                   send_valid;
+  logic    [  FLOW_W-1:0] send_flow;
+  mode_e                  send_mode;
+  sent_t                  send_entry;
+  logic                   send_last;
+  logic    [  FLOW_W-1:0] send_last_flow;
+  sent_t                  send_last_entry;
+  logic                   acked_write;
+  logic    [  FLOW_W-1:0] acked_write_flow;
+  counts_t                acked_write_entry;
+  logic                   acked_last;
+  logic    [  FLOW_W-1:0] acked_last_flow;
+  counts_t                acked_last_entry;
+
+  // acknowledgement of the previous cycle
+  logic                   ack_valid;
+  logic    [  FLOW_W-1:0] ack_flow;
+  mode_e                  ack_mode;
+  logic                   ack_sequenced;
+  logic                   ack_release;
+  logic                   ack_read;
+  logic    [  FLOW_W-1:0] ack_in_flow;
 
   // link state
-  logic  [ CREDIT_W-1:0] credits          [NUM_VCS];
-  logic                  in_packet;
-  logic  [     VC_W-1:0] packet_vc;
-  logic                  waited;
+  logic    [CREDIT_W-1:0] credits            [NUM_VCS];
+  logic                   in_packet;
+  logic    [    VC_W-1:0] packet_vc;
+  logic                   waited;
 
-  // forwarded reads for the presented head
-  logic                  send_hit;
-  logic                  ack_hit;
-  logic  [    SEQ_W-1:0] seq_now;
-  logic                  open_busy;
-  logic                  ordered_busy;
-  logic                  ordered_full;
-  logic                  reserved_busy;
-  logic                  held_now;
+  // table reads
+  sent_t                  sent_head_read;
+  counts_t                sent_ack_read;
+  counts_t                acked_head_read;
+  counts_t                acked_ack_read;
+  logic    [         3:0] read_corrected;
+  logic    [         3:0] read_double;
+  // verilator lint_off UNUSEDSIGNAL
+  // a word lost in both copies is counted as a double error and has no outcome of its own
+  logic    [         3:0] read_lost;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                   head_sent_known_q;
+  logic                   head_acked_known_q;
+  logic                   ack_sent_known_q;
+  logic                   ack_acked_known_q;
 
-  function automatic logic [ORDERED_W-1:0] forward_count(logic [ORDERED_W-1:0] count, logic up,
-                                                         logic down);
-    if (up && !down) return count + 1'b1;
-    if (down && !up && count != '0) return count - 1'b1;
-    return count;
-  endfunction
+  assign ack_read = rst_n && ack_in.valid && ack_in.msg.kind[0];
+  assign ack_in_flow = {ack_in.msg.acker[DEST_W-1:0], ack_in.msg.cls};
 
-  logic [ORDERED_W-1:0] open_now;
-  logic [ORDERED_W-1:0] ordered_now;
-  logic [ORDERED_W-1:0] reserved_now;
-
-  assign send_hit = send_valid && (send_flow == head_flow);
-  assign ack_hit = ack_valid && ack_sequenced && (ack_flow == head_flow);
-  assign seq_now = seq_table[head_flow] + SEQ_W'(send_hit);
-
-  assign open_now = forward_count(
-      ORDERED_W'(open_count[head_flow]),
-      send_hit && (send_mode == MODE_OPEN),
-      ack_hit && (ack_mode == MODE_OPEN)
-  );
-  assign ordered_now = forward_count(
-      ordered_count[head_flow],
-      send_hit && (send_mode == MODE_ORDERED),
-      ack_hit && (ack_mode == MODE_ORDERED)
-  );
-  assign reserved_now = forward_count(
-      ORDERED_W'(reserved_count[head_flow]),
-      send_hit && (send_mode == MODE_RESERVED),
-      ack_hit && (ack_mode == MODE_RESERVED)
+  phk_ram_ecc #(
+      .WIDTH($bits(sent_t)),
+      .DEPTH(FLOWS)
+  ) u_sent_head (
+      .clk         (clk),
+      .wr_en       (rst_n && send_valid),
+      .wr_addr     (send_flow),
+      .wr_data     (send_entry),
+      .rd_en       (load && next_head),
+      .rd_addr     (next_flow),
+      .rd_data     (sent_head_read),
+      .rd_corrected(read_corrected[0]),
+      .rd_double   (read_double[0]),
+      .rd_lost     (read_lost[0])
   );
 
-  assign open_busy = (open_now != '0);
-  assign ordered_busy = (ordered_now != '0);
-  assign ordered_full = (ordered_now == ORDERED_MAX);
-  assign reserved_busy = (reserved_now != '0);
+  phk_ram_ecc #(
+      .WIDTH($bits(counts_t)),
+      .DEPTH(FLOWS)
+  ) u_acked_head (
+      .clk         (clk),
+      .wr_en       (rst_n && acked_write),
+      .wr_addr     (acked_write_flow),
+      .wr_data     (acked_write_entry),
+      .rd_en       (load && next_head),
+      .rd_addr     (next_flow),
+      .rd_data     (acked_head_read),
+      .rd_corrected(read_corrected[1]),
+      .rd_double   (read_double[1]),
+      .rd_lost     (read_lost[1])
+  );
+
+  // the acknowledgement side needs no sequence number
+  phk_ram_ecc #(
+      .WIDTH($bits(counts_t)),
+      .DEPTH(FLOWS)
+  ) u_sent_ack (
+      .clk         (clk),
+      .wr_en       (rst_n && send_valid),
+      .wr_addr     (send_flow),
+      .wr_data     (send_entry.counts),
+      .rd_en       (ack_read),
+      .rd_addr     (ack_in_flow),
+      .rd_data     (sent_ack_read),
+      .rd_corrected(read_corrected[2]),
+      .rd_double   (read_double[2]),
+      .rd_lost     (read_lost[2])
+  );
+
+  phk_ram_ecc #(
+      .WIDTH($bits(counts_t)),
+      .DEPTH(FLOWS)
+  ) u_acked_ack (
+      .clk         (clk),
+      .wr_en       (rst_n && acked_write),
+      .wr_addr     (acked_write_flow),
+      .wr_data     (acked_write_entry),
+      .rd_en       (ack_read),
+      .rd_addr     (ack_in_flow),
+      .rd_data     (acked_ack_read),
+      .rd_corrected(read_corrected[3]),
+      .rd_double   (read_double[3]),
+      .rd_lost     (read_lost[3])
+  );
+
+  // A flow has no entry until its first write, so the RAM words are ignored until then.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_known  <= '0;
+      acked_known <= '0;
+    end else begin
+      if (send_valid) sent_known[send_flow] <= 1'b1;
+      if (acked_write) acked_known[acked_write_flow] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_sent_known_q  <= sent_known[next_flow];
+    head_acked_known_q <= acked_known[next_flow];
+    ack_sent_known_q   <= sent_known[ack_in_flow];
+    ack_acked_known_q  <= acked_known[ack_in_flow];
+  end
+
+  // staged head entry
+  sent_t   sent_base;
+  sent_t   sent_now;
+  sent_t   sent_q;
+  counts_t acked_base;
+  counts_t acked_now;
+  counts_t acked_q;
+
+  // The read of a fresh head misses the writes of its load cycle and of this cycle, and a
+  // waiting head keeps its entry in a register that follows the writes to its flow.
+  always_comb begin
+    if (stage_fresh) begin
+      if (send_last && (send_last_flow == head_flow)) begin
+        sent_base = send_last_entry;
+      end else begin
+        sent_base = head_sent_known_q ? sent_head_read : '0;
+      end
+      if (acked_last && (acked_last_flow == head_flow)) begin
+        acked_base = acked_last_entry;
+      end else begin
+        acked_base = head_acked_known_q ? acked_head_read : '0;
+      end
+    end else begin
+      sent_base  = sent_q;
+      acked_base = acked_q;
+    end
+    sent_now  = (send_valid && (send_flow == head_flow)) ? send_entry : sent_base;
+    acked_now = (acked_write && (acked_write_flow == head_flow)) ? acked_write_entry : acked_base;
+  end
+
+  always_ff @(posedge clk) begin
+    sent_q  <= sent_now;
+    acked_q <= acked_now;
+  end
+
+  logic [SEQ_W-1:0] seq_now;
+  logic             open_busy;
+  logic             ordered_busy;
+  logic             ordered_full;
+  logic             reserved_busy;
+  logic             held_now;
+
+  assign seq_now = sent_now.seq;
+  assign open_busy = (sent_now.counts.open != acked_now.open);
+  assign ordered_busy = (sent_now.counts.ordered != acked_now.ordered);
+  assign ordered_full = (sent_now.counts.ordered - acked_now.ordered == ORDERED_MAX);
+  assign reserved_busy = (sent_now.counts.reserved != acked_now.reserved);
 
   // A reserved send of the previous cycle wins over a release in the same cycle. The
   // send was decided with the reservation free, so the release cannot be its own.
@@ -157,13 +296,28 @@ module phk_admit
   // waiting in the local input holds no other vc, so the adaptive vcs need not be atomic here.
   assign head_vc_free = (credits[head_vc] != '0);
 
-  assign head_go = rst_n && inject.valid && !in_packet && in_head && !head_wait && head_vc_free;
-  assign body_go = rst_n && inject.valid && in_packet && (credits[packet_vc] != '0);
+  assign head_go = rst_n && stage_valid && !in_packet && in_head && !head_wait && head_vc_free;
+  assign body_go = rst_n && stage_valid && in_packet && (credits[packet_vc] != '0);
   assign accept = head_go || body_go;
   assign flit_vc = in_packet ? packet_vc : head_vc;
 
-  assign inject.ready = rst_n && (in_packet ? (credits[packet_vc] != '0)
-                                            : (in_head && !head_wait && head_vc_free));
+  // stage register
+  assign inject.ready = rst_n && (!stage_valid || accept);
+  assign load = inject.valid && inject.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      stage_fresh <= 1'b0;
+    end else begin
+      stage_valid <= load || (stage_valid && !accept);
+      stage_fresh <= load && next_head;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) in_flit <= inject.flit;
+  end
 
   // packet and wait state
   always_ff @(posedge clk) begin
@@ -181,7 +335,7 @@ module phk_admit
 
       if (head_go) begin
         waited <= 1'b0;
-      end else if (inject.valid && !in_packet && in_head && head_wait) begin
+      end else if (stage_valid && !in_packet && in_head && head_wait) begin
         waited <= 1'b1;
       end
     end
@@ -268,76 +422,104 @@ module phk_admit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      send_valid    <= 1'b0;
-      send_flow     <= '0;
-      send_mode     <= MODE_OPEN;
       ack_valid     <= 1'b0;
       ack_flow      <= '0;
       ack_mode      <= MODE_OPEN;
       ack_sequenced <= 1'b0;
       ack_release   <= 1'b0;
     end else begin
-      send_valid    <= head_go;
-      send_flow     <= head_flow;
-      send_mode     <= head_mode;
       ack_valid     <= ack_in.valid && (ack_in.msg.kind != ACK_NONE);
-      ack_flow      <= {ack_in.msg.acker[DEST_W-1:0], ack_in.msg.cls};
+      ack_flow      <= ack_in_flow;
       ack_mode      <= ack_in.msg.mode;
       ack_sequenced <= ack_in.msg.kind[0];
       ack_release   <= ack_in.msg.kind[1];
     end
   end
 
-  // table updates
-  logic [FLOWS-1:0] count_underflow;
-  logic [NODES-1:0] release_unheld;
+  // send table update
+  sent_t send_next;
+
+  always_comb begin
+    send_next = sent_now;
+    send_next.seq = sent_now.seq + 1'b1;
+    unique case (head_mode)
+      MODE_ORDERED:  send_next.counts.ordered = sent_now.counts.ordered + 1'b1;
+      MODE_RESERVED: send_next.counts.reserved = sent_now.counts.reserved + 1'b1;
+      default:       send_next.counts.open = sent_now.counts.open + 1'b1;
+    endcase
+  end
+
+  // acknowledged table update, with the two writes before it forwarded
+  counts_t ack_sent;
+  counts_t ack_acked;
+  counts_t acked_next;
+  logic    count_underflow;
+
+  always_comb begin
+    if (send_valid && (send_flow == ack_flow)) begin
+      ack_sent = send_entry.counts;
+    end else if (send_last && (send_last_flow == ack_flow)) begin
+      ack_sent = send_last_entry.counts;
+    end else begin
+      ack_sent = ack_sent_known_q ? sent_ack_read : '0;
+    end
+    if (acked_write && (acked_write_flow == ack_flow)) begin
+      ack_acked = acked_write_entry;
+    end else if (acked_last && (acked_last_flow == ack_flow)) begin
+      ack_acked = acked_last_entry;
+    end else begin
+      ack_acked = ack_acked_known_q ? acked_ack_read : '0;
+    end
+
+    acked_next = ack_acked;
+    count_underflow = 1'b0;
+    unique case (ack_mode)
+      MODE_OPEN: begin
+        count_underflow = (ack_sent.open == ack_acked.open);
+        acked_next.open = ack_acked.open + 1'b1;
+      end
+      MODE_ORDERED: begin
+        count_underflow = (ack_sent.ordered == ack_acked.ordered);
+        acked_next.ordered = ack_acked.ordered + 1'b1;
+      end
+      MODE_RESERVED: begin
+        count_underflow = (ack_sent.reserved == ack_acked.reserved);
+        acked_next.reserved = ack_acked.reserved + 1'b1;
+      end
+      default: count_underflow = 1'b1;
+    endcase
+    count_underflow = count_underflow && ack_valid && ack_sequenced;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int flow = 0; flow < FLOWS; flow ++) begin
-        seq_table[flow]      <= '0;
-        open_count[flow]     <= '0;
-        ordered_count[flow]  <= '0;
-        reserved_count[flow] <= '0;
-      end
+      send_valid  <= 1'b0;
+      send_last   <= 1'b0;
+      acked_write <= 1'b0;
+      acked_last  <= 1'b0;
+      send_mode   <= MODE_OPEN;
     end else begin
-      for (int flow = 0; flow < FLOWS; flow ++) begin
-        if (send_valid && (send_flow == FLOW_W'(flow))) begin
-          seq_table[flow] <= seq_table[flow] + 1'b1;
-        end
-        open_count[flow] <= SINGLE_W'(forward_count(
-            ORDERED_W'(open_count[flow]),
-            send_valid && (send_flow == FLOW_W'(flow)) && (send_mode == MODE_OPEN),
-            ack_valid && ack_sequenced && (ack_flow == FLOW_W'(flow)) && (ack_mode == MODE_OPEN)
-        ));
-        ordered_count[flow] <= forward_count(
-            ordered_count[flow],
-            send_valid && (send_flow == FLOW_W'(flow)) && (send_mode == MODE_ORDERED),
-            ack_valid && ack_sequenced && (ack_flow == FLOW_W'(flow)) && (ack_mode == MODE_ORDERED)
-        );
-        reserved_count[flow] <= SINGLE_W'(forward_count(
-            ORDERED_W'(reserved_count[flow]),
-            send_valid && (send_flow == FLOW_W'(flow)) && (send_mode == MODE_RESERVED),
-            ack_valid && ack_sequenced && (ack_flow == FLOW_W'(flow)) && (ack_mode == MODE_RESERVED)
-        ));
-      end
+      send_valid  <= head_go;
+      send_last   <= send_valid;
+      acked_write <= ack_valid && ack_sequenced && !count_underflow;
+      acked_last  <= acked_write;
+      send_mode   <= head_mode;
     end
   end
 
-  always_comb begin
-    for (int flow = 0; flow < FLOWS; flow ++) begin
-      count_underflow[flow] = 1'b0;
-      if (ack_valid && ack_sequenced && (ack_flow == FLOW_W'(flow))
-          && !(send_valid && (send_flow == FLOW_W'(flow)) && (send_mode == ack_mode))) begin
-        unique case (ack_mode)
-          MODE_OPEN:     count_underflow[flow] = (open_count[flow] == '0);
-          MODE_ORDERED:  count_underflow[flow] = (ordered_count[flow] == '0);
-          MODE_RESERVED: count_underflow[flow] = (reserved_count[flow] == '0);
-          default:       count_underflow[flow] = 1'b1;
-        endcase
-      end
-    end
+  always_ff @(posedge clk) begin
+    send_flow         <= head_flow;
+    send_entry        <= send_next;
+    send_last_flow    <= send_flow;
+    send_last_entry   <= send_entry;
+    acked_write_flow  <= ack_flow;
+    acked_write_entry <= acked_next;
+    acked_last_flow   <= acked_write_flow;
+    acked_last_entry  <= acked_write_entry;
   end
+
+  // reservations
+  logic [NODES-1:0] release_unheld;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -363,6 +545,20 @@ module phk_admit
     end
   end
 
+  // ecc reports of the words read last cycle
+  logic [3:0] read_checked;
+  logic [3:0] found_corrected;
+  logic [3:0] found_double;
+
+  assign read_checked = {
+    ack_valid && ack_sequenced && ack_acked_known_q,
+    ack_valid && ack_sequenced && ack_sent_known_q,
+    stage_fresh && head_acked_known_q,
+    stage_fresh && head_sent_known_q
+  };
+  assign found_corrected = read_checked & read_corrected;
+  assign found_double = read_checked & read_double;
+
   // statistics and errors
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -370,14 +566,17 @@ module phk_admit
       stat.err <= '0;
     end else begin
       stat.inc <= '0;
-      stat.inc[CNT_ADMIT_WAITS] <= INC_W'(inject.valid && !in_packet && in_head && head_wait
+      stat.inc[CNT_ADMIT_WAITS] <= INC_W'(stage_valid && !in_packet && in_head && head_wait
                                           && !waited);
       stat.inc[CNT_OPEN_SENT] <= INC_W'(head_go && (head_mode == MODE_OPEN));
       stat.inc[CNT_ORDERED_SENT] <= INC_W'(head_go && (head_mode == MODE_ORDERED));
       stat.inc[CNT_RESERVED_SENT] <= INC_W'(head_go && (head_mode == MODE_RESERVED));
 
+      stat.inc[CNT_ECC_CORRECTED] <= INC_W'($countones(found_corrected));
+      stat.inc[CNT_ECC_UNCORRECTED] <= INC_W'($countones(found_double));
+
       stat.err <= '0;
-      if ((count_underflow != '0) || (release_unheld != '0)) begin
+      if (count_underflow || (release_unheld != '0)) begin
         stat.err.valid <= 1'b1;
         stat.err.kind <= ERR_PROTOCOL;
         stat.err.detail <= DETAIL_W'({
@@ -386,6 +585,18 @@ module phk_admit
           ack_sequenced,
           ack_release,
           ack_mode
+        });
+      end else if (found_double != '0) begin
+        stat.err.valid <= 1'b1;
+        stat.err.kind <= ERR_ECC_DOUBLE;
+        stat.err.detail <= DETAIL_W'({
+          ECC_PLACE_TABLE, (found_double[0] || found_double[2]) ? TABLE_SENT : TABLE_ACKED
+        });
+      end else if (found_corrected != '0) begin
+        stat.err.valid <= 1'b1;
+        stat.err.kind <= ERR_ECC_SINGLE;
+        stat.err.detail <= DETAIL_W'({
+          ECC_PLACE_TABLE, (found_corrected[0] || found_corrected[2]) ? TABLE_SENT : TABLE_ACKED
         });
       end
     end

@@ -7,8 +7,8 @@ module phk_admit_checker
     input logic                   clk,
     input logic                   rst_n,
     input logic      [NODE_W-1:0] node_id,
-    input logic                   inject_valid,
     input logic                   inject_ready,
+    input logic                   stage_valid,
     input logic                   link_valid,
     input logic      [  VC_W-1:0] link_vc,
     // verilator lint_off UNUSEDSIGNAL
@@ -201,9 +201,12 @@ module phk_admit_checker
   assert property (@(posedge clk) !rst_n |-> !inject_ready)
   else $error("phk_admit: inject accepted during reset");
 
-  // inject handshake is only taken with a valid flit
-  assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> $past(inject_valid))
-  else $error("phk_admit: flit sent with no flit presented");
+  // every flit on the link passed the stage register
+  assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> $past(stage_valid))
+  else $error("phk_admit: flit sent with no flit staged");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !stage_valid |-> inject_ready)
+  else $error("phk_admit: empty stage refuses a flit");
 
 endmodule
 
@@ -214,8 +217,8 @@ bind phk_admit phk_admit_checker #(
     .clk         (clk),
     .rst_n       (rst_n),
     .node_id     (node_id),
-    .inject_valid(inject.valid),
     .inject_ready(inject.ready),
+    .stage_valid (stage_valid),
     .link_valid  (to_router.valid),
     .link_vc     (to_router.vc),
     .link_flit   (to_router.flit),
