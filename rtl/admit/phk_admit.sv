@@ -119,8 +119,9 @@ module phk_admit
   assign ack_in_flow = {ack_in.msg.acker[DEST_W-1:0], ack_in.msg.cls};
 
   phk_ram_ecc #(
-      .WIDTH($bits(sent_t)),
-      .DEPTH(FLOWS)
+      .WIDTH        ($bits(sent_t)),
+      .DEPTH        (FLOWS),
+      .FLOP_MAX_BITS(0)
   ) u_sent_head (
       .clk         (clk),
       .wr_en       (rst_n && send_valid),
@@ -135,8 +136,9 @@ module phk_admit
   );
 
   phk_ram_ecc #(
-      .WIDTH($bits(counts_t)),
-      .DEPTH(FLOWS)
+      .WIDTH        ($bits(counts_t)),
+      .DEPTH        (FLOWS),
+      .FLOP_MAX_BITS(0)
   ) u_acked_head (
       .clk         (clk),
       .wr_en       (rst_n && acked_write),
@@ -152,8 +154,9 @@ module phk_admit
 
   // the acknowledgement side needs no sequence number
   phk_ram_ecc #(
-      .WIDTH($bits(counts_t)),
-      .DEPTH(FLOWS)
+      .WIDTH        ($bits(counts_t)),
+      .DEPTH        (FLOWS),
+      .FLOP_MAX_BITS(0)
   ) u_sent_ack (
       .clk         (clk),
       .wr_en       (rst_n && send_valid),
@@ -168,8 +171,9 @@ module phk_admit
   );
 
   phk_ram_ecc #(
-      .WIDTH($bits(counts_t)),
-      .DEPTH(FLOWS)
+      .WIDTH        ($bits(counts_t)),
+      .DEPTH        (FLOWS),
+      .FLOP_MAX_BITS(0)
   ) u_acked_ack (
       .clk         (clk),
       .wr_en       (rst_n && acked_write),
@@ -545,16 +549,29 @@ module phk_admit
     end
   end
 
-  // ecc reports of the words read last cycle
+  // ecc reports of the words read last cycle that were used from RAM
   logic [3:0] read_checked;
   logic [3:0] found_corrected;
   logic [3:0] found_double;
+  logic       head_sent_forwarded;
+  logic       head_acked_forwarded;
+  logic       ack_sent_forwarded;
+  logic       ack_acked_forwarded;
+
+  assign head_sent_forwarded = (send_valid && (send_flow == head_flow))
+      || (send_last && (send_last_flow == head_flow));
+  assign head_acked_forwarded = (acked_write && (acked_write_flow == head_flow))
+      || (acked_last && (acked_last_flow == head_flow));
+  assign ack_sent_forwarded = (send_valid && (send_flow == ack_flow))
+      || (send_last && (send_last_flow == ack_flow));
+  assign ack_acked_forwarded = (acked_write && (acked_write_flow == ack_flow))
+      || (acked_last && (acked_last_flow == ack_flow));
 
   assign read_checked = {
-    ack_valid && ack_sequenced && ack_acked_known_q,
-    ack_valid && ack_sequenced && ack_sent_known_q,
-    stage_fresh && head_acked_known_q,
-    stage_fresh && head_sent_known_q
+    ack_valid && ack_sequenced && ack_acked_known_q && !ack_acked_forwarded,
+    ack_valid && ack_sequenced && ack_sent_known_q && !ack_sent_forwarded,
+    stage_fresh && head_acked_known_q && !head_acked_forwarded,
+    stage_fresh && head_sent_known_q && !head_sent_forwarded
   };
   assign found_corrected = read_checked & read_corrected;
   assign found_double = read_checked & read_double;
