@@ -501,7 +501,7 @@ Performance
 =========================================  ================================================
 Figure                                     Value
 =========================================  ================================================
-Zero-load latency, ``H`` hops              at most ``3*H + 8`` cycles (design ``3*H + 6``)
+Zero-load latency, ``H`` hops              at most ``3*H + 8`` cycles (design ``3*H + 7``)
 Saturation throughput, 8x8 build           at least 0.40 flit per cycle per node
 Fairness at offered load 1.0, 8x8 build    every source within 15% of the mean
 =========================================  ================================================
@@ -705,10 +705,11 @@ single-bit error and ``ECC_UNCORRECTED`` when a copy has a double-bit error,
 so a read can count one of each. The event is ``ECC_SINGLE`` or ``ECC_DOUBLE``
 with place 7 and the table number in the detail. A damaged word keeps its
 error until it is written again, so every read before that write finds it
-again. A read is replaced by the value of a write to the same word in the same
-or the previous cycle, and then finds nothing. In particular, an error written
-into a word that is next read at least four cycles later, with no write to the
-word in between, is found by that read.
+again. A read that is replaced by the value of a write to the same word, made
+in the cycle of the read or in the next cycle, finds nothing. In particular,
+an error written into a word is found by the next read when that read comes at
+least four cycles after the damaged write and the word is not written again
+before the read or in the cycle after it.
 
 Stall and discard
 ~~~~~~~~~~~~~~~~~

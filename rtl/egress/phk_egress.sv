@@ -24,6 +24,10 @@ module phk_egress
   localparam int unsigned READY_COUNT_W = $clog2(READY_DEPTH + 1);
   localparam logic [2:0] ECC_PLACE_LANDING = 3'd5;
   localparam logic [2:0] ECC_PLACE_STORE = 3'd6;
+  localparam logic [2:0] ECC_PLACE_TABLE = 3'd7;
+  localparam logic [2:0] TABLE_STATIC = 3'd2;
+  localparam logic [2:0] TABLE_PROGRESS = 3'd3;
+  localparam logic [2:0] TABLE_EXPECTED = 3'd4;
 
   // landing buffers
   logic [NUM_VCS-1:0] front_valid;
@@ -109,6 +113,10 @@ module phk_egress
   logic reader_busy;
   logic store_idle;
   logic [DESC_W-1:0] lookup_desc;
+  logic [1:0] desc_corrected;
+  logic [1:0] desc_double;
+  logic [1:0] expected_corrected;
+  logic [1:0] expected_double;
   logic [PAGE_W-1:0] lookup_first_page;
   logic [PAGE_W-1:0] lookup_last_page;
   logic [LEN_W-1:0] lookup_written;
@@ -241,7 +249,9 @@ module phk_egress
       .discarded         (decide_discarded),
       .detail            (decide_detail),
       .protocol_detail   (protocol_detail),
-      .region_used       (region_used)
+      .region_used       (region_used),
+      .expected_corrected(expected_corrected),
+      .expected_double   (expected_double)
   );
 
   phk_egress_writer u_writer (
@@ -317,6 +327,7 @@ module phk_egress
       .lookup_next_valid  (ready_next_valid),
       .lookup_next_desc   (ready_next.desc),
       .lookup_desc        (lookup_desc),
+      .lookup_used        (ready_pop),
       .lookup_first_page  (lookup_first_page),
       .lookup_last_page   (lookup_last_page),
       .lookup_written     (lookup_written),
@@ -325,7 +336,9 @@ module phk_egress
       .lookup_error_tail  (lookup_error_tail),
       .lookup_pages       (lookup_pages),
       .lookup_src         (lookup_src),
-      .lookup_cls         (lookup_cls)
+      .lookup_cls         (lookup_cls),
+      .table_corrected    (desc_corrected),
+      .table_double       (desc_double)
   );
 
   // reorder store, one write and one read every cycle
@@ -483,6 +496,27 @@ module phk_egress
     return {10'(0), ECC_PLACE_STORE, 3'(0)};
   endfunction
 
+  // state table errors, four words at most in one cycle
+  logic [3:0] table_corrected;
+  logic [3:0] table_double;
+
+  assign table_corrected = {expected_corrected, desc_corrected};
+  assign table_double = {expected_double, desc_double};
+
+  function automatic logic [DETAIL_W-1:0] table_detail(logic [1:0] desc_found);
+    if (desc_found[0]) return {10'(0), ECC_PLACE_TABLE, TABLE_STATIC};
+    if (desc_found[1]) return {10'(0), ECC_PLACE_TABLE, TABLE_PROGRESS};
+    return {10'(0), ECC_PLACE_TABLE, TABLE_EXPECTED};
+  endfunction
+
+  // The sum saturates, because eight ecc events of one egress in one cycle would need faults
+  // in eight RAMs read together.
+  function automatic logic [INC_W-1:0] ecc_sum(logic [7:0] found);
+    logic [INC_W:0] sum;
+    sum = (INC_W + 1)'($countones(found));
+    return sum[INC_W] ? '1 : sum[INC_W-1:0];
+  endfunction
+
   always_comb begin
     if (decide_discarded) begin
       drop_detail = decide_detail;
@@ -506,10 +540,18 @@ module phk_egress
       stat.inc[CNT_TX_DISCARDS] <= INC_W'(decide_discarded) + INC_W'(reader_dropped) +
           INC_W'(beat_dropped);
       stat.inc[CNT_STALL_EVENTS] <= INC_W'(stall_event);
-      stat.inc[CNT_ECC_CORRECTED] <= INC_W'(landing_corrected) + INC_W'(refill_corrected) +
-          INC_W'(payload_corrected) + INC_W'(store_corrected);
-      stat.inc[CNT_ECC_UNCORRECTED] <= INC_W'(landing_uncorrected) + INC_W'(refill_uncorrected) +
-          INC_W'(payload_uncorrected) + INC_W'(store_uncorrected);
+      stat.inc[CNT_ECC_CORRECTED] <= ecc_sum(
+          {landing_corrected, refill_corrected, payload_corrected, store_corrected, table_corrected}
+      );
+      stat.inc[CNT_ECC_UNCORRECTED] <= ecc_sum(
+          {
+            landing_uncorrected,
+            refill_uncorrected,
+            payload_uncorrected,
+            store_uncorrected,
+            table_double
+          }
+      );
       stat.inc[CNT_HDR_REPAIRS] <= INC_W'(landing_repaired) + INC_W'(refill_repaired);
 
       stat.err <= '0;
@@ -524,6 +566,8 @@ module phk_egress
             kind: ERR_ECC_DOUBLE,
             detail: ecc_detail(landing_uncorrected, refill_uncorrected, payload_uncorrected)
         };
+      end else if (table_double != '0) begin
+        stat.err <= '{valid: 1'b1, kind: ERR_ECC_DOUBLE, detail: table_detail(desc_double)};
       end else if (landing_repaired || refill_repaired) begin
         stat.err <= '{
             valid: 1'b1,
@@ -545,6 +589,8 @@ module phk_egress
             kind: ERR_ECC_SINGLE,
             detail: ecc_detail(landing_corrected, refill_corrected, payload_corrected)
         };
+      end else if (table_corrected != '0) begin
+        stat.err <= '{valid: 1'b1, kind: ERR_ECC_SINGLE, detail: table_detail(desc_corrected)};
       end
     end
   end

@@ -58,7 +58,9 @@ module phk_egress_decide
     output logic                          discarded,
     output logic           [DETAIL_W-1:0] detail,
     output logic           [DETAIL_W-1:0] protocol_detail,
-    output logic           [  PAGE_W-1:0] region_used
+    output logic           [  PAGE_W-1:0] region_used,
+    output logic           [         1:0] expected_corrected,
+    output logic           [         1:0] expected_double
 );
 
   // ordering state, with the expected numbers in RAM behind a flag per flow
@@ -497,33 +499,56 @@ module phk_egress_decide
   assign other_flow = {head[reserved_vc].hdr.src[SOURCE_W-1:0], head[reserved_vc].hdr.cls};
   assign select_flow = select_load ? other_flow : keep_flow;
 
-  phk_ram_1r1w #(
+  logic [1:0] expected_read_corrected;
+  logic [1:0] expected_read_double;
+  // verilator lint_off UNUSEDSIGNAL
+  // a word lost in both copies is counted as a double error and has no outcome of its own
+  logic [1:0] expected_read_lost;
+  // verilator lint_on UNUSEDSIGNAL
+
+  phk_ram_ecc #(
       .WIDTH        (SEQ_W),
       .DEPTH        (FLOWS),
       .FLOP_MAX_BITS(0)
   ) u_expected_select (
-      .clk    (clk),
-      .wr_en  (expected_write),
-      .wr_addr(flow),
-      .wr_data(expected_next),
-      .rd_en  (1'b1),
-      .rd_addr(select_flow),
-      .rd_data(select_read)
+      .clk         (clk),
+      .wr_en       (expected_write),
+      .wr_addr     (flow),
+      .wr_data     (expected_next),
+      .rd_en       (1'b1),
+      .rd_addr     (select_flow),
+      .rd_data     (select_read),
+      .rd_corrected(expected_read_corrected[0]),
+      .rd_double   (expected_read_double[0]),
+      .rd_lost     (expected_read_lost[0])
   );
 
-  phk_ram_1r1w #(
+  phk_ram_ecc #(
       .WIDTH        (SEQ_W),
       .DEPTH        (FLOWS),
       .FLOP_MAX_BITS(0)
   ) u_expected_check (
-      .clk    (clk),
-      .wr_en  (expected_write),
-      .wr_addr(flow),
-      .wr_data(expected_next),
-      .rd_en  (take && !reserved),
-      .rd_addr(flow),
-      .rd_data(check_read)
+      .clk         (clk),
+      .wr_en       (expected_write),
+      .wr_addr     (flow),
+      .wr_data     (expected_next),
+      .rd_en       (take && !reserved),
+      .rd_addr     (flow),
+      .rd_data     (check_read),
+      .rd_corrected(expected_read_corrected[1]),
+      .rd_double   (expected_read_double[1]),
+      .rd_lost     (expected_read_lost[1])
   );
+
+  // the selection copy is read every cycle, so its errors count only in a reserved decision
+  logic [1:0] expected_checked;
+
+  assign expected_checked = {
+    check_q && check_known_q,
+    take && reserved && select_known_q && !(write_last_q && (write_last_flow_q == select_flow_q))
+  };
+  assign expected_corrected = expected_checked & expected_read_corrected;
+  assign expected_double = expected_checked & expected_read_double;
 
   // the selection read misses a write in the same cycle, which is forwarded
   assign select_expected = (write_last_q && (write_last_flow_q == select_flow_q)) ?

@@ -22,6 +22,7 @@ module phk_egress_desc
     input  logic               lookup_next_valid,
     input  logic [ DESC_W-1:0] lookup_next_desc,
     input  logic [ DESC_W-1:0] lookup_desc,
+    input  logic               lookup_used,
     output logic [ PAGE_W-1:0] lookup_first_page,
     output logic [ PAGE_W-1:0] lookup_last_page,
     output logic [  LEN_W-1:0] lookup_written,
@@ -30,7 +31,9 @@ module phk_egress_desc
     output logic               lookup_error_tail,
     output logic [ PAGE_W-1:0] lookup_pages,
     output logic [ NODE_W-1:0] lookup_src,
-    output logic [CLASS_W-1:0] lookup_cls
+    output logic [CLASS_W-1:0] lookup_cls,
+    output logic [        1:0] table_corrected,
+    output logic [        1:0] table_double
 );
 
   typedef struct packed {
@@ -76,32 +79,45 @@ module phk_egress_desc
   // The tables are read a cycle ahead for the entry that will head the ready queue, and a
   // write in that cycle is forwarded because the RAM returns the old word. The enables are
   // held low in reset, when the queue and the writer are not yet cleared.
-  phk_ram_1r1w #(
+  logic [1:0] read_corrected;
+  logic [1:0] read_double;
+  // verilator lint_off UNUSEDSIGNAL
+  // a word lost in both copies is counted as a double error and has no outcome of its own
+  logic [1:0] read_lost;
+  // verilator lint_on UNUSEDSIGNAL
+
+  phk_ram_ecc #(
       .WIDTH        ($bits(static_t)),
       .DEPTH        (DESCS),
       .FLOP_MAX_BITS(0)
   ) u_static (
-      .clk    (clk),
-      .wr_en  (rst_n && init_valid),
-      .wr_addr(init_desc),
-      .wr_data(init_word),
-      .rd_en  (rst_n && lookup_next_valid),
-      .rd_addr(lookup_next_desc),
-      .rd_data(static_read)
+      .clk         (clk),
+      .wr_en       (rst_n && init_valid),
+      .wr_addr     (init_desc),
+      .wr_data     (init_word),
+      .rd_en       (rst_n && lookup_next_valid),
+      .rd_addr     (lookup_next_desc),
+      .rd_data     (static_read),
+      .rd_corrected(read_corrected[0]),
+      .rd_double   (read_double[0]),
+      .rd_lost     (read_lost[0])
   );
 
-  phk_ram_1r1w #(
+  phk_ram_ecc #(
       .WIDTH        ($bits(progress_t)),
       .DEPTH        (DESCS),
       .FLOP_MAX_BITS(0)
   ) u_progress (
-      .clk    (clk),
-      .wr_en  (rst_n && progress_valid),
-      .wr_addr(progress_desc),
-      .wr_data(progress_word),
-      .rd_en  (rst_n && lookup_next_valid),
-      .rd_addr(lookup_next_desc),
-      .rd_data(progress_read)
+      .clk         (clk),
+      .wr_en       (rst_n && progress_valid),
+      .wr_addr     (progress_desc),
+      .wr_data     (progress_word),
+      .rd_en       (rst_n && lookup_next_valid),
+      .rd_addr     (lookup_next_desc),
+      .rd_data     (progress_read),
+      .rd_corrected(read_corrected[1]),
+      .rd_double   (read_double[1]),
+      .rd_lost     (read_lost[1])
   );
 
   always_ff @(posedge clk) begin
@@ -144,6 +160,16 @@ module phk_egress_desc
       progress_seen = '0;
     end
   end
+
+  // The same words are read again while a head waits, so errors count only when the reader
+  // takes the head, and only for words that came from the RAM.
+  logic [1:0] read_checked;
+
+  assign read_checked = {
+    lookup_used && written_q[lookup_desc] && !progress_hit, lookup_used && !init_hit
+  };
+  assign table_corrected = read_checked & read_corrected;
+  assign table_double = read_checked & read_double;
 
   assign lookup_first_page = progress_seen.first_page;
   assign lookup_last_page = progress_seen.last_page;
