@@ -60,13 +60,14 @@ The zero-load latency through a tile chain is built up as follows.
 Step                                         Cycles
 ===========================================  ======
 ingress, first beat to flit                  1
-admission, table read and link register      1
+admission stage and table read               1
+admission decision and link register         1
 each router on the path, link included       3
 egress bypass to the output register         1
 ===========================================  ======
 
 A packet crossing ``H`` links passes ``H + 1`` routers, which gives
-``3*H + 6``.
+``3*H + 7``.
 
 Ingress
 -------
@@ -85,19 +86,52 @@ Admission
 ---------
 
 The admission unit keeps, per destination and class, the next 12-bit sequence
-number and up/down counts of outstanding open, ordered and reserved packets,
-and per destination the state of this source's reservation. These tables are
-flops read in the same cycle as the header, with the previous cycle's update
-forwarded, so a head is decided and sent in one cycle. The mode rules are
-applied in order (open, ordered, reserved, wait). A waiting packet holds the
-ingress until an acknowledgement makes it eligible, and it is then sent
-ordered or reserved. The unit encodes both control and header copies, sets
-the first route from its own position and drives the router's local input
-through a link register with credits, on VC ``2c`` for open and reserved
-packets and ``2c+1`` for ordered ones. Acknowledgements arrive from the
-acknowledgement mesh and are always accepted. An acknowledgement that finds
-nothing outstanding, or a release of a reservation that is not held, changes
-no table and is reported as ``PROTOCOL``.
+number and the counts of packets sent and acknowledged in each mode, and per
+destination the state of this source's reservation in flops. A flow's
+outstanding packets in a mode are its sent count less its acknowledged count,
+modulo the width of the field (2 bits for open and reserved, 8 for ordered).
+The mode rules are applied in order (open, ordered, reserved, wait). A waiting
+packet holds the ingress until an acknowledgement makes it eligible, and it is
+then sent ordered or reserved. The unit encodes both control and header
+copies, sets the first route from its own position and drives the router's
+local input through a link register with credits, on VC ``2c`` for open and
+reserved packets and ``2c+1`` for ordered ones. Acknowledgements arrive from
+the acknowledgement mesh and are always accepted. An acknowledgement that
+finds nothing outstanding, or a release of a reservation that is not held,
+changes no table and is reported as ``PROTOCOL``.
+
+The flow tables are in RAM behind the protected wrapper ``phk_ram_ecc``, which
+encodes every word with SECDED and keeps two copies written together (see the
+interface specification, State tables). Sends write the sent table and
+acknowledgements the acknowledged table, so a send and an acknowledgement of
+different flows are written in the same cycle. Each table has one pair of
+copies read for the head and one read for the acknowledgement, four pairs in
+all, and a flag per flow in flops, cleared at reset, says whether the table has
+an entry for the flow yet (a flow without one reads as zero). The reservation
+flags stay in flops, because a RAM of one bit per destination would need a
+valid flag per destination in flops as well.
+
+A flit from the ingress first enters a stage register, and a head's table
+words are read as it enters. The head is decided from the stage in the next
+cycle, so admission takes two cycles and still sends one flit every cycle.
+
+=====================  ==================================================================
+Step                   Timing
+=====================  ==================================================================
+head enters the stage  both tables read at its flow
+head decided           RAM words, with the writes of the entry cycle and of this cycle
+                       forwarded when they name the same flow; a waiting head keeps its
+                       words in registers that follow every write to its flow
+head sent              sent table written one cycle later with the new sequence number
+                       and count
+acknowledgement        both tables read at its flow as it arrives, checked and counted
+                       a cycle later with the two writes before forwarded, and the
+                       acknowledged table written in the cycle after that
+=====================  ==================================================================
+
+A head of the same flow can therefore follow the previous head in the next
+cycle, and an acknowledgement reaches the decision two cycles after it arrives,
+one cycle later than a release, which acts on the flops at once.
 
 A head enters either VC of the local link as soon as the VC has one credit,
 so it can follow the previous tail in the next cycle. Routers keep adaptive
@@ -337,10 +371,13 @@ expected. An unreserved head that does not carry the expected number fires an
 assertion and is reported as a protocol error.
 
 The expected numbers are held in RAM, so a head cannot read its own entry in
-the cycle of its decision. Two 1R1W RAMs of ``NODES * 4`` words hold the same
-numbers, and a flag per flow in flops, cleared at reset, says whether the flow
-has an entry yet (a flow without one expects 0). Every decision writes both
-copies.
+the cycle of its decision. Two protected RAMs (``phk_ram_ecc``, each itself
+two copies with SECDED) of ``NODES * 4`` words hold the same numbers, and a
+flag per flow in flops, cleared at reset, says whether the flow has an entry
+yet (a flow without one expects 0). Every decision writes both RAMs. The
+selection RAM is read every cycle, so its errors are counted only in a
+reserved decision that uses the word from RAM, and those of the check RAM in
+the cycle after an open or ordered decision.
 
 =========================  ===============================================================
 Head                       Expected number in the decision
@@ -444,12 +481,14 @@ Output
 
 Packets leave the ready FIFO in order and are sent cut-through, so a frame
 may pause when its flits are still arriving. The descriptor fields are held
-in two 1R1W RAMs, one written when a head is admitted (declared pages,
-source, class) and one with every writer progress word (first and last page,
+in two protected RAMs (``phk_ram_ecc``), one written when a head is admitted
+(declared pages, source, class) and one with every writer progress word (first and last page,
 flits written, tail seen, error, error tail). Both are read a cycle ahead for
 the entry that will head the ready FIFO, with the write of the cycle before
 forwarded, and a flag per descriptor in flops says whether its progress word
-is valid yet. When the ready FIFO is empty and the output is idle, an in-order
+is valid yet. The same words are read again while a head waits, so their
+errors are counted only in the cycle the reader takes the packet, and only
+for words that did not come from the forwarded write. When the ready FIFO is empty and the output is idle, an in-order
 head decided in its arrival cycle goes from the link to the output register
 in the next cycle while the store is written in parallel. A head decided from
 its front register goes through the store, because its payload is in the
