@@ -61,13 +61,21 @@ model:
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
 
-BLOCK ?= router
+# blocks laid out one at a time, and the modules that make up the 8x8 design
+PNR_BLOCKS := ingress csr ack_router tile_stats egress_decide egress_landing egress_pages \
+  egress_output egress_writer egress_reader egress_desc
+SYNTH_BLOCKS := node fabric
+NUM_CORES ?= 3
 
 synth:
-	bash syn/run.sh synth BLOCK=$(BLOCK)
+	for block in $(or $(BLOCK),$(SYNTH_BLOCKS)); do \
+	  nice -n 10 sh syn/run.sh synth BLOCK=$$block NUM_CORES=$(NUM_CORES) || exit 1; \
+	done
 
 pnr:
-	bash syn/run.sh pnr BLOCK=$(BLOCK)
+	for block in $(or $(BLOCK),$(PNR_BLOCKS)); do \
+	  nice -n 10 sh syn/run.sh pnr BLOCK=$$block NUM_CORES=$(NUM_CORES) || exit 1; \
+	done
 
 clean:
 	rm -rf $(BUILD)

@@ -2,7 +2,7 @@
 set -eu
 
 usage() {
-  echo "usage: syn/run.sh synth|timing|pnr|clean BLOCK=<block> [VARIABLE=value ...]" >&2
+  echo "usage: syn/run.sh synth|netlist|timing|pnr|check|clean BLOCK=<block> [VARIABLE=value ...]" >&2
   exit 2
 }
 
@@ -20,25 +20,11 @@ done
 : "${FLOW_HOME:?FLOW_HOME must name the flow directory of OpenROAD-flow-scripts}"
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
-block_dir=$repo/syn/$block
-[ -f "$block_dir/config.mk" ] || {
-  echo "syn/run.sh: no syn/$block/config.mk" >&2
-  exit 1
-}
 export WORK_HOME="${WORK_HOME:-$repo/build/syn}"
-export SYN_BLOCK_DIR="$block_dir"
-
-# drop BLOCK=, keep other overrides for the flow
-for argument in "$@"; do
-  shift
-  case $argument in
-    BLOCK=*) ;;
-    *) set -- "$@" "$argument" ;;
-  esac
-done
+export SYN_STAGES="$repo/syn/stages/$block.tcl"
 
 flow() {
-  make -C "$FLOW_HOME" DESIGN_CONFIG="$block_dir/config.mk" "$@"
+  make -C "$FLOW_HOME" DESIGN_CONFIG="$repo/syn/config.mk" "$@"
 }
 
 timing() {
@@ -47,10 +33,18 @@ timing() {
   TIMING_STAGE=$stage flow "$@" run RUN_SCRIPT="$repo/syn/timing.tcl" RUN_LOG_NAME_STEM="timing_$stage"
 }
 
+check() {
+  python3 "$repo/syn/signoff.py" "$WORK_HOME/logs/asap7/$block/base" \
+    "$WORK_HOME/reports/asap7/$block/base"
+}
+
 case $target in
   synth)
     flow "$@" synth
     timing synth "$@"
+    ;;
+  netlist)
+    flow "$@" synth
     ;;
   timing)
     timing synth "$@"
@@ -58,6 +52,10 @@ case $target in
   pnr)
     flow "$@" finish
     timing final "$@"
+    check
+    ;;
+  check)
+    check
     ;;
   clean)
     flow "$@" clean_all

@@ -75,6 +75,25 @@ puts "instances [llength [get_cells *]]"
 puts "macros [llength [get_cells -filter "ref_name =~ fake*" *]]"
 puts "registers [llength [all_registers]]"
 
+# routed nets, counting signal nets with a driver and at least one load
+if { $::env(TIMING_STAGE) == "final" } {
+  set signal_nets 0
+  set routed_nets 0
+  foreach net [[ord::get_db_block] getNets] {
+    if { [$net getSigType] in { POWER GROUND } } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    incr signal_nets
+    if { [$net getWire] != "NULL" } {
+      incr routed_nets
+    }
+  }
+  puts "nets routed $routed_nets of $signal_nets"
+}
+
 foreach corner $::env(CORNERS) {
   puts ""
   puts "corner $corner"
@@ -89,8 +108,8 @@ foreach corner $::env(CORNERS) {
   puts "hold tns [picoseconds [total_negative_slack -corner $corner -min]] ps"
 
   # per-stage endpoints of the block, when it lists them
-  if { [file exists $::env(SYN_BLOCK_DIR)/stages.tcl] } {
-    source $::env(SYN_BLOCK_DIR)/stages.tcl
+  if { [file exists $::env(SYN_STAGES)] } {
+    source $::env(SYN_STAGES)
     foreach { label pins } [stage_endpoints] {
       worst_to $corner "to $label" $pins
     }

@@ -3,7 +3,7 @@
 set tile_units { ingress admit router egress ack_router stats }
 
 proc unit_of { name } {
-  if { [regexp {^u_node[./]u_([a-z_]+)[./]} $name -> unit] } {
+  if { [regexp {^u_([a-z_]+)[./]} $name -> unit] } {
     return $unit
   }
   return ""

@@ -1,0 +1,129 @@
+SYN_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_HOME := $(abspath $(SYN_HOME)/..)
+
+export PLATFORM = asap7
+export WORK_HOME ?= $(REPO_HOME)/build/syn
+export NUM_CORES ?= 3
+
+BLOCK ?= ingress
+export BLOCK
+
+# Blocks are built at 8x8 sizes. MESH=4 builds the tile of the 4x4 build for the
+# gate-level bench, in its own work directories.
+MESH ?= 8
+
+# block table
+# Each block is laid out through its flat wrapper syn/flat/phk_<block>_flat.sv, at 8x8
+# sizes, over the file lists named here and the package, interface and primitive lists.
+LISTS_ingress = rtl/ingress/ingress.f
+LISTS_csr = rtl/csr/csr.f
+FILES_ack_router = rtl/admit/phk_ack_router.sv
+FILES_tile_stats = rtl/top/phk_tile_stats.sv
+LISTS_admit = rtl/admit/admit.f
+LISTS_router = rtl/router/router.f
+LISTS_egress = rtl/egress/egress.f
+LISTS_node = rtl/router/router.f rtl/admit/admit.f rtl/egress/egress.f \
+             rtl/ingress/ingress.f
+FILES_node = rtl/top/phk_tile_stats.sv rtl/top/phk_node.sv
+TOP_node = phk_node
+PARAMS_node = MESH_X $(MESH) MESH_Y $(MESH)
+LISTS_fabric = $(LISTS_node) rtl/csr/csr.f
+FILES_fabric = $(FILES_node) rtl/top/phk_fabric.sv
+TOP_fabric = phk_fabric
+PARAMS_fabric = MESH_X $(MESH) MESH_Y $(MESH)
+
+# Egress units with flat ports are their own top, with the sizes that phk_egress gives
+# them in the 8x8 build.
+EGRESS_UNITS = landing decide writer pages desc reader output
+$(foreach unit,$(EGRESS_UNITS),$(eval LISTS_egress_$(unit) = rtl/egress/egress.f))
+TOP_egress_decide = phk_egress_decide
+PARAMS_egress_decide = NODES 64
+TOP_egress_writer = phk_egress_writer
+TOP_egress_pages = phk_egress_pages
+TOP_egress_desc = phk_egress_desc
+PARAMS_egress_desc = DESCS 128
+TOP_egress_reader = phk_egress_reader
+
+LAYOUT_BLOCKS = ingress csr ack_router tile_stats admit router egress node fabric \
+         $(addprefix egress_,$(EGRESS_UNITS))
+ifeq ($(filter $(BLOCK),$(LAYOUT_BLOCKS)),)
+  $(error BLOCK must be one of $(LAYOUT_BLOCKS))
+endif
+
+# file lists
+# A list holds one source path or one nested "-f list" per line, relative to the
+# repository root. Checkers are left out because they only hold assertions and binds.
+# The flow expands every variable when it records its settings, so read_file_list
+# returns nothing for an empty argument instead of reading the repository root.
+read_file_list = $(if $(1),$(foreach entry,$(shell sed -e 's:[[:space:]]*//.*::' \
+  -e 's:^[[:space:]]*-f[[:space:]]\+:@:' $(REPO_HOME)/$(1)),$(if $(filter @%,$(entry)),\
+  $(call read_file_list,$(entry:@%=%)),$(REPO_HOME)/$(entry))))
+unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+
+BEHAVIOURAL_RAMS = $(REPO_HOME)/rtl/prim/phk_ram_1r1w.sv $(REPO_HOME)/rtl/prim/phk_ram_1p.sv
+ASAP7_RAMS = $(SYN_HOME)/asap7/phk_ram_1r1w.sv \
+             $(SYN_HOME)/asap7/phk_ram_1p.sv \
+             $(SYN_HOME)/asap7/phk_ram_1p_macro.sv
+COMMON_LISTS = rtl/pkg/pkg.f rtl/if/if.f rtl/prim/prim.f
+
+export DESIGN_NAME = $(or $(TOP_$(BLOCK)),phk_$(BLOCK)_flat)
+export DESIGN_NICKNAME = $(BLOCK)$(if $(filter-out 8,$(MESH)),_$(MESH)x$(MESH))
+export VERILOG_FILES = $(call unique,$(ASAP7_RAMS) \
+  $(filter-out $(BEHAVIOURAL_RAMS) %_checker.sv,\
+  $(foreach list,$(COMMON_LISTS) $(LISTS_$(BLOCK)),$(call read_file_list,$(list)))) \
+  $(addprefix $(REPO_HOME)/,$(FILES_$(BLOCK))) \
+  $(if $(TOP_$(BLOCK)),,$(SYN_HOME)/flat/phk_$(BLOCK)_flat.sv))
+export VERILOG_TOP_PARAMS = $(PARAMS_$(BLOCK))
+export SDC_FILE = $(SYN_HOME)/constraint.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_MEMORY_MAX_BITS = 4096
+export ADDER_MAP_FILE =
+
+# The tile keeps every unit as its own module so that the synthesis report counts it
+# alone. The names are those that the slang frontend gives each elaborated instance.
+ifeq ($(BLOCK),node)
+  export SYNTH_SLANG_ARGS = --best-effort-hierarchy
+  UNIT_INSTANCES = ingress admit router egress ack_router stats
+  UNIT_MODULES = phk_ingress phk_admit phk_router phk_egress phk_ack_router phk_tile_stats
+  export SYNTH_KEEP_MODULES = $(join $(UNIT_MODULES),$(foreach unit,$(UNIT_INSTANCES),\
+    $$phk_node.u_$(unit)))
+endif
+
+# The fabric is synthesized with every tile as a black box, which leaves the register
+# block and the logic between the tiles. The tiles are synthesized as BLOCK=node.
+ifeq ($(BLOCK),fabric)
+  export SYNTH_BLACKBOXES = phk_node
+endif
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ram macros
+RAM_MACROS = fakeregfile_32x46 \
+             fakeregfile_64x64 \
+             fakeregfile_128x64 \
+             fakeram7_64x21 \
+             fakeram7_64x25 \
+             fakeram7_64x28 \
+             fakeram7_64x256 \
+             fakeram7_128x64 \
+             fakeram7_256x32 \
+             fakeram7_256x34 \
+             fakeram7_256x256 \
+             fakeram7_2048x39
+
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60

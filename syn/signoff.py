@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+def fail(message):
+    print(f"signoff: FAIL {message}")
+    sys.exit(1)
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"missing report {path.name}")
+    return path.read_text(errors="replace").splitlines()
+
+
+def route_violations(log_dir, report_dir):
+    counts = []
+    for line in read(log_dir / "5_2_route.log"):
+        if "Number of violations" in line:
+            match = re.search(r"Number of violations = (\d+)\.?\s*$", line)
+            if not match:
+                fail(f"unparsed route line: {line.strip()}")
+            counts.append(int(match.group(1)))
+    if not counts:
+        fail("route log has no violation count")
+
+    # the marker file lists every violation left after the last iteration
+    markers = 0
+    for line in read(report_dir / "5_route_drc.rpt"):
+        if line.startswith("violation type"):
+            markers += 1
+        elif line.strip() and not line.startswith((" ", "\t", "srcs", "bbox", "layer")):
+            fail(f"unparsed drc line: {line.strip()}")
+    return counts[-1], markers
+
+
+def final_timing(log_dir):
+    routed = None
+    slack = {}
+    corner = None
+    for line in read(log_dir / "timing_final.log"):
+        if line.startswith("nets routed"):
+            match = re.fullmatch(r"nets routed (\d+) of (\d+)", line.strip())
+            if not match:
+                fail(f"unparsed line: {line.strip()}")
+            routed = (int(match.group(1)), int(match.group(2)))
+        elif line.startswith("corner "):
+            corner = line.split()[1]
+        elif line.startswith(("worst setup", "worst hold")):
+            match = re.match(r"worst (setup|hold)\s+slack\s+(-?\d+) ps", line)
+            if not match or corner not in CORNERS:
+                fail(f"unparsed line: {line.strip()}")
+            slack[(corner, match.group(1))] = int(match.group(2))
+    if routed is None:
+        fail("timing log has no routed net count")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in slack:
+                fail(f"timing log has no {corner} {check} slack")
+    return routed, slack
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: signoff.py <log directory> <report directory>")
+    log_dir = Path(sys.argv[1])
+    report_dir = Path(sys.argv[2])
+
+    violations, markers = route_violations(log_dir, report_dir)
+    (routed, nets), slack = final_timing(log_dir)
+
+    print(f"nets routed {routed} of {nets}")
+    print(f"router drc violations {violations} (markers {markers})")
+    for corner in CORNERS:
+        print(f"{corner} setup {slack[(corner, 'setup')]:+d} ps  "
+              f"hold {slack[(corner, 'hold')]:+d} ps")
+
+    faults = []
+    if nets == 0 or routed != nets:
+        faults.append(f"{nets - routed} nets unrouted")
+    if violations or markers:
+        faults.append("router drc violations")
+    faults += [f"{corner} {check} slack negative"
+               for (corner, check), value in slack.items() if value < 0]
+    if faults:
+        fail(", ".join(faults))
+    print("signoff: PASS")
+
+
+if __name__ == "__main__":
+    main()
