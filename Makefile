@@ -3,7 +3,7 @@ JOBS ?= $(shell nproc)
 BUILDS := 4x4 8x8
 VERILATOR_LINT := verilator --lint-only -Wall --top-module phk_fabric rtl/lint.vlt
 
-.PHONY: all ci lint lint8 elab elab8 test test8 coverage model formal mutants synth pnr clean
+.PHONY: all ci lint lint8 elab elab8 test test8 coverage model formal mutants synth pnr gate_netlist gate clean
 
 all: lint elab test
 
@@ -76,6 +76,14 @@ pnr:
 	for block in $(or $(BLOCK),$(PNR_BLOCKS)); do \
 	  nice -n 10 sh syn/run.sh pnr BLOCK=$$block NUM_CORES=$(NUM_CORES) || exit 1; \
 	done
+
+# gate level, outside CI: the 4x4 tile and fabric netlists, then the Icarus bench
+gate_netlist:
+	nice -n 10 sh syn/run.sh netlist BLOCK=node MESH=4 NUM_CORES=$(NUM_CORES)
+	nice -n 10 sh syn/run.sh netlist BLOCK=fabric MESH=4 NUM_CORES=$(NUM_CORES)
+
+gate:
+	nice -n 10 sh dv/gate/run.sh $(BUILD)/gate
 
 clean:
 	rm -rf $(BUILD)

@@ -124,6 +124,9 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # floorplan and placement
-export CORE_UTILIZATION ?= 40
+# The register block has a counter read and an error report port from every tile,
+# about 4,700 pins, so its core is sized for the pins rather than the cells.
+UTILIZATION_csr = 20
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(BLOCK)),40)
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
