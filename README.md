@@ -64,8 +64,9 @@ make lint elab test coverage formal mutants
 | `make lint8`, `make elab8` | Verilator and Yosys on the whole 8x8 fabric, flat (outside CI) |
 | `make test8` | every test of the 8x8 top-level bench: latency, throughput, fairness, far-source hot spot, malformed load and the corner cases (outside CI, up to an hour per test) |
 | `make model` | the Murphi models through rumur (installs it with apt if missing) |
-| `make synth BLOCK=router` | ASAP7 synthesis and slow-corner timing of one block (`router`, `egress` or the tile, `node`) through OpenROAD-flow-scripts in `$FLOW_HOME` |
-| `make pnr BLOCK=router` | place and route of one block |
+| `make synth` | ASAP7 synthesis and timing at both corners of the 8x8 design, as the tile (`node`) and the fabric with the tiles as black boxes (`fabric`), through OpenROAD-flow-scripts in `$FLOW_HOME`; `BLOCK=` picks one block of `syn/config.mk` |
+| `make pnr` | place and route of every block of the layout list, one at a time, each ending with the sign-off check `syn/signoff.py`; `BLOCK=` picks one |
+| `make gate_netlist`, `make gate` | the 4x4 tile and fabric netlists, then the Icarus gate-level bench `dv/gate/` (outside CI) |
 
 The 4x4 top-level bench takes about 14 minutes to build on 8 cores, half of it in Verilator. The 8x8 bench builds the tile once as a Verilator library and the fabric over its wrapper, in 4.5 to 6.5 minutes and under 2 GB, and simulates 25 to 150 cycles per second. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here; the build is described in `doc/verification.rst`.
 
@@ -94,12 +95,14 @@ The figures below were measured by the make target named beside each. Targets ar
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 98.3% of lines and 96.9% of branches, all 61 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 101,662 cells (40 macros), 6,897 flops, +138 ps | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 71,498 cells (53 macros), 8,539 flops, +309 ps | `make synth BLOCK=egress` |
+| Place and route of the tile statistics block, 8x8 sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 5,937 cells, 752 um2, 5,808 of 5,808 nets routed, 0 violations, WC +1524 ps setup and +17 ps hold, BC +1943 ps and +14 ps | `make pnr BLOCK=tile_stats` |
+| Place and route of the ingress, 8x8 sizes | as above | stops in clock tree synthesis, hold repair at its buffer limit with -71 ps left | `make pnr BLOCK=ingress` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: seven with two-deep buffers at depths 10 to 13, and with four-deep buffers the link and order checks, the framing, packet and route checks on two inputs, and the side RAM covers, each at depth 11 (31 to 669 s per task); none converges under induction | `make formal` |
 | Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed (M13 by `router/ecc_buffer_seed1` rather than its named test), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), all in the last `.ci/run` | `make mutants` |
 | Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean | `make model` |
 
-Synthesis detail per unit and per pipeline stage is in `syn/results.rst`. Place and route of a block has not reached routing yet.
+Synthesis detail per unit and per pipeline stage, the layout of each block and the way one tile layout serves every node are in `syn/results.rst`.
 
 ## Known issues
 
@@ -109,7 +112,9 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target. The same kind of path had +249 ps in the last tile run. The second attempt at both figures was made before the buffer-read checks, the ECC counter backlogs and the age hop charge added about 3,600 cells.
 - The tile is 236,456 cells against its 200,000. The router and the admission unit (54,659 cells, per-destination tables in flops) account for the excess.
 - Hold is -25 ps before placement at the buffer macro address inputs of the router and at the landing payload RAM of the egress, left to placement.
-- No place and route has reached routing, and no gate-level simulation has been run.
+- Place and route (`make pnr`) has passed the sign-off check on the tile statistics block (`tile_stats`) only. The ingress stops in clock tree synthesis with hold repair at its buffer limit (-71 ps left after 1,946 hold buffers on 1,301 register inputs that capture ports directly), because the 100 ps port clock latency and the 25 ps minimum input delay cannot match the clock tree at both corners. The register block, the acknowledgement router and the egress units have not been laid out on the final constraints, the egress is covered by units only and leaves out its store, queues and top-level counters, the admission unit (54,659 cells) is not laid out because its tables are moving to RAM, and the router waits for its shared-buffer rework.
+- The 8x8 synthesis of `make synth` (the tile with `node_id` as a port, and the fabric with the tiles as black boxes) has not completed, so the composed cell count and worst slack of the 64-node design are not measured.
+- The gate-level bench (`make gate_netlist`, `make gate`) has not been run, because the 4x4 tile and fabric netlists were not built. Its two checks (every control output known from the first cycle after a one-edge reset from X, and six frames delivered intact in a 4x4 fabric of tile netlists) have been run only against a stand-in fabric to check the bench itself.
 - The class weights and the class 0 profile set the shares of a loaded egress port through the egress head decision, which applies the class tiers to whole packets when it admits waiting in-order heads into the store (design description, Class tiers). Two faults of it from its review are open. At a loaded port class 0 receives less than its profile: with classes 0 and 1 backlogged, `C0_RATE` 128, `C0_BURST` 64 and weights 1 and 7, it receives 0.509 to 0.522 of the port against 0.5625 (egress `class0_profile`, review row R5-1). The reviewed fix reaches 0.555 to 0.562 but takes the waits of 288-flit class 3 heads in egress `large_head_class0_priority` past that test's bound, so it is not applied. The floor the interface specification states for classes 1 to 3 has no term for class 0's burst or for reserved heads charged before they are sent, and with `C0_BURST` 1000 class 1 falls 16 flits under it (egress `class_shares_burst`, review row R5-2). Because the tiers act per packet, a class can sit a few flits under its floor over a window, and `top/hotspot_class0` passes with the reset values with 5 flits to spare (class 1 receives 1,864 of 10,000 against 1,875 less 16). In the 8x8 build the same test fails by 4 flits beyond its allowance of 16: class 3 receives 1,855 of 10,000 flits against 1,875 (`top8/hotspot_class0_8`).
 - A head may follow a tail into the adaptive VC of the local link with one credit. Its review found no fault in the design and two gaps in the unit checks (review rows R4-1 and R4-2). Both are closed: the formal environment and the router bench send such heads.
 - Most formal tasks keep two-flit buffers. With four-flit buffers, which reach the side RAM path (review row R3-5), the link and order checks run at depth 11 (`deep_links`), and the framing, packet and route checks at depth 11 with only the local and west inputs sending (`deep_packets`). Both still pass with the same-address fault of review row R3-4 planted in a copy (`dv/formal/side_fault.sh`), because the flit served by a same-address read leaves a link at step 11 at the earliest, so the checks need depth 12, which does not fit the 2,400 s limit per task. Only the router tests `side_ram_same_address` and `escape_stream_deep` and the input unit checker catch that fault. Every proof is bounded (depths 10 to 13), none converged under induction, and `deep_packets` alone takes about 22 minutes.
@@ -128,4 +133,4 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The malformed-load measurement cannot resolve its target. `top8/malformed_load8` passes: with each run started from a fabric reset, good-packet throughput falls by 0.0035 of the all-good rate against the 0.0055 share of port cycles that the bad frames held (seed 6), and seeds 7 to 9 give 0.0027, -0.0138 and 0.0029 against 0.0061 to 0.0069. Sending 1% of good frames to another destination instead (`+permille=0 +redirect_permille=10`) changes good throughput by -0.0033 to 0.0145 in the same window, so one pair of runs cannot show that the fall stays below the share. Summing fall and share over several seed pairs would, at several hours of simulation per test.
 - `.ci/run` takes about 74 minutes on 8 cores against its half-hour aim. `make test` takes 42 minutes, most of it the flat 4x4 top-level build with coverage and its tests, `make mutants` 24 minutes, most of it three flat top-level builds, and `make formal` runs its ten tasks on three cores beside them for as long as both.
 - The 8x8 bench runs the tile as a compiled library, so it has no coverage, and a test that reads a register inside a tile (`reset_config`) cannot run there.
-- The tile synthesis figures (`make synth BLOCK=node`) predate the buffer-read checks, the ECC counter backlogs, the age hop charge, the payload counting change and the egress class tiers, and have not been run again.
+- The tile synthesis figures (the earlier `make synth BLOCK=node` with the node number strapped to 27) predate the buffer-read checks, the ECC counter backlogs, the age hop charge, the payload counting change and the egress class tiers, and have not been run again.
