@@ -37,7 +37,7 @@ The ports, formats, ordering rules, error outcomes and registers are specified i
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | the design, one module per file, with file lists per folder, `rtl/phk.f` for all of it and `rtl/fabric_4x4.f`, `rtl/fabric_8x8.f` for the two builds |
-| `dv/` | unit and top-level testbenches, the test runner, formal proofs (`dv/formal`) and the mutation scripts (`dv/mutants`); `dv/tests/cases/` holds inputs the project writes |
+| `dv/` | unit and top-level testbenches, the test runner, formal proofs (`dv/formal`), the mutation scripts (`dv/mutants`) and the gate-level bench (`dv/gate`); `dv/tests/cases/` holds inputs the project writes |
 | `doc/` | specification and design documents (reStructuredText) |
 | `include/` | register header |
 | `model/` | Murphi models of the ordering protocol |
