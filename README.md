@@ -97,6 +97,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 71,498 cells (53 macros), 8,539 flops, +309 ps | `make synth BLOCK=egress` |
 | Place and route of the tile statistics block, 8x8 sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 5,937 cells, 752 um2, 5,808 of 5,808 nets routed, 0 violations, WC +1524 ps setup and +17 ps hold, BC +1943 ps and +14 ps | `make pnr BLOCK=tile_stats` |
 | Place and route of the ingress, 8x8 sizes | as above | stops in clock tree synthesis, hold repair at its buffer limit with -71 ps left | `make pnr BLOCK=ingress` |
+| 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | 15,522,187 cells composed; tiles +140 ps at WC and +1225 ps at BC; fabric synthesized (13,195 cells) but its timing step fails | `make synth` |
 | Tile synthesis, 8x8 sizes, `node_id` as a port, before placement | at most 200,000 cells, 250 ps in every unit | 242,328 cells (93 macros), 24,598 registers, WC +140 ps (router) and +232 ps (egress), every other unit above +800 ps, BC +1225 ps | `make synth BLOCK=node` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: seven with two-deep buffers at depths 10 to 13, and with four-deep buffers the link and order checks, the framing, packet and route checks on two inputs, and the side RAM covers, each at depth 11 (31 to 669 s per task); none converges under induction | `make formal` |
