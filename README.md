@@ -97,7 +97,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 71,498 cells (53 macros), 8,539 flops, +309 ps | `make synth BLOCK=egress` |
 | Place and route of the tile statistics block, 8x8 sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 5,937 cells, 752 um2, 5,808 of 5,808 nets routed, 0 violations, WC +1524 ps setup and +17 ps hold, BC +1943 ps and +14 ps | `make pnr BLOCK=tile_stats` |
 | Place and route of the ingress, 8x8 sizes | as above | stops in clock tree synthesis, hold repair at its buffer limit with -71 ps left | `make pnr BLOCK=ingress` |
-| 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | 15,522,187 cells composed; tiles +140 ps at WC and +1225 ps at BC; fabric synthesized (13,195 cells) but its timing step fails | `make synth` |
+| 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | 15,522,187 cells composed; worst setup +140 ps at WC and +1225 ps at BC (tile), register block +1231 ps; the timing step of the fabric run fails | `make synth`, `make synth BLOCK=csr` |
 | Tile synthesis, 8x8 sizes, `node_id` as a port, before placement | at most 200,000 cells, 250 ps in every unit | 242,328 cells (93 macros), 24,598 registers, WC +140 ps (router) and +232 ps (egress), every other unit above +800 ps, BC +1225 ps | `make synth BLOCK=node` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: seven with two-deep buffers at depths 10 to 13, and with four-deep buffers the link and order checks, the framing, packet and route checks on two inputs, and the side RAM covers, each at depth 11 (31 to 669 s per task); none converges under induction | `make formal` |
@@ -115,7 +115,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The tile is 236,456 cells against its 200,000. The router and the admission unit (54,659 cells, per-destination tables in flops) account for the excess.
 - Hold is -25 ps before placement at the buffer macro address inputs of the router and at the landing payload RAM of the egress, left to placement.
 - Place and route (`make pnr`) has passed the sign-off check on the tile statistics block (`tile_stats`) only. The ingress stops in clock tree synthesis with hold repair at its buffer limit (-71 ps left after 1,946 hold buffers on 1,301 register inputs that capture ports directly), because the 100 ps port clock latency and the 25 ps minimum input delay cannot match the clock tree at both corners. The register block, the acknowledgement router and the egress units have not been laid out on the final constraints, the egress is covered by units only and leaves out its store, queues and top-level counters, the admission unit (54,659 cells) is not laid out because its tables are moving to RAM, and the router waits for its shared-buffer rework.
-- `make synth` fails in the timing step of its fabric half, because OpenSTA cannot read the black-box tile instances that carry parameters in the fabric netlist (STA-0171). The fabric synthesizes to 13,195 cells, so the 8x8 design composes to 15,522,187 cells, but its worst slack (+140 ps at WC before placement) covers the 64 tiles only, not the register block or the fabric logic. The tile run with `node_id` as a port is 242,328 cells against the 200,000 budget, and its router (+140 ps) and egress (+232 ps) miss the 250 ps target.
+- `make synth` fails in the timing step of its fabric half, because OpenSTA cannot read the black-box tile instances that carry parameters in the fabric netlist (STA-0171). The fabric synthesizes to 13,195 cells, so the 8x8 design composes to 15,522,187 cells, and its worst slack (+140 ps at WC before placement) comes from the tile run and from `make synth BLOCK=csr` for the register block, with the 172 other fabric cells (the reset gating of `m_axis_tvalid`) not timed on their own. The tile run with `node_id` as a port is 242,328 cells against the 200,000 budget, and its router (+140 ps) and egress (+232 ps) miss the 250 ps target.
 - The gate-level bench (`make gate_netlist`, `make gate`) has not been run, because the 4x4 tile and fabric netlists were not built. Its two checks (every control output known from the first cycle after a one-edge reset from X, and six frames delivered intact in a 4x4 fabric of tile netlists) have been run only against a stand-in fabric to check the bench itself.
 - The class weights and the class 0 profile set the shares of a loaded egress port through the egress head decision, which applies the class tiers to whole packets when it admits waiting in-order heads into the store (design description, Class tiers). Two faults of it from its review are open. At a loaded port class 0 receives less than its profile: with classes 0 and 1 backlogged, `C0_RATE` 128, `C0_BURST` 64 and weights 1 and 7, it receives 0.509 to 0.522 of the port against 0.5625 (egress `class0_profile`, review row R5-1). The reviewed fix reaches 0.555 to 0.562 but takes the waits of 288-flit class 3 heads in egress `large_head_class0_priority` past that test's bound, so it is not applied. The floor the interface specification states for classes 1 to 3 has no term for class 0's burst or for reserved heads charged before they are sent, and with `C0_BURST` 1000 class 1 falls 16 flits under it (egress `class_shares_burst`, review row R5-2). Because the tiers act per packet, a class can sit a few flits under its floor over a window, and `top/hotspot_class0` passes with the reset values with 5 flits to spare (class 1 receives 1,864 of 10,000 against 1,875 less 16). In the 8x8 build the same test fails by 4 flits beyond its allowance of 16: class 3 receives 1,855 of 10,000 flits against 1,875 (`top8/hotspot_class0_8`).
 - A head may follow a tail into the adaptive VC of the local link with one credit. Its review found no fault in the design and two gaps in the unit checks (review rows R4-1 and R4-2). Both are closed: the formal environment and the router bench send such heads.
