@@ -341,20 +341,32 @@
     $display("TX_FLITS at port %0d: %0d", hot, after[hot][CNT_TX_FLITS] - at_start[hot][CNT_TX_FLITS]);
   endtask
 
+  // The window is counted in flits sent at the hot port, long enough that the allowance of the
+  // class floors, W + 2L with L the longest frame sent, is at most 1% of it.
   task automatic run_class_shares(int unsigned hot, bit mixed, int unsigned weights[NUM_CLASSES],
                                   int unsigned rate, int unsigned burst, int unsigned warmup,
-                                  int unsigned window);
+                                  int unsigned longest);
     logic [31:0] counters[MAX_NODES][NUM_COUNTERS];
     longint base[NUM_CLASSES];
     longint flits[NUM_CLASSES];
     longint offered[NUM_CLASSES];
     longint refused[NUM_CLASSES];
     longint total;
+    longint target;
+    longint start;
+    longint cycles;
     int unsigned weight_sum;
+    int unsigned allowance;
     real remainder;
-    real share;
-    real floor_share;
+    real floor_flits;
+    real first_tier;
     real class0_limit;
+
+    weight_sum = 0;
+    foreach (weights[c]) weight_sum += weights[c];
+    allowance = weight_sum + 2 * longest;
+    target = 100 * allowance;
+    remainder = 1.0 - real'(rate) / 256.0;
 
     apb_write(REG_CLASS_WEIGHT, {8'(weights[3]), 8'(weights[2]), 8'(weights[1]), 8'(weights[0])});
     apb_write(REG_C0_RATE, rate);
@@ -366,7 +378,8 @@
       env.generators[p].set_uniform();
       env.generators[p].fast = 1;
       env.generators[p].hot_dest = hot;
-      env.generators[p].max_flits = 39;
+      env.generators[p].min_flits = 1;
+      env.generators[p].max_flits = longest;
       env.generators[p].full_beats = 1;
       if (!mixed) env.generators[p].fixed_class = source_class(p);
       env.drivers[p].idle_pct = 0;
@@ -376,6 +389,7 @@
     env.model.drain_interval = 1;
     wait_cycles(warmup);
 
+    // window
     foreach (base[c]) begin
       base[c] = class_delivered[c];
       offered[c] = class_offered[c];
@@ -383,51 +397,53 @@
       class_least_queued[c] = class_taken[c] - class_delivered[c];
       class_dry[c] = 0;
     end
+    start = env.now;
     class_window = 1;
-    wait_cycles(window);
+    do begin
+      @(posedge clk);
+      total = 0;
+      foreach (base[c]) total += class_delivered[c] - base[c];
+    end while (total < target && real'(env.now - start) < real'(target) / 0.9);
     class_window = 0;
-    total = 0;
+    cycles = env.now - start;
     foreach (flits[c]) begin
       flits[c] = class_delivered[c] - base[c];
       offered[c] = class_offered[c] - offered[c];
       refused[c] = class_refused[c] - refused[c];
-      total += flits[c];
     end
     for (int p = 0; p < NODES; p++) env.auto_frames[p] = 0;
 
-    weight_sum = 0;
-    foreach (weights[c]) weight_sum += weights[c];
-    remainder = 1.0 - real'(rate) / 256.0;
-    $display("port %0d, %s, C0_RATE %0d C0_BURST %0d weights %0d %0d %0d %0d, %0d flits in %0d cycles (%.3f per cycle)",
+    $display("port %0d, %s, C0_RATE %0d C0_BURST %0d weights %0d %0d %0d %0d, frames 1 to %0d flits",
              hot, mixed ? "every source sends every class" : "one class per source", rate, burst, weights[0],
-             weights[1], weights[2], weights[3], total, window, real'(total) / window);
-    $display("class  flits  per cycle  share   configured      refused  least queued  dry cycles");
+             weights[1], weights[2], weights[3], longest);
+    $display("window of %0d flits in %0d cycles (%.3f per cycle), allowance W + 2L = %0d flits (%.2f%%)", total,
+             cycles, real'(total) / cycles, allowance, 100.0 * allowance / total);
+    first_tier = real'(rate) / 256.0 * total + burst + longest;
+    class0_limit = first_tier + (real'(total) - first_tier) * weights[0] / weight_sum;
+    $display("class  flits  share   bound          flits   refused  least queued  dry cycles");
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      share = real'(flits[c]) / real'(total);
-      if (c == 0) floor_share = real'(rate) / 256.0 + remainder * weights[0] / weight_sum;
-      else floor_share = remainder * weights[c] / weight_sum;
-      $display("%5d  %5d  %9.4f  %5.4f  %8s %.4f  %6.1f%%  %12d  %10d", c, flits[c], real'(flits[c]) / window,
-               share, c == 0 ? "at most" : "at least", floor_share,
+      floor_flits = remainder * weights[c] / weight_sum * total - allowance;
+      $display("%5d  %5d  %5.4f  %8s %7.1f  %6.1f%%  %12d  %10d", c, flits[c], real'(flits[c]) / total,
+               c == 0 ? "at most" : "at least", c == 0 ? class0_limit : floor_flits,
                offered[c] == 0 ? 0.0 : 100.0 * refused[c] / offered[c], class_least_queued[c], class_dry[c]);
     end
-    if (real'(total) < 0.9 * window)
+    if (total < target)
       tb_fail($sformatf("hot port %0d carried only %0d flits in %0d cycles, so the classes did not all request",
-                        hot, total, window));
+                        hot, total, cycles));
     for (int c = 0; c < NUM_CLASSES; c++)
       if (class_dry[c] != 0)
         tb_fail($sformatf("class %0d had no flit queued for port %0d in %0d cycles of the window, so the shares do not count",
                           c, hot, class_dry[c]));
 
-    // one weighted round of allowance per class, plus the burst for class 0
-    for (int c = 1; c < NUM_CLASSES; c++)
-      if (real'(flits[c] + weight_sum) < remainder * weights[c] / weight_sum * total)
-        tb_fail($sformatf("class %0d received %0d of %0d flits, below its share %.4f", c, flits[c], total,
-                          remainder * weights[c] / weight_sum));
-    class0_limit = real'(rate) / 256.0 * window + burst;
-    class0_limit += (real'(window) - class0_limit) * weights[0] / weight_sum + weight_sum;
+    for (int c = 1; c < NUM_CLASSES; c++) begin
+      floor_flits = remainder * weights[c] / weight_sum * total - allowance;
+      if (real'(flits[c]) < floor_flits)
+        tb_fail($sformatf("class %0d received %0d of %0d flits, %.1f under its floor of %.1f", c, flits[c], total,
+                          floor_flits - flits[c], floor_flits));
+    end
     if (real'(flits[0]) > class0_limit)
-      tb_fail($sformatf("class 0 received %0d flits in %0d cycles, above its profile and share (%.0f)", flits[0],
-                        window, class0_limit));
+      tb_fail($sformatf("class 0 received %0d of %0d flits, above its profile and share (%.1f)", flits[0], total,
+                        class0_limit));
     wait_traffic();
     drain();
     class_watch = 0;
@@ -437,18 +453,18 @@
   task automatic test_hotspot_class0();
     int unsigned hot;
     int unsigned warmup;
-    int unsigned window;
+    int unsigned longest;
     int unsigned weights[NUM_CLASSES];
     bit mixed;
 
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 3000;
-    if (!$value$plusargs("window=%d", window)) window = 10000;
+    if (!$value$plusargs("longest=%d", longest)) longest = 39;
     mixed = $test$plusargs("mixed_sources");
     hot = $urandom_range(NODES - 1);
     weights = '{WEIGHT_RESET, WEIGHT_RESET, WEIGHT_RESET, WEIGHT_RESET};
-    run_class_shares(hot, mixed, weights, C0_RATE_RESET, C0_BURST_RESET, warmup, window);
+    run_class_shares(hot, mixed, weights, C0_RATE_RESET, C0_BURST_RESET, warmup, longest);
     weights = '{2, 8, 4, 2};
-    run_class_shares(hot, mixed, weights, 96, 32, warmup, window);
+    run_class_shares(hot, mixed, weights, 96, 32, warmup, longest);
     restore_config();
     report_traffic("hotspot_class0");
     check_counters();
