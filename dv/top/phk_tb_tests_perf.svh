@@ -447,33 +447,21 @@
     $display("%s", line);
   endtask
 
-  task automatic test_malformed_load();
-    int unsigned seed;
-    int unsigned warmup;
-    int unsigned window;
-    int unsigned permille;
-    int unsigned redirect;
-    int unsigned load_pct;
-    string names[2];
+  // One pair of runs, the first all good and the second with the bad or redirected frames.
+  // Counters are read only where asked, because 64 nodes take over a thousand APB reads.
+  task automatic malformed_pair(int unsigned seed, int unsigned warmup, int unsigned window, int unsigned permille,
+                                int unsigned redirect, int unsigned load_pct, bit read_counters, string names[2],
+                                output longint good[2], output longint bad_frames, output longint bad_cycles,
+                                output longint all_cycles, output longint differ);
     longint flits[2][MAX_NODES];
-    longint good[2];
-    longint bad_frames;
-    longint bad_cycles;
-    longint all_cycles;
     longint bad_beats;
     longint all_beats;
     longint first;
-    longint differ;
     real accepted;
     real rate[2];
     real fall;
     real share;
 
-    perf_plusargs(1500, 8000, seed, warmup, window);
-    if (!$value$plusargs("permille=%d", permille)) permille = 10;
-    if (!$value$plusargs("load_pct=%d", load_pct)) load_pct = 100;
-    if (!$value$plusargs("redirect_permille=%d", redirect)) redirect = 0;
-    names = '{"all good", permille > 0 ? "malformed" : redirect > 0 ? "redirected" : "all good again"};
     perf_payload_seed = seed;
     perf_fixed_payload = 1;
     for (int run = 0; run < 2; run++) begin
@@ -494,45 +482,87 @@
       if (run == 1)
         malformed_occupancy(first, first + window - 1, bad_frames, bad_cycles, all_cycles, bad_beats, all_beats);
       perf_stop();
-      $display("%s: %0d good flits delivered in %0d cycles, %.4f flit per cycle per node", names[run], good[run],
-               window, rate[run]);
+      $display("seed %0d, %s: %0d good flits delivered in %0d cycles, %.4f flit per cycle per node", seed, names[run],
+               good[run], window, rate[run]);
       report_traffic(names[run]);
-      check_counters();
+      if (read_counters) begin
+        check_counters();
+        malformed_tally(names[run]);
+      end
       check_kinds();
-      malformed_tally(names[run]);
     end
     perf_fixed_payload = 0;
     perf_redirect_permille = 0;
 
-    // both in the same unit, a fraction of the all-good run
     differ = 0;
     for (int s = 0; s < env.nodes; s++) if (flits[0][s] != flits[1][s]) differ++;
     share = real'(bad_cycles) / real'(all_cycles);
     fall = 1.0 - real'(good[1]) / real'(good[0]);
-    $display("%s: %0d bad frames, %0d of %0d port cycles held by frames in the window (%.4f), %0d of %0d beats (%.4f)",
-             names[1], bad_frames, bad_cycles, all_cycles, share, bad_beats, all_beats,
+    $display("seed %0d, %s: %0d bad frames, %0d of %0d port cycles held by frames in the window (%.4f), %0d of %0d beats (%.4f)",
+             seed, names[1], bad_frames, bad_cycles, all_cycles, share, bad_beats, all_beats,
              real'(bad_beats) / real'(all_beats));
-    $display("good-packet throughput %.4f all good, %.4f %s, falls by %.4f flit per cycle per node (%.4f of the all-good rate)",
-             rate[0], rate[1], names[1], rate[0] - rate[1], fall);
-    $display("bad frames held %.4f of the ingress frame cycles, %.4f flit per cycle per node of the all-good rate",
-             share, share * rate[0]);
-    $display("%0d of %0d sources delivered a different number of flits in the two windows", differ, env.nodes);
+    $display("seed %0d: good-packet throughput %.4f all good, %.4f %s, falls by %.4f of the all-good rate", seed,
+             rate[0], rate[1], names[1], fall);
+    $display("seed %0d: %0d of %0d sources delivered a different number of flits in the two windows", seed, differ,
+             env.nodes);
 
-    // a redirected run only shows the spread of the method
-    if (permille == 0 && redirect > 0) return;
+    // malformed_sum.py reads this line
+    $display("malformed pair: seed %0d good %0d %0d bad_cycles %0d all_cycles %0d bad_frames %0d", seed, good[0],
+             good[1], bad_cycles, all_cycles, bad_frames);
+  endtask
 
-    // Both runs present the same frames on the same cycles after a reset, so with no bad frame
-    // any difference is state that the reset left behind.
-    if (permille == 0) begin
-      if (good[0] != good[1] || differ != 0)
-        tb_fail($sformatf("with no malformed frame the runs delivered %0d and %0d good flits, %0d sources differ",
-                          good[0], good[1], differ));
-      return;
+  // Pairs run on consecutive seeds. The throughput verdict needs the sum over many pairs, which
+  // dv/top8/malformed_sum.py forms from the logs of several runs, so a run checks only delivery,
+  // the error kinds and, on its first pair, the counters.
+  task automatic test_malformed_load();
+    int unsigned seed;
+    int unsigned warmup;
+    int unsigned window;
+    int unsigned permille;
+    int unsigned redirect;
+    int unsigned load_pct;
+    int unsigned pairs;
+    string names[2];
+    longint good[2];
+    longint bad_frames;
+    longint bad_cycles;
+    longint all_cycles;
+    longint differ;
+    longint good_sum[2];
+    longint bad_sum;
+    longint all_sum;
+
+    perf_plusargs(1500, 8000, seed, warmup, window);
+    if (!$value$plusargs("permille=%d", permille)) permille = 10;
+    if (!$value$plusargs("load_pct=%d", load_pct)) load_pct = 100;
+    if (!$value$plusargs("redirect_permille=%d", redirect)) redirect = 0;
+    if (!$value$plusargs("pairs=%d", pairs)) pairs = 1;
+    names = '{"all good", permille > 0 ? "malformed" : redirect > 0 ? "redirected" : "all good again"};
+    $display("malformed_load: %0d pairs from seed %0d, %0d bad and %0d redirected frames in 1000", pairs, seed,
+             permille, redirect);
+
+    good_sum = '{0, 0};
+    bad_sum = 0;
+    all_sum = 0;
+    for (int unsigned pair = 0; pair < pairs; pair++) begin
+      malformed_pair(seed + pair, warmup, window, permille, redirect, load_pct, pair == 0, names, good, bad_frames,
+                     bad_cycles, all_cycles, differ);
+      good_sum[0] += good[0];
+      good_sum[1] += good[1];
+      bad_sum += bad_cycles;
+      all_sum += all_cycles;
+
+      // Both runs present the same frames on the same cycles after a reset, so with no bad
+      // frame any difference is state that the reset left behind.
+      if (permille == 0 && redirect == 0 && (good[0] != good[1] || differ != 0))
+        tb_fail($sformatf("seed %0d: with no malformed frame the runs delivered %0d and %0d good flits, %0d sources differ",
+                          seed + pair, good[0], good[1], differ));
+      if (permille > 0 && bad_frames == 0) tb_fail($sformatf("seed %0d: no malformed frame started in the window",
+                                                             seed + pair));
     end
-    if (bad_frames == 0) tb_fail("no malformed frame started in the window");
-    if (fall > share)
-      tb_fail($sformatf("good-packet throughput fell by %.4f, more than the %.4f share of the bad frames", fall,
-                        share));
+    $display("malformed_load over %0d pairs: good flits %0d and %0d, a fall of %.4f against a share of %.4f", pairs,
+             good_sum[0], good_sum[1], 1.0 - real'(good_sum[1]) / real'(good_sum[0]),
+             real'(bad_sum) / real'(all_sum));
   endtask
 
   // fault injection reaches a tile by its instance path
