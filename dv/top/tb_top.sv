@@ -109,6 +109,7 @@ module tb_top #(
   `include "phk_tb_tests_corner.svh"
   `include "phk_tb_tests_random.svh"
   `include "phk_tb_tests_mutant.svh"
+  `include "phk_tb_tests_state.svh"
 
   initial begin
     string name;
@@ -165,6 +166,7 @@ module tb_top #(
       "ecc_egress": test_ecc_egress();
       "dead_flows": test_dead_flows();
       "reset_config": test_reset_config();
+      "state_ecc": test_state_ecc();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");

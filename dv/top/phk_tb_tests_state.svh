@@ -1,0 +1,300 @@
+  // state table ECC
+
+  typedef enum int {
+    STATE_SENT_HEAD,
+    STATE_SENT_ACK,
+    STATE_ACKED_HEAD,
+    STATE_ACKED_ACK,
+    STATE_STATIC,
+    STATE_PROGRESS,
+    STATE_EXPECTED_SELECT,
+    STATE_EXPECTED_CHECK
+  } state_ram_e;
+
+  localparam int unsigned STATE_PLACE = 7;
+  localparam int unsigned STATE_FILL_FLITS = 100;
+
+  function automatic int unsigned state_table(state_ram_e ram);
+    case (ram)
+      STATE_SENT_HEAD, STATE_SENT_ACK: return 0;
+      STATE_ACKED_HEAD, STATE_ACKED_ACK: return 1;
+      STATE_STATIC: return 2;
+      STATE_PROGRESS: return 3;
+      default: return 4;
+    endcase
+  endfunction
+
+  function automatic int unsigned state_code_width(state_ram_e ram);
+    case (ram)
+      STATE_SENT_HEAD: return 30;
+      STATE_STATIC: return 22;
+      STATE_PROGRESS: return 35;
+      default: return 18;
+    endcase
+  endfunction
+
+  function automatic string state_ram_path(state_ram_e ram, int unsigned node, int unsigned copy);
+    string unit;
+    case (ram)
+      STATE_SENT_HEAD: unit = "u_admit.u_sent_head";
+      STATE_SENT_ACK: unit = "u_admit.u_sent_ack";
+      STATE_ACKED_HEAD: unit = "u_admit.u_acked_head";
+      STATE_ACKED_ACK: unit = "u_admit.u_acked_ack";
+      STATE_STATIC: unit = "u_egress.u_desc.u_static";
+      STATE_PROGRESS: unit = "u_egress.u_desc.u_progress";
+      STATE_EXPECTED_SELECT: unit = "u_egress.u_decide.u_expected_select";
+      default: unit = "u_egress.u_decide.u_expected_check";
+    endcase
+    return $sformatf("gen_node[%0d].u_node.%s.gen_copy[%0d].u_ram", node, unit, copy);
+  endfunction
+
+  function automatic int unsigned other_node(int unsigned avoid[$]);
+    int unsigned node;
+    do node = $urandom_range(env.nodes - 1); while (listed(avoid, node));
+    return node;
+  endfunction
+
+  task automatic read_modes(int unsigned node, output logic [31:0] modes[4]);
+    read_counter(node, CNT_OPEN_SENT, modes[0]);
+    read_counter(node, CNT_ORDERED_SENT, modes[1]);
+    read_counter(node, CNT_RESERVED_SENT, modes[2]);
+    read_counter(node, CNT_ADMIT_WAITS, modes[3]);
+  endtask
+
+  // open, ordered and reserved packets sent and admission waits, against the modes the
+  // admission rules give when every earlier packet of a flow has been acknowledged
+  task automatic check_modes(int unsigned node, logic [31:0] earlier[4], int unsigned open, int unsigned reserved);
+    logic [31:0] after[4];
+    read_modes(node, after);
+    if (after[0] - earlier[0] != open || after[1] != earlier[1] || after[2] - earlier[2] != reserved
+        || after[3] != earlier[3])
+      tb_fail($sformatf("node %0d sent %0d open, %0d ordered and %0d reserved packets with %0d waits, expected %0d open and %0d reserved",
+                        node, after[0] - earlier[0], after[1] - earlier[1], after[2] - earlier[2],
+                        after[3] - earlier[3], open, reserved));
+  endtask
+
+  task automatic wait_applied(int slot, string where, int unsigned limit);
+    longint start;
+    start = env.now;
+    while (phk_fault_pkg::phk_fault_was_applied(slot) == 0 && env.now - start < limit) @(posedge clk);
+    if (phk_fault_pkg::phk_fault_was_applied(slot) == 0) begin
+      phk_fault_pkg::phk_fault_clear();
+      tb_fail($sformatf("no write reached %s", where));
+    end
+  endtask
+
+  // Poll the ECC counter of the node while its sink is stopped, so that the error is shown to
+  // be found by the read the case aims at and not by a later one.
+  task automatic wait_state_count(int unsigned node, bit double_bit, logic [31:0] earlier, int unsigned limit);
+    logic [31:0] value;
+    longint start;
+    start = env.now;
+    do read_counter(node, double_bit ? CNT_ECC_UNCORRECTED : CNT_ECC_CORRECTED, value);
+    while (value == earlier && env.now - start < limit);
+    if (value == earlier)
+      tb_fail($sformatf("node %0d counted no %s error within %0d cycles while its sink was stopped", node,
+                        double_bit ? "double-bit" : "single-bit", limit));
+  endtask
+
+  // Tables 0 and 1 at the source. The damaged write comes from the first packet, its head for
+  // table 0 and its acknowledgement for table 1. The next read of that RAM is the one the case
+  // counts: the acknowledgement of the first packet or the head and acknowledgement of the
+  // second. A packet on another flow of the source goes between them.
+  task automatic state_admission(state_ram_e ram, int unsigned copy, int flip_a, int flip_b, output int unsigned node);
+    int unsigned src;
+    int unsigned dest;
+    int unsigned other;
+    int unsigned cls;
+    int slot;
+    string where;
+    logic [31:0] modes[4];
+    int unsigned avoid[$];
+
+    src = $urandom_range(env.nodes - 1);
+    avoid = '{src};
+    dest = other_node(avoid);
+    avoid.push_back(dest);
+    other = other_node(avoid);
+    cls = $urandom_range(NUM_CLASSES - 1);
+    node = src;
+    where = state_ram_path(ram, src, copy);
+    read_modes(src, modes);
+
+    slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
+    if (slot < 0) tb_fail("no free fault slot");
+    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
+    drain(20000);
+    wait_applied(slot, where, 0);
+    $display("%s: bits %0d %0d, flow %0d -> %0d class %0d", where, flip_a, flip_b, src, dest, cls);
+
+    env.send(env.generators[src].make_directed(src, other, $urandom_range(NUM_CLASSES - 1), $urandom_range(8, 1),
+                                               KEEP_W));
+    drain(20000);
+    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
+    drain(20000);
+    check_modes(src, modes, 3, 0);
+  endtask
+
+  // Tables 2 and 3 at the destination. Two short packets from another source are held at the
+  // stopped sink, so the target waits in the ready queue and its descriptor is read long after
+  // it was written. The fault matches the target's source and class in table 2 and the write
+  // of its tail in table 3, since every flit rewrites the progress word.
+  task automatic state_descriptor(state_ram_e ram, int unsigned copy, int flip_a, int flip_b, output int unsigned node);
+    int unsigned src;
+    int unsigned dest;
+    int unsigned lead;
+    int unsigned cls;
+    int slot;
+    string where;
+    logic [31:0] modes[4];
+    logic [31:0] lead_modes[4];
+    int unsigned avoid[$];
+
+    dest = $urandom_range(env.nodes - 1);
+    avoid = '{dest};
+    src = other_node(avoid);
+    avoid.push_back(src);
+    lead = other_node(avoid);
+    cls = $urandom_range(NUM_CLASSES - 1);
+    node = dest;
+    where = state_ram_path(ram, dest, copy);
+    read_modes(src, modes);
+    read_modes(lead, lead_modes);
+
+    env.sinks[dest].mode = SINK_DEAD;
+    env.send(env.generators[lead].make_directed(lead, dest, cls, 2, KEEP_W));
+    env.send(env.generators[lead].make_directed(lead, dest, (cls + 1) % NUM_CLASSES, 2, KEEP_W));
+    wait_cycles(150);
+
+    if (ram == STATE_STATIC) slot = phk_fault_pkg::phk_fault_add(where, 0, 8, (src << 2) | cls, flip_a, flip_b);
+    else slot = phk_fault_pkg::phk_fault_add(where, 2, 1, 1, flip_a, flip_b);
+    if (slot < 0) tb_fail("no free fault slot");
+    env.send(env.generators[src].make_directed(src, dest, cls, 8, $urandom_range(KEEP_W, 1)));
+    wait_applied(slot, where, 300);
+    $display("%s: bits %0d %0d, flow %0d -> %0d class %0d", where, flip_a, flip_b, src, dest, cls);
+    wait_cycles(20);
+    env.sinks[dest].mode = SINK_ALWAYS;
+    drain(20000);
+    check_modes(src, modes, 1, 0);
+    check_modes(lead, lead_modes, 2, 0);
+  endtask
+
+  // Table 4 at the destination. The damaged write is the advance made by a first packet. With
+  // the sink stopped, three filler packets take the in-order region, so the next packet of the
+  // flow is chosen and held for lack of space, which reads the check copy, and the packet
+  // after it is sent reserved and overtakes it, which reads the select copy. Neither read meets
+  // a write of the word, because the expected number advances only when the held packet is
+  // taken.
+  task automatic state_expected(state_ram_e ram, int unsigned copy, int flip_a, int flip_b, output int unsigned node);
+    int unsigned src;
+    int unsigned dest;
+    int unsigned cls;
+    int unsigned free_pages;
+    int unsigned fillers;
+    int unsigned filler[$];
+    int unsigned avoid[$];
+    int slot;
+    string where;
+    logic [31:0] modes[4];
+    logic [31:0] filler_modes[MAX_NODES][4];
+    logic [31:0] earlier;
+
+    dest = $urandom_range(env.nodes - 1);
+    avoid = '{dest};
+    src = other_node(avoid);
+    avoid.push_back(src);
+    cls = $urandom_range(NUM_CLASSES - 1);
+    node = dest;
+    where = state_ram_path(ram, dest, copy);
+    fillers = inorder_pages(NODES) * PAGE_FLITS / STATE_FILL_FLITS;
+    free_pages = inorder_pages(NODES) - fillers * STATE_FILL_FLITS / PAGE_FLITS;
+    repeat (fillers) begin
+      filler.push_back(other_node(avoid));
+      avoid.push_back(filler[$]);
+    end
+    read_modes(src, modes);
+    foreach (filler[i]) read_modes(filler[i], filler_modes[i]);
+
+    slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
+    if (slot < 0) tb_fail("no free fault slot");
+    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
+    drain(20000);
+    wait_applied(slot, where, 0);
+    $display("%s: bits %0d %0d, flow %0d -> %0d class %0d, %0d fillers", where, flip_a, flip_b, src, dest, cls,
+             fillers);
+    read_counter(dest, flip_b >= 0 ? CNT_ECC_UNCORRECTED : CNT_ECC_CORRECTED, earlier);
+
+    env.sinks[dest].mode = SINK_DEAD;
+    foreach (filler[i])
+      env.send(env.generators[filler[i]].make_directed(filler[i], dest, (cls + 1) % NUM_CLASSES, STATE_FILL_FLITS,
+                                                       KEEP_W));
+    wait_cycles(400);
+    env.send(env.generators[src].make_directed(src, dest, cls, PAGE_FLITS * (free_pages + 1), KEEP_W));
+    wait_cycles(60);
+    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(res_pages(NODES) * PAGE_FLITS, 1),
+                                               $urandom_range(KEEP_W, 1)));
+    wait_state_count(dest, flip_b >= 0, earlier, 400);
+    env.sinks[dest].mode = SINK_ALWAYS;
+    drain(20000);
+    check_modes(src, modes, 2, 1);
+    foreach (filler[i]) check_modes(filler[i], filler_modes[i], 1, 0);
+  endtask
+
+  // One error in one copy of one RAM. It must be counted once at its node, logged as the only
+  // error of the case, and change nothing else.
+  task automatic state_case(state_ram_e ram, bit double_bit);
+    int unsigned copy;
+    int unsigned node;
+    int unsigned width;
+    int flip_a;
+    int flip_b;
+    err_kind_e kind;
+    logic [31:0] count;
+
+    copy = $urandom_range(1);
+    width = state_code_width(ram);
+    flip_a = $urandom_range(width - 1);
+    flip_b = -1;
+    if (double_bit) do flip_b = $urandom_range(width - 1); while (flip_b == flip_a);
+    kind = double_bit ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE;
+    clear_errors();
+
+    case (ram)
+      STATE_SENT_HEAD, STATE_SENT_ACK, STATE_ACKED_HEAD, STATE_ACKED_ACK:
+        state_admission(ram, copy, flip_a, flip_b, node);
+      STATE_STATIC, STATE_PROGRESS: state_descriptor(ram, copy, flip_a, flip_b, node);
+      default: state_expected(ram, copy, flip_a, flip_b, node);
+    endcase
+
+    if (double_bit) env.model.ecc_double_at[node]++;
+    else env.model.ecc_single_at[node]++;
+    env.model.kind(kind, 1);
+    check_counters();
+    check_kinds();
+    expect_read(REG_ERR_LOG0, log_word(kind, node, ecc_detail(STATE_PLACE, state_table(ram))),
+                $sformatf("%s in %s", kind.name(), ram.name()));
+    apb_read(REG_ERR_LOG1, count);
+    if (count != 1) tb_fail($sformatf("ERR_LOG1 counted %0d reports for one error in %s", count, ram.name()));
+  endtask
+
+  task automatic test_state_ecc();
+    int unsigned rounds;
+    state_ram_e ram;
+
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
+
+    // A stopped sink holds TREADY low for at most about 920 cycles, the drain interval
+    // below, and the stall limit is the largest that keeps the progress bound for it.
+    env.model.drain_interval = 963;
+    apb_write(REG_STALL_LIMIT, 1088 * 963);
+    for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
+    wait_cycles(1000);
+
+    for (int round = 0; round < rounds; round++)
+      for (int r = 0; r <= int'(STATE_EXPECTED_CHECK); r++) begin
+        ram = state_ram_e'(r);
+        state_case(ram, 0);
+        state_case(ram, 1);
+      end
+    report_traffic("state_ecc");
+  endtask
