@@ -157,15 +157,18 @@ Requirement corner cases
        at no less than 90% of its rate before the fault, and frames between
        every pair of nodes on the XY path, in every class, are delivered.
    * - ``hotspot_class0``
-     - top
-     - Every other source sends frames of all four classes to one port at
-       full rate, first with the reset configuration and then with
-       ``C0_RATE`` 96, ``C0_BURST`` 32 and weights 2, 8, 4 and 2. Over a
-       10,000-cycle window each low class receives at least
-       ``(1 - C0_RATE/256) * w_c / W`` of the delivered flits, less one
-       weighted round, and class 0 no more than its rate, its burst and its
-       weighted share of the rest. The port must carry at least 0.9 flit per
-       cycle for the shares to count.
+     - top, 8x8
+     - Every other source sends frames of 1 to 39 flits to one port at full
+       rate, one class per source, first with the reset configuration and
+       then with ``C0_RATE`` 96, ``C0_BURST`` 32 and weights 2, 8, 4 and 2.
+       The window lasts until the port has sent ``T = 100 * (W + 2*L)``
+       flits, with ``L`` = 39 the longest frame, so the allowance of the
+       floors is 1% of it (9,400 flits for ``W`` = 16). Each class ``c > 0``
+       must receive at least ``(1 - C0_RATE/256) * w_c / W * T - W - 2*L``
+       flits, and class 0 at most ``C0_RATE/256 * T + C0_BURST + L`` flits
+       plus ``w_0 / W`` of the rest, as the interface specification states.
+       The port must carry at least 0.9 flit per cycle, and every class must
+       have flits queued for the port throughout the window.
    * - ``double_bit_head``
      - top
      - A double-bit error is injected into header copy a, header copy b and
@@ -412,6 +415,78 @@ delivered error-marked and counted once in ``TX_ERROR_PACKETS``, and
 ``ECC_UNCORRECTED`` and ``ECC_DOUBLE`` count one at the place where the error
 arose and none for a poisoned arrival.
 
+State table ECC injection
+-------------------------
+
+The ``state_ecc`` test damages one word written into one copy of a state
+table RAM, once with one flipped bit and once with two, in each of the eight
+RAMs of the five tables. The copy and the bits are drawn at random over the
+whole coded word. While the fault is armed only the flow under test is active
+at the node, because the fault hook takes the next write of the RAM whatever
+its address. Each case is arranged so that exactly one checked read finds the
+damaged word before it is written again, and that read comes long after the
+damaging write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 32 40
+
+   * - RAM
+     - Node
+     - Damaged write
+     - Read that finds it
+   * - table 0, head
+     - source
+     - head of the first packet sent
+     - head of the second packet of the flow
+   * - table 0, acknowledgement
+     - source
+     - head of the first packet sent
+     - acknowledgement of the first packet
+   * - table 1, head
+     - source
+     - acknowledgement of the first packet
+     - head of the second packet
+   * - table 1, acknowledgement
+     - source
+     - acknowledgement of the first packet
+     - acknowledgement of the second packet
+   * - table 2
+     - destination
+     - admission of the target, matched by its source and class
+     - target taken from the ready queue after two short packets of another
+       source that the stopped sink held
+   * - table 3
+     - destination
+     - the target's tail, matched by the tail bit
+     - as table 2
+   * - table 4, select
+     - destination
+     - advance by the first packet of the flow
+     - the third packet, sent reserved, which overtakes the second while the
+       second waits for region space that three 100-flit packets hold at the
+       stopped sink
+   * - table 4, check
+     - destination
+     - advance by the first packet of the flow
+     - the second packet, chosen and held for region space
+
+In the admission cases a packet on another flow of the same source goes
+between the first and second packets. Every packet must be delivered whole,
+in order and without the error flag. A single-bit error must count
+``ECC_CORRECTED`` once and a double-bit error ``ECC_UNCORRECTED`` once, at the
+node, and the other counters must agree with the model. ``ERR_LOG0`` must hold
+``ECC_SINGLE`` or ``ECC_DOUBLE`` with that node, place 7 and the table number,
+``ERR_LOG1`` must count one report and ``IRQ_STATUS`` must hold that kind
+only. The open, ordered and reserved counts and ``ADMIT_WAITS`` of every
+sending node must match the modes that the admission rules give when each
+packet is sent after the earlier ones have been acknowledged, so the second
+packet of the table 4 case is open and the third reserved. In the table 4
+cases the count must rise while the sink is still stopped.
+
+The test needs the protected state tables, so it stays in the known failures
+until they are merged.
+
 Discard runs within a flow
 --------------------------
 
@@ -512,18 +587,19 @@ the window.
        with ``CTRL.xy_only``. Fixed lengths are used because a source gets
        only about 16 frames in the window.
      - every source within 15% of the mean in the adaptive run
-   * - ``malformed_load8``
-     - Class 1, uniform, offered load 1.0, first with every frame good and
-       then with 10 frames in 1,000 malformed (plusarg ``permille``), the
+   * - ``malformed_load8_part1`` to ``_part6``
+     - Class 1, uniform, offered load 1.0, in pairs of runs on the seeds 6
+       to 23, three pairs per test. A pair runs once with every frame good
+       and once with 10 frames in 1,000 malformed (plusarg ``permille``), the
        fault drawn from the generator's list. Each run starts from a fabric
        reset and offers the same headers, lengths and payload on the same
        cycles after it. 1,500-cycle warm-up and 8,000-cycle window each.
-     - scoreboard, counters and status bits pass after each run, and
-       good-packet throughput falls, as a fraction of the all-good run, by no
-       more than the share of port cycles in the window that bad frames held,
-       from the first presentation of the head to the last beat
+     - scoreboard and status bits pass after each run, and the counters
+       after the runs of the first pair of each test. The throughput verdict
+       is given by ``dv/top8/malformed_sum.py`` over the logs of all six
+       tests (see below).
    * - ``malformed_load8_method``
-     - As ``malformed_load8`` with ``+permille=0``, also run in the 4x4 build
+     - One pair as above with ``+permille=0``, also run in the 4x4 build
        as ``malformed_load_method``.
      - both windows deliver exactly the same good flits from every source
    * - ``latency8``
@@ -531,6 +607,23 @@ the window.
        node, covering 0 to 14 hops.
      - every head within ``3*H + 8`` cycles, minimum and maximum printed per
        hop count
+
+One pair of malformed-load runs cannot resolve the target, because good
+throughput in one 8,000-cycle window moves by up to about 0.015 of the
+all-good rate when 1% of good frames are only sent elsewhere, which is more
+than twice the share of the bad frames. Each part test therefore prints one
+line per pair, and ``dv/top8/malformed_sum.py`` sums the logs of the six
+parts after ``make test8``::
+
+  python3 dv/top8/malformed_sum.py build/sim/top8/malformed_load8_part*.log
+
+The fall is one minus the good flits of the malformed runs over those of the
+all-good runs, summed over the pairs, and the share is the port cycles held by
+bad frames over all port cycles, summed the same way. The spread of the method
+is the standard error of the fall, from the scatter of the pairs about it.
+The verdict passes when every part passed, the spread is at most a third of
+the share and the fall is at most the share. ``--partial`` also sums the
+pairs of unfinished logs and still fails the verdict.
 
 Results of the 8x8 bench
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -79,10 +79,10 @@ def main():
     residual = sum((pair["clean"] - pair["bad"] - fall * pair["clean"]) ** 2 for pair in pairs)
     spread = math.sqrt(count / (count - 1) * residual) / clean
 
-    print("seed  good all-good  good malformed    fall   share  bad frames")
+    print("seed  good all-good  good malformed     fall    share  bad frames")
     for pair in sorted(pairs, key=lambda pair: pair["seed"]):
-        print(f"{pair['seed']:4d}  {pair['clean']:13d}  {pair['bad']:14d}  {1.0 - pair['bad'] / pair['clean']:6.4f}"
-              f"  {pair['bad_cycles'] / pair['all_cycles']:6.4f}  {pair['bad_frames']:10d}")
+        print(f"{pair['seed']:4d}  {pair['clean']:13d}  {pair['bad']:14d}  {1.0 - pair['bad'] / pair['clean']:7.4f}"
+              f"  {pair['bad_cycles'] / pair['all_cycles']:7.4f}  {pair['bad_frames']:10d}")
     print(f"{count} pairs: good-packet throughput falls by {fall:.4f} of the all-good rate, "
           f"share of the bad frames {share:.4f}, spread of the method {spread:.4f} (standard error)")
 
