@@ -361,6 +361,7 @@
     real floor_flits;
     real first_tier;
     real class0_limit;
+    string sources;
 
     weight_sum = 0;
     foreach (weights[c]) weight_sum += weights[c];
@@ -413,14 +414,15 @@
     end
     for (int p = 0; p < NODES; p++) env.auto_frames[p] = 0;
 
-    $display("port %0d, %s, C0_RATE %0d C0_BURST %0d weights %0d %0d %0d %0d, frames 1 to %0d flits",
-             hot, mixed ? "every source sends every class" : "one class per source", rate, burst, weights[0],
-             weights[1], weights[2], weights[3], longest);
+    if (mixed) sources = "every source sends every class";
+    else sources = "one class per source";
+    $display("port %0d, %s, C0_RATE %0d C0_BURST %0d weights %0d %0d %0d %0d, frames 1 to %0d flits", hot, sources,
+             rate, burst, weights[0], weights[1], weights[2], weights[3], longest);
     $display("window of %0d flits in %0d cycles (%.3f per cycle), allowance W + 2L = %0d flits (%.2f%%)", total,
              cycles, real'(total) / cycles, allowance, 100.0 * allowance / total);
     first_tier = real'(rate) / 256.0 * total + burst + longest;
     class0_limit = first_tier + (real'(total) - first_tier) * weights[0] / weight_sum;
-    $display("class  flits  share   bound          flits   refused  least queued  dry cycles");
+    $display("class  flits  share    bound in flits  refused  least queued  dry cycles");
     for (int c = 0; c < NUM_CLASSES; c++) begin
       floor_flits = remainder * weights[c] / weight_sum * total - allowance;
       $display("%5d  %5d  %5.4f  %8s %7.1f  %6.1f%%  %12d  %10d", c, flits[c], real'(flits[c]) / total,
