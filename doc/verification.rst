@@ -710,16 +710,15 @@ clock cycles, and wall times depend on the load of the machine.
      - 534 s
      -
    * - ``hotspot_class0_8``
-     - fail
-     -
-     -
-     - with the egress class tiers and the reset configuration, classes 0 to
-       3 receive 0.4335, 0.1915, 0.1895 and 0.1855 of port 10, so class 3 is
-       20 flits under its 0.1875 share against the test's allowance of 16
-       (the interface specification allows ``W + 2L`` for the per-packet
-       tiers). The second configuration did not run. Before the egress class
-       tiers class 1 received 0.2745 against 0.3125 with ``C0_RATE`` 96 and
-       weights 2, 8, 4 and 2.
+     - pass
+     - 58,300
+     - 2,951 s
+     - port 10, window of 9,400 flits at 1.000 flit per cycle against an
+       allowance ``W + 2L`` of 94 flits. Reset configuration: classes 0 to 3
+       receive 4,075, 1,782, 1,758 and 1,785 flits against at most 4,189.8
+       and at least 1,668.5. ``C0_RATE`` 96, ``C0_BURST`` 32, weights 2, 8,
+       4 and 2: 3,838, 3,187, 1,587 and 788 against at most 4,321.5 and at
+       least 2,843.5, 1,374.8 and 640.4
    * - ``double_bit_head8``
      - pass
      -
