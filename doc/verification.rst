@@ -464,8 +464,8 @@ damaging write.
      - destination
      - advance by the first packet of the flow
      - the third packet, sent reserved, which overtakes the second while the
-       second waits for region space that three 100-flit packets hold at the
-       stopped sink
+       second (16 flits) waits for region space that filler packets of up to
+       100 flits take whole at the stopped sink
    * - table 4, check
      - destination
      - advance by the first packet of the flow

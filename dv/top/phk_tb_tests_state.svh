@@ -180,18 +180,19 @@
   endtask
 
   // Table 4 at the destination. The damaged write is the advance made by a first packet. With
-  // the sink stopped, three filler packets take the in-order region, so the next packet of the
+  // the sink stopped, filler packets take the whole in-order region, so the next packet of the
   // flow is chosen and held for lack of space, which reads the check copy, and the packet
   // after it is sent reserved and overtakes it, which reads the select copy. Neither read meets
   // a write of the word, because the expected number advances only when the held packet is
-  // taken.
+  // taken. The held packet is a whole landing VC long, so the few flits the output reads ahead
+  // of the stopped sink cannot free room for it.
   task automatic state_expected(state_ram_e ram, int unsigned copy, int flip_a, int flip_b, output int unsigned node);
     int unsigned src;
     int unsigned dest;
     int unsigned cls;
-    int unsigned free_pages;
-    int unsigned fillers;
+    int unsigned room;
     int unsigned filler[$];
+    int unsigned filler_flits[$];
     int unsigned avoid[$];
     int slot;
     string where;
@@ -206,9 +207,10 @@
     cls = $urandom_range(NUM_CLASSES - 1);
     node = dest;
     where = state_ram_path(ram, dest, copy);
-    fillers = inorder_pages(NODES) * PAGE_FLITS / STATE_FILL_FLITS;
-    free_pages = inorder_pages(NODES) - fillers * STATE_FILL_FLITS / PAGE_FLITS;
-    repeat (fillers) begin
+    room = inorder_pages(NODES) * PAGE_FLITS;
+    while (room > 0) begin
+      filler_flits.push_back(room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS);
+      room -= filler_flits[$];
       filler.push_back(other_node(avoid));
       avoid.push_back(filler[$]);
     end
@@ -221,15 +223,15 @@
     drain(20000);
     wait_applied(slot, where, 0);
     $display("%s: bits %0d %0d, flow %0d -> %0d class %0d, %0d fillers", where, flip_a, flip_b, src, dest, cls,
-             fillers);
+             filler.size());
     read_counter(dest, flip_b >= 0 ? CNT_ECC_UNCORRECTED : CNT_ECC_CORRECTED, earlier);
 
     env.sinks[dest].mode = SINK_DEAD;
     foreach (filler[i])
-      env.send(env.generators[filler[i]].make_directed(filler[i], dest, (cls + 1) % NUM_CLASSES, STATE_FILL_FLITS,
+      env.send(env.generators[filler[i]].make_directed(filler[i], dest, (cls + 1) % NUM_CLASSES, filler_flits[i],
                                                        KEEP_W));
     wait_cycles(400);
-    env.send(env.generators[src].make_directed(src, dest, cls, PAGE_FLITS * (free_pages + 1), KEEP_W));
+    env.send(env.generators[src].make_directed(src, dest, cls, VC_DEPTH, KEEP_W));
     wait_cycles(60);
     env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(res_pages(NODES) * PAGE_FLITS, 1),
                                                $urandom_range(KEEP_W, 1)));
