@@ -589,7 +589,7 @@ the window.
      - every source within 15% of the mean in the adaptive run
    * - ``malformed_load8_part1`` to ``_part6``
      - Class 1, uniform, offered load 1.0, in pairs of runs on the seeds 6
-       to 23, three pairs per test. A pair runs once with every frame good
+       to 53, eight pairs per test. A pair runs once with every frame good
        and once with 10 frames in 1,000 malformed (plusarg ``permille``), the
        fault drawn from the generator's list. Each run starts from a fabric
        reset and offers the same headers, lengths and payload on the same
@@ -624,6 +624,14 @@ is the standard error of the fall, from the scatter of the pairs about it.
 The verdict passes when every part passed, the spread is at most a third of
 the share and the fall is at most the share. ``--partial`` also sums the
 pairs of unfinished logs and still fails the verdict.
+
+The fall of a single pair scattered by about 0.010 of the all-good rate over
+seeds 6 to 11, against shares of 0.005 to 0.007, so 48 pairs are expected to
+bring the standard error to about 0.0015. A part of three pairs took 736 s
+of CPU time for 81,800 cycles, about 110 cycles per CPU second, which puts a
+pair at about 3.5 minutes and the first pair of a test, with its counter
+reads, at about 5.5. The six tests therefore need about an hour on three
+cores, and each stays within the hour that ``make test8`` allows a test.
 
 Results of the 8x8 bench
 ~~~~~~~~~~~~~~~~~~~~~~~~
