@@ -692,18 +692,16 @@ clock cycles, and wall times depend on the load of the machine.
        port 0 at 1.000 flit per cycle in both, on the final RTL. With the hop
        charge before the egress class tiers: adaptive 0.882 to 1.112. Before
        the hop charge: adaptive 0.882 to 1.386.
-   * - ``malformed_load8``
+   * - ``malformed_load8_part*``
      - pass
-     - 41,000
-     - 820 s
-     - good-packet throughput 0.3538 all good and 0.3525 malformed, a fall of
-       0.0035 of the all-good rate against the 0.0055 share of port cycles
-       the bad frames held (0.0077 of beats). Seeds 7, 8 and 9 fall by
-       0.0027, -0.0138 and 0.0029 against 0.0061 to 0.0069, and a
-       24,000-cycle window with seed 6 by 0.0056 against 0.0062. Sending 1%
-       of good frames to another destination instead
-       (``+permille=0 +redirect_permille=10``) moves good throughput by
-       -0.0033 to 0.0145, so one pair of runs does not resolve the target.
+     - 81,800 per three pairs
+     - 980 to 4,432 s per three pairs
+     - seeds 6 to 23, run as six tests of three pairs each from the same
+       bench binary, every one passing. Summed over the 18 pairs, good-packet
+       throughput falls by 0.0030 of the all-good rate against a share of
+       0.0064, with a spread of 0.0020, so ``malformed_sum.py`` passes. Single
+       pairs fall by -0.0134 to 0.0186 against shares of 0.0049 to 0.0074.
+       The 48 pairs of the committed test lines have not been run.
    * - ``malformed_load8_method``
      - pass
      - 41,000
