@@ -695,12 +695,12 @@ clock cycles, and wall times depend on the load of the machine.
    * - ``malformed_load8_part*``
      - pass
      - 81,800 per three pairs
-     - 980 to 4,432 s per three pairs
-     - seeds 6 to 23, run as six tests of three pairs each from the same
-       bench binary, every one passing. Summed over the 18 pairs, good-packet
-       throughput falls by 0.0030 of the all-good rate against a share of
-       0.0064, with a spread of 0.0020, so ``malformed_sum.py`` passes. Single
-       pairs fall by -0.0134 to 0.0186 against shares of 0.0049 to 0.0074.
+     - 743 to 4,432 s per three pairs
+     - seeds 6 to 32, run as nine tests of three pairs each from the same
+       bench binary, every one passing. Summed over the 27 pairs, good-packet
+       throughput falls by 0.0041 of the all-good rate against a share of
+       0.0063, with a spread of 0.0015, so ``malformed_sum.py`` passes. Single
+       pairs fall by -0.0134 to 0.0186 against shares of 0.0045 to 0.0075.
        The 48 pairs of the committed test lines have not been run.
    * - ``malformed_load8_method``
      - pass
