@@ -700,7 +700,7 @@ clock cycles, and wall times depend on the load of the machine.
        bench binary, every one passing. Summed over the 27 pairs, good-packet
        throughput falls by 0.0041 of the all-good rate against a share of
        0.0063, with a spread of 0.0015, so ``malformed_sum.py`` passes. Single
-       pairs fall by -0.0134 to 0.0186 against shares of 0.0045 to 0.0075.
+       pairs fall by -0.0134 to 0.0202 against shares of 0.0045 to 0.0075.
        The 48 pairs of the committed test lines have not been run.
    * - ``malformed_load8_method``
      - pass
