@@ -44,5 +44,5 @@ bind phk_admit phk_admit_cover u_admit_cover (
     .head_mode   (head_mode),
     .head_blocked(inject.valid && !in_packet && in_head && head_wait),
     .waited      (waited),
-    .seq_wrap    (send_valid && (seq_table[send_flow] == '1))
+    .seq_wrap    (head_go && (seq_now == '1))
 );
