@@ -1,9 +1,14 @@
 module phk_ram_ecc_checker #(
-    parameter int unsigned WIDTH  = 32,
-    parameter int unsigned COPIES = 2
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 128,
+    parameter  int unsigned COPIES = 2,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input logic                         clk,
+    input logic                         wr_en,
+    input logic [ADDR_W-1:0]            wr_addr,
     input logic                         rd_en,
+    input logic [ADDR_W-1:0]            rd_addr,
     input logic [COPIES-1:0][WIDTH-1:0] copy_data,
     input logic [COPIES-1:0]            copy_double,
     input logic                         rd_corrected,
@@ -11,12 +16,20 @@ module phk_ram_ecc_checker #(
     input logic                         rd_lost
 );
 
-  logic read_q;
-  logic agree;
+  logic             read_q;
+  logic             agree;
+  logic [DEPTH-1:0] written;
 
-  // Unwritten words decode to anything, so only the flags themselves are checked without a
-  // read. A caller qualifies the reports with its own valid state.
-  always_ff @(posedge clk) read_q <= rd_en;
+  // Unwritten words decode to anything, so the copies are compared only on words written
+  // since the start of the run. A caller qualifies the reports with its own valid state.
+  // The checker has no reset, so its written map starts from an initial block and is
+  // updated in a plain always block beside it.
+  initial written = '0;
+
+  always @(posedge clk) begin
+    read_q <= rd_en && written[rd_addr];
+    if (wr_en) written[wr_addr] <= 1'b1;
+  end
 
   always_comb begin
     agree = 1'b1;
@@ -38,10 +51,14 @@ endmodule
 
 bind phk_ram_ecc phk_ram_ecc_checker #(
     .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
     .COPIES(COPIES)
 ) u_ram_ecc_checker (
     .clk         (clk),
+    .wr_en       (wr_en),
+    .wr_addr     (wr_addr),
     .rd_en       (rd_en),
+    .rd_addr     (rd_addr),
     .copy_data   (copy_data),
     .copy_double (copy_double),
     .rd_corrected(rd_corrected),
