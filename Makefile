@@ -50,8 +50,12 @@ test:
 	    $(BUILD)/sim/tally.txt; \
 	  exit $$status'
 
+# the malformed-load verdict needs the fall and share summed over every pair of the six parts
 test8:
-	python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --bench top8 --timeout 3600
+	@bash -o pipefail -c 'status=0; \
+	  python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --bench top8 --timeout 3600 || status=1; \
+	  python3 dv/top8/malformed_sum.py $(BUILD)/sim/top8/malformed_load8_part*.log || status=1; \
+	  exit $$status'
 
 coverage:
 	@test -f $(BUILD)/sim/coverage/suite.txt || $(MAKE) test || true
