@@ -24,7 +24,10 @@ module phk_ram_ecc_checker #(
   // since the start of the run. A caller qualifies the reports with its own valid state.
   // The checker has no reset, so its written map starts from an initial block and is
   // updated in a plain always block beside it.
-  initial written = '0;
+  initial begin
+    written = '0;
+    read_q  = 1'b0;
+  end
 
   always @(posedge clk) begin
     read_q <= rd_en && written[rd_addr];
