@@ -8,59 +8,59 @@ module phk_egress_decide
     localparam int unsigned FLOW_W = $clog2(FLOWS),
     localparam int unsigned INORDER_PAGES = inorder_pages(NODES)
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic           [  NODE_W-1:0] node_id,
-    input  logic           [ NUM_VCS-1:0] front_valid,
-    input  landing_entry_t [ NUM_VCS-1:0] front,
-    input  logic           [ NUM_VCS-1:0] second_valid,
-    input  landing_entry_t [ NUM_VCS-1:0] second,
-    input  logic           [ NUM_VCS-1:0] vc_idle,
-    input  logic           [ NUM_VCS-1:0] vc_lookahead,
-    input  logic                          arrival_head,
-    input  logic           [    VC_W-1:0] arrival_vc,
-    input  landing_entry_t                arrival,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic           [     NODE_W-1:0]               node_id,
+    input  logic           [    NUM_VCS-1:0]               front_valid,
+    input  landing_entry_t [    NUM_VCS-1:0]               front,
+    input  logic           [    NUM_VCS-1:0]               second_valid,
+    input  landing_entry_t [    NUM_VCS-1:0]               second,
+    input  logic           [    NUM_VCS-1:0]               vc_idle,
+    input  logic           [    NUM_VCS-1:0]               vc_lookahead,
+    input  logic                                           arrival_head,
+    input  logic           [       VC_W-1:0]               arrival_vc,
+    input  landing_entry_t                                 arrival,
     // verilator lint_off UNUSEDSIGNAL
     // the check bits of a bypassed payload stop here
-    input  payload_code_t                 arrival_payload,
+    input  payload_code_t                                  arrival_payload,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                          discard,
-    input  logic                          ack_room,
-    input  logic                          output_idle,
-    input  logic                          port_flit,
+    input  logic                                           discard,
+    input  logic                                           ack_room,
+    input  logic                                           output_idle,
+    input  logic                                           port_flit,
     input  logic           [NUM_CLASSES-1:0][WEIGHT_W-1:0] class_weight,
-    input  logic           [  RATE_W-1:0] c0_rate,
-    input  logic           [ BURST_W-1:0] c0_burst,
-    input  logic                          pool_release_valid,
-    input  logic           [  POOL_W-1:0] pool_release_id,
-    input  logic           [  PAGE_W-1:0] region_release,
-    input  logic                          slot_release_valid,
+    input  logic           [     RATE_W-1:0]               c0_rate,
+    input  logic           [    BURST_W-1:0]               c0_burst,
+    input  logic                                           pool_release_valid,
+    input  logic           [     POOL_W-1:0]               pool_release_id,
+    input  logic           [     PAGE_W-1:0]               region_release,
+    input  logic                                           slot_release_valid,
     // verilator lint_off UNUSEDSIGNAL
     // source numbers never exceed the mesh, so only the low bits index the slots
-    input  logic           [  NODE_W-1:0] slot_release_src,
+    input  logic           [     NODE_W-1:0]               slot_release_src,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                          admit_valid,
-    output logic           [    VC_W-1:0] admit_vc,
-    output logic           [  DESC_W-1:0] admit_desc,
-    output logic                          admit_store,
-    output logic                          init_valid,
-    output logic           [  PAGE_W-1:0] init_pages,
-    output logic           [  NODE_W-1:0] init_src,
-    output logic           [ CLASS_W-1:0] init_cls,
-    output logic           [         1:0] ready_push,
-    output ready_entry_t   [         1:0] ready_data,
-    output logic                          bypass_valid,
-    output beat_t                         bypass_beat,
-    output logic           [         1:0] ack_push,
-    output ack_msg_t       [         1:0] ack_data,
-    output logic                          head_wait,
-    output logic                          protocol_error,
-    output logic                          discarded,
-    output logic           [DETAIL_W-1:0] detail,
-    output logic           [DETAIL_W-1:0] protocol_detail,
-    output logic           [  PAGE_W-1:0] region_used,
-    output logic           [         1:0] expected_corrected,
-    output logic           [         1:0] expected_double
+    output logic                                           admit_valid,
+    output logic           [       VC_W-1:0]               admit_vc,
+    output logic           [     DESC_W-1:0]               admit_desc,
+    output logic                                           admit_store,
+    output logic                                           init_valid,
+    output logic           [     PAGE_W-1:0]               init_pages,
+    output logic           [     NODE_W-1:0]               init_src,
+    output logic           [    CLASS_W-1:0]               init_cls,
+    output logic           [            1:0]               ready_push,
+    output ready_entry_t   [            1:0]               ready_data,
+    output logic                                           bypass_valid,
+    output beat_t                                          bypass_beat,
+    output logic           [            1:0]               ack_push,
+    output ack_msg_t       [            1:0]               ack_data,
+    output logic                                           head_wait,
+    output logic                                           protocol_error,
+    output logic                                           discarded,
+    output logic           [   DETAIL_W-1:0]               detail,
+    output logic           [   DETAIL_W-1:0]               protocol_detail,
+    output logic           [     PAGE_W-1:0]               region_used,
+    output logic           [            1:0]               expected_corrected,
+    output logic           [            1:0]               expected_double
 );
 
   // ordering state, with the expected numbers in RAM behind a flag per flow
@@ -183,6 +183,12 @@ module phk_egress_decide
   logic write_last_q;
   logic [FLOW_W-1:0] write_last_flow_q;
   logic [SEQ_W-1:0] write_last_seq_q;
+  logic write_prev_q;
+  logic [FLOW_W-1:0] write_prev_flow_q;
+  logic [SEQ_W-1:0] write_prev_seq_q;
+  logic select_last_hit;
+  logic select_prev_hit;
+  logic check_prev_hit;
 
   // unreserved heads are checked against the table a cycle after their decision
   logic check_q;
@@ -190,6 +196,7 @@ module phk_egress_decide
   logic check_known_q;
   logic [DETAIL_W-1:0] check_detail_q;
   logic [SEQ_W-1:0] check_read;
+  logic [SEQ_W-1:0] check_expected;
   logic promote;
   logic [DESC_W-1:0] slot_desc;
   logic [DESC_W-1:0] pool_desc;
@@ -215,7 +222,7 @@ module phk_egress_decide
   always_comb begin
     ranked = pending_inorder & pending_q;
     for (int v = 0; v < NUM_VCS; v++) begin
-      int w;
+      int   w;
       logic other_older;
       w = v ^ 1;
       if (ranked[w] && ranked[v]) other_older = older_q[w][v];
@@ -234,9 +241,9 @@ module phk_egress_decide
       weight_set[c] = (class_weight[c] != '0);
     end
     candidates = loaded ? class_active : class_request;
-    eligible = candidates & positive_q;
+    eligible   = candidates & positive_q;
     refill_set = candidates & refill_positive_q;
-    weighted = candidates & weight_set_q;
+    weighted   = candidates & weight_set_q;
   end
 
   function automatic logic [NUM_CLASSES-1:0] rotate_pick(logic [NUM_CLASSES-1:0] set,
@@ -260,7 +267,7 @@ module phk_egress_decide
   // flags are registered to keep the configuration inputs off the decision path, so a new
   // C0_BURST or CLASS_WEIGHT takes effect a cycle later.
   assign bucket_cap = BUCKET_W'({c0_burst, 8'd0});
-  assign class0_cost = BUCKET_W'({head[class_first[0] ? 0 : 1].hdr.len, 8'd0});
+  assign class0_cost = BUCKET_W'({head[class_first[0]?0 : 1].hdr.len, 8'd0});
   assign bucket_ready = !(charge_q && charge_bucket_q);
   assign bucket_holds = (bucket_q >= class0_cost) || bucket_full_q;
 
@@ -509,7 +516,9 @@ module phk_egress_decide
   assign detail = {8'(hdr.src), 4'(hdr.cls), hdr.seq[3:0]};
 
   // Expected numbers. Both possible selections are looked up before the decision picks
-  // one, to keep the table reads off the end of the decision path.
+  // one, to keep the table reads off the end of the decision path. The tables are written a
+  // cycle after the decision from the write_last registers, to keep the SECDED encoder off
+  // the decision path, so every read forwards the two writes it cannot see yet.
   assign keep_flow = {head[select_vc_q].hdr.src[SOURCE_W-1:0], head[select_vc_q].hdr.cls};
   assign other_flow = {head[reserved_vc].hdr.src[SOURCE_W-1:0], head[reserved_vc].hdr.cls};
   assign select_flow = select_load ? other_flow : keep_flow;
@@ -527,9 +536,9 @@ module phk_egress_decide
       .FLOP_MAX_BITS(0)
   ) u_expected_select (
       .clk         (clk),
-      .wr_en       (expected_write),
-      .wr_addr     (flow),
-      .wr_data     (expected_next),
+      .wr_en       (write_last_q),
+      .wr_addr     (write_last_flow_q),
+      .wr_data     (write_last_seq_q),
       .rd_en       (1'b1),
       .rd_addr     (select_flow),
       .rd_data     (select_read),
@@ -544,9 +553,9 @@ module phk_egress_decide
       .FLOP_MAX_BITS(0)
   ) u_expected_check (
       .clk         (clk),
-      .wr_en       (expected_write),
-      .wr_addr     (flow),
-      .wr_data     (expected_next),
+      .wr_en       (write_last_q),
+      .wr_addr     (write_last_flow_q),
+      .wr_data     (write_last_seq_q),
       .rd_en       (take && !reserved),
       .rd_addr     (flow),
       .rd_data     (check_read),
@@ -555,21 +564,37 @@ module phk_egress_decide
       .rd_lost     (expected_read_lost[1])
   );
 
-  // the selection copy is read every cycle, so its errors count only in a reserved decision
+  // forwarding hits
+  assign select_last_hit = write_last_q && (write_last_flow_q == select_flow_q);
+  assign select_prev_hit = write_prev_q && (write_prev_flow_q == select_flow_q);
+  assign check_prev_hit  = write_prev_q && (write_prev_flow_q == write_last_flow_q);
+
+  // Read errors count only for words taken from the RAM. The selection copy is read every
+  // cycle, so its errors count only in a reserved decision.
   logic [1:0] expected_checked;
 
   assign expected_checked = {
-    check_q && check_known_q,
-    take && reserved && select_known_q && !(write_last_q && (write_last_flow_q == select_flow_q))
+    check_q && check_known_q && !check_prev_hit,
+    take && reserved && select_known_q && !select_last_hit && !select_prev_hit
   };
   assign expected_corrected = expected_checked & expected_read_corrected;
   assign expected_double = expected_checked & expected_read_double;
 
-  // the selection read misses a write in the same cycle, which is forwarded
-  assign select_expected = (write_last_q && (write_last_flow_q == select_flow_q)) ?
-      write_last_seq_q : (select_known_q ? select_read : '0);
+  // the newer write wins when both name the flow
+  always_comb begin
+    if (select_last_hit) select_expected = write_last_seq_q;
+    else if (select_prev_hit) select_expected = write_prev_seq_q;
+    else select_expected = select_known_q ? select_read : '0;
+  end
 
-  assign protocol_error = check_q && (check_seq_q != (check_known_q ? check_read : '0));
+  // The check read misses only the write of the decision before, which is still in
+  // write_prev. The flow of the checked head is in write_last_flow_q whether it wrote or not.
+  always_comb begin
+    if (check_prev_hit) check_expected = write_prev_seq_q;
+    else check_expected = check_known_q ? check_read : '0;
+  end
+
+  assign protocol_error  = check_q && (check_seq_q != check_expected);
   assign protocol_detail = check_detail_q;
 
   always_ff @(posedge clk) begin
@@ -577,6 +602,7 @@ module phk_egress_decide
       select_valid_q <= 1'b0;
       select_vc_q <= '0;
       write_last_q <= 1'b0;
+      write_prev_q <= 1'b0;
       check_q <= 1'b0;
     end else begin
       if (select_load) begin
@@ -584,6 +610,7 @@ module phk_egress_decide
         select_vc_q <= reserved_vc;
       end
       write_last_q <= expected_write;
+      write_prev_q <= write_last_q;
       check_q <= take && !reserved;
     end
   end
@@ -593,6 +620,8 @@ module phk_egress_decide
     select_known_q <= select_load ? expected_known_q[other_flow] : expected_known_q[keep_flow];
     write_last_flow_q <= flow;
     write_last_seq_q <= expected_next;
+    write_prev_flow_q <= write_last_flow_q;
+    write_prev_seq_q <= write_last_seq_q;
     check_seq_q <= hdr.seq;
     check_known_q <= expected_known_q[flow];
     check_detail_q <= detail;
@@ -663,7 +692,7 @@ module phk_egress_decide
       logic signed [QUOTA_W-1:0] filled;
       logic signed [QUOTA_W-1:0] cost;
       weight = QUOTA_W'(class_weight[c]);
-      kept = quota_q[c];
+      kept   = quota_q[c];
       filled = kept + weight;
       if (filled > weight) filled = weight;
       cost = (charge_q && !charge_bucket_q && (charge_cls_q == CLASS_W'(c))) ?
@@ -688,8 +717,8 @@ module phk_egress_decide
     logic signed [BUCKET_W-1:0] filled;
     logic signed [BUCKET_W-1:0] gain;
     logic signed [BUCKET_W-1:0] cost;
-    gain = port_flit ? BUCKET_W'(c0_rate) : '0;
-    cost = (charge_q && charge_bucket_q) ? BUCKET_W'({charge_len_q, 8'd0}) : '0;
+    gain   = port_flit ? BUCKET_W'(c0_rate) : '0;
+    cost   = (charge_q && charge_bucket_q) ? BUCKET_W'({charge_len_q, 8'd0}) : '0;
     filled = bucket_q + gain;
     if (filled > bucket_cap) filled = bucket_cap;
     bucket_next = filled - cost;
