@@ -374,7 +374,9 @@ The expected numbers are held in RAM, so a head cannot read its own entry in
 the cycle of its decision. Two protected RAMs (``phk_ram_ecc``, each itself
 two copies with SECDED) of ``NODES * 4`` words hold the same numbers, and a
 flag per flow in flops, cleared at reset, says whether the flow has an entry
-yet (a flow without one expects 0). Every decision writes both RAMs. The
+yet (a flow without one expects 0). Every decision writes both RAMs a cycle
+later, from registers, to keep the SECDED encoder off the decision path, and
+every read forwards the writes that have not reached the RAM yet. The
 selection RAM is read every cycle, so its errors are counted only in a
 reserved decision that uses the word from RAM, and those of the check RAM in
 the cycle after an open or ordered decision.
@@ -384,9 +386,11 @@ Head                       Expected number in the decision
 =========================  ===============================================================
 open or ordered            its own sequence number, which the admission rules make the
                            expected one; the second copy is read in the decision and
-                           compared a cycle later, which raises the protocol error
+                           compared a cycle later, with the write of the decision before
+                           forwarded, which raises the protocol error
 reserved                   first copy, read in the cycle before for the head chosen then,
-                           with that cycle's write forwarded when it names the same flow
+                           with the writes of that cycle and the cycle before forwarded,
+                           the newer first, when they name the same flow
 =========================  ===============================================================
 
 A selection register names one reserved head waiting at the front of its VC,
@@ -396,8 +400,9 @@ decision picks one, so a reserved head can follow another in the next cycle.
 A reserved head therefore waits at least two cycles in its landing buffer,
 and it is never decided straight off the link. In discard the reserved heads
 leave through the selection too. A predecessor appended one cycle before the
-reserved head's decision is seen through the forwarded write and, two or more
-cycles before, through the RAM. An unreserved head that breaks the rule still
+reserved head's decision is seen through the newer forwarded write, two
+cycles before through the older one and, three or more cycles before, through
+the RAM. An unreserved head that breaks the rule still
 moves its flow's expected number past its own. The reserved slot table stays
 in flops because the append of every in-order head checks the slot of its own
 source. The cycle-level ordering model still reads the expected number in the
