@@ -397,6 +397,8 @@ A selection register names one reserved head waiting at the front of its VC,
 and it is kept until that head is decided. Both the kept head and the next
 candidate of a round-robin arbiter are looked up every cycle, and the
 decision picks one, so a reserved head can follow another in the next cycle.
+A reserved head is only decided from the selection register, so its number is
+compared with the expected one before the decision picks a head.
 A reserved head therefore waits at least two cycles in its landing buffer,
 and it is never decided straight off the link. In discard the reserved heads
 leave through the selection too. A predecessor appended one cycle before the

@@ -162,7 +162,7 @@ module phk_egress_decide
   // verilator lint_on UNUSEDSIGNAL
   logic [SOURCE_W-1:0] source;
   logic reserved;
-  logic [SEQ_W-1:0] expected;
+  logic selected_in_sequence;
   logic in_sequence;
   logic [FLOW_W-1:0] flow;
   logic expected_write;
@@ -438,9 +438,11 @@ module phk_egress_decide
   assign flow = {source, hdr.cls};
 
   // An unreserved head always carries the expected number (the admission rules guarantee
-  // it), so only a reserved head needs the table in its decision.
-  assign expected = reserved ? select_expected : hdr.seq;
-  assign in_sequence = (hdr.seq == expected);
+  // it), so only a reserved head needs the table in its decision. A reserved head is only
+  // ever taken from the selection register, so its number is compared before the take, to
+  // keep the compare off the end of the decision path.
+  assign selected_in_sequence = (head[select_vc_q].hdr.seq == select_expected);
+  assign in_sequence = !take_reserved || selected_in_sequence;
   assign expected_write = take && (!reserved || in_sequence);
   assign expected_next = promote ? hdr.seq + SEQ_W'(2) : hdr.seq + 1'b1;
   assign slot_desc = DESC_W'(INORDER_DESCRIPTORS) + DESC_W'(source);
