@@ -67,7 +67,8 @@ def build_tile(bench, obj, jobs, coverage, handle):
     return [str(wrapper), str(tile / "libphk_node.a")]
 
 
-def build(bench, build_dir, jobs, coverage):
+def build(bench, build_dir, jobs, coverage, library=None):
+    """Build a bench, over the given tile library if one was built already."""
     obj = build_dir / bench
     obj.mkdir(parents=True, exist_ok=True)
     extra = ROOT / "dv" / bench / "verilator.flags"
@@ -81,11 +82,12 @@ def build(bench, build_dir, jobs, coverage):
     if coverage:
         command += COVERAGE_FLAGS
     log = obj / "build.log"
-    with log.open("w") as handle:
-        if (ROOT / "dv" / bench / "tile.f").exists():
+    with log.open("a" if library else "w") as handle:
+        if library is None and (ROOT / "dv" / bench / "tile.f").exists():
             library = build_tile(bench, obj, jobs, coverage, handle)
             if library is None:
                 return False, log
+        if library:
             command += ["-Werror-USERERROR", *library]
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     return result.returncode == 0, log

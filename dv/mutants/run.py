@@ -2,7 +2,9 @@
 import argparse
 import concurrent.futures
 import importlib.util
+import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -12,6 +14,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
+RELATIVE = re.compile(r"(?<![^\s:])\.\.(?:/[^\s\\]*)?")
 
 # benches whose build takes minutes go first, so they overlap the short ones
 SLOW_BENCHES = ["top", "egress", "router"]
@@ -108,11 +111,24 @@ def build_base(bench, build, jobs):
     return (build / "base" / bench) if built else None
 
 
+def anchor_paths(obj, base):
+    """Make the relative source paths of the copied makefiles absolute, as seen from base.
+
+    Verilator names the testbench C++ sources relative to its output folder, and the mutant's
+    folder sits at another depth, so make would not find them from there.
+    """
+    for path in [*obj.glob("*.mk"), *obj.glob("*.d")]:
+        text = path.read_text()
+        fixed = RELATIVE.sub(lambda match: os.path.normpath(base / match.group(0)), text)
+        if fixed != text:
+            path.write_text(fixed)
+
+
 def relink(runner, bench, sim, base_build, jobs):
     """Build the mutated tile library and link it with the fabric objects of the product bench.
 
-    Returns None for built when the product bench did not build or the tile ports differ from
-    the product's, so that the caller builds the whole bench instead.
+    The fabric is compiled again over the mutated library only when the product bench did not
+    build or the mutated wrapper differs from the product's, so the tile is built once either way.
     """
     obj = sim / bench
     obj.mkdir(parents=True, exist_ok=True)
@@ -124,13 +140,18 @@ def relink(runner, bench, sim, base_build, jobs):
         wrapper, archive = library
         base = base_build.result()
         if base is None:
-            handle.write("the product bench did not build, so the mutant is built whole\n")
-            return None, log
-        if pathlib.Path(wrapper).read_text() != (base / "tile" / "phk_node.sv").read_text():
-            handle.write("the mutated tile has other ports, so the mutant is built whole\n")
-            return None, log
+            handle.write("the product bench did not build, so the fabric is built again\n")
+        elif pathlib.Path(wrapper).read_text() != (base / "tile" / "phk_node.sv").read_text():
+            handle.write("the mutated wrapper differs, so the fabric is built again\n")
+            base = None
+    if base is None:
+        return runner.build(bench, sim, jobs, None, library)
+
+    with log.open("a") as handle:
         shutil.copytree(base, obj, dirs_exist_ok=True,
                         ignore=shutil.ignore_patterns("tile", "*.log", f"V{bench}"))
+        anchor_paths(obj, base)
+        handle.write("the mutated tile is linked with the fabric objects of the product bench\n")
         handle.flush()
         result = subprocess.run(["make", "-C", str(obj), "-f", f"Vtb_{bench}.mk", f"V{bench}",
                                  f"VM_USER_LDLIBS={archive}"],
@@ -155,12 +176,12 @@ def run_one(row, build, jobs, timeout, eqy_timeout, keep, bases):
 
     runner = load_runner(copy, name)
     started = time.time()
-    built = None
-    if bench in bases and in_tile_only(copy, bench, row[1]):
-        built, log = relink(runner, bench, place / "sim", bases[bench], jobs)
-        shutil.copy(log, place / "build.log")
-    for _ in range(0 if built is not None else 2):
-        built, log = runner.build(bench, place / "sim", jobs, None)
+    tile_only = bench in bases and in_tile_only(copy, bench, row[1])
+    for _ in range(2):
+        if tile_only:
+            built, log = relink(runner, bench, place / "sim", bases[bench], jobs)
+        else:
+            built, log = runner.build(bench, place / "sim", jobs, None)
         shutil.copy(log, place / "build.log")
         # a compiler killed by the machine says nothing about the mutant, so it is tried again
         killed_by_system = any(sign in log.read_text(errors="replace") for sign in SYSTEM_KILLS)

@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import hashlib
 import pathlib
 import re
 import shlex
@@ -8,6 +9,8 @@ COMBO = "    always_comb begin\n        last_combo_seqnum__V = phk_node_protectl
 EDGE = re.compile(r"    always @\(clk[^)]*\) begin\n        (phk_node_protectlib_combo_ignore\()")
 FINAL = "        handlep__V->final();\n        delete handlep__V;\n"
 SCOPE = re.compile(r'(vlSymsp->name\(\),\s*")phk_node(?:\.|(?="))')
+WRAPPER_HASH = re.compile(r"(localparam int protectlib_hash__V = 32'd)(\d+);")
+LIBRARY_HASH = re.compile(r"(const int expected_hash__V = )(\d+)U;")
 
 
 def sizes(listing):
@@ -62,6 +65,32 @@ def rename_scopes(model):
     return count
 
 
+def interface_hash(text):
+    """Return a hash of the wrapper text with its own hash value left out."""
+    digest = hashlib.sha256(WRAPPER_HASH.sub(r"\g<1>0;", text).encode()).hexdigest()
+    return int(digest[:7], 16)
+
+
+def set_hash(text, model):
+    """Give the wrapper and the library a hash of the wrapper alone, or return None if not found.
+
+    Verilator hashes the whole library, so a tile with the same ports but other logic would not
+    load under the product wrapper. The mutant runner relies on relinking such a tile with the
+    fabric objects built once, so the hash is taken over the wrapper, which holds every port
+    and DPI call the fabric side compiles against.
+    """
+    value = interface_hash(text)
+    text, found = WRAPPER_HASH.subn(rf"\g<1>{value};", text)
+    if found != 1:
+        return None
+    source = pathlib.Path(model) / "phk_node.cpp"
+    library, found = LIBRARY_HASH.subn(rf"\g<1>{value}U;", source.read_text())
+    if found != 1:
+        return None
+    source.write_text(library)
+    return text
+
+
 def keep_models(model):
     """Leave each tile model allocated after its final process, and return False if none was found.
 
@@ -83,6 +112,10 @@ def main():
     text = patch(wrapper.read_text(), sizes(sys.argv[2]))
     if text is None:
         sys.exit(f"{wrapper}: not the wrapper shape this script knows")
+    if len(sys.argv) == 4:
+        text = set_hash(text, sys.argv[3])
+        if text is None:
+            sys.exit(f"{wrapper}: hash value not the shape this script knows")
     wrapper.write_text(text)
     if len(sys.argv) == 4 and rename_scopes(sys.argv[3]) == 0:
         sys.exit(f"{sys.argv[3]}: no %m scope found to rename")

@@ -70,7 +70,7 @@ make lint elab test coverage formal mutants
 
 Both top-level benches build the tile once as a Verilator library (`--lib-create`, file list `tile.f` in the bench folder) and the fabric and testbench over the wrapper that Verilator writes for it. `dv/top8/tile_wrapper.py` reworks that wrapper as described in `doc/verification.rst`. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here. The 4x4 library is built with coverage. Its points go into the coverage file of the simulation and are merged with the other benches by source line. The generated wrapper deletes every tile model in its final block, before the coverage file is written, so the script leaves the models allocated. Inside a tile, `%m` reads as in a flat build, so the RAM fault hook of `dv/common` finds its targets by the same names. `top/reset_config` reads the configuration register of every tile through a probe bound into the library (`dv/top/phk_tile_probe.sv`), which reports each change through DPI.
 
-The runner starts the tests of a bench as soon as that bench is built, the top level first, and prints each test's wall time (`PASS top/trickle_sink 212 s`). A simulation writes into its log line by line, with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. A mutant in a tile unit builds the tile library on its copy first and relinks the fabric objects of the product bench, which is built once per run, when the wrapper of the mutated library matches the product's. The wrapper carries a hash of the whole library, so at present it never matches and every top-level row is built whole after its library.
+The runner starts the tests of a bench as soon as that bench is built, the top level first, and prints each test's wall time (`PASS top/trickle_sink 212 s`). A simulation writes into its log line by line, with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. A mutant in a tile unit builds the tile library on its copy and links it with the fabric objects of the product bench, which is built once per run. Verilator puts a hash of the whole library into the wrapper and checks it when a tile model is made, so `tile_wrapper.py` replaces it, in the wrapper and in the library, with a hash of the wrapper text alone. A tile with other logic behind the same wrapper then loads under the product's fabric objects. When the mutated wrapper differs from the product's, the fabric is compiled again over the mutated library, so no row builds the tile twice.
 
 Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so on a loaded machine a test spends most of its wall time waiting. In the run below `top/dead_sink` used 43 s of processor time in the simulation and took 334 s.
 
