@@ -1119,14 +1119,32 @@ machine with one compile job each. Two rows at a time took 914 s for eight
 router and egress rows, the primitive row and the M20 proof, and M04 and M08
 took about 200 s each when run alone. M05 is in the tile counters, which the
 register block bench also holds, so it runs against that bench and was killed by
-``csr/directed`` in 21 s. The three rows in ``phk_node`` need a build of the
-4x4 top-level bench each, and CI starts them first. M19 and M32 change the
-reset value of the configuration register in each tile, which holds only while
-``rst_n`` is low and shows at no port, so ``top/reset_config`` reads that
-register in every tile through reset. M33 stops the age clock of the tile and
-is caught by ``top/hotspot_far`` on the 4x4 build. The three were run outside
-CI with two compile jobs each on the shared machine, in 2,790 s (M19) and
-2,963 s (M33) including the build.
+``csr/directed`` in 21 s. M19 and M32 change the reset value of the
+configuration register in each tile, which holds only while ``rst_n`` is low
+and shows at no port, so ``top/reset_config`` reads that register in every
+tile through reset. M33 stops the age clock of the tile and was caught by
+``top/hotspot_far`` on the flat 4x4 build. With that build the three rows took
+2,790 s (M19) and 2,963 s (M33) each with two compile jobs on the shared
+machine.
+
+The rows in ``phk_node`` now build only the tile library on their copy and
+link it with the fabric objects of the product bench, which the runner builds
+once per run beside them. Verilator puts a hash of the whole library into the
+wrapper and checks it when each tile model is made. ``dv/top8/tile_wrapper.py``
+sets that hash, in the wrapper and in the library, from the wrapper text
+alone, so a tile with other logic behind the same wrapper loads under the
+product's objects. A mutated tile whose wrapper differs from the product's
+(other ports, or other inputs taken as clocks) has the fabric compiled again
+over its library instead. The makefiles copied from the product bench name
+the testbench C++ sources relative to that bench's folder, and the runner
+makes those paths absolute before it links.
+
+M19 and M33 were run this way, two at a time with one compile job each. Each
+row built its tile library in about 270 s and linked in about 20 s, and the
+product bench took about 500 s from clean beside them. Both rows then stopped
+at 5 ns on the ECC RAM checker of the admission tables (``clean copies
+differ``), and the product bench built by the runner stops on the same
+assertion, so these runs do not count as kills.
 
 M26 and M28 left the table because they do not elaborate. Their faults index
 past the tile array and past the four links of a tile, which lint and
@@ -1138,6 +1156,14 @@ by hand from the data lines of ``phk_node.sv``.
 
 M27 left the table because its line is gone (the input unit now records the
 ordered mode in the side entry at arrival), and M31 was drawn in its place.
+
+M03, M06, M07 and M15 left the table because their lines are gone after the
+admission unit gained its stage register and moved its flow tables into
+protected RAM. The head and body conditions now read ``stage_valid``, and the
+open count and acknowledgement match of each flow are no longer registers in a
+loop. M34 to M37 were drawn in their place, all in control logic to keep the
+half, and none fell in the router. Each was run against its whole bench and
+then against its named test, and each was killed.
 
 .. list-table::
    :header-rows: 1
@@ -1158,11 +1184,6 @@ ordered mode in the side entry at arrival), and M31 was drawn in its place.
      - control
      - killed
      - egress/random_seed1
-   * - M03
-     - ``admit/phk_admit.sv``
-     - control
-     - killed (earlier run)
-     - bench admit
    * - M04
      - ``router/phk_switch_alloc.sv``
      - control
@@ -1173,16 +1194,6 @@ ordered mode in the side entry at arrival), and M31 was drawn in its place.
      - control
      - killed
      - csr/directed
-   * - M06
-     - ``admit/phk_admit.sv``
-     - control
-     - killed (earlier run)
-     - bench admit
-   * - M07
-     - ``admit/phk_admit.sv``
-     - control
-     - killed (earlier run)
-     - bench admit
    * - M08
      - ``router/phk_switch_alloc.sv``
      - control
@@ -1218,11 +1229,6 @@ ordered mode in the side entry at arrival), and M31 was drawn in its place.
      - control
      - killed (earlier run)
      - bench ingress
-   * - M15
-     - ``admit/phk_admit.sv``
-     - control
-     - killed (earlier run)
-     - bench admit
    * - M16
      - ``ingress/phk_ingress.sv``
      - data
@@ -1241,7 +1247,7 @@ ordered mode in the side entry at arrival), and M31 was drawn in its place.
    * - M19
      - ``top/phk_node.sv``
      - data
-     - killed
+     - killed (flat build), open on the library build
      - top/reset_config
    * - M20
      - ``router/phk_switch_arb.sv``
@@ -1296,8 +1302,28 @@ ordered mode in the side entry at arrival), and M31 was drawn in its place.
    * - M33
      - ``top/phk_node.sv``
      - data
-     - killed
+     - killed (flat build), open on the library build
      - top/hotspot_far
+   * - M34
+     - ``ingress/phk_ingress_queue.sv``
+     - control
+     - killed
+     - ingress/good_seed1
+   * - M35
+     - ``egress/phk_egress_writer.sv``
+     - control
+     - killed
+     - egress/random_seed1
+   * - M36
+     - ``egress/phk_egress_output.sv``
+     - control
+     - killed
+     - egress/ecc_double
+   * - M37
+     - ``ingress/phk_ingress.sv``
+     - control
+     - killed
+     - ingress/good_seed1
 
 M04 and M08 corrupt the outputs that the switch allocator reports as taken by
 an input (``first_accepted`` and ``second_accepted``). These only steer the

@@ -132,7 +132,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Tile synthesis, 8x8 sizes, `node_id` as a port, before placement | at most 200,000 cells, 250 ps in every unit | 242,328 cells (93 macros), 24,598 registers, WC +140 ps (router) and +232 ps (egress), every other unit above +800 ps, BC +1225 ps | `make synth BLOCK=node` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: seven with two-deep buffers at depths 10 to 13 (`links` 13, `order`, `routes` and `progress` 12, `packets` 11, `framing` and `cover` 10; CI now runs `packets` at 10 and `order` at 11), and with four-deep buffers the link and order checks, the framing, packet and route checks on two inputs, and the side RAM covers, each at depth 11 (31 to 669 s per task); none converges under induction | `make formal` |
-| Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed (M13 by `router/ecc_buffer_seed1` rather than its named test), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), all in the last `.ci/run` | `make mutants` |
+| Deliberate test bugs | 30 rows caught, at most two waivers | in the last `.ci/run` 28 of the 30 rows then in the table were killed (M13 by `router/ecc_buffer_seed1` rather than its named test), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers). M03, M06, M07 and M15 have since left the table, and their replacements M34 to M37 were each killed by their named test | `make mutants` |
 | Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean | `make model` |
 
 Synthesis detail per unit and per pipeline stage, the layout of each block and the way one tile layout serves every node are in `syn/results.rst`.
