@@ -151,7 +151,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The class weights and the class 0 profile set the shares of a loaded egress port through the egress head decision, which applies the class tiers to whole packets when it admits waiting in-order heads into the store (design description, Class tiers). Two faults of it from its review are open. At a loaded port class 0 receives less than its profile: with classes 0 and 1 backlogged, `C0_RATE` 128, `C0_BURST` 64 and weights 1 and 7, it receives 0.509 to 0.522 of the port against 0.5625 (egress `class0_profile`, review row R5-1). The reviewed fix reaches 0.555 to 0.562 but takes the waits of 288-flit class 3 heads in egress `large_head_class0_priority` past that test's bound, so it is not applied. The floor the interface specification states for classes 1 to 3 has no term for class 0's burst or for reserved heads charged before they are sent, and with `C0_BURST` 1000 class 1 falls 16 flits under it (egress `class_shares_burst`, review row R5-2). Because the tiers act per packet, a class can sit a few flits under its floor over a window, and `top/hotspot_class0` passes with the reset values with 5 flits to spare (class 1 receives 1,864 of 10,000 against 1,875 less 16). In the 8x8 build the same test fails by 4 flits beyond its allowance of 16: class 3 receives 1,855 of 10,000 flits against 1,875 (`top8/hotspot_class0_8`).
 - A head may follow a tail into the adaptive VC of the local link with one credit. Its review found no fault in the design and two gaps in the unit checks (review rows R4-1 and R4-2). Both are closed: the formal environment and the router bench send such heads.
 - Most formal tasks keep two-flit buffers. With four-flit buffers, which reach the side RAM path (review row R3-5), the link and order checks run at depth 11 (`deep_links`), and the framing, packet and route checks at depth 11 with only the local and west inputs sending (`deep_packets`). Both still pass with the same-address fault of review row R3-4 planted in a copy (`dv/formal/side_fault.sh`), because the flit served by a same-address read leaves a link at step 11 at the earliest, so the checks need depth 12, which does not fit the 2,400 s limit per task. Only the router tests `side_ram_same_address` and `escape_stream_deep` and the input unit checker catch that fault. Every proof is bounded (depths 10 to 13), none converged under induction, and `deep_packets` alone takes about 22 minutes.
-- Mutants M19 and M32 change the reset value of the tile's configuration register, which holds only while `rst_n` is low and shows at no port, so `top/reset_config` reads that register inside each tile to catch them. M26 and M28 left the table because they index past an array and do not elaborate.
+- Mutants M19 and M32 change the reset value of the tile's configuration register, which holds only while `rst_n` is low and shows at no port, so `top/reset_config` reads that register inside each tile to catch them. M26 and M28 left the table because they index past an array and do not elaborate. On the library build of the 4x4 bench the product itself stops at 5 ns in `top/reset_config` and `top/hotspot_far` on the ECC RAM checker (`clean copies differ`), so M19 and M33 have no kill there yet.
 - The flat Verilator lint of the whole 8x8 fabric (`make lint8`, over half an hour and about 9 GB) and its Yosys elaboration (`make elab8`, unfinished after 25 minutes) stay outside CI. `make lint` covers the 8x8 build as the tile at 8x8 sizes plus the fabric over the tile's wrapper.
 - `phk_fabric` has no line or branch counted as hit (0 of 6 lines), and `phk_egress` has its protocol-error report uncovered (11 of 12 lines). Both are inside the overall figures.
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit. A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog.
