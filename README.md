@@ -70,7 +70,7 @@ make lint elab test coverage formal mutants
 
 Both top-level benches build the tile once as a Verilator library (`--lib-create`, file list `tile.f` in the bench folder) and the fabric and testbench over the wrapper that Verilator writes for it. `dv/top8/tile_wrapper.py` reworks that wrapper as described in `doc/verification.rst`. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here. The 4x4 library is built with coverage. Its points go into the coverage file of the simulation and are merged with the other benches by source line. The generated wrapper deletes every tile model in its final block, before the coverage file is written, so the script leaves the models allocated. Inside a tile, `%m` reads as in a flat build, so the RAM fault hook of `dv/common` finds its targets by the same names. `top/reset_config` reads the configuration register of every tile through a probe bound into the library (`dv/top/phk_tile_probe.sv`), which reports each change through DPI.
 
-The runner starts the tests of a bench as soon as that bench is built, the top level first, and prints each test's wall time (`PASS top/trickle_sink 212 s`). A simulation writes into its log line by line, with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. A mutant in a tile unit builds the tile library on its copy first and relinks the fabric objects of the product bench, which is built once per run, when the wrapper of the mutated library matches the product's. The wrapper carries a hash of the whole library, so at present it never matches and every top-level row is built whole after its library.
+The runner starts the tests of a bench as soon as that bench is built, the top level first, and prints each test's wall time (`PASS top/trickle_sink 212 s`). A simulation writes into its log line by line, with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. A mutant in a tile unit builds the tile library on its copy and links it with the fabric objects of the product bench, which is built once per run. Verilator puts a hash of the whole library into the wrapper and checks it when a tile model is made, so `tile_wrapper.py` replaces it, in the wrapper and in the library, with a hash of the wrapper text alone. A tile with other logic behind the same wrapper then loads under the product's fabric objects. When the mutated wrapper differs from the product's, the fabric is compiled again over the mutated library, so no row builds the tile twice.
 
 Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so on a loaded machine a test spends most of its wall time waiting. In the run below `top/dead_sink` used 43 s of processor time in the simulation and took 334 s.
 
@@ -132,7 +132,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Tile synthesis, 8x8 sizes, `node_id` as a port, before placement | at most 200,000 cells, 250 ps in every unit | 242,328 cells (93 macros), 24,598 registers, WC +140 ps (router) and +232 ps (egress), every other unit above +800 ps, BC +1225 ps | `make synth BLOCK=node` |
 | Tile synthesis at node 27 of the 8x8 build, before placement | at most 200,000 cells, 250 ps in every unit | 236,456 cells (93 macros), 24,282 flops, +249 ps | `make synth BLOCK=node` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: seven with two-deep buffers at depths 10 to 13 (`links` 13, `order`, `routes` and `progress` 12, `packets` 11, `framing` and `cover` 10; CI now runs `packets` at 10 and `order` at 11), and with four-deep buffers the link and order checks, the framing, packet and route checks on two inputs, and the side RAM covers, each at depth 11 (31 to 669 s per task); none converges under induction | `make formal` |
-| Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed (M13 by `router/ecc_buffer_seed1` rather than its named test), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), all in the last `.ci/run` | `make mutants` |
+| Deliberate test bugs | 30 rows caught, at most two waivers | in the last `.ci/run` 28 of the 30 rows then in the table were killed (M13 by `router/ecc_buffer_seed1` rather than its named test), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers). M03, M06, M07 and M15 have since left the table, and their replacements M34 to M37 were each killed by their named test | `make mutants` |
 | Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean | `make model` |
 
 Synthesis detail per unit and per pipeline stage, the layout of each block and the way one tile layout serves every node are in `syn/results.rst`.
@@ -151,7 +151,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The class weights and the class 0 profile set the shares of a loaded egress port through the egress head decision, which applies the class tiers to whole packets when it admits waiting in-order heads into the store (design description, Class tiers). Two faults of it from its review are open. At a loaded port class 0 receives less than its profile: with classes 0 and 1 backlogged, `C0_RATE` 128, `C0_BURST` 64 and weights 1 and 7, it receives 0.509 to 0.522 of the port against 0.5625 (egress `class0_profile`, review row R5-1). The reviewed fix reaches 0.555 to 0.562 but takes the waits of 288-flit class 3 heads in egress `large_head_class0_priority` past that test's bound, so it is not applied. The floor the interface specification states for classes 1 to 3 has no term for class 0's burst or for reserved heads charged before they are sent, and with `C0_BURST` 1000 class 1 falls 16 flits under it (egress `class_shares_burst`, review row R5-2). Because the tiers act per packet, a class can sit a few flits under its floor over a window, and `top/hotspot_class0` passes with the reset values with 5 flits to spare (class 1 receives 1,864 of 10,000 against 1,875 less 16). In the 8x8 build the same test fails by 4 flits beyond its allowance of 16: class 3 receives 1,855 of 10,000 flits against 1,875 (`top8/hotspot_class0_8`).
 - A head may follow a tail into the adaptive VC of the local link with one credit. Its review found no fault in the design and two gaps in the unit checks (review rows R4-1 and R4-2). Both are closed: the formal environment and the router bench send such heads.
 - Most formal tasks keep two-flit buffers. With four-flit buffers, which reach the side RAM path (review row R3-5), the link and order checks run at depth 11 (`deep_links`), and the framing, packet and route checks at depth 11 with only the local and west inputs sending (`deep_packets`). Both still pass with the same-address fault of review row R3-4 planted in a copy (`dv/formal/side_fault.sh`), because the flit served by a same-address read leaves a link at step 11 at the earliest, so the checks need depth 12, which does not fit the 2,400 s limit per task. Only the router tests `side_ram_same_address` and `escape_stream_deep` and the input unit checker catch that fault. Every proof is bounded (depths 10 to 13), none converged under induction, and `deep_packets` alone takes about 22 minutes.
-- Mutants M19 and M32 change the reset value of the tile's configuration register, which holds only while `rst_n` is low and shows at no port, so `top/reset_config` reads that register inside each tile to catch them. M26 and M28 left the table because they index past an array and do not elaborate.
+- Mutants M19 and M32 change the reset value of the tile's configuration register, which holds only while `rst_n` is low and shows at no port, so `top/reset_config` reads that register inside each tile to catch them. M26 and M28 left the table because they index past an array and do not elaborate. On the library build of the 4x4 bench the product itself stops at 5 ns in `top/reset_config` and `top/hotspot_far` on the ECC RAM checker (`clean copies differ`), so M19 and M33 have no kill there yet.
 - The flat Verilator lint of the whole 8x8 fabric (`make lint8`, over half an hour and about 9 GB) and its Yosys elaboration (`make elab8`, unfinished after 25 minutes) stay outside CI. `make lint` covers the 8x8 build as the tile at 8x8 sizes plus the fabric over the tile's wrapper.
 - `phk_fabric` has no line or branch counted as hit (0 of 6 lines), and `phk_egress` has its protocol-error report uncovered (11 of 12 lines). Both are inside the overall figures.
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit. A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog.
