@@ -506,7 +506,14 @@ report.
 The 8x8 bench (``dv/top8``) runs the top-level testbench with ``MESH_X`` and
 ``MESH_Y`` set to 8. ``make test8`` builds it once and runs every test in
 ``dv/top8/tests.txt``. ``make test`` builds it without coverage and runs
-``smoke8`` only, because the tile library is not instrumented.
+``smoke8`` only. The 4x4 bench (``dv/top``) is built the same way, with its
+own ``tile.f`` and ``fabric.f``, and its tile library is built with coverage.
+Verilator 5.052 instruments a ``--lib-create`` library, and its points go
+into the coverage file of the simulation, but the generated wrapper deletes
+the tile models before that file is written, so the wrapper script leaves
+them allocated. ``top/reset_config`` reads the configuration register of each
+tile through a probe bound into the library (``dv/top/phk_tile_probe.sv``),
+which reports every change through DPI.
 
 A flat verilation of the 8x8 bench grew past 9 GB and did not finish in 47
 minutes, and Verilator 5.052 compiles a parameterised hierarchical block into
