@@ -132,8 +132,9 @@ The last column names the test or run that covers each row, and says where it ha
      - Admission and expected-number tables in flops read in the same cycle,
        admission writing straight into the local router, and a bypass from
        landing buffer to output register, for ``3*H + 6``.
-     - top-level ``latency`` in the 4x4 build (3H + 6 at every distance);
-       the 8x8 run (``make test8``) has not been run
+     - top-level ``latency`` in the 4x4 build and ``latency8`` in the 8x8
+       build (3H + 7 at every distance since the admission stage register
+       added a cycle, 3H + 6 before)
    * - DR-7
      - With one class in use, two atomic VCs of 8 flits per port cannot hold
        enough packets for 0.8 flit per cycle on a central link, and the

@@ -250,7 +250,8 @@ the 4x4 build unless the row says otherwise.
      - ``zero_load_latency``
      - top, 8x8
      - One packet at a time over every distance. Latency at most ``3*H + 8``
-       and reported against ``3*H + 6``.
+       and reported against ``3*H + 7``, one cycle of it in the admission stage
+       register.
    * - DR-7
      - ``saturation``
      - top, 8x8
@@ -674,7 +675,8 @@ clock cycles, and wall times depend on the load of the machine.
      - pass
      - 17,000
      - 262 s
-     - ``3*H + 6`` at every distance from 0 to 14 hops, 256 frames
+     - ``3*H + 7`` at every distance from 0 to 14 hops, 256 frames (``3*H + 6``
+       before the admission stage register)
    * - ``throughput8``
      - fail
      - 41,400
