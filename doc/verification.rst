@@ -1232,7 +1232,10 @@ and shows at no port, so ``top/reset_config`` reads that register in every
 tile through reset. M33 stops the age clock of the tile and was caught by
 ``top/hotspot_far`` on the flat 4x4 build. With that build the three rows took
 2,790 s (M19) and 2,963 s (M33) each with two compile jobs on the shared
-machine.
+machine. On the library build, which rebuilds only the tile library of the row
+and relinks the product's fabric objects, the last ``.ci/run`` killed M19 in
+464 s and M32 in 466 s by ``top/reset_config`` and M33 in 516 s by
+``top/hotspot_far``, and all 30 rows took 1,016 s with four at once.
 
 The rows in ``phk_node`` now build only the tile library on their copy and
 link it with the fabric objects of the product bench, which the runner builds
@@ -1354,7 +1357,7 @@ then against its named test, and each was killed.
    * - M19
      - ``top/phk_node.sv``
      - data
-     - killed (flat build), open on the library build
+     - killed
      - top/reset_config
    * - M20
      - ``router/phk_switch_arb.sv``
@@ -1409,7 +1412,7 @@ then against its named test, and each was killed.
    * - M33
      - ``top/phk_node.sv``
      - data
-     - killed (flat build), open on the library build
+     - killed
      - top/hotspot_far
    * - M34
      - ``ingress/phk_ingress_queue.sv``
