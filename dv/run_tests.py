@@ -88,6 +88,9 @@ def build(bench, build_dir, jobs, coverage, library=None):
             if library is None:
                 return False, log
         if library:
+            # the generated makefile does not list the archive as a prerequisite, so a rebuilt
+            # library would not be relinked into an existing binary
+            (obj / f"V{bench}").unlink(missing_ok=True)
             command += ["-Werror-USERERROR", *library]
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     return result.returncode == 0, log
