@@ -127,7 +127,7 @@ Synthesis detail per unit and per pipeline stage, the layout of each block and t
 ## Known issues
 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
-- Two 8x8 performance targets are missed (`make test8`, previous RTL). Saturation throughput with one class is 0.331 flit per cycle per node against 0.40 (`throughput8`), as design review row DR-7 estimated for two adaptive VCs per class, and at offered load 1.0 the accepted throughput per source spans 0.668 to 1.409 of the mean with adaptive routing (`fairness8`) and 0.814 to 1.256 with dimension order. Earlier attempts are recorded in design review rows DR-7 and R6-1 to R6-4: a head entering a non-empty adaptive VC with room for its whole packet gave 0.351 and was not kept, and the age hop charge brought the far-source hot spot within 15% but left the uniform spread outside it. Input buffers shared by the eight VCs of a port, with the occupancy of every downstream VC and of the shared pool tracked at the sender, are the next remedy for both targets and are not part of the design yet. A first build of them passed the router tests but stopped a top-level test (`top/disable`) on the output unit assertion that no flit is sent without room, so it was not taken in.
+- Two 8x8 performance targets are missed (`make test8`, previous RTL). Saturation throughput with one class is 0.331 flit per cycle per node against 0.40 (`throughput8`), as design review row DR-7 estimated for two adaptive VCs per class, and at offered load 1.0 the accepted throughput per source spans 0.668 to 1.409 of the mean with adaptive routing (`fairness8`) and 0.814 to 1.256 with dimension order. Earlier attempts are recorded in design review rows DR-7 and R6-1 to R6-4: a head entering a non-empty adaptive VC with room for its whole packet gave 0.351 and was not kept, and the age hop charge brought the far-source hot spot within 15% but left the uniform spread outside it. Input buffers shared by the eight VCs of a port, with the occupancy of every downstream VC and of the shared pool tracked at the sender, are the next remedy for both targets and are not part of the design yet. A first build of them passed the router tests but stopped a top-level test (`top/disable`) on the output unit assertion that no flit is sent without room, and once that was fixed it spread the 4x4 far-source hot spot to 0.300 to 2.683 of the mean (`top/hotspot_far`), so it was not taken in.
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
 - The egress misses its 250 ps target by 4 ps (+246 ps from `u_writer.state_q` to the descriptor RAM read address, 40 cells), and every other egress group has at least +270 ps (`make synth BLOCK=egress`).
