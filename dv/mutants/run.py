@@ -187,7 +187,6 @@ def run_one(row, build, jobs, timeout, eqy_timeout, keep, bases):
         killed_by_system = any(sign in log.read_text(errors="replace") for sign in SYSTEM_KILLS)
         if built or not killed_by_system:
             break
-    killed_by_system = any(sign in log.read_text(errors="replace") for sign in SYSTEM_KILLS)
     if not built:
         outcome = "build killed by the system" if killed_by_system else "build error"
         return name, outcome, f"see {(place / 'build.log').relative_to(ROOT)}", \
