@@ -99,5 +99,6 @@ MUTANT_PARALLEL ?= 4
 MUTANT_JOBS ?= 2
 
 mutants:
-	python3 dv/mutants/run.py --build $(BUILD)/mutants --parallel $(MUTANT_PARALLEL) \
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --tally $(BUILD)/sim/tally.txt \
+	  --parallel $(MUTANT_PARALLEL) \
 	  --jobs $(MUTANT_JOBS) $(foreach bench,$(MUTANT_BENCHES),--bench $(bench))

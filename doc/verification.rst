@@ -1197,7 +1197,11 @@ equivalent instead of simulated. The outcomes are listed below.
    * - Outcome
      - Meaning
    * - killed
-     - a test failed, including by the testbench's cycle watchdog
+     - a test failed, including by the testbench's cycle watchdog, and the
+       product passes that test
+   * - test not passed by the product
+     - the test that failed on the mutant also fails, times out or does not
+       build on the product, so it proves nothing about the mutant
    * - survived
      - every test of the bench passed
    * - proved equivalent
@@ -1211,7 +1215,9 @@ equivalent instead of simulated. The outcomes are listed below.
        must be run again
 
 Only a kill passes. A build error, a wall-clock time-out or a missing line
-never counts as a kill. A row that leaves the table is moved to
+never counts as a kill. The product's verdict on a killing test is read from
+the ``PASS`` lines of the test step's tally (``build/sim/tally.txt``), and a
+test missing there is run on a product build of its own. A row that leaves the table is moved to
 ``dv/mutants/removed.tsv`` with its reason, and ``draw.py`` then adds rows,
 with new identifiers, to keep 30 rows, half in control logic. The script ends
 with ``N passed, N failed``, where waived rows count as neither, and exits

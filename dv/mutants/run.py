@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -104,6 +105,68 @@ def in_tile_only(copy, bench, path):
             and target not in file_list(copy, f"dv/{bench}/files.f"))
 
 
+class Product:
+    """The product's verdict on a test that killed a mutant.
+
+    A kill counts only where the product passes the same test. The verdicts of the test step
+    are read from its tally, and a test missing there is run on a product build of its own.
+    """
+
+    def __init__(self, tally, build, jobs, timeout, bases):
+        self.passed = set()
+        if tally.exists():
+            for line in tally.read_text(errors="replace").splitlines():
+                words = line.split()
+                if len(words) >= 2 and words[0] == "PASS":
+                    self.passed.add(words[1])
+        self.build_dir = build / "product"
+        self.jobs = jobs
+        self.timeout = timeout
+        self.bases = bases
+        self.lock = threading.Lock()
+        self.builds = {}
+        self.runs = {}
+
+    def bench_dir(self, bench):
+        if bench in self.bases:
+            return self.bases[bench].result()
+        with self.lock:
+            if bench not in self.builds:
+                self.builds[bench] = threading.Event(), []
+                owner = True
+            else:
+                owner = False
+            done, result = self.builds[bench]
+        if owner:
+            runner = load_runner(ROOT, "product")
+            built, _ = runner.build(bench, self.build_dir, self.jobs, None)
+            result.append((self.build_dir / bench) if built else None)
+            done.set()
+        done.wait()
+        return result[0]
+
+    def passes(self, bench, test, args):
+        name = f"{bench}/{test}"
+        if name in self.passed:
+            return True, "passed in the test step"
+        with self.lock:
+            if name in self.runs:
+                return self.runs[name]
+        place = self.bench_dir(bench)
+        if place is None:
+            verdict = False, "the product bench did not build"
+        else:
+            runner = load_runner(ROOT, "product")
+            passed, wall_limit, _, _ = runner.run(bench, test, args, place.parent, self.timeout,
+                                                  None)
+            verdict = passed, ("passed on the product" if passed else
+                               "wall-clock time-out on the product" if wall_limit else
+                               "fails on the product")
+        with self.lock:
+            self.runs[name] = verdict
+        return verdict
+
+
 def build_base(bench, build, jobs):
     # the product's own bench, whose fabric objects every tile mutant of the bench relinks
     runner = load_runner(ROOT, "product")
@@ -159,7 +222,7 @@ def relink(runner, bench, sim, base_build, jobs):
     return result.returncode == 0, log
 
 
-def run_one(row, build, jobs, timeout, eqy_timeout, keep, bases):
+def run_one(row, build, jobs, timeout, eqy_timeout, keep, bases, product):
     name = row[0]
     bench = bench_of(row)
     named = row[6].split("/", 1)[1] if "/" in row[6] else None
@@ -205,10 +268,12 @@ def run_one(row, build, jobs, timeout, eqy_timeout, keep, bases):
             timed_out.append(test)
             continue
         if not passed:
-            outcome = "killed"
+            confirmed, verdict = product.passes(bench, test, args)
+            outcome = "killed" if confirmed else "test not passed by the product"
             detail = f"by {bench}/{test}"
             if named and test != named:
                 detail += f", not by the named {bench}/{named}"
+            detail += f", which {verdict}"
             break
     if outcome != "killed" and timed_out:
         detail += f", wall-clock time-out in {' '.join(timed_out)}"
@@ -231,6 +296,8 @@ def main():
     parser.add_argument("--eqy-timeout", type=int, default=2400,
                         help="wall-clock limit per equivalence proof")
     parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
+    parser.add_argument("--tally", default="build/sim/tally.txt",
+                        help="test step tally whose PASS lines stand for the product's verdicts")
     options = parser.parse_args()
 
     build = (ROOT / options.build).resolve()
@@ -256,8 +323,9 @@ def main():
             concurrent.futures.ThreadPoolExecutor(max_workers=options.parallel) as pool:
         bases = {bench: builder.submit(build_base, bench, build, options.jobs)
                  for bench in library_benches}
+        product = Product(ROOT / options.tally, build, options.jobs, options.timeout, bases)
         futures = [pool.submit(run_one, row, build, options.jobs, options.timeout,
-                               options.eqy_timeout, options.keep, bases)
+                               options.eqy_timeout, options.keep, bases, product)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
             name, outcome, detail, seconds = future.result()
