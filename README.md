@@ -137,7 +137,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The gate-level bench (`make gate_netlist`, `make gate`) has not been run on netlists, because the 4x4 tile and fabric netlists were not built. Its two checks have been run only against a stand-in fabric to check the bench itself.
 - `top/state_ecc` fails in one of its 16 cases: a single-bit error written into copy 1 of the egress descriptor table at node 14 (seed 107) is not counted (`ECC_CORRECTED` 0 against 1). The eight admission table cases before it pass. The case has not been traced to the test or the design, and the cases after it have not run.
 - A damaged state table word is counted again on every read that uses it until it is rewritten, so the counters can exceed the faults. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops. Errors in both copies of a state table word count as `ECC_UNCORRECTED` and their outcome is not specified.
-- The admission stage register adds one cycle to every packet, so zero-load latency is 3H + 7 against 3H + 6 before, and the cycle-level Murphi model still has the admission timing before that register (acknowledgements now reach the decision a cycle later).
+- The cycle-level Murphi model lets its sources see the egress decision of the same cycle. The admission unit sees acknowledgements a cycle later through its stage register, and that a later view can only remove sends is argued in the ordering model document, not checked by a model.
 - The egress class tiers act per packet. The class 0 floor of the interface specification holds only while `C0_BURST` is at least L + C0_RATE/256 (L + 4) and no reserved packet is sent, and it is not proven for a head chosen in the cycle after a class 0 charge. The floor of classes 1 to 3 carries a term R_c for reserved packets charged before they are sent, up to 720 flits in the 4x4 build and 504 in the 8x8 build. Egress `large_head_class0_priority` and `large_head` check each 288-flit head against the progress bound only, because the specification gives class 3 0.0625 of the port at `C0_RATE` 192 with classes 0 to 2 backlogged, and the 2,475-cycle bound the test used before came from the oldest-first admission of review row DR-2. Their worst waits are 3,851 and 1,934 cycles.
 - Most formal tasks keep two-flit buffers, and CI runs `packets` at depth 10 and `order` at depth 11, one step below their earlier depths. With four-flit buffers the same-address fault of review row R3-4, planted in a copy (`dv/formal/side_fault.sh`), still passes at depth 11 and needs depth 12, which does not fit the 2,400 s limit per task. Only the router tests `side_ram_same_address` and `escape_stream_deep` and the input unit checker catch it. Every proof is bounded and none converged under induction.
 - Mutants M19 and M32 change the reset value of the tile's configuration register, which holds only while `rst_n` is low and shows at no port, so `top/reset_config` reads that register through a probe bound into each tile.
