@@ -135,10 +135,12 @@
     check_modes(src, modes, 3, 0);
   endtask
 
-  // Tables 2 and 3 at the destination. Two short packets from another source are held at the
-  // stopped sink, so the target waits in the ready queue and its descriptor is read long after
-  // it was written. The fault matches the target's source and class in table 2 and the write
-  // of its tail in table 3, since every flit rewrites the progress word.
+  // Tables 2 and 3 at the destination. Two packets from another source are held at the
+  // stopped sink. The first is a landing VC long, more than the output stage reads ahead, so
+  // the reader stays on it and the target waits in the ready queue behind the second. A target
+  // taken in the cycle after its write would get the forwarded word and find nothing. The
+  // fault matches the target's source and class in table 2 and the write of its tail in table
+  // 3, since every flit rewrites the progress word.
   task automatic state_descriptor(state_ram_e ram, int unsigned copy, int flip_a, int flip_b, output int unsigned node);
     int unsigned src;
     int unsigned dest;
@@ -162,7 +164,7 @@
     read_modes(lead, lead_modes);
 
     env.sinks[dest].mode = SINK_DEAD;
-    env.send(env.generators[lead].make_directed(lead, dest, cls, 2, KEEP_W));
+    env.send(env.generators[lead].make_directed(lead, dest, cls, VC_DEPTH, KEEP_W));
     env.send(env.generators[lead].make_directed(lead, dest, (cls + 1) % NUM_CLASSES, 2, KEEP_W));
     wait_cycles(150);
 
