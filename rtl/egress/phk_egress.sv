@@ -113,6 +113,7 @@ module phk_egress
   logic reader_busy;
   logic store_idle;
   logic [DESC_W-1:0] lookup_desc;
+  logic lookup_valid;
   logic [1:0] desc_corrected;
   logic [1:0] desc_double;
   logic [1:0] expected_corrected;
@@ -328,6 +329,7 @@ module phk_egress
       .lookup_next_desc   (ready_next.desc),
       .lookup_desc        (lookup_desc),
       .lookup_used        (ready_pop),
+      .lookup_valid       (lookup_valid),
       .lookup_first_page  (lookup_first_page),
       .lookup_last_page   (lookup_last_page),
       .lookup_written     (lookup_written),
@@ -376,7 +378,7 @@ module phk_egress
       .clk                (clk),
       .rst_n              (rst_n),
       .node_id            (node_id),
-      .head_valid         (!ready_empty),
+      .head_valid         (!ready_empty && lookup_valid),
       .head               (ready_head),
       .head_pop           (ready_pop),
       .lookup_desc        (lookup_desc),

@@ -34,7 +34,7 @@ module phk_egress_checker
     input logic                                    hold_valid,
     input logic     [      CLASS_W-1:0]            hold_cls,
     input logic     [  NUM_CLASSES-1:0]            class_request,
-    input logic     [ BURST_W+9:0]                 bucket,
+    input logic     [      BURST_W+9:0]            bucket,
     input logic     [      BURST_W-1:0]            c0_burst,
     input logic                                    decide_discard,
     input logic     [       NODE_W-1:0]            decide_src,
@@ -43,6 +43,14 @@ module phk_egress_checker
     input logic     [       PAGE_W-1:0]            region_used,
     input logic                                    init_valid,
     input logic     [       DESC_W-1:0]            init_desc,
+    input logic     [       PAGE_W-1:0]            init_pages,
+    input logic     [       NODE_W-1:0]            init_src,
+    input logic     [      CLASS_W-1:0]            init_cls,
+    input logic                                    lookup_used,
+    input logic     [       DESC_W-1:0]            lookup_desc,
+    input logic     [       PAGE_W-1:0]            lookup_pages,
+    input logic     [       NODE_W-1:0]            lookup_src,
+    input logic     [      CLASS_W-1:0]            lookup_cls,
     input logic                                    pool_release_valid,
     input logic     [       POOL_W-1:0]            pool_release_id,
     input logic                                    slot_release_valid,
@@ -77,6 +85,7 @@ module phk_egress_checker
   logic page_flags_match;
   logic slot_released_q;
   logic [SOURCE_W-1:0] released_source_q;
+  logic [PAGE_W+NODE_W+CLASS_W-1:0] static_q[DESCS];
 
   always_comb begin
     abandoned_pages = '0;
@@ -137,6 +146,16 @@ module phk_egress_checker
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (init_valid) static_q[init_desc] <= {init_pages, init_src, init_cls};
+  end
+
+  // the reader takes the fields written for its descriptor, read ahead or forwarded
+  reader_takes_written_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_used |-> in_use_q[lookup_desc] &&
+      ({lookup_pages, lookup_src, lookup_cls} == static_q[lookup_desc]));
 
   // store accounting
   inorder_region_bound :
@@ -288,6 +307,14 @@ bind phk_egress phk_egress_checker #(
     .region_used       (region_used),
     .init_valid        (init_valid),
     .init_desc         (admit_desc),
+    .init_pages        (init_pages),
+    .init_src          (init_src),
+    .init_cls          (init_cls),
+    .lookup_used       (ready_pop),
+    .lookup_desc       (lookup_desc),
+    .lookup_pages      (lookup_pages),
+    .lookup_src        (lookup_src),
+    .lookup_cls        (lookup_cls),
     .pool_release_valid(pool_release_valid),
     .pool_release_id   (pool_release_id),
     .slot_release_valid(slot_release_valid),

@@ -23,6 +23,7 @@ module phk_egress_desc
     input  logic [ DESC_W-1:0] lookup_next_desc,
     input  logic [ DESC_W-1:0] lookup_desc,
     input  logic               lookup_used,
+    output logic               lookup_valid,
     output logic [ PAGE_W-1:0] lookup_first_page,
     output logic [ PAGE_W-1:0] lookup_last_page,
     output logic [  LEN_W-1:0] lookup_written,
@@ -62,6 +63,8 @@ module phk_egress_desc
   logic init_last_q;
   logic [DESC_W-1:0] init_last_desc_q;
   logic progress_last_valid_q;
+  logic read_last_valid_q;
+  logic [DESC_W-1:0] read_last_desc_q;
   logic [DESC_W-1:0] progress_last_desc_q;
   logic init_hit;
   logic progress_hit;
@@ -131,6 +134,15 @@ module phk_egress_desc
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_last_valid_q <= 1'b0;
+    end else begin
+      read_last_valid_q <= lookup_next_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_last_desc_q <= lookup_next_desc;
     init_last_desc_q <= init_desc;
     static_last_q <= init_word;
     progress_last_desc_q <= progress_desc;
@@ -138,6 +150,10 @@ module phk_egress_desc
   end
 
   assign init_hit = init_last_q && (init_last_desc_q == lookup_desc);
+
+  // A head pushed into an empty ready queue is not read ahead. Its words are current only if
+  // it was initialized in the last cycle, and otherwise the reader waits a cycle for the read.
+  assign lookup_valid = init_hit || (read_last_valid_q && (read_last_desc_q == lookup_desc));
   assign progress_hit = progress_last_valid_q && (progress_last_desc_q == lookup_desc);
 
   // a descriptor handed out has no progress until its first flit is stored

@@ -25,6 +25,7 @@ module phk_egress_queue #(
   logic [PUSHES-1:0][POINTER_W-1:0] slot;
   logic [COUNT_W-1:0] push_count;
   logic [WIDTH-1:0] first_pushed;
+  logic [WIDTH-1:0] head_next;
   logic read_enable;
 
   if ((1 << POINTER_W) != DEPTH) begin : gen_depth_check
@@ -49,17 +50,18 @@ module phk_egress_queue #(
   assign second_pointer = read_pointer + 1'b1;
 
   // The head is kept in its own register so the reader does not see the array mux. Its
-  // next value is given out for tables that are read a cycle ahead.
+  // next value is given out for tables that are read a cycle ahead only when that entry is
+  // already held, which keeps the pushes off the read address. A head pushed into an empty
+  // queue is therefore not read ahead.
   assign pop_data = head_q;
 
-  assign next_valid = (push_count != '0) || (count > COUNT_W'(read_enable));
+  assign next_valid = (count > COUNT_W'(read_enable));
+  assign next_data = read_enable ? entries[second_pointer] : head_q;
 
   always_comb begin
-    next_data = head_q;
-    if (read_enable) begin
-      next_data = (count == COUNT_W'(1)) ? first_pushed : entries[second_pointer];
-    end else if (empty) begin
-      next_data = first_pushed;
+    head_next = next_data;
+    if ((read_enable && (count == COUNT_W'(1))) || empty) begin
+      head_next = first_pushed;
     end
   end
 
@@ -69,7 +71,7 @@ module phk_egress_queue #(
         entries[slot[i]] <= push_data[i];
       end
     end
-    head_q <= next_data;
+    head_q <= head_next;
   end
 
   always_ff @(posedge clk) begin
