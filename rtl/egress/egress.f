@@ -1,4 +1,7 @@
 rtl/egress/phk_egress_pkg.sv
+rtl/if/phk_egress_read_if.sv
+rtl/if/phk_egress_progress_if.sv
+rtl/if/phk_egress_lookup_if.sv
 rtl/egress/phk_egress_queue.sv
 rtl/egress/phk_egress_landing.sv
 rtl/egress/phk_egress_decide.sv

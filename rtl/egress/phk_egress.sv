@@ -29,6 +29,12 @@ module phk_egress
   localparam logic [2:0] TABLE_PROGRESS = 3'd3;
   localparam logic [2:0] TABLE_EXPECTED = 3'd4;
 
+  // unit bundles
+  phk_egress_progress_if progress ();
+  phk_egress_lookup_if lookup ();
+  phk_egress_read_if read ();
+  logic discard;
+
   // landing buffers
   logic [NUM_VCS-1:0] front_valid;
   landing_entry_t [NUM_VCS-1:0] front;
@@ -86,19 +92,7 @@ module phk_egress
   logic store_write;
   logic [STORE_ADDR_W-1:0] store_write_addr;
   payload_code_t store_write_data;
-  logic store_read;
   logic [STORE_ADDR_W-1:0] store_read_addr;
-  payload_code_t store_read_data;
-
-  // descriptor progress
-  logic progress_valid;
-  logic [DESC_W-1:0] progress_desc;
-  logic [PAGE_W-1:0] progress_first_page;
-  logic [PAGE_W-1:0] progress_page;
-  logic [LEN_W-1:0] progress_written;
-  logic progress_tail;
-  logic progress_error;
-  logic progress_error_tail;
 
   // reader
   logic ready_empty;
@@ -111,28 +105,12 @@ module phk_egress
   logic [READY_COUNT_W-1:0] ready_count;
   logic ready_pop;
   logic reader_busy;
-  logic store_idle;
-  logic [DESC_W-1:0] lookup_desc;
-  logic lookup_valid;
   logic [1:0] desc_corrected;
   logic [1:0] desc_double;
   logic [1:0] expected_corrected;
   logic [1:0] expected_double;
-  logic [PAGE_W-1:0] lookup_first_page;
-  logic [PAGE_W-1:0] lookup_last_page;
-  logic [LEN_W-1:0] lookup_written;
-  logic lookup_complete;
-  logic lookup_error;
-  logic lookup_error_tail;
-  logic [PAGE_W-1:0] lookup_pages;
-  logic [NODE_W-1:0] lookup_src;
-  logic [CLASS_W-1:0] lookup_cls;
   logic [PAGE_W-1:0] next_lookup;
   logic [PAGE_W-1:0] next_page;
-  logic issue_last;
-  logic issue_error;
-  logic [NODE_W-1:0] issue_src;
-  logic [CLASS_W-1:0] issue_cls;
   logic release_valid;
   logic [PAGE_W-1:0] release_first;
   logic [PAGE_W-1:0] release_last;
@@ -150,8 +128,6 @@ module phk_egress
   logic [DETAIL_W-1:0] reader_detail;
 
   // output
-  logic beat_room;
-  logic discard;
   logic output_idle;
   logic tx_flit;
   logic tx_packet;
@@ -256,38 +232,31 @@ module phk_egress
   );
 
   phk_egress_writer u_writer (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .front_valid        (front_valid),
-      .front              (front),
-      .pop_valid          (pop_valid),
-      .pop_vc             (pop_vc),
-      .vc_idle            (vc_idle),
-      .vc_lookahead       (vc_lookahead),
-      .admit_valid        (admit_valid),
-      .admit_vc           (admit_vc),
-      .admit_desc         (admit_desc),
-      .admit_store        (admit_store),
-      .abandon_valid      (abandon_valid),
-      .abandon_desc       (abandon_desc),
-      .free_page          (free_page),
-      .alloc_valid        (alloc_valid),
-      .link_valid         (link_valid),
-      .link_from          (link_from),
-      .link_to            (link_to),
-      .popped_payload     (popped_payload),
-      .popped_error       (payload_uncorrected),
-      .store_write        (store_write),
-      .store_addr         (store_write_addr),
-      .store_data         (store_write_data),
-      .progress_valid     (progress_valid),
-      .progress_desc      (progress_desc),
-      .progress_first_page(progress_first_page),
-      .progress_page      (progress_page),
-      .progress_written   (progress_written),
-      .progress_tail      (progress_tail),
-      .progress_error     (progress_error),
-      .progress_error_tail(progress_error_tail)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .front_valid   (front_valid),
+      .front         (front),
+      .pop_valid     (pop_valid),
+      .pop_vc        (pop_vc),
+      .vc_idle       (vc_idle),
+      .vc_lookahead  (vc_lookahead),
+      .admit_valid   (admit_valid),
+      .admit_vc      (admit_vc),
+      .admit_desc    (admit_desc),
+      .admit_store   (admit_store),
+      .abandon_valid (abandon_valid),
+      .abandon_desc  (abandon_desc),
+      .free_page     (free_page),
+      .alloc_valid   (alloc_valid),
+      .link_valid    (link_valid),
+      .link_from     (link_from),
+      .link_to       (link_to),
+      .popped_payload(popped_payload),
+      .popped_error  (payload_uncorrected),
+      .store_write   (store_write),
+      .store_addr    (store_write_addr),
+      .store_data    (store_write_data),
+      .progress      (progress)
   );
 
   phk_egress_pages u_pages (
@@ -310,37 +279,19 @@ module phk_egress
   phk_egress_desc #(
       .DESCS(DESCS)
   ) u_desc (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .init_valid         (init_valid),
-      .init_desc          (admit_desc),
-      .init_pages         (init_pages),
-      .init_src           (init_src),
-      .init_cls           (init_cls),
-      .progress_valid     (progress_valid),
-      .progress_desc      (progress_desc),
-      .progress_first_page(progress_first_page),
-      .progress_page      (progress_page),
-      .progress_written   (progress_written),
-      .progress_tail      (progress_tail),
-      .progress_error     (progress_error),
-      .progress_error_tail(progress_error_tail),
-      .lookup_next_valid  (ready_next_valid),
-      .lookup_next_desc   (ready_next.desc),
-      .lookup_desc        (lookup_desc),
-      .lookup_used        (ready_pop),
-      .lookup_valid       (lookup_valid),
-      .lookup_first_page  (lookup_first_page),
-      .lookup_last_page   (lookup_last_page),
-      .lookup_written     (lookup_written),
-      .lookup_complete    (lookup_complete),
-      .lookup_error       (lookup_error),
-      .lookup_error_tail  (lookup_error_tail),
-      .lookup_pages       (lookup_pages),
-      .lookup_src         (lookup_src),
-      .lookup_cls         (lookup_cls),
-      .table_corrected    (desc_corrected),
-      .table_double       (desc_double)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_valid       (init_valid),
+      .init_desc        (admit_desc),
+      .init_pages       (init_pages),
+      .init_src         (init_src),
+      .init_cls         (init_cls),
+      .progress         (progress),
+      .lookup_next_valid(ready_next_valid),
+      .lookup_next_desc (ready_next.desc),
+      .lookup           (lookup),
+      .table_corrected  (desc_corrected),
+      .table_double     (desc_double)
   );
 
   // reorder store, one write and one read every cycle
@@ -352,9 +303,9 @@ module phk_egress
       .wr_en  (store_write),
       .wr_addr(store_write_addr),
       .wr_data(store_write_data),
-      .rd_en  (store_read),
+      .rd_en  (read.valid),
       .rd_addr(store_read_addr),
-      .rd_data(store_read_data)
+      .rd_data(read.data)
   );
 
   phk_egress_queue #(
@@ -375,60 +326,38 @@ module phk_egress
   );
 
   phk_egress_reader u_reader (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .node_id            (node_id),
-      .head_valid         (!ready_empty && lookup_valid),
-      .head               (ready_head),
-      .head_pop           (ready_pop),
-      .lookup_desc        (lookup_desc),
-      .lookup_first_page  (lookup_first_page),
-      .lookup_last_page   (lookup_last_page),
-      .lookup_written     (lookup_written),
-      .lookup_complete    (lookup_complete),
-      .lookup_error       (lookup_error),
-      .lookup_error_tail  (lookup_error_tail),
-      .lookup_pages       (lookup_pages),
-      .lookup_src         (lookup_src),
-      .lookup_cls         (lookup_cls),
-      .progress_valid     (progress_valid),
-      .progress_desc      (progress_desc),
-      .progress_first_page(progress_first_page),
-      .progress_page      (progress_page),
-      .progress_written   (progress_written),
-      .progress_tail      (progress_tail),
-      .progress_error     (progress_error),
-      .progress_error_tail(progress_error_tail),
-      .next_lookup        (next_lookup),
-      .next_page          (next_page),
-      .link_valid         (link_valid),
-      .link_from          (link_from),
-      .link_to            (link_to),
-      .discard            (discard),
-      .ack_room           (ack_room),
-      .beat_room          (beat_room),
-      .busy               (reader_busy),
-      .store_read         (store_read),
-      .store_addr         (store_read_addr),
-      .issue_last         (issue_last),
-      .issue_error        (issue_error),
-      .issue_src          (issue_src),
-      .issue_cls          (issue_cls),
-      .release_valid      (release_valid),
-      .release_first      (release_first),
-      .release_last       (release_last),
-      .release_count      (release_count),
-      .region_release     (region_release),
-      .pool_release_valid (pool_release_valid),
-      .pool_release_id    (pool_release_id),
-      .slot_release_valid (slot_release_valid),
-      .slot_release_src   (slot_release_src),
-      .ack_valid          (reader_ack_valid),
-      .ack_msg            (reader_ack_msg),
-      .abandon_valid      (abandon_valid),
-      .abandon_desc       (abandon_desc),
-      .dropped            (reader_dropped),
-      .detail             (reader_detail)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .node_id           (node_id),
+      .head_valid        (!ready_empty),
+      .head              (ready_head),
+      .head_pop          (ready_pop),
+      .lookup            (lookup),
+      .progress          (progress),
+      .next_lookup       (next_lookup),
+      .next_page         (next_page),
+      .link_valid        (link_valid),
+      .link_from         (link_from),
+      .link_to           (link_to),
+      .ack_room          (ack_room),
+      .busy              (reader_busy),
+      .read              (read),
+      .store_addr        (store_read_addr),
+      .release_valid     (release_valid),
+      .release_first     (release_first),
+      .release_last      (release_last),
+      .release_count     (release_count),
+      .region_release    (region_release),
+      .pool_release_valid(pool_release_valid),
+      .pool_release_id   (pool_release_id),
+      .slot_release_valid(slot_release_valid),
+      .slot_release_src  (slot_release_src),
+      .ack_valid         (reader_ack_valid),
+      .ack_msg           (reader_ack_msg),
+      .abandon_valid     (abandon_valid),
+      .abandon_desc      (abandon_desc),
+      .dropped           (reader_dropped),
+      .detail            (reader_detail)
   );
 
   phk_egress_output u_output (
@@ -436,19 +365,11 @@ module phk_egress
       .rst_n          (rst_n),
       .port_enable    (cfg.port_enable[node_id]),
       .stall_limit    (cfg.stall_limit),
-      .read_valid     (store_read),
-      .read_last      (issue_last),
-      .read_error     (issue_error),
-      .read_src       (issue_src),
-      .read_cls       (issue_cls),
-      .read_data      (store_read_data),
-      .beat_room      (beat_room),
+      .read           (read),
       .bypass_valid   (bypass_valid),
       .bypass_beat    (bypass_beat),
       .head_wait      (head_wait),
-      .store_idle     (store_idle),
       .m_axis         (m_axis),
-      .discard        (discard),
       .output_idle    (output_idle),
       .tx_flit        (tx_flit),
       .tx_packet      (tx_packet),
@@ -461,7 +382,8 @@ module phk_egress
       .drop_detail    (output_drop_detail)
   );
 
-  assign store_idle = ready_empty && !reader_busy;
+  assign read.store_idle = ready_empty && !reader_busy;
+  assign discard = read.discard;
 
   // the ack mesh always drains, so a full acknowledgement queue stalls decisions only
   // briefly

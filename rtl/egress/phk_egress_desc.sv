@@ -4,37 +4,19 @@ module phk_egress_desc
 #(
     parameter int unsigned DESCS = 80
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               init_valid,
-    input  logic [ DESC_W-1:0] init_desc,
-    input  logic [ PAGE_W-1:0] init_pages,
-    input  logic [ NODE_W-1:0] init_src,
-    input  logic [CLASS_W-1:0] init_cls,
-    input  logic               progress_valid,
-    input  logic [ DESC_W-1:0] progress_desc,
-    input  logic [ PAGE_W-1:0] progress_first_page,
-    input  logic [ PAGE_W-1:0] progress_page,
-    input  logic [  LEN_W-1:0] progress_written,
-    input  logic               progress_tail,
-    input  logic               progress_error,
-    input  logic               progress_error_tail,
-    input  logic               lookup_next_valid,
-    input  logic [ DESC_W-1:0] lookup_next_desc,
-    input  logic [ DESC_W-1:0] lookup_desc,
-    input  logic               lookup_used,
-    output logic               lookup_valid,
-    output logic [ PAGE_W-1:0] lookup_first_page,
-    output logic [ PAGE_W-1:0] lookup_last_page,
-    output logic [  LEN_W-1:0] lookup_written,
-    output logic               lookup_complete,
-    output logic               lookup_error,
-    output logic               lookup_error_tail,
-    output logic [ PAGE_W-1:0] lookup_pages,
-    output logic [ NODE_W-1:0] lookup_src,
-    output logic [CLASS_W-1:0] lookup_cls,
-    output logic [        1:0] table_corrected,
-    output logic [        1:0] table_double
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     init_valid,
+    input  logic                       [ DESC_W-1:0] init_desc,
+    input  logic                       [ PAGE_W-1:0] init_pages,
+    input  logic                       [ NODE_W-1:0] init_src,
+    input  logic                       [CLASS_W-1:0] init_cls,
+           phk_egress_progress_if.rx                 progress,
+    input  logic                                     lookup_next_valid,
+    input  logic                       [ DESC_W-1:0] lookup_next_desc,
+           phk_egress_lookup_if.tables               lookup,
+    output logic                       [        1:0] table_corrected,
+    output logic                       [        1:0] table_double
 );
 
   typedef struct packed {
@@ -71,12 +53,12 @@ module phk_egress_desc
 
   assign init_word = '{pages: init_pages, src: init_src, cls: init_cls};
   assign progress_word = '{
-          first_page: progress_first_page,
-          last_page: progress_page,
-          written: progress_written,
-          complete: progress_tail,
-          error: progress_error,
-          error_tail: progress_error_tail
+          first_page: progress.first_page,
+          last_page: progress.page,
+          written: progress.written,
+          complete: progress.tail,
+          error: progress.error,
+          error_tail: progress.error_tail
       };
 
   // The tables are read a cycle ahead for the entry that will head the ready queue, and a
@@ -112,8 +94,8 @@ module phk_egress_desc
       .FLOP_MAX_BITS(0)
   ) u_progress (
       .clk         (clk),
-      .wr_en       (rst_n && progress_valid),
-      .wr_addr     (progress_desc),
+      .wr_en       (rst_n && progress.valid),
+      .wr_addr     (progress.desc),
       .wr_data     (progress_word),
       .rd_en       (rst_n && lookup_next_valid),
       .rd_addr     (lookup_next_desc),
@@ -129,7 +111,7 @@ module phk_egress_desc
       progress_last_valid_q <= 1'b0;
     end else begin
       init_last_q <= init_valid;
-      progress_last_valid_q <= progress_valid;
+      progress_last_valid_q <= progress.valid;
     end
   end
 
@@ -145,24 +127,24 @@ module phk_egress_desc
     read_last_desc_q <= lookup_next_desc;
     init_last_desc_q <= init_desc;
     static_last_q <= init_word;
-    progress_last_desc_q <= progress_desc;
+    progress_last_desc_q <= progress.desc;
     progress_last_q <= progress_word;
   end
 
-  assign init_hit = init_last_q && (init_last_desc_q == lookup_desc);
+  assign init_hit = init_last_q && (init_last_desc_q == lookup.desc);
 
   // A head pushed into an empty ready queue is not read ahead. Its words are current only if
   // it was initialized in the last cycle, and otherwise the reader waits a cycle for the read.
-  assign lookup_valid = init_hit || (read_last_valid_q && (read_last_desc_q == lookup_desc));
-  assign progress_hit = progress_last_valid_q && (progress_last_desc_q == lookup_desc);
+  assign lookup.valid = init_hit || (read_last_valid_q && (read_last_desc_q == lookup.desc));
+  assign progress_hit = progress_last_valid_q && (progress_last_desc_q == lookup.desc);
 
   // a descriptor handed out has no progress until its first flit is stored
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       written_q <= '0;
     end else begin
-      if (progress_valid) begin
-        written_q[progress_desc] <= 1'b1;
+      if (progress.valid) begin
+        written_q[progress.desc] <= 1'b1;
       end
       if (init_valid) begin
         written_q[init_desc] <= 1'b0;
@@ -172,7 +154,7 @@ module phk_egress_desc
 
   always_comb begin
     progress_seen = progress_hit ? progress_last_q : progress_read;
-    if (!written_q[lookup_desc]) begin
+    if (!written_q[lookup.desc]) begin
       progress_seen = '0;
     end
   end
@@ -182,19 +164,19 @@ module phk_egress_desc
   logic [1:0] read_checked;
 
   assign read_checked = {
-    lookup_used && written_q[lookup_desc] && !progress_hit, lookup_used && !init_hit
+    lookup.used && written_q[lookup.desc] && !progress_hit, lookup.used && !init_hit
   };
   assign table_corrected = read_checked & read_corrected;
   assign table_double = read_checked & read_double;
 
-  assign lookup_first_page = progress_seen.first_page;
-  assign lookup_last_page = progress_seen.last_page;
-  assign lookup_written = progress_seen.written;
-  assign lookup_complete = progress_seen.complete;
-  assign lookup_error = progress_seen.error;
-  assign lookup_error_tail = progress_seen.error_tail;
-  assign lookup_pages = init_hit ? static_last_q.pages : static_read.pages;
-  assign lookup_src = init_hit ? static_last_q.src : static_read.src;
-  assign lookup_cls = init_hit ? static_last_q.cls : static_read.cls;
+  assign lookup.first_page = progress_seen.first_page;
+  assign lookup.last_page = progress_seen.last_page;
+  assign lookup.written = progress_seen.written;
+  assign lookup.complete = progress_seen.complete;
+  assign lookup.error = progress_seen.error;
+  assign lookup.error_tail = progress_seen.error_tail;
+  assign lookup.pages = init_hit ? static_last_q.pages : static_read.pages;
+  assign lookup.src = init_hit ? static_last_q.src : static_read.src;
+  assign lookup.cls = init_hit ? static_last_q.cls : static_read.cls;
 
 endmodule

@@ -2,33 +2,25 @@ module phk_egress_output
   import phk_pkg::*;
   import phk_egress_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             port_enable,
-    input  logic              [ STALL_W-1:0] stall_limit,
-    input  logic                             read_valid,
-    input  logic                             read_last,
-    input  logic                             read_error,
-    input  logic              [  NODE_W-1:0] read_src,
-    input  logic              [ CLASS_W-1:0] read_cls,
-    input  payload_code_t                    read_data,
-    output logic                             beat_room,
-    input  logic                             bypass_valid,
-    input  beat_t                            bypass_beat,
-    input  logic                             head_wait,
-    input  logic                             store_idle,
-           phk_axis_if.master                m_axis,
-    output logic                             discard,
-    output logic                             output_idle,
-    output logic                             tx_flit,
-    output logic                             tx_packet,
-    output logic                             tx_error_packet,
-    output logic              [         1:0] beat_dropped,
-    output logic                             stall_event,
-    output logic                             ecc_corrected,
-    output logic                             ecc_uncorrected,
-    output logic              [DETAIL_W-1:0] detail,
-    output logic              [DETAIL_W-1:0] drop_detail
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                port_enable,
+    input  logic                 [ STALL_W-1:0] stall_limit,
+           phk_egress_read_if.rx                read,
+    input  logic                                bypass_valid,
+    input  beat_t                               bypass_beat,
+    input  logic                                head_wait,
+           phk_axis_if.master                   m_axis,
+    output logic                                output_idle,
+    output logic                                tx_flit,
+    output logic                                tx_packet,
+    output logic                                tx_error_packet,
+    output logic                 [         1:0] beat_dropped,
+    output logic                                stall_event,
+    output logic                                ecc_corrected,
+    output logic                                ecc_uncorrected,
+    output logic                 [DETAIL_W-1:0] detail,
+    output logic                 [DETAIL_W-1:0] drop_detail
 );
 
   localparam int unsigned BEAT_W = $bits(beat_t);
@@ -81,7 +73,7 @@ module phk_egress_output
   phk_secded_dec #(
       .DATA_BITS(PAYLOAD_W)
   ) u_store_dec (
-      .code      (read_data),
+      .code      (read.data),
       .data      (read_payload),
       .code_fixed(read_fixed_unused),
       .single_err(read_single),
@@ -106,7 +98,7 @@ module phk_egress_output
       pending_q <= 1'b0;
       ecc_sticky_q <= 1'b0;
     end else begin
-      pending_q <= read_valid;
+      pending_q <= read.valid;
       if (discard_q) begin
         ecc_sticky_q <= 1'b0;
       end else if (pending_q) begin
@@ -116,10 +108,10 @@ module phk_egress_output
   end
 
   always_ff @(posedge clk) begin
-    pending_last_q  <= read_last;
-    pending_error_q <= read_error;
-    pending_src_q   <= read_src;
-    pending_cls_q   <= read_cls;
+    pending_last_q  <= read.last;
+    pending_error_q <= read.error;
+    pending_src_q   <= read.src;
+    pending_cls_q   <= read.cls;
   end
 
   phk_fifo #(
@@ -138,7 +130,7 @@ module phk_egress_output
   );
 
   assign queue_beat = queue_data;
-  assign beat_room = (BEAT_COUNT_W'(queue_count) + BEAT_COUNT_W'(pending_q)) <
+  assign read.room = (BEAT_COUNT_W'(queue_count) + BEAT_COUNT_W'(pending_q)) <
       BEAT_COUNT_W'(BEAT_DEPTH);
 
   // in discard the queued beats belong to retired packets and are dropped
@@ -226,11 +218,11 @@ module phk_egress_output
   assign stall_hit = stalled && (stall_limit != '0) && (stall_count_q >= stall_limit - 1'b1);
   assign wait_hit = head_wait && (stall_limit != '0) && (wait_count_q >= stall_limit - 1'b1);
   assign enter = !discard_q && (stall_hit || wait_hit || !enabled);
-  assign leave = discard_q && enabled && !tvalid_q && !frame_open_q && store_idle &&
+  assign leave = discard_q && enabled && !tvalid_q && !frame_open_q && read.store_idle &&
       queue_empty && !pending_q;
   assign stall_event = enter && (stall_hit || wait_hit);
-  assign discard = discard_q;
-  assign output_idle = !discard_q && store_idle && queue_empty && !pending_q && !tvalid_q &&
+  assign read.discard = discard_q;
+  assign output_idle = !discard_q && read.store_idle && queue_empty && !pending_q && !tvalid_q &&
       !frame_open_q;
 
   always_ff @(posedge clk) begin

@@ -2,60 +2,38 @@ module phk_egress_reader
   import phk_pkg::*;
   import phk_egress_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic         [      NODE_W-1:0] node_id,
-    input  logic                            head_valid,
-    input  ready_entry_t                    head,
-    output logic                            head_pop,
-    output logic         [      DESC_W-1:0] lookup_desc,
-    input  logic         [      PAGE_W-1:0] lookup_first_page,
-    input  logic         [      PAGE_W-1:0] lookup_last_page,
-    input  logic         [       LEN_W-1:0] lookup_written,
-    input  logic                            lookup_complete,
-    input  logic                            lookup_error,
-    input  logic                            lookup_error_tail,
-    input  logic         [      PAGE_W-1:0] lookup_pages,
-    input  logic         [      NODE_W-1:0] lookup_src,
-    input  logic         [     CLASS_W-1:0] lookup_cls,
-    input  logic                            progress_valid,
-    input  logic         [      DESC_W-1:0] progress_desc,
-    input  logic         [      PAGE_W-1:0] progress_first_page,
-    input  logic         [      PAGE_W-1:0] progress_page,
-    input  logic         [       LEN_W-1:0] progress_written,
-    input  logic                            progress_tail,
-    input  logic                            progress_error,
-    input  logic                            progress_error_tail,
-    output logic         [      PAGE_W-1:0] next_lookup,
-    input  logic         [      PAGE_W-1:0] next_page,
-    input  logic                            link_valid,
-    input  logic         [      PAGE_W-1:0] link_from,
-    input  logic         [      PAGE_W-1:0] link_to,
-    input  logic                            discard,
-    input  logic                            ack_room,
-    input  logic                            beat_room,
-    output logic                            busy,
-    output logic                            store_read,
-    output logic         [STORE_ADDR_W-1:0] store_addr,
-    output logic                            issue_last,
-    output logic                            issue_error,
-    output logic         [      NODE_W-1:0] issue_src,
-    output logic         [     CLASS_W-1:0] issue_cls,
-    output logic                            release_valid,
-    output logic         [      PAGE_W-1:0] release_first,
-    output logic         [      PAGE_W-1:0] release_last,
-    output logic         [PAGE_COUNT_W-1:0] release_count,
-    output logic         [      PAGE_W-1:0] region_release,
-    output logic                            pool_release_valid,
-    output logic         [      POOL_W-1:0] pool_release_id,
-    output logic                            slot_release_valid,
-    output logic         [      NODE_W-1:0] slot_release_src,
-    output logic                            ack_valid,
-    output ack_msg_t                        ack_msg,
-    output logic                            abandon_valid,
-    output logic         [      DESC_W-1:0] abandon_desc,
-    output logic                            dropped,
-    output logic         [    DETAIL_W-1:0] detail
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                       [      NODE_W-1:0] node_id,
+    input  logic                                          head_valid,
+    input  ready_entry_t                                  head,
+    output logic                                          head_pop,
+           phk_egress_lookup_if.reader                    lookup,
+           phk_egress_progress_if.rx                      progress,
+    output logic                       [      PAGE_W-1:0] next_lookup,
+    input  logic                       [      PAGE_W-1:0] next_page,
+    input  logic                                          link_valid,
+    input  logic                       [      PAGE_W-1:0] link_from,
+    input  logic                       [      PAGE_W-1:0] link_to,
+    input  logic                                          ack_room,
+    output logic                                          busy,
+           phk_egress_read_if.tx                          read,
+    output logic                       [STORE_ADDR_W-1:0] store_addr,
+    output logic                                          release_valid,
+    output logic                       [      PAGE_W-1:0] release_first,
+    output logic                       [      PAGE_W-1:0] release_last,
+    output logic                       [PAGE_COUNT_W-1:0] release_count,
+    output logic                       [      PAGE_W-1:0] region_release,
+    output logic                                          pool_release_valid,
+    output logic                       [      POOL_W-1:0] pool_release_id,
+    output logic                                          slot_release_valid,
+    output logic                       [      NODE_W-1:0] slot_release_src,
+    output logic                                          ack_valid,
+    output ack_msg_t                                      ack_msg,
+    output logic                                          abandon_valid,
+    output logic                       [      DESC_W-1:0] abandon_desc,
+    output logic                                          dropped,
+    output logic                       [    DETAIL_W-1:0] detail
 );
 
   // packet being read, with its descriptor fields held locally
@@ -88,6 +66,7 @@ module phk_egress_reader
   logic error;
   logic error_tail;
 
+  logic head_ready;
   logic started;
   logic skip;
   logic available;
@@ -103,38 +82,42 @@ module phk_egress_reader
 
   // The writer's progress reaches the descriptor table a cycle late, so the fields of the
   // current packet are taken from the progress word whenever it names that packet.
-  assign progress_current = progress_valid && (progress_desc == desc_q);
-  assign first_page = progress_current ? progress_first_page : first_page_q;
-  assign last_page = progress_current ? progress_page : last_page_q;
-  assign written = progress_current ? progress_written : written_q;
-  assign complete = progress_current ? progress_tail : complete_q;
-  assign error = error_q || (progress_current && progress_error);
-  assign error_tail = progress_current ? progress_error_tail : error_tail_q;
+  assign progress_current = progress.valid && (progress.desc == desc_q);
+  assign first_page = progress_current ? progress.first_page : first_page_q;
+  assign last_page = progress_current ? progress.page : last_page_q;
+  assign written = progress_current ? progress.written : written_q;
+  assign complete = progress_current ? progress.tail : complete_q;
+  assign error = error_q || (progress_current && progress.error);
+  assign error_tail = progress_current ? progress.error_tail : error_tail_q;
 
   assign busy = current_q;
-  assign lookup_desc = head.desc;
+  assign lookup.desc = head.desc;
+  assign lookup.used = head_pop;
   assign next_lookup = page_q;
   assign pages_done = PAGE_W'(index_q >> OFFSET_W);
   assign pages_held = PAGE_COUNT_W'(pages_for(written)) - PAGE_COUNT_W'(pages_done);
 
   // an error-tailed packet whose output has not started is dropped instead of sent
   assign started = (index_q != '0) || bypass_q;
-  assign skip = current_q && (discard || drop_q || (!started && complete && error_tail));
+  assign skip = current_q && (read.discard || drop_q || (!started && complete && error_tail));
   assign abandon_valid = skip && ack_room;
   assign abandon_desc = desc_q;
 
   // The newest flit of a progress word is written to the store in that same cycle. A
   // bypassed head is not read, so it counts at once.
-  assign readable = progress_current ? progress_written - 1'b1 : written_q;
+  assign readable = progress_current ? progress.written - 1'b1 : written_q;
   assign available = (index_q < readable) || (no_read && (written != '0));
   assign is_last = complete && ((index_q + 1'b1) == written);
   assign page_start = (index_q[OFFSET_W-1:0] == '0);
   assign no_read = bypass_q && (index_q == '0);
-  assign issue = current_q && !skip && available && (no_read || beat_room) &&
+  assign issue = current_q && !skip && available && (no_read || read.room) &&
       (!is_last || ack_room);
   assign finish = (issue && is_last) || abandon_valid;
   assign load = !current_q || finish;
-  assign head_pop = load && head_valid;
+
+  // a head pushed into an empty ready queue may wait a cycle for its table read
+  assign head_ready = head_valid && lookup.valid;
+  assign head_pop = load && head_ready;
 
   always_comb begin
     if (index_q == '0) begin
@@ -147,12 +130,12 @@ module phk_egress_reader
   end
 
   // store read
-  assign store_read  = issue && !no_read;
-  assign store_addr  = {issue_page, index_q[OFFSET_W-1:0]};
-  assign issue_last  = is_last;
-  assign issue_error = error;
-  assign issue_src   = src_q;
-  assign issue_cls   = cls_q;
+  assign read.valid = issue && !no_read;
+  assign store_addr = {issue_page, index_q[OFFSET_W-1:0]};
+  assign read.last  = is_last;
+  assign read.error = error;
+  assign read.src   = src_q;
+  assign read.cls   = cls_q;
 
   // page return, one page as it is read or the rest of the chain when abandoned
   always_comb begin
@@ -192,13 +175,13 @@ module phk_egress_reader
   assign detail = {8'(src_q), 4'(cls_q), 4'(index_q)};
 
   // next packet from the ready queue
-  assign progress_head = progress_valid && (progress_desc == head.desc);
+  assign progress_head = progress.valid && (progress.desc == head.desc);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       current_q <= 1'b0;
     end else if (load) begin
-      current_q <= head_valid;
+      current_q <= head_ready;
     end
   end
 
@@ -208,15 +191,15 @@ module phk_egress_reader
       drop_q <= head.drop;
       reserved_q <= (head.desc >= DESC_W'(INORDER_DESCRIPTORS));
       desc_q <= head.desc;
-      first_page_q <= progress_head ? progress_first_page : lookup_first_page;
-      last_page_q <= progress_head ? progress_page : lookup_last_page;
-      written_q <= progress_head ? progress_written : lookup_written;
-      complete_q <= progress_head ? progress_tail : lookup_complete;
-      error_q <= lookup_error || (progress_head && progress_error);
-      error_tail_q <= progress_head ? progress_error_tail : lookup_error_tail;
-      declared_pages_q <= lookup_pages;
-      src_q <= lookup_src;
-      cls_q <= lookup_cls;
+      first_page_q <= progress_head ? progress.first_page : lookup.first_page;
+      last_page_q <= progress_head ? progress.page : lookup.last_page;
+      written_q <= progress_head ? progress.written : lookup.written;
+      complete_q <= progress_head ? progress.tail : lookup.complete;
+      error_q <= lookup.error || (progress_head && progress.error);
+      error_tail_q <= progress_head ? progress.error_tail : lookup.error_tail;
+      declared_pages_q <= lookup.pages;
+      src_q <= lookup.src;
+      cls_q <= lookup.cls;
     end else begin
       first_page_q <= first_page;
       last_page_q <= last_page;

@@ -2,38 +2,31 @@ module phk_egress_writer
   import phk_pkg::*;
   import phk_egress_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic           [     NUM_VCS-1:0] front_valid,
-    input  landing_entry_t [     NUM_VCS-1:0] front,
-    output logic                              pop_valid,
-    output logic           [        VC_W-1:0] pop_vc,
-    output logic           [     NUM_VCS-1:0] vc_idle,
-    output logic           [     NUM_VCS-1:0] vc_lookahead,
-    input  logic                              admit_valid,
-    input  logic           [        VC_W-1:0] admit_vc,
-    input  logic           [      DESC_W-1:0] admit_desc,
-    input  logic                              admit_store,
-    input  logic                              abandon_valid,
-    input  logic           [      DESC_W-1:0] abandon_desc,
-    input  logic           [      PAGE_W-1:0] free_page,
-    output logic                              alloc_valid,
-    output logic                              link_valid,
-    output logic           [      PAGE_W-1:0] link_from,
-    output logic           [      PAGE_W-1:0] link_to,
-    input  payload_code_t                     popped_payload,
-    input  logic                              popped_error,
-    output logic                              store_write,
-    output logic           [STORE_ADDR_W-1:0] store_addr,
-    output payload_code_t                     store_data,
-    output logic                              progress_valid,
-    output logic           [      DESC_W-1:0] progress_desc,
-    output logic           [      PAGE_W-1:0] progress_first_page,
-    output logic           [      PAGE_W-1:0] progress_page,
-    output logic           [       LEN_W-1:0] progress_written,
-    output logic                              progress_tail,
-    output logic                              progress_error,
-    output logic                              progress_error_tail
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                     [     NUM_VCS-1:0] front_valid,
+    input  landing_entry_t           [     NUM_VCS-1:0] front,
+    output logic                                        pop_valid,
+    output logic                     [        VC_W-1:0] pop_vc,
+    output logic                     [     NUM_VCS-1:0] vc_idle,
+    output logic                     [     NUM_VCS-1:0] vc_lookahead,
+    input  logic                                        admit_valid,
+    input  logic                     [        VC_W-1:0] admit_vc,
+    input  logic                     [      DESC_W-1:0] admit_desc,
+    input  logic                                        admit_store,
+    input  logic                                        abandon_valid,
+    input  logic                     [      DESC_W-1:0] abandon_desc,
+    input  logic                     [      PAGE_W-1:0] free_page,
+    output logic                                        alloc_valid,
+    output logic                                        link_valid,
+    output logic                     [      PAGE_W-1:0] link_from,
+    output logic                     [      PAGE_W-1:0] link_to,
+    input  payload_code_t                               popped_payload,
+    input  logic                                        popped_error,
+    output logic                                        store_write,
+    output logic                     [STORE_ADDR_W-1:0] store_addr,
+    output payload_code_t                               store_data,
+           phk_egress_progress_if.tx                    progress
 );
 
   typedef enum logic [1:0] {
@@ -135,30 +128,30 @@ module phk_egress_writer
 
   // progress, with the packet's first page and error so far for the descriptor table
   assign write_desc = desc_q[pop_vc];
-  assign is_first   = (index == '0);
+  assign is_first = (index == '0);
   assign first_page = is_first ? page : first_page_q[pop_vc];
   // A double error in the landing payload RAM is found a cycle after the pop, in time for
   // the progress word of that flit and for the next pop of the same vc.
   assign earlier_error = error_seen_q[pop_vc] || (popped_error && (popped_vc_q == pop_vc));
   assign error_seen = (!is_first && earlier_error) || flit.ctrl.poison || flit.ctrl.error;
-  assign progress_error = progress_error_q || popped_error;
+  assign progress.error = progress_error_q || popped_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      progress_valid <= 1'b0;
+      progress.valid <= 1'b0;
     end else begin
-      progress_valid <= stored;
+      progress.valid <= stored;
     end
   end
 
   always_ff @(posedge clk) begin
-    progress_desc <= write_desc;
-    progress_first_page <= first_page;
-    progress_page <= page;
-    progress_written <= index + 1'b1;
-    progress_tail <= is_tail;
+    progress.desc <= write_desc;
+    progress.first_page <= first_page;
+    progress.page <= page;
+    progress.written <= index + 1'b1;
+    progress.tail <= is_tail;
     progress_error_q <= error_seen;
-    progress_error_tail <= is_tail && flit.ctrl.error;
+    progress.error_tail <= is_tail && flit.ctrl.error;
   end
 
   // a head decided while the previous tail waits is held as the next packet
