@@ -2,6 +2,7 @@ dv/cover/phk_admit_cover.sv
 dv/cover/phk_csr_cover.sv
 dv/cover/phk_egress_decide_cover.sv
 dv/cover/phk_egress_output_cover.sv
+dv/cover/phk_egress_reader_cover.sv
 dv/cover/phk_ingress_cover.sv
 dv/cover/phk_output_unit_cover.sv
 dv/cover/phk_router_cover.sv
