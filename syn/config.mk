@@ -37,11 +37,8 @@ EGRESS_UNITS = landing decide writer pages desc reader output
 $(foreach unit,$(EGRESS_UNITS),$(eval LISTS_egress_$(unit) = rtl/egress/egress.f))
 TOP_egress_decide = phk_egress_decide
 PARAMS_egress_decide = NODES 64
-TOP_egress_writer = phk_egress_writer
 TOP_egress_pages = phk_egress_pages
-TOP_egress_desc = phk_egress_desc
 PARAMS_egress_desc = DESCS 128
-TOP_egress_reader = phk_egress_reader
 
 LAYOUT_BLOCKS = ingress csr ack_router tile_stats router egress node fabric \
          $(addprefix egress_,$(EGRESS_UNITS))

@@ -36,33 +36,36 @@ module phk_egress_output_flat
     output logic          [ DETAIL_W-1:0] drop_detail
 );
 
+  phk_egress_read_if read ();
   phk_axis_if #(.USER_W(M_TUSER_W)) m_axis ();
+
+  assign read.valid = read_valid;
+  assign read.last = read_last;
+  assign read.error = read_error;
+  assign read.src = read_src;
+  assign read.cls = read_cls;
+  assign read.data = read_data;
+  assign read.store_idle = store_idle;
+  assign beat_room = read.room;
+  assign discard = read.discard;
 
   assign m_axis_tvalid = m_axis.tvalid;
   assign m_axis.tready = m_axis_tready;
-  assign m_axis_tdata  = m_axis.tdata;
-  assign m_axis_tkeep  = m_axis.tkeep;
-  assign m_axis_tlast  = m_axis.tlast;
-  assign m_axis_tuser  = m_axis.tuser;
+  assign m_axis_tdata = m_axis.tdata;
+  assign m_axis_tkeep = m_axis.tkeep;
+  assign m_axis_tlast = m_axis.tlast;
+  assign m_axis_tuser = m_axis.tuser;
 
   phk_egress_output u_output (
       .clk            (clk),
       .rst_n          (rst_n),
       .port_enable    (port_enable),
       .stall_limit    (stall_limit),
-      .read_valid     (read_valid),
-      .read_last      (read_last),
-      .read_error     (read_error),
-      .read_src       (read_src),
-      .read_cls       (read_cls),
-      .read_data      (read_data),
-      .beat_room      (beat_room),
+      .read           (read),
       .bypass_valid   (bypass_valid),
       .bypass_beat    (bypass_beat),
       .head_wait      (head_wait),
-      .store_idle     (store_idle),
       .m_axis         (m_axis),
-      .discard        (discard),
       .output_idle    (output_idle),
       .tx_flit        (tx_flit),
       .tx_packet      (tx_packet),

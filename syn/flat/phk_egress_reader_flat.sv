@@ -1,0 +1,132 @@
+module phk_egress_reader_flat
+  import phk_pkg::*;
+  import phk_egress_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic         [      NODE_W-1:0] node_id,
+    input  logic                            head_valid,
+    input  ready_entry_t                    head,
+    output logic                            head_pop,
+    output logic         [      DESC_W-1:0] lookup_desc,
+    output logic                            lookup_used,
+    input  logic                            lookup_valid,
+    input  logic         [      PAGE_W-1:0] lookup_first_page,
+    input  logic         [      PAGE_W-1:0] lookup_last_page,
+    input  logic         [       LEN_W-1:0] lookup_written,
+    input  logic                            lookup_complete,
+    input  logic                            lookup_error,
+    input  logic                            lookup_error_tail,
+    input  logic         [      PAGE_W-1:0] lookup_pages,
+    input  logic         [      NODE_W-1:0] lookup_src,
+    input  logic         [     CLASS_W-1:0] lookup_cls,
+    input  logic                            progress_valid,
+    input  logic         [      DESC_W-1:0] progress_desc,
+    input  logic         [      PAGE_W-1:0] progress_first_page,
+    input  logic         [      PAGE_W-1:0] progress_page,
+    input  logic         [       LEN_W-1:0] progress_written,
+    input  logic                            progress_tail,
+    input  logic                            progress_error,
+    input  logic                            progress_error_tail,
+    output logic         [      PAGE_W-1:0] next_lookup,
+    input  logic         [      PAGE_W-1:0] next_page,
+    input  logic                            link_valid,
+    input  logic         [      PAGE_W-1:0] link_from,
+    input  logic         [      PAGE_W-1:0] link_to,
+    input  logic                            discard,
+    input  logic                            ack_room,
+    input  logic                            beat_room,
+    output logic                            busy,
+    output logic                            store_read,
+    output logic         [STORE_ADDR_W-1:0] store_addr,
+    output logic                            issue_last,
+    output logic                            issue_error,
+    output logic         [      NODE_W-1:0] issue_src,
+    output logic         [     CLASS_W-1:0] issue_cls,
+    output logic                            release_valid,
+    output logic         [      PAGE_W-1:0] release_first,
+    output logic         [      PAGE_W-1:0] release_last,
+    output logic         [PAGE_COUNT_W-1:0] release_count,
+    output logic         [      PAGE_W-1:0] region_release,
+    output logic                            pool_release_valid,
+    output logic         [      POOL_W-1:0] pool_release_id,
+    output logic                            slot_release_valid,
+    output logic         [      NODE_W-1:0] slot_release_src,
+    output logic                            ack_valid,
+    output ack_msg_t                        ack_msg,
+    output logic                            abandon_valid,
+    output logic         [      DESC_W-1:0] abandon_desc,
+    output logic                            dropped,
+    output logic         [    DETAIL_W-1:0] detail
+);
+
+  phk_egress_lookup_if lookup ();
+  phk_egress_progress_if progress ();
+  phk_egress_read_if read ();
+
+  assign lookup_desc = lookup.desc;
+  assign lookup_used = lookup.used;
+  assign lookup.valid = lookup_valid;
+  assign lookup.first_page = lookup_first_page;
+  assign lookup.last_page = lookup_last_page;
+  assign lookup.written = lookup_written;
+  assign lookup.complete = lookup_complete;
+  assign lookup.error = lookup_error;
+  assign lookup.error_tail = lookup_error_tail;
+  assign lookup.pages = lookup_pages;
+  assign lookup.src = lookup_src;
+  assign lookup.cls = lookup_cls;
+
+  assign progress.valid = progress_valid;
+  assign progress.desc = progress_desc;
+  assign progress.first_page = progress_first_page;
+  assign progress.page = progress_page;
+  assign progress.written = progress_written;
+  assign progress.tail = progress_tail;
+  assign progress.error = progress_error;
+  assign progress.error_tail = progress_error_tail;
+
+  assign read.room = beat_room;
+  assign read.discard = discard;
+  assign store_read = read.valid;
+  assign issue_last = read.last;
+  assign issue_error = read.error;
+  assign issue_src = read.src;
+  assign issue_cls = read.cls;
+
+  phk_egress_reader u_reader (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .node_id           (node_id),
+      .head_valid        (head_valid),
+      .head              (head),
+      .head_pop          (head_pop),
+      .lookup            (lookup),
+      .progress          (progress),
+      .next_lookup       (next_lookup),
+      .next_page         (next_page),
+      .link_valid        (link_valid),
+      .link_from         (link_from),
+      .link_to           (link_to),
+      .ack_room          (ack_room),
+      .busy              (busy),
+      .read              (read),
+      .store_addr        (store_addr),
+      .release_valid     (release_valid),
+      .release_first     (release_first),
+      .release_last      (release_last),
+      .release_count     (release_count),
+      .region_release    (region_release),
+      .pool_release_valid(pool_release_valid),
+      .pool_release_id   (pool_release_id),
+      .slot_release_valid(slot_release_valid),
+      .slot_release_src  (slot_release_src),
+      .ack_valid         (ack_valid),
+      .ack_msg           (ack_msg),
+      .abandon_valid     (abandon_valid),
+      .abandon_desc      (abandon_desc),
+      .dropped           (dropped),
+      .detail            (detail)
+  );
+
+endmodule
