@@ -325,6 +325,16 @@ over a side RAM word over a buffer read.
 Egress
 ------
 
+The egress is built from the landing buffers (``phk_egress_landing``), the
+head decision (``phk_egress_decide``), the writer, the page list, the
+descriptor tables, the ready FIFO, the reader and the output stage. The
+writer's progress word reaches the descriptor tables and the reader through
+``phk_egress_progress_if``, the reader takes the table words of its next
+packet through ``phk_egress_lookup_if``, and the store read meets the output
+stage through ``phk_egress_read_if``, which carries the read beat's side
+fields and the store data one way and the beat room, discard state and store
+idle flag the other.
+
 Landing buffers
 ~~~~~~~~~~~~~~~
 
@@ -505,7 +515,12 @@ in two protected RAMs (``phk_ram_ecc``), one written when a head is admitted
 flits written, tail seen, error, error tail). Both are read a cycle ahead for
 the entry that will head the ready FIFO, with the write of the cycle before
 forwarded, and a flag per descriptor in flops says whether its progress word
-is valid yet. The same words are read again while a head waits, so their
+is valid yet. The read address comes only from entries the FIFO already
+holds, which keeps the head decision off it. A head pushed into an empty FIFO
+was initialized in the cycle of its push, so its static word comes from the
+forwarded write and its progress word is still empty, and the reader takes it
+at once. The one exception is a promoted reserved slot pushed alone during
+discard, which the reader takes a cycle later, after its read. The same words are read again while a head waits, so their
 errors are counted only in the cycle the reader takes the packet, and only
 for words that did not come from the forwarded write. When the ready FIFO is empty and the output is idle, an in-order
 head decided in its arrival cycle goes from the link to the output register
