@@ -83,8 +83,8 @@
     end
   endtask
 
-  // Poll the ECC counter of the node while its sink is stopped, so that the error is shown to
-  // be found by the read the case aims at and not by a later one.
+  // Poll the ECC counter of the node until the read the case aims at, so that the error is
+  // shown to be found by that read and not by a later one.
   task automatic wait_state_count(int unsigned node, bit double_bit, logic [31:0] earlier, int unsigned limit);
     logic [31:0] value;
     longint start;
@@ -92,7 +92,7 @@
     do read_counter(node, double_bit ? CNT_ECC_UNCORRECTED : CNT_ECC_CORRECTED, value);
     while (value == earlier && env.now - start < limit);
     if (value == earlier)
-      tb_fail($sformatf("node %0d counted no %s error within %0d cycles while its sink was stopped", node,
+      tb_fail($sformatf("node %0d counted no %s error within %0d cycles", node,
                         double_bit ? "double-bit" : "single-bit", limit));
   endtask
 
@@ -183,11 +183,13 @@
 
   // Table 4 at the destination. The damaged write is the advance made by a first packet. With
   // the sink stopped, filler packets take the whole in-order region, so the next packet of the
-  // flow is chosen and held for lack of space, which reads the check copy, and the packet
-  // after it is sent reserved and overtakes it, which reads the select copy. Neither read meets
-  // a write of the word, because the expected number advances only when the held packet is
-  // taken. The held packet is a whole landing VC long, so the few flits the output reads ahead
-  // of the stopped sink cannot free room for it.
+  // flow is chosen and held for lack of space, and the packet after it is sent reserved and
+  // overtakes it, which reads the select copy. The check copy is read only after an open or
+  // ordered head is decided, so for that copy the sink is started again and the read is the
+  // decision of the held packet, once the fillers have left room for it. Neither read meets a
+  // write of the word, because the expected number advances only when the held packet is
+  // taken, and that take rewrites it. The held packet is a whole landing VC long, so the few
+  // flits the output reads ahead of the stopped sink cannot free room for it.
   task automatic state_expected(state_ram_e ram, int unsigned copy, int flip_a, int flip_b, output int unsigned node);
     int unsigned src;
     int unsigned dest;
@@ -201,6 +203,7 @@
     logic [31:0] modes[4];
     logic [31:0] filler_modes[MAX_NODES][4];
     logic [31:0] earlier;
+    logic [31:0] held;
 
     dest = $urandom_range(env.nodes - 1);
     avoid = '{dest};
@@ -237,8 +240,16 @@
     wait_cycles(60);
     env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(res_pages(NODES) * PAGE_FLITS, 1),
                                                $urandom_range(KEEP_W, 1)));
-    wait_state_count(dest, flip_b >= 0, earlier, 400);
-    env.sinks[dest].mode = SINK_ALWAYS;
+    if (ram == STATE_EXPECTED_SELECT) begin
+      wait_state_count(dest, flip_b >= 0, earlier, 400);
+      env.sinks[dest].mode = SINK_ALWAYS;
+    end else begin
+      wait_cycles(400);
+      read_counter(dest, flip_b >= 0 ? CNT_ECC_UNCORRECTED : CNT_ECC_CORRECTED, held);
+      if (held != earlier) tb_fail($sformatf("node %0d counted an error before the held packet was decided", dest));
+      env.sinks[dest].mode = SINK_ALWAYS;
+      wait_state_count(dest, flip_b >= 0, earlier, 2000);
+    end
     drain(20000);
     check_modes(src, modes, 2, 1);
     foreach (filler[i]) check_modes(filler[i], filler_modes[i], 1, 0);
