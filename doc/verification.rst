@@ -455,8 +455,9 @@ damaging write.
    * - table 2
      - destination
      - admission of the target, matched by its source and class
-     - target taken from the ready queue after two short packets of another
-       source that the stopped sink held
+     - target taken from the ready queue after two packets of another source
+       that the stopped sink held, the first a landing VC long so that the
+       reader stays on it
    * - table 3
      - destination
      - the target's tail, matched by the tail bit
@@ -470,7 +471,8 @@ damaging write.
    * - table 4, check
      - destination
      - advance by the first packet of the flow
-     - the second packet, chosen and held for region space
+     - decision of the second packet, held for region space as in the select
+       case until the sink is started again
 
 In the admission cases a packet on another flow of the same source goes
 between the first and second packets. Every packet must be delivered whole,
@@ -482,11 +484,15 @@ node, and the other counters must agree with the model. ``ERR_LOG0`` must hold
 only. The open, ordered and reserved counts and ``ADMIT_WAITS`` of every
 sending node must match the modes that the admission rules give when each
 packet is sent after the earlier ones have been acknowledged, so the second
-packet of the table 4 case is open and the third reserved. In the table 4
-cases the count must rise while the sink is still stopped.
+packet of the table 4 case is open and the third reserved. In the select
+case the count must rise while the sink is still stopped. In the check case it
+must not rise while the sink is stopped and must rise once the sink is started
+again.
 
-The test needs the protected state tables, so it stays in the known failures
-until they are merged.
+With two short lead packets in the table 2 and 3 cases, the output stage reads
+both ahead of the stopped sink and the reader takes the target in the cycle
+after its descriptor is written. That read gets the forwarded word and, as the
+interface specification states, finds nothing.
 
 Discard runs within a flow
 --------------------------
