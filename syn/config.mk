@@ -66,7 +66,8 @@ ASAP7_RAMS = $(SYN_HOME)/asap7/phk_ram_1r1w.sv \
 COMMON_LISTS = rtl/pkg/pkg.f rtl/if/if.f rtl/prim/prim.f
 
 export DESIGN_NAME = $(or $(TOP_$(BLOCK)),phk_$(BLOCK)_flat)
-export DESIGN_NICKNAME = $(BLOCK)$(if $(filter-out 8,$(MESH)),_$(MESH)x$(MESH))
+MESH_SUFFIX = $(if $(filter-out 8,$(MESH)),_$(MESH)x$(MESH))
+export DESIGN_NICKNAME = $(BLOCK)$(MESH_SUFFIX)
 export VERILOG_FILES = $(call unique,$(ASAP7_RAMS) \
   $(filter-out $(BEHAVIOURAL_RAMS) %_checker.sv,\
   $(foreach list,$(COMMON_LISTS) $(LISTS_$(BLOCK)),$(call read_file_list,$(list)))) \
@@ -89,12 +90,16 @@ ifeq ($(BLOCK),node)
   UNIT_MODULES = phk_ingress phk_admit phk_router phk_egress phk_ack_router phk_tile_stats
   export SYNTH_KEEP_MODULES = $(join $(UNIT_MODULES),$(foreach unit,$(UNIT_INSTANCES),\
     $$phk_node.u_$(unit)))
+  export TIMING_MODEL_CELL = phk_node
 endif
 
 # The fabric is synthesized with every tile as a black box, which leaves the register
-# block and the logic between the tiles. The tiles are synthesized as BLOCK=node.
+# block and the logic between the tiles. The tiles are synthesized as BLOCK=node, and
+# the fabric is timed with the liberty model of the tile that the node run writes.
 ifeq ($(BLOCK),fabric)
   export SYNTH_BLACKBOXES = phk_node
+  export SYNTH_CANONICALIZE_TCL = $(SYN_HOME)/blackbox.tcl
+  export BLACKBOX_MODEL_DIR = $(WORK_HOME)/results/$(PLATFORM)/node$(MESH_SUFFIX)/base
 endif
 
 # corners

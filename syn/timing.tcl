@@ -1,5 +1,3 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-
 # values come back in the liberty time unit, picoseconds on this platform
 proc picoseconds { value } {
   return [format "%.0f" $value]
@@ -54,7 +52,59 @@ proc worst_from { corner label pins } {
   path_line $label [lindex $path_ends 0]
 }
 
-if { $::env(TIMING_STAGE) == "final" } {
+# black boxes of the block, each timed through the liberty model of its own run
+proc black_boxes { } {
+  if { [info exists ::env(SYNTH_BLACKBOXES)] } {
+    return $::env(SYNTH_BLACKBOXES)
+  }
+  return {}
+}
+
+# A liberty model has timing checks, so OpenSTA counts a black box among the registers.
+proc black_box_instances { } {
+  set names [dict create]
+  foreach box [black_boxes] {
+    foreach cell [get_cells -quiet -filter "ref_name == $box" *] {
+      dict set names [get_full_name $cell] 1
+    }
+  }
+  return $names
+}
+
+proc own_register_count { } {
+  set boxes [black_box_instances]
+  set count 0
+  foreach cell [all_registers -cells] {
+    if { ![dict exists $boxes [get_full_name $cell]] } {
+      incr count
+    }
+  }
+  return $count
+}
+
+if { $::env(TIMING_STAGE) == "netlist" } {
+  # OpenROAD needs a LEF view of every cell, which a black box does not have, so a block
+  # with black boxes is timed from the yosys netlist in OpenSTA alone.
+  define_corners {*}$::env(CORNERS)
+  foreach corner $::env(CORNERS) {
+    set libraries $::env(${corner}_LIB_FILES)
+    foreach box [black_boxes] {
+      set model $::env(BLACKBOX_MODEL_DIR)/${box}_$corner.lib
+      if { ![file exists $model] } {
+        error "no timing model $model of black box $box, synthesize that block first"
+      }
+      lappend libraries $model
+    }
+    foreach library $libraries {
+      read_liberty -corner $corner $library
+    }
+  }
+  read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+  link_design -no_black_boxes $::env(DESIGN_NAME)
+  read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
+  set_false_path -from [get_ports rst_n]
+} elseif { $::env(TIMING_STAGE) == "final" } {
+  source $::env(SCRIPTS_DIR)/load.tcl
   load_design 6_final.odb 6_final.sdc
   if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
     read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -62,6 +112,7 @@ if { $::env(TIMING_STAGE) == "final" } {
     estimate_parasitics -placement
   }
 } else {
+  source $::env(SCRIPTS_DIR)/load.tcl
   load_design 1_synth.odb 1_synth.sdc
 
   # The reset net is not buffered until placement, so its paths are left out of the
@@ -73,7 +124,10 @@ if { $::env(TIMING_STAGE) == "final" } {
 puts "stage $::env(TIMING_STAGE)"
 puts "instances [llength [get_cells *]]"
 puts "macros [llength [get_cells -filter "ref_name =~ fake*" *]]"
-puts "registers [llength [all_registers]]"
+foreach box [black_boxes] {
+  puts "black boxes $box [llength [get_cells -filter "ref_name == $box" *]]"
+}
+puts "registers [own_register_count]"
 
 # routed nets, counting signal nets with a driver and at least one load
 if { $::env(TIMING_STAGE) == "final" } {
@@ -94,6 +148,17 @@ if { $::env(TIMING_STAGE) == "final" } {
   puts "nets routed $routed_nets of $signal_nets"
 }
 
+# path groups of the block, when it lists them
+set has_stages [file exists $::env(SYN_STAGES)]
+if { $has_stages } {
+  source $::env(SYN_STAGES)
+  if { [llength [info procs stage_counts]] > 0 } {
+    foreach line [stage_counts] {
+      puts $line
+    }
+  }
+}
+
 foreach corner $::env(CORNERS) {
   puts ""
   puts "corner $corner"
@@ -107,9 +172,8 @@ foreach corner $::env(CORNERS) {
   puts "setup tns [picoseconds [total_negative_slack -corner $corner -max]] ps"
   puts "hold tns [picoseconds [total_negative_slack -corner $corner -min]] ps"
 
-  # per-stage endpoints of the block, when it lists them
-  if { [file exists $::env(SYN_STAGES)] } {
-    source $::env(SYN_STAGES)
+  # per-stage endpoints of the block
+  if { $has_stages } {
     foreach { label pins } [stage_endpoints] {
       worst_to $corner "to $label" $pins
     }
@@ -128,4 +192,17 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -fields { fanout cap slew } \
     -digits 1
   report_checks -path_delay min -corner $corner -digits 1
+}
+
+# A block that stands as a black box in another gets a liberty model per corner. The
+# clock latency is taken out first, because the block that reads the model puts its
+# own latency on the clock pin.
+if { [info exists ::env(TIMING_MODEL_CELL)] && $::env(TIMING_MODEL_CELL) != "" } {
+  set cell $::env(TIMING_MODEL_CELL)
+  set_clock_latency 0 [get_clocks clk]
+  foreach corner $::env(CORNERS) {
+    write_timing_model -scene $corner -library_name ${cell}_$corner -cell_name $cell \
+      $::env(RESULTS_DIR)/${cell}_$corner.lib
+    puts "timing model $::env(RESULTS_DIR)/${cell}_$corner.lib"
+  }
 }
