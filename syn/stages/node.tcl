@@ -9,6 +9,36 @@ proc unit_of { name } {
   return ""
 }
 
+proc count_by_unit { cells } {
+  global tile_units
+  set counts [dict create]
+  foreach unit [concat $tile_units other] {
+    dict set counts $unit 0
+  }
+  foreach cell $cells {
+    set unit [unit_of [get_full_name $cell]]
+    if { ![dict exists $counts $unit] } {
+      set unit "other"
+    }
+    dict incr counts $unit
+  }
+  return $counts
+}
+
+# cells, registers and macros of each unit, the macros counted among the cells
+proc stage_counts { } {
+  global tile_units
+  set cells [count_by_unit [get_cells *]]
+  set registers [count_by_unit [all_registers -cells]]
+  set macros [count_by_unit [get_cells -filter "ref_name =~ fake*" *]]
+  set lines {}
+  foreach unit [concat $tile_units other] {
+    lappend lines [format "unit %-12s cells %7d  registers %6d  macros %3d" $unit \
+      [dict get $cells $unit] [dict get $registers $unit] [dict get $macros $unit]]
+  }
+  return $lines
+}
+
 proc stage_endpoints { } {
   global tile_units
   set groups [dict create]
