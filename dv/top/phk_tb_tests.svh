@@ -813,11 +813,13 @@
     int unsigned hops;
     longint latency;
     longint start;
+    longint worst;
     phk_tb_frame frame;
 
     if (NODES <= 16) for (int s = 0; s < env.nodes; s++) sources.push_back(s);
     else sources = '{0, NODES - 1, MESH_X - 1, $urandom_range(NODES - 1)};
     failures = 0;
+    worst = -1000;
     foreach (sources[i]) begin
       for (int d = 0; d < env.nodes; d++) begin
         frame = env.generators[sources[i]].make_directed(sources[i], d, (sources[i] + d) % NUM_CLASSES,
@@ -839,6 +841,7 @@
         count[hops]++;
         if (latency < low[hops]) low[hops] = latency;
         if (latency > high[hops]) high[hops] = latency;
+        if (latency - 3 * hops > worst) worst = latency - 3 * hops;
         if (latency > 3 * hops + 8) begin
           failures++;
           $display("latency %0d -> %0d: %0d cycles over %0d hops, limit %0d", sources[i], d, latency, hops,
@@ -850,6 +853,8 @@
     foreach (count[h]) $display("%4d  %6d  %3d  %3d  %5d", h, count[h], low[h], high[h], 3 * h + 8);
     drain(5000);
     check_counters();
+    $display("zero-load head latency, %0dx%0d: at most 3H + %0d over %0d frames, specification at most 3H + 8: %s",
+             MESH_X, MESH_Y, worst, sources.size() * env.nodes, failures == 0 ? "pass" : "fail");
     if (failures > 0) tb_fail($sformatf("%0d frames above the zero-load latency limit", failures));
   endtask
 

@@ -170,6 +170,7 @@
         mean += real'(flits[s]);
         count++;
       end
+    if (count == 0 || mean <= 0.0) tb_fail("no flit delivered from the active sources in the window");
     mean /= count;
     low = 1.0e9;
     high = 0.0;
@@ -349,7 +350,10 @@
     for (int mode = 0; mode < 2; mode++)
       $display("%-8s  %11.3f  %8.3f  %8.3f", names[mode], accepted[mode] * NODES, low[mode], high[mode]);
     report_traffic("hotspot_far");
-    if (low[0] < 0.85 || high[0] > 1.15)
+    $display("far-source hot spot, %0dx%0d, adaptive: sources %.3f..%.3f of the mean share of port 0, %s: %s",
+             MESH_X, MESH_Y, low[0], high[0], "test plan limit within 15% (0.850..1.150)",
+             low[0] >= 0.85 && high[0] <= 1.15 ? "pass" : "fail");
+    if (!(low[0] >= 0.85 && high[0] <= 1.15))
       tb_fail($sformatf("adaptive per-source share of port 0 %.3f..%.3f of the mean, outside 15%%", low[0],
                         high[0]));
   endtask
