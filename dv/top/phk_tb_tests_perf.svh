@@ -213,10 +213,12 @@
 
   // accepted throughput against offered load
 
+  // The step at offered load 1.0 gives the verdict, so it has a window of its own.
   task automatic test_throughput();
     int unsigned seed;
     int unsigned warmup;
     int unsigned window;
+    int unsigned final_window;
     int unsigned mixed;
     int unsigned steps;
     real loads[$];
@@ -227,19 +229,19 @@
     real spread_low;
     real spread_high;
     longint flits[MAX_NODES];
-    string names[2];
     string line;
 
     perf_plusargs(1000, 3000, seed, warmup, window);
+    if (!$value$plusargs("final_window=%d", final_window)) final_window = 10000;
     if (!$value$plusargs("mixed=%d", mixed)) mixed = 1;
-    names = '{"class 1", "four classes"};
+    $display("window at offered load 1.0: %0d cycles", final_window);
     perf_setup();
 
     // class 1 stepped until it stops rising, then at 1.0
     perf_start(0.2, seed);
     for (int step = 2; step <= 10; step++) begin
       perf_step(0.1 * step);
-      perf_window(warmup, window, flits, value);
+      perf_window(warmup, step == 10 ? final_window : window, flits, value);
       perf_spread(flits, spread_low, spread_high);
       loads.push_back(0.1 * step);
       accepted[0].push_back(value);
@@ -258,7 +260,7 @@
       perf_start(loads[0], seed);
       foreach (loads[i]) begin
         perf_step(loads[i]);
-        perf_window(warmup, window, flits, value);
+        perf_window(warmup, i == steps - 1 ? final_window : window, flits, value);
         perf_spread(flits, spread_low, spread_high);
         accepted[1].push_back(value);
         low[1].push_back(spread_low);
@@ -277,9 +279,14 @@
       $display("%s", line);
     end
     report_traffic("throughput");
+
     value = accepted[0][steps-1];
-    $display("saturation throughput at offered load 1.0: %.3f flit per cycle per node, target 0.40", value);
-    if (value < 0.40) tb_fail($sformatf("saturation throughput %.3f below 0.40", value));
+    line = $sformatf("saturation throughput, %0dx%0d, class 1 at offered load 1.0: %.3f flit per cycle per node",
+                     MESH_X, MESH_Y, value);
+    if (mixed != 0) line = {line, $sformatf(" (four classes %.3f)", accepted[1][steps-1])};
+    line = {line, ", specification at least 0.40"};
+    $display("%s: %s", line, value >= 0.40 ? "pass" : "fail");
+    if (!(value >= 0.40)) tb_fail($sformatf("saturation throughput %.3f below the specification's 0.40", value));
   endtask
 
   // per-source share at offered load 1.0, adaptive and dimension order
