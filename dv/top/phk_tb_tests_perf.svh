@@ -181,6 +181,49 @@
       end
   endfunction
 
+  // Spread that length sampling alone would give a fabric fair in packets: each source's mean
+  // offered length over the frames it presented in the window, against the mean of those means.
+  function automatic void perf_sampling(longint first, longint last, output real low, output real high,
+                                        output int unsigned fewest, output int unsigned most);
+    longint flits[MAX_NODES];
+    longint frames[MAX_NODES];
+    real length[MAX_NODES];
+    real mean;
+    int count;
+    phk_tb_frame frame;
+    for (int s = 0; s < env.nodes; s++) begin
+      flits[s] = 0;
+      frames[s] = 0;
+    end
+    foreach (perf_frames[i]) begin
+      frame = perf_frames[i];
+      if (frame.t_present < first || frame.t_present > last) continue;
+      flits[frame.src] += frame.flits;
+      frames[frame.src]++;
+    end
+    mean = 0.0;
+    count = 0;
+    fewest = '1;
+    most = 0;
+    for (int s = 0; s < env.nodes; s++)
+      if (perf_active[s]) begin
+        if (frames[s] == 0) tb_fail($sformatf("source %0d presented no frame in the window", s));
+        length[s] = real'(flits[s]) / real'(frames[s]);
+        mean += length[s];
+        count++;
+        if (frames[s] < fewest) fewest = int'(frames[s]);
+        if (frames[s] > most) most = int'(frames[s]);
+      end
+    mean /= count;
+    low = 1.0e9;
+    high = 0.0;
+    for (int s = 0; s < env.nodes; s++)
+      if (perf_active[s]) begin
+        if (length[s] / mean < low) low = length[s] / mean;
+        if (length[s] / mean > high) high = length[s] / mean;
+      end
+  endfunction
+
   // one row per mesh row, north at the top, each source against the mean
   function automatic void perf_map(string label, longint flits[MAX_NODES]);
     real mean;
@@ -291,35 +334,57 @@
 
   // per-source share at offered load 1.0, adaptive and dimension order
 
+  // The default window holds several hundred frames per source at saturation. Lengths come in
+  // shuffled blocks of 39 that average 20 flits, so only the partial blocks at the two ends of
+  // the window move a source's mean length, by a few percent at most.
   task automatic test_fairness();
     int unsigned seed;
     int unsigned warmup;
     int unsigned window;
     longint flits[2][MAX_NODES];
+    longint first;
     real accepted[2];
     real low[2];
     real high[2];
+    real sample_low[2];
+    real sample_high[2];
+    int unsigned fewest[2];
+    int unsigned most[2];
     string names[2];
+    string line;
+    bit pass;
 
-    perf_plusargs(1500, 6000, seed, warmup, window);
+    perf_plusargs(2000, 40000, seed, warmup, window);
     names = '{"adaptive", "xy_only"};
     perf_setup();
     for (int mode = 0; mode < 2; mode++) begin
       apb_write(REG_CTRL, 32'(mode));
       perf_start(1.0, seed);
-      perf_window(warmup, window, flits[mode], accepted[mode]);
+      wait_cycles(warmup);
+      first = env.now + 1;
+      perf_window(0, window, flits[mode], accepted[mode]);
+      perf_sampling(first, first + window - 1, sample_low[mode], sample_high[mode], fewest[mode], most[mode]);
       perf_stop();
       perf_spread(flits[mode], low[mode], high[mode]);
       perf_map($sformatf("offered 1.0, %s", names[mode]), flits[mode]);
     end
     apb_write(REG_CTRL, 0);
 
-    $display("routing   accepted  min/mean  max/mean");
+    $display("routing   accepted  min/mean  max/mean  frames per source  sampling min/mean  max/mean");
     for (int mode = 0; mode < 2; mode++)
-      $display("%-8s  %8.3f  %8.3f  %8.3f", names[mode], accepted[mode], low[mode], high[mode]);
+      $display("%-8s  %8.3f  %8.3f  %8.3f  %8d..%-8d  %17.3f  %8.3f", names[mode], accepted[mode], low[mode],
+               high[mode], fewest[mode], most[mode], sample_low[mode], sample_high[mode]);
     report_traffic("fairness");
-    if (low[0] < 0.85 || high[0] > 1.15)
-      tb_fail($sformatf("adaptive per-source throughput %.3f..%.3f of the mean, outside 15%%", low[0], high[0]));
+
+    pass = low[0] >= 0.85 && high[0] <= 1.15;
+    line = $sformatf("fairness, %0dx%0d at offered load 1.0, adaptive: sources %.3f..%.3f of the mean", MESH_X,
+                     MESH_Y, low[0], high[0]);
+    line = {line, $sformatf(" (dimension order %.3f..%.3f), length sampling alone %.3f..%.3f", low[1], high[1],
+                            sample_low[0], sample_high[0])};
+    $display("%s, specification within 15%% (0.850..1.150): %s", line, pass ? "pass" : "fail");
+    if (!pass)
+      tb_fail($sformatf("adaptive per-source throughput %.3f..%.3f of the mean, outside the specification's 15%%",
+                        low[0], high[0]));
   endtask
 
   // 63 sources into port 0 in class 1
