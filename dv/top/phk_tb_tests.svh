@@ -841,7 +841,7 @@
         count[hops]++;
         if (latency < low[hops]) low[hops] = latency;
         if (latency > high[hops]) high[hops] = latency;
-        if (latency - 3 * hops > worst) worst = latency - 3 * hops;
+        if (latency - longint'(3 * hops) > worst) worst = latency - longint'(3 * hops);
         if (latency > 3 * hops + 8) begin
           failures++;
           $display("latency %0d -> %0d: %0d cycles over %0d hops, limit %0d", sources[i], d, latency, hops,
