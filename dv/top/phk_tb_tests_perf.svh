@@ -372,8 +372,8 @@
 
     $display("routing   accepted  min/mean  max/mean  frames per source  sampling min/mean  max/mean");
     for (int mode = 0; mode < 2; mode++)
-      $display("%-8s  %8.3f  %8.3f  %8.3f  %8d..%-8d  %17.3f  %8.3f", names[mode], accepted[mode], low[mode],
-               high[mode], fewest[mode], most[mode], sample_low[mode], sample_high[mode]);
+      $display("%-8s  %8.3f  %8.3f  %8.3f  %17s  %17.3f  %8.3f", names[mode], accepted[mode], low[mode], high[mode],
+               $sformatf("%0d..%0d", fewest[mode], most[mode]), sample_low[mode], sample_high[mode]);
     report_traffic("fairness");
 
     pass = low[0] >= 0.85 && high[0] <= 1.15;
