@@ -565,10 +565,15 @@ credit of offered flits, and builds a frame when its driver has fewer than two
 waiting. Headers are drawn from a generator of the source's own, so two runs
 with the same seed offer the same frames, whatever else changes. Lengths are
 dealt from shuffled blocks of 1 to 39 flits with full beats. Every length is
-then equally likely, and each source averages exactly 20 flits per block,
-which keeps length sampling out of the per-source spread. Sinks hold TREADY
+then equally likely, and each source averages exactly 20 flits per block, so
+only the partial blocks at the two ends of a window move the mean length of a
+source. The window of ``fairness8`` holds several hundred frames per source,
+which keeps that movement far inside the 15% limit, and the test prints it as
+the length sampling spread: the mean length of the frames each source
+presented in the window, over the mean of those means. Sinks hold TREADY
 high, and accepted throughput counts flits delivered per cycle per node over
-the window.
+the window. Every verdict line names its figure, the limit and pass or fail,
+and a window in which no flit is delivered fails.
 
 .. list-table::
    :header-rows: 1
@@ -581,13 +586,15 @@ the window.
      - Class 1, uniform destinations other than the source. Offered load
        starts at 0.2 and rises by 0.1 without a drain, each step with a
        1,000-cycle warm-up and a 3,000-cycle window, until accepted throughput
-       rises by less than 0.01. The last step is at 1.0. The same loads are
-       run with the four classes mixed uniformly and printed beside them.
-     - accepted throughput at offered load 1.0 at least 0.40
+       rises by less than 0.01. The last step is at 1.0, with a 10,000-cycle
+       window (plusarg ``final_window``). The same loads are run with the
+       four classes mixed uniformly and printed beside them.
+     - class 1 accepted throughput at offered load 1.0 at least 0.40
    * - ``fairness8``
-     - Class 1, uniform, offered load 1.0, 1,500-cycle warm-up and
-       6,000-cycle window, once adaptive and once with ``CTRL.xy_only`` set.
-       Each source's share is printed as a map of the mesh.
+     - Class 1, uniform, offered load 1.0, 2,000-cycle warm-up and
+       40,000-cycle window, once adaptive and once with ``CTRL.xy_only`` set.
+       Each source's share is printed as a map of the mesh, and the frames
+       per source and the length sampling spread beside each run.
      - every source within 15% of the mean in the adaptive run
    * - ``hotspot_far8``
      - The 63 other sources send 20-flit class 1 frames to port 0 at offered
@@ -645,8 +652,11 @@ Results of the 8x8 bench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every test of ``dv/top8/tests.txt`` was run once from the bench binary with
-the arguments of its line, up to four at a time on the shared machine. The
-tests without fault injection ran on the first library build, before the
+the arguments of its line, up to four at a time on the shared machine.
+``latency8``, ``throughput8``, ``fairness8`` and ``hotspot_far8`` were run
+again with the windows and verdict lines described above, on the RTL with the
+admission stage register and the current egress, and their rows give those
+runs. The other tests without fault injection ran on the first library build, before the
 wrapper passed inputs once per edge and renamed the scopes. ``latency8`` and
 ``fairness8`` printed the same output on the final build, where ``smoke8``,
 ``fault_path8`` and ``double_bit_head8`` were also run. ``double_bit_head8`` was run again after the payload counting change, the malformed-load tests after the reset between runs was added, and ``throughput8``, ``fairness8`` and ``hotspot_far8`` with the hop charge, first on a build of a copy of the tree that computed the level as ``age_level(epoch, birth + AGE_HOP)``, equal to the committed form modulo 512, and then all three again on the final RTL. Cycles are simulated
@@ -673,34 +683,42 @@ clock cycles, and wall times depend on the load of the machine.
      - fault applied at the whole buffer path in node 27, none in node 2
    * - ``latency8``
      - pass
-     - 17,000
-     - 262 s
+     - 17,200
+     - 80 s
      - ``3*H + 7`` at every distance from 0 to 14 hops, 256 frames (``3*H + 6``
        before the admission stage register)
    * - ``throughput8``
      - fail
-     - 41,400
-     -
-     - class 1 accepts 0.323, 0.327 and 0.331 at offered 0.4, 0.5 and 1.0 on
-       the final RTL, against 0.40 (0.342, 0.346 and 0.344 before the hop
-       charge). Four classes: 0.378, 0.404 and 0.393.
+     - 55,400
+     - 673 s
+     - class 1 accepts 0.323, 0.327 and 0.327 at offered 0.4, 0.5 and 1.0,
+       against 0.40. Four classes: 0.381, 0.401 and 0.406. At offered 1.0
+       the sources span 0.825 to 1.264 of the mean in class 1 and 0.560 to
+       1.677 with four classes. Previous RTL, with a 3,000-cycle window at
+       offered 1.0: class 1 0.331, four classes 0.393 (0.344 class 1 before
+       the hop charge).
    * - ``fairness8``
      - fail
-     - 16,200
-     -
-     - adaptive 0.668 to 1.409 of the mean (accepted 0.330), dimension order
-       0.814 to 1.256, on the final RTL. Corner and edge sources take the
-       most. With the hop charge before the egress class tiers: adaptive 0.774
-       to 1.428. Before the hop charge: adaptive 0.726 to 1.648, dimension
-       order 0.803 to 1.512.
+     - 85,200
+     - 939 s
+     - adaptive 0.841 to 1.324 of the mean (accepted 0.332), dimension order
+       0.877 to 1.178 (accepted 0.331). Length sampling alone gives 0.993 to
+       1.007 and 0.993 to 1.006, with 558 to 879 and 579 to 781 frames per
+       source. Corner and edge sources take the most. The same seed with the
+       earlier 1,500-cycle warm-up and 6,000-cycle window gave adaptive
+       0.666 to 1.445 and dimension order 0.817 to 1.215, with 66 to 145
+       frames per source and a length sampling spread of 0.944 to 1.051 and
+       0.944 to 1.063 (previous RTL: adaptive 0.668 to 1.409, dimension order
+       0.814 to 1.256).
    * - ``hotspot_far8``
      - pass
-     - 49,900
-     -
-     - adaptive 0.882 to 1.071 of the mean, dimension order 0.882 to 1.071,
-       port 0 at 1.000 flit per cycle in both, on the final RTL. With the hop
-       charge before the egress class tiers: adaptive 0.882 to 1.112. Before
-       the hop charge: adaptive 0.882 to 1.386.
+     - 50,200
+     - 316 s
+     - adaptive 0.882 to 1.071 of the mean, dimension order 0.882 to 1.134,
+       port 0 at 1.000 flit per cycle in both. A source delivers 14 to 18
+       frames of 20 flits in the window, so one frame moves it by 0.063 of
+       the mean. Previous RTL: adaptive 0.882 to 1.071, dimension order 0.882
+       to 1.071, and before the hop charge adaptive 0.882 to 1.386.
    * - ``malformed_load8_part*``
      - pass
      - 81,800 per three pairs
