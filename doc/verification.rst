@@ -717,7 +717,9 @@ clock cycles, and wall times depend on the load of the machine.
      - adaptive 0.882 to 1.071 of the mean, dimension order 0.882 to 1.134,
        port 0 at 1.000 flit per cycle in both. A source delivers 14 to 18
        frames of 20 flits in the window, so one frame moves it by 0.063 of
-       the mean. Previous RTL: adaptive 0.882 to 1.071, dimension order 0.882
+       the mean. The same seed with a 100,000-cycle window (plusarg
+       ``window``) gave adaptive 0.983 to 1.033, and its dimension-order
+       half was stopped by the 200,000-cycle watchdog. Previous RTL: adaptive 0.882 to 1.071, dimension order 0.882
        to 1.071, and before the hop charge adaptive 0.882 to 1.386.
    * - ``malformed_load8_part*``
      - pass
