@@ -170,6 +170,7 @@
         mean += real'(flits[s]);
         count++;
       end
+    if (count == 0 || mean <= 0.0) tb_fail("no flit delivered from the active sources in the window");
     mean /= count;
     low = 1.0e9;
     high = 0.0;
@@ -177,6 +178,49 @@
       if (perf_active[s]) begin
         if (real'(flits[s]) / mean < low) low = real'(flits[s]) / mean;
         if (real'(flits[s]) / mean > high) high = real'(flits[s]) / mean;
+      end
+  endfunction
+
+  // Spread that length sampling alone would give a fabric fair in packets: each source's mean
+  // offered length over the frames it presented in the window, against the mean of those means.
+  function automatic void perf_sampling(longint first, longint last, output real low, output real high,
+                                        output int unsigned fewest, output int unsigned most);
+    longint flits[MAX_NODES];
+    longint frames[MAX_NODES];
+    real length[MAX_NODES];
+    real mean;
+    int count;
+    phk_tb_frame frame;
+    for (int s = 0; s < env.nodes; s++) begin
+      flits[s] = 0;
+      frames[s] = 0;
+    end
+    foreach (perf_frames[i]) begin
+      frame = perf_frames[i];
+      if (frame.t_present < first || frame.t_present > last) continue;
+      flits[frame.src] += frame.flits;
+      frames[frame.src]++;
+    end
+    mean = 0.0;
+    count = 0;
+    fewest = '1;
+    most = 0;
+    for (int s = 0; s < env.nodes; s++)
+      if (perf_active[s]) begin
+        if (frames[s] == 0) tb_fail($sformatf("source %0d presented no frame in the window", s));
+        length[s] = real'(flits[s]) / real'(frames[s]);
+        mean += length[s];
+        count++;
+        if (frames[s] < fewest) fewest = int'(frames[s]);
+        if (frames[s] > most) most = int'(frames[s]);
+      end
+    mean /= count;
+    low = 1.0e9;
+    high = 0.0;
+    for (int s = 0; s < env.nodes; s++)
+      if (perf_active[s]) begin
+        if (length[s] / mean < low) low = length[s] / mean;
+        if (length[s] / mean > high) high = length[s] / mean;
       end
   endfunction
 
@@ -212,10 +256,12 @@
 
   // accepted throughput against offered load
 
+  // The step at offered load 1.0 gives the verdict, so it has a window of its own.
   task automatic test_throughput();
     int unsigned seed;
     int unsigned warmup;
     int unsigned window;
+    int unsigned final_window;
     int unsigned mixed;
     int unsigned steps;
     real loads[$];
@@ -226,19 +272,19 @@
     real spread_low;
     real spread_high;
     longint flits[MAX_NODES];
-    string names[2];
     string line;
 
     perf_plusargs(1000, 3000, seed, warmup, window);
+    if (!$value$plusargs("final_window=%d", final_window)) final_window = 10000;
     if (!$value$plusargs("mixed=%d", mixed)) mixed = 1;
-    names = '{"class 1", "four classes"};
+    $display("window at offered load 1.0: %0d cycles", final_window);
     perf_setup();
 
     // class 1 stepped until it stops rising, then at 1.0
     perf_start(0.2, seed);
     for (int step = 2; step <= 10; step++) begin
       perf_step(0.1 * step);
-      perf_window(warmup, window, flits, value);
+      perf_window(warmup, step == 10 ? final_window : window, flits, value);
       perf_spread(flits, spread_low, spread_high);
       loads.push_back(0.1 * step);
       accepted[0].push_back(value);
@@ -257,7 +303,7 @@
       perf_start(loads[0], seed);
       foreach (loads[i]) begin
         perf_step(loads[i]);
-        perf_window(warmup, window, flits, value);
+        perf_window(warmup, i == steps - 1 ? final_window : window, flits, value);
         perf_spread(flits, spread_low, spread_high);
         accepted[1].push_back(value);
         low[1].push_back(spread_low);
@@ -276,42 +322,69 @@
       $display("%s", line);
     end
     report_traffic("throughput");
+
     value = accepted[0][steps-1];
-    $display("saturation throughput at offered load 1.0: %.3f flit per cycle per node, target 0.40", value);
-    if (value < 0.40) tb_fail($sformatf("saturation throughput %.3f below 0.40", value));
+    line = $sformatf("saturation throughput, %0dx%0d, class 1 at offered load 1.0: %.3f flit per cycle per node",
+                     MESH_X, MESH_Y, value);
+    if (mixed != 0) line = {line, $sformatf(" (four classes %.3f)", accepted[1][steps-1])};
+    line = {line, ", specification at least 0.40"};
+    $display("%s: %s", line, value >= 0.40 ? "pass" : "fail");
+    if (!(value >= 0.40)) tb_fail($sformatf("saturation throughput %.3f below the specification's 0.40", value));
   endtask
 
   // per-source share at offered load 1.0, adaptive and dimension order
 
+  // The default window holds several hundred frames per source at saturation. Lengths come in
+  // shuffled blocks of 39 that average 20 flits, so only the partial blocks at the two ends of
+  // the window move a source's mean length, by a few percent at most.
   task automatic test_fairness();
     int unsigned seed;
     int unsigned warmup;
     int unsigned window;
     longint flits[2][MAX_NODES];
+    longint first;
     real accepted[2];
     real low[2];
     real high[2];
+    real sample_low[2];
+    real sample_high[2];
+    int unsigned fewest[2];
+    int unsigned most[2];
     string names[2];
+    string line;
+    bit pass;
 
-    perf_plusargs(1500, 6000, seed, warmup, window);
+    perf_plusargs(2000, 40000, seed, warmup, window);
     names = '{"adaptive", "xy_only"};
     perf_setup();
     for (int mode = 0; mode < 2; mode++) begin
       apb_write(REG_CTRL, 32'(mode));
       perf_start(1.0, seed);
-      perf_window(warmup, window, flits[mode], accepted[mode]);
+      wait_cycles(warmup);
+      first = env.now + 1;
+      perf_window(0, window, flits[mode], accepted[mode]);
+      perf_sampling(first, first + window - 1, sample_low[mode], sample_high[mode], fewest[mode], most[mode]);
       perf_stop();
       perf_spread(flits[mode], low[mode], high[mode]);
       perf_map($sformatf("offered 1.0, %s", names[mode]), flits[mode]);
     end
     apb_write(REG_CTRL, 0);
 
-    $display("routing   accepted  min/mean  max/mean");
+    $display("routing   accepted  min/mean  max/mean  frames per source  sampling min/mean  max/mean");
     for (int mode = 0; mode < 2; mode++)
-      $display("%-8s  %8.3f  %8.3f  %8.3f", names[mode], accepted[mode], low[mode], high[mode]);
+      $display("%-8s  %8.3f  %8.3f  %8.3f  %17s  %17.3f  %8.3f", names[mode], accepted[mode], low[mode], high[mode],
+               $sformatf("%0d..%0d", fewest[mode], most[mode]), sample_low[mode], sample_high[mode]);
     report_traffic("fairness");
-    if (low[0] < 0.85 || high[0] > 1.15)
-      tb_fail($sformatf("adaptive per-source throughput %.3f..%.3f of the mean, outside 15%%", low[0], high[0]));
+
+    pass = low[0] >= 0.85 && high[0] <= 1.15;
+    line = $sformatf("fairness, %0dx%0d at offered load 1.0, adaptive: sources %.3f..%.3f of the mean", MESH_X,
+                     MESH_Y, low[0], high[0]);
+    line = {line, $sformatf(" (dimension order %.3f..%.3f), length sampling alone %.3f..%.3f", low[1], high[1],
+                            sample_low[0], sample_high[0])};
+    $display("%s, specification within 15%% (0.850..1.150): %s", line, pass ? "pass" : "fail");
+    if (!pass)
+      tb_fail($sformatf("adaptive per-source throughput %.3f..%.3f of the mean, outside the specification's 15%%",
+                        low[0], high[0]));
   endtask
 
   // 63 sources into port 0 in class 1
@@ -349,7 +422,10 @@
     for (int mode = 0; mode < 2; mode++)
       $display("%-8s  %11.3f  %8.3f  %8.3f", names[mode], accepted[mode] * NODES, low[mode], high[mode]);
     report_traffic("hotspot_far");
-    if (low[0] < 0.85 || high[0] > 1.15)
+    $display("far-source hot spot, %0dx%0d, adaptive: sources %.3f..%.3f of the mean share of port 0, %s: %s",
+             MESH_X, MESH_Y, low[0], high[0], "test plan limit within 15% (0.850..1.150)",
+             low[0] >= 0.85 && high[0] <= 1.15 ? "pass" : "fail");
+    if (!(low[0] >= 0.85 && high[0] <= 1.15))
       tb_fail($sformatf("adaptive per-source share of port 0 %.3f..%.3f of the mean, outside 15%%", low[0],
                         high[0]));
   endtask
