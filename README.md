@@ -87,7 +87,7 @@ The slowest tests of that run were `top/dead_flows` (238 s), `top/dead_sink` (23
 
 ## Measured results
 
-The figures below were measured by the make target named beside each. Targets are those of the specification. Rows marked "previous RTL" were measured before this round of changes to the admission unit and the egress and have not been run again. The router is unchanged since those runs.
+The figures below were measured by the make target named beside each. Targets are those of the specification. Rows marked "previous RTL" were measured before the admission tables moved to RAM and have not been run again.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -105,17 +105,17 @@ The figures below were measured by the make target named beside each. Targets ar
 | Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | passes, 89 of 162 packets retired | `make test` (`top/dead_flows`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
 | Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | 3H + 7 at every distance (256 frames) | `make test8` (`top8/latency8`) |
-| Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | previous RTL: 0.323, 0.327 and 0.331 at offered 0.4, 0.5 and 1.0; the four-class mix 0.378, 0.404 and 0.393 | `make test8` (`top8/throughput8`, known failing) |
-| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | previous RTL: adaptive 0.668 to 1.409 of the mean; dimension order beside it 0.814 to 1.256 | `make test8` (`top8/fairness8`, known failing) |
-| Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | previous RTL: adaptive 0.882 to 1.071; dimension order 0.882 to 1.071 | `make test8` (`top8/hotspot_far8`) |
+| Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | 0.323, 0.327 and 0.327 at offered 0.4, 0.5 and 1.0 (10,000-cycle window at 1.0); the four-class mix 0.381, 0.401 and 0.406 | `make test8` (`top8/throughput8`, known failing) |
+| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | over 40,000 cycles: adaptive 0.841 to 1.324 of the mean, dimension order beside it 0.877 to 1.178, length sampling alone 0.993 to 1.007 | `make test8` (`top8/fairness8`, known failing) |
+| Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | adaptive 0.882 to 1.071, dimension order 0.882 to 1.134 (14 to 18 frames per source in the 20,000-cycle window, so one frame is 0.063 of the mean) | `make test8` (`top8/hotspot_far8`) |
 | Class shares at a port fed by every other source, 8x8 | as the 4x4 row | reset values: 4,147, 1,783, 1,736 and 1,734 flits; `C0_RATE` 96, weights 2, 8, 4, 2: 4,169, 2,967, 1,525 and 739, all within their bounds | `make test8` (`top8/hotspot_class0_8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 97.9% of lines and 96.4% of branches, all 61 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 101,662 cells (40 macros), 6,897 flops, +138 ps | `make synth BLOCK=router` |
-| Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 72,590 cells (59 macros), 8,566 registers, +246 ps (worst group, into the descriptor RAM read address) | `make synth BLOCK=egress` |
-| Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | not run on the final RTL. With the admission tables in RAM and before the egress write registers: 198,872 cells, admission unit 10,202 cells at +846 ps, egress -363 ps. On the RTL before this round, with `node_id` as a port: 242,328 cells (93 macros), 24,598 registers, router +140 ps, egress +232 ps | `make synth BLOCK=node` |
-| 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | RTL before this round: 15,522,187 cells composed, worst setup +140 ps at WC and +1,225 ps at BC (tile), register block 13,023 cells at +1,231 ps; the timing step of the fabric run fails | `make synth`, `make synth BLOCK=csr` |
+| Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 72,729 cells (59 macros), 8,574 registers, +409 ps (worst group, landing front count into the head decision) | `make synth BLOCK=egress` |
+| Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the egress read-address change: 199,493 cells (115 macros), 19,461 registers; router 100,462 cells at +142 ps, egress 72,607 at +178 ps, admission 10,202 at +846 ps, ingress 8,600 at +729 ps, the rest above +1,600 ps | `make synth BLOCK=node` |
+| 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | RTL before the egress read-address change: 12,780,811 cells and 1,246,261 registers composed (64 tiles and the fabric), worst setup +142 ps at WC and +1,235 ps at BC (in the tile); the fabric alone 13,259 cells, timed over a liberty model of the tile, +299 ps at WC on a tile-to-tile link and +1,291 ps in the register block, hold +26 ps at both corners | `make synth BLOCK=node`, `make synth BLOCK=fabric` |
 | Place and route of the tile statistics block, 8x8 sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 5,937 cells, 752 um2, 5,808 of 5,808 nets routed, 0 violations, WC +1,524 ps setup and +17 ps hold, BC +1,943 ps and +14 ps | `make pnr BLOCK=tile_stats` |
 | Place and route of the ingress, 8x8 sizes | as above | stops in clock tree synthesis, hold repair at its buffer limit with -71 ps left | `make pnr BLOCK=ingress` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (438 s), `routes` 12 (406 s), `progress` 12 (37 s), `order` 11 (573 s), `packets` 10 (357 s), `framing` 10 (1,044 s) and `cover` 10 (110 s), and with four-deep buffers `deep_links` (668 s), `deep_packets` (1,917 s) and `deep_cover` (1,654 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
@@ -130,12 +130,10 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Two 8x8 performance targets are missed (`make test8`, previous RTL). Saturation throughput with one class is 0.331 flit per cycle per node against 0.40 (`throughput8`), as design review row DR-7 estimated for two adaptive VCs per class, and at offered load 1.0 the accepted throughput per source spans 0.668 to 1.409 of the mean with adaptive routing (`fairness8`) and 0.814 to 1.256 with dimension order. Earlier attempts are recorded in design review rows DR-7 and R6-1 to R6-4: a head entering a non-empty adaptive VC with room for its whole packet gave 0.351 and was not kept, and the age hop charge brought the far-source hot spot within 15% but left the uniform spread outside it. Input buffers shared by the eight VCs of a port, with the occupancy of every downstream VC and of the shared pool tracked at the sender, are the next remedy for both targets and are not part of the design yet. A first build of them passed the router tests but stopped a top-level test (`top/disable`) on the output unit assertion that no flit is sent without room, and once that was fixed it spread the 4x4 far-source hot spot to 0.300 to 2.683 of the mean (`top/hotspot_far`), so it was not taken in.
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
-- The egress misses its 250 ps target by 4 ps (+246 ps from `u_writer.state_q` to the descriptor RAM read address, 40 cells), and every other egress group has at least +270 ps (`make synth BLOCK=egress`).
-- The tile has not been synthesized on the final RTL. The last runs are in the results table, and the tile met its 200,000 cells only in the run with the admission tables in RAM (198,872). Hold is -25 ps before placement at the buffer macro address inputs of the router and at the landing payload RAM of the egress, left to placement.
+- In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
 - Place and route (`make pnr`) has passed the sign-off check on the tile statistics block only. The ingress stops in clock tree synthesis with hold repair at its buffer limit (-71 ps left after 1,946 hold buffers on register inputs that capture ports directly), because one port clock latency and one 25 ps minimum input delay cannot match the clock tree at both corners. The register block, the acknowledgement router, the admission unit and the egress units have not been laid out on the final constraints, and the router layout waits for its buffer rework.
-- `make synth` fails in the timing step of its fabric half, because OpenSTA cannot read the black-box tile instances that carry parameters in the fabric netlist (STA-0171). The composed 8x8 slack therefore comes from the tile run and from `make synth BLOCK=csr`, and the 172 other fabric cells (the reset gating of `m_axis_tvalid`) are not timed on their own.
-- The gate-level bench (`make gate_netlist`, `make gate`) has not been run on netlists, because the 4x4 tile and fabric netlists were not built. Its two checks have been run only against a stand-in fabric to check the bench itself.
-- `top/state_ecc` fails in one of its 16 cases: a single-bit error written into copy 1 of the egress descriptor table at node 14 (seed 107) is not counted (`ECC_CORRECTED` 0 against 1). The eight admission table cases before it pass. The case has not been traced to the test or the design, and the cases after it have not run.
+- The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
+- `make gate` fails: `make gate_netlist` builds the 4x4 tile (188,076 cells) and fabric netlists, but Icarus needs about 1.6 GB per tile netlist (6.9 GB measured for four tiles), about 26 GB for the 16-tile fabric on this 24 GB machine, and stopped with `std::bad_alloc`. Neither the reset-from-X check nor the smoke test has run on netlists.
 - A damaged state table word is counted again on every read that uses it until it is rewritten, so the counters can exceed the faults. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops. Errors in both copies of a state table word count as `ECC_UNCORRECTED` and their outcome is not specified.
 - The cycle-level Murphi model lets its sources see the egress decision of the same cycle. The admission unit sees acknowledgements a cycle later through its stage register, and that a later view can only remove sends is argued in the ordering model document, not checked by a model.
 - The egress class tiers act per packet. The class 0 floor of the interface specification holds only while `C0_BURST` is at least L + C0_RATE/256 (L + 4) and no reserved packet is sent, and it is not proven for a head chosen in the cycle after a class 0 charge. The floor of classes 1 to 3 carries a term R_c for reserved packets charged before they are sent, up to 720 flits in the 4x4 build and 504 in the 8x8 build. Egress `large_head_class0_priority` and `large_head` check each 288-flit head against the progress bound only, because the specification gives class 3 0.0625 of the port at `C0_RATE` 192 with classes 0 to 2 backlogged, and the 2,475-cycle bound the test used before came from the oldest-first admission of review row DR-2. Their worst waits are 3,851 and 1,934 cycles.
