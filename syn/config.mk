@@ -17,6 +17,7 @@ MESH ?= 8
 # sizes, over the file lists named here and the package, interface and primitive lists.
 LISTS_ingress = rtl/ingress/ingress.f
 LISTS_csr = rtl/csr/csr.f
+FILES_admit = rtl/admit/phk_admit.sv
 FILES_ack_router = rtl/admit/phk_ack_router.sv
 FILES_tile_stats = rtl/top/phk_tile_stats.sv
 LISTS_router = rtl/router/router.f
@@ -43,7 +44,7 @@ TOP_egress_desc = phk_egress_desc
 PARAMS_egress_desc = DESCS 128
 TOP_egress_reader = phk_egress_reader
 
-LAYOUT_BLOCKS = ingress csr ack_router tile_stats router egress node fabric \
+LAYOUT_BLOCKS = ingress csr admit ack_router tile_stats router egress node fabric \
          $(addprefix egress_,$(EGRESS_UNITS))
 ifeq ($(filter $(BLOCK),$(LAYOUT_BLOCKS)),)
   $(error BLOCK must be one of $(LAYOUT_BLOCKS))

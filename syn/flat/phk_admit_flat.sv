@@ -1,0 +1,64 @@
+module phk_admit_flat
+  import phk_pkg::*;
+#(
+    parameter int unsigned MESH_X = 8,
+    parameter int unsigned MESH_Y = 8
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic         [NODE_W-1:0] node_id,
+    input  logic         [TIME_W-1:0] now,
+    input  cfg_t                      cfg,
+    input  logic                      inject_valid,
+    output logic                      inject_ready,
+    input  inject_flit_t              inject_flit,
+    output logic                      link_valid,
+    output logic         [  VC_W-1:0] link_vc,
+    output flit_t                     link_flit,
+    input  logic                      link_credit_valid,
+    input  logic         [  VC_W-1:0] link_credit_vc,
+    input  logic                      ack_valid,
+    output logic                      ack_ready,
+    input  ack_msg_t                  ack_msg,
+    output stat_inc_t                 stat_inc,
+    output err_evt_t                  stat_err
+);
+
+  phk_inject_if inject ();
+  phk_link_if to_router ();
+  phk_ack_if ack_in ();
+  phk_stat_if stat ();
+
+  assign inject.valid = inject_valid;
+  assign inject_ready = inject.ready;
+  assign inject.flit = inject_flit;
+
+  assign link_valid = to_router.valid;
+  assign link_vc = to_router.vc;
+  assign link_flit = to_router.flit;
+  assign to_router.credit_valid = link_credit_valid;
+  assign to_router.credit_vc = link_credit_vc;
+
+  assign ack_in.valid = ack_valid;
+  assign ack_ready = ack_in.ready;
+  assign ack_in.msg = ack_msg;
+
+  assign stat_inc = stat.inc;
+  assign stat_err = stat.err;
+
+  phk_admit #(
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y)
+  ) u_admit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .node_id  (node_id),
+      .now      (now),
+      .cfg      (cfg),
+      .inject   (inject),
+      .to_router(to_router),
+      .ack_in   (ack_in),
+      .stat     (stat)
+  );
+
+endmodule
