@@ -125,8 +125,9 @@ export MACRO_PLACE_HALO = 2 2
 
 # floorplan and placement
 # The register block has a counter read and an error report port from every tile,
-# about 4,700 pins, so its core is sized for the pins rather than the cells.
-UTILIZATION_csr = 20
+# 4,786 pins, so its core is sized for the pins rather than the cells. At 20 % the
+# die edge holds only 3,896 pin positions.
+UTILIZATION_csr = 12
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(BLOCK)),40)
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
