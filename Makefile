@@ -68,8 +68,8 @@ formal:
 	bash dv/formal/run.sh $(BUILD)/formal
 
 # blocks laid out one at a time, and the modules that make up the 8x8 design
-PNR_BLOCKS := ingress csr ack_router tile_stats egress_decide egress_landing egress_pages \
-  egress_output egress_writer egress_reader egress_desc
+PNR_BLOCKS := egress_reader ack_router egress_desc tile_stats egress_writer egress_output \
+  ingress admit egress_pages egress_landing csr egress_decide
 SYNTH_BLOCKS := node fabric
 NUM_CORES ?= 3
 
