@@ -17,7 +17,10 @@ set tree_latency 100
 
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name io_clk -period $clk_period
-set_clock_latency $tree_latency [get_clocks io_clk]
+
+# The port clock latency is given as source latency because the flow propagates every
+# clock from clock tree synthesis on, which drops the network latency of a clock.
+set_clock_latency -source $tree_latency [get_clocks io_clk]
 
 # the same latency stands in for the tree until clock tree synthesis
 set_clock_latency $tree_latency [get_clocks clk]
