@@ -35,7 +35,7 @@ timing() {
 
 check() {
   python3 "$repo/syn/signoff.py" "$WORK_HOME/logs/asap7/$block/base" \
-    "$WORK_HOME/reports/asap7/$block/base"
+    "$WORK_HOME/reports/asap7/$block/base" "$WORK_HOME/results/asap7/$block/base"
 }
 
 case $target in

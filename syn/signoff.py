@@ -64,15 +64,28 @@ def final_timing(log_dir):
     return routed, slack
 
 
+def port_clock_latency(result_dir):
+    # the flow rewrites the constraints at every stage, and a dropped port clock
+    # latency moves every port check by the whole latency
+    for line in read(result_dir / "6_final.sdc"):
+        match = re.match(r"set_clock_latency -source (\S+) \[get_clocks \{io_clk\}\]", line)
+        if match:
+            return float(match.group(1))
+    fail("final constraints have no source latency on io_clk")
+
+
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: signoff.py <log directory> <report directory>")
+    if len(sys.argv) != 4:
+        fail("usage: signoff.py <log directory> <report directory> <result directory>")
     log_dir = Path(sys.argv[1])
     report_dir = Path(sys.argv[2])
+    result_dir = Path(sys.argv[3])
 
+    latency = port_clock_latency(result_dir)
     violations, markers = route_violations(log_dir, report_dir)
     (routed, nets), slack = final_timing(log_dir)
 
+    print(f"port clock source latency {latency:.0f} ps")
     print(f"nets routed {routed} of {nets}")
     print(f"router drc violations {violations} (markers {markers})")
     for corner in CORNERS:
