@@ -41,6 +41,7 @@ def route_violations(log_dir, report_dir):
 def final_timing(log_dir):
     routed = None
     slack = {}
+    tns = {}
     corner = None
     for line in read(log_dir / "timing_final.log"):
         if line.startswith("nets routed"):
@@ -55,23 +56,32 @@ def final_timing(log_dir):
             if not match or corner not in CORNERS:
                 fail(f"unparsed line: {line.strip()}")
             slack[(corner, match.group(1))] = int(match.group(2))
+        elif line.startswith(("setup tns", "hold tns")):
+            match = re.fullmatch(r"(setup|hold) tns (-?\d+) ps", line.strip())
+            if not match or corner not in CORNERS:
+                fail(f"unparsed line: {line.strip()}")
+            tns[(corner, match.group(1))] = int(match.group(2))
     if routed is None:
         fail("timing log has no routed net count")
     for corner in CORNERS:
         for check in ("setup", "hold"):
-            if (corner, check) not in slack:
+            if (corner, check) not in slack or (corner, check) not in tns:
                 fail(f"timing log has no {corner} {check} slack")
-    return routed, slack
+    return routed, slack, tns
 
 
-def port_clock_latency(result_dir):
-    # the flow rewrites the constraints at every stage, and a dropped port clock
-    # latency moves every port check by the whole latency
+def port_delays(result_dir):
+    # the flow rewrites the constraints at every stage, and a port delay that has
+    # lost its reference pin is timed against the ideal clock edge
+    delays = 0
     for line in read(result_dir / "6_final.sdc"):
-        match = re.match(r"set_clock_latency -source (\S+) \[get_clocks \{io_clk\}\]", line)
-        if match:
-            return float(match.group(1))
-    fail("final constraints have no source latency on io_clk")
+        if line.startswith(("set_input_delay", "set_output_delay")):
+            if "-reference_pin" not in line:
+                fail(f"port delay without reference pin: {line.strip()}")
+            delays += 1
+    if delays == 0:
+        fail("final constraints have no port delays")
+    return delays
 
 
 def main():
@@ -81,11 +91,11 @@ def main():
     report_dir = Path(sys.argv[2])
     result_dir = Path(sys.argv[3])
 
-    latency = port_clock_latency(result_dir)
+    delays = port_delays(result_dir)
     violations, markers = route_violations(log_dir, report_dir)
-    (routed, nets), slack = final_timing(log_dir)
+    (routed, nets), slack, tns = final_timing(log_dir)
 
-    print(f"port clock source latency {latency:.0f} ps")
+    print(f"port delays {delays}, every one against the reference pin")
     print(f"nets routed {routed} of {nets}")
     print(f"router drc violations {violations} (markers {markers})")
     for corner in CORNERS:
@@ -99,6 +109,9 @@ def main():
         faults.append("router drc violations")
     faults += [f"{corner} {check} slack negative"
                for (corner, check), value in slack.items() if value < 0]
+    # the worst path line names one path group, and the total covers them all
+    faults += [f"{corner} {check} total negative slack {value} ps"
+               for (corner, check), value in tns.items() if value < 0]
     if faults:
         fail(", ".join(faults))
     print("signoff: PASS")
