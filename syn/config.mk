@@ -131,6 +131,3 @@ UTILIZATION_csr = 12
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(BLOCK)),40)
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
-
-# clock tree synthesis
-export PRE_CTS_TCL = $(SYN_HOME)/cts_hold.tcl
