@@ -17,6 +17,7 @@ MESH ?= 8
 # sizes, over the file lists named here and the package, interface and primitive lists.
 LISTS_ingress = rtl/ingress/ingress.f
 LISTS_csr = rtl/csr/csr.f
+FILES_admit = rtl/admit/phk_admit.sv
 FILES_ack_router = rtl/admit/phk_ack_router.sv
 FILES_tile_stats = rtl/top/phk_tile_stats.sv
 LISTS_router = rtl/router/router.f
@@ -40,7 +41,7 @@ PARAMS_egress_decide = NODES 64
 TOP_egress_pages = phk_egress_pages
 PARAMS_egress_desc = DESCS 128
 
-LAYOUT_BLOCKS = ingress csr ack_router tile_stats router egress node fabric \
+LAYOUT_BLOCKS = ingress csr admit ack_router tile_stats router egress node fabric \
          $(addprefix egress_,$(EGRESS_UNITS))
 ifeq ($(filter $(BLOCK),$(LAYOUT_BLOCKS)),)
   $(error BLOCK must be one of $(LAYOUT_BLOCKS))
@@ -126,8 +127,9 @@ export MACRO_PLACE_HALO = 2 2
 
 # floorplan and placement
 # The register block has a counter read and an error report port from every tile,
-# about 4,700 pins, so its core is sized for the pins rather than the cells.
-UTILIZATION_csr = 20
+# 4,786 pins, so its core is sized for the pins rather than the cells. At 20 % the
+# die edge holds only 3,896 pin positions.
+UTILIZATION_csr = 12
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(BLOCK)),40)
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60

@@ -41,6 +41,7 @@ def route_violations(log_dir, report_dir):
 def final_timing(log_dir):
     routed = None
     slack = {}
+    tns = {}
     corner = None
     for line in read(log_dir / "timing_final.log"):
         if line.startswith("nets routed"):
@@ -55,24 +56,46 @@ def final_timing(log_dir):
             if not match or corner not in CORNERS:
                 fail(f"unparsed line: {line.strip()}")
             slack[(corner, match.group(1))] = int(match.group(2))
+        elif line.startswith(("setup tns", "hold tns")):
+            match = re.fullmatch(r"(setup|hold) tns (-?\d+) ps", line.strip())
+            if not match or corner not in CORNERS:
+                fail(f"unparsed line: {line.strip()}")
+            tns[(corner, match.group(1))] = int(match.group(2))
     if routed is None:
         fail("timing log has no routed net count")
     for corner in CORNERS:
         for check in ("setup", "hold"):
-            if (corner, check) not in slack:
+            if (corner, check) not in slack or (corner, check) not in tns:
                 fail(f"timing log has no {corner} {check} slack")
-    return routed, slack
+    return routed, slack, tns
+
+
+def port_delays(result_dir):
+    # the flow rewrites the constraints at every stage, and a port delay that has
+    # lost its reference pin is timed against the ideal clock edge
+    delays = 0
+    for line in read(result_dir / "6_final.sdc"):
+        if line.startswith(("set_input_delay", "set_output_delay")):
+            if "-reference_pin" not in line:
+                fail(f"port delay without reference pin: {line.strip()}")
+            delays += 1
+    if delays == 0:
+        fail("final constraints have no port delays")
+    return delays
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: signoff.py <log directory> <report directory>")
+    if len(sys.argv) != 4:
+        fail("usage: signoff.py <log directory> <report directory> <result directory>")
     log_dir = Path(sys.argv[1])
     report_dir = Path(sys.argv[2])
+    result_dir = Path(sys.argv[3])
 
+    delays = port_delays(result_dir)
     violations, markers = route_violations(log_dir, report_dir)
-    (routed, nets), slack = final_timing(log_dir)
+    (routed, nets), slack, tns = final_timing(log_dir)
 
+    print(f"port delays {delays}, every one against the reference pin")
     print(f"nets routed {routed} of {nets}")
     print(f"router drc violations {violations} (markers {markers})")
     for corner in CORNERS:
@@ -86,6 +109,9 @@ def main():
         faults.append("router drc violations")
     faults += [f"{corner} {check} slack negative"
                for (corner, check), value in slack.items() if value < 0]
+    # the worst path line names one path group, and the total covers them all
+    faults += [f"{corner} {check} total negative slack {value} ps"
+               for (corner, check), value in tns.items() if value < 0]
     if faults:
         fail(", ".join(faults))
     print("signoff: PASS")
