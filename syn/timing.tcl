@@ -162,9 +162,10 @@ if { $has_stages } {
 foreach corner $::env(CORNERS) {
   puts ""
   puts "corner $corner"
-  # each search frees the path ends of the one before, so use them at once
+  # each search frees the path ends of the one before, so use them at once, and the
+  # paths come one per group, so they are sorted to put the worst group first
   foreach { label delay } { "worst setup" max "worst hold" min } {
-    set path_ends [find_timing_paths -path_delay $delay -corner $corner]
+    set path_ends [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack]
     if { [llength $path_ends] > 0 } {
       path_line $label [lindex $path_ends 0]
     }
