@@ -129,7 +129,8 @@ Synthesis detail per unit and per pipeline stage, the layout of each block and t
 ## Known issues
 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
-- Two 8x8 performance targets are missed (`make test8`, previous RTL). Saturation throughput with one class is 0.331 flit per cycle per node against 0.40 (`throughput8`), as design review row DR-7 estimated for two adaptive VCs per class, and at offered load 1.0 the accepted throughput per source spans 0.668 to 1.409 of the mean with adaptive routing (`fairness8`) and 0.814 to 1.256 with dimension order. Earlier attempts are recorded in design review rows DR-7 and R6-1 to R6-4: a head entering a non-empty adaptive VC with room for its whole packet gave 0.351 and was not kept, and the age hop charge brought the far-source hot spot within 15% but left the uniform spread outside it. Input buffers shared by the eight VCs of a port, with the occupancy of every downstream VC and of the shared pool tracked at the sender, are the next remedy for both targets and are not part of the design yet. A first build of them passed the router tests but stopped a top-level test (`top/disable`) on the output unit assertion that no flit is sent without room, and once that was fixed it spread the 4x4 far-source hot spot to 0.300 to 2.683 of the mean (`top/hotspot_far`), so it was not taken in.
+- Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. Input buffers shared by the eight VCs of a port, with the pool tracked at every sender, a wider birth epoch and the router units joined through interfaces, were built but are not part of the design: with every escape VC held to 16 words of its receiver they pass the router tests and the 4x4 far-source hot spot (0.975 to 1.035 of the mean), and reach 0.366 flit per cycle per node and a spread of 0.784 to 1.229 at 8x8, short of both targets, while `top/dead_flows` fails on them (one flow retires its packets in two runs around one sink stop), which has not been traced.
+- `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
