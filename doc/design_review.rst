@@ -58,6 +58,11 @@ slack. The zero band adds a three-input AND and a mux to the level, which the
 input unit registers a cycle ahead. The router has not been synthesized again.
 The fixes of R6-1 to R6-4 are not applied.
 
+Row T-1 does not come from a review. It was found by tracing a failure of
+``top/dead_flows`` on a router with shared input buffers, which holds a long open
+packet in the mesh long enough for the reserved packet behind it to overtake it.
+The egress, admission and test are the same as in the design described here.
+
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
 .. list-table::
@@ -550,3 +555,21 @@ The last column names the test or run that covers each row, and says where it ha
      - The window must count packets by the cycle their first beat was
        presented, or the ingress must stamp the birth at the transfer.
      - no test yet
+   * - T-1
+     - The discard rules of the interface specification contradict each other.
+       Flow 0 to 14 in class 2 sends an open packet ``N`` of 288 flits and a
+       reserved packet ``N+1`` of 16 flits. ``N+1`` reaches egress 14 while the
+       port is in discard, is not yet expected, and is retired when ``N`` is
+       appended, as its payload was dropped as it landed. ``N`` reaches the
+       egress after the port has left discard and is delivered. The packets of
+       the flow retired in that discard period (``N-4`` to ``N-1`` and ``N+1``)
+       are then not consecutive (``RRRRRRDRDD``). With 16-flit VCs the same
+       order needs an open packet of up to about 100 flits held in the mesh
+       while the reserved packet takes another productive port.
+     - major
+     - Either the specification must except a reserved packet that reached the
+       egress in discard ahead of its predecessor from the consecutive rule, or
+       such a packet must be written to its slot in discard and retired or
+       delivered by the discard state when it becomes expected. Not applied.
+     - ``top/dead_flows`` seed 106 on the shared-buffer router; no stimulus on
+       this design has been run

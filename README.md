@@ -129,7 +129,7 @@ Synthesis detail per unit and per pipeline stage, the layout of each block and t
 ## Known issues
 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
-- Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. Input buffers shared by the eight VCs of a port, with the pool tracked at every sender, a wider birth epoch and the router units joined through interfaces, were built but are not part of the design: with every escape VC held to 16 words of its receiver they pass the router tests and the 4x4 far-source hot spot (0.975 to 1.035 of the mean), and reach 0.366 flit per cycle per node and a spread of 0.784 to 1.229 at 8x8, short of both targets, while `top/dead_flows` fails on them (one flow retires its packets in two runs around one sink stop), which has not been traced.
+- Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. Input buffers shared by the eight VCs of a port, with the pool tracked at every sender, a wider birth epoch and the router units joined through interfaces, were built but are not part of the design: with every escape VC held to 16 words of its receiver they pass the router tests and the 4x4 far-source hot spot (0.975 to 1.035 of the mean), and reach 0.366 flit per cycle per node and a spread of 0.784 to 1.229 at 8x8, short of both targets, while `top/dead_flows` fails on them because of the discard rule fault of design review row T-1.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
@@ -147,6 +147,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit. A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog. The egress ECC counter increments saturate at 7 per cycle.
 - A second double-bit payload error in a flit that is already poisoned is not counted, because routers pass a poisoned payload on with its check bits unchanged and cannot tell a new error from the first.
 - An open or ordered head that carries the wrong sequence number moves its flow's expected number past its own, and the protocol error is reported a cycle later. The specification does not define the expected number after such a head.
+- The discard rules of the interface specification contradict each other when a reserved packet reaches the egress in discard ahead of its predecessor, which arrives after the port has left discard (design review row T-1). The reserved packet is retired and its predecessor delivered, so the packets of the flow retired in that discard period are not consecutive. It was traced on the shared-buffer router; on this design it needs an open packet of up to about 100 flits held in the mesh, and no test shows it.
 - While a port stops draining, traffic between other ports that shares its escape VCs can be delayed for up to about the stall limit before discard starts.
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
