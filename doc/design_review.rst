@@ -562,7 +562,7 @@ The last column names the test or run that covers each row, and says where it ha
        port is in discard, is not yet expected, and is retired when ``N`` is
        appended, as its payload was dropped as it landed. ``N`` reaches the
        egress after the port has left discard and is delivered. The packets of
-       the flow retired in that discard period (``N-4`` to ``N-1`` and ``N+1``)
+       the flow retired in that discard period (``N-6`` to ``N-1`` and ``N+1``)
        are then not consecutive (``RRRRRRDRDD``). With 16-flit VCs the same
        order needs an open packet of up to about 100 flits held in the mesh
        while the reserved packet takes another productive port.
