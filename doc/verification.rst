@@ -1045,7 +1045,7 @@ Results
 
 The figures below were taken with ``make coverage`` over the data of the
 ``make test`` run of the last ``.ci/run``, with every bench except the 8x8 one
-built with coverage. Every one of the 61 cover points was hit. The ``top`` row
+built with coverage. Every one of the 62 cover points was hit. The ``top`` row
 holds ``phk_fabric``, ``phk_node`` and ``phk_tile_stats``.
 
 .. list-table::

@@ -71,19 +71,19 @@ make lint elab test coverage formal mutants
 
 Both top-level benches build the tile once as a Verilator library (`--lib-create`, file list `tile.f` in the bench folder) and the fabric and testbench over the wrapper that Verilator writes for it, which `dv/top8/tile_wrapper.py` reworks as described in `doc/verification.rst`. The 4x4 library is built with coverage. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here. A mutant in a tile unit rebuilds only the tile library on its copy and relinks the fabric objects of the product bench.
 
-The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, while other simulations shared the machine at a lower priority.
+The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, while a layout and two simulations shared the machine at a lower priority.
 
 | Step | Wall time | Result |
 | --- | --- | --- |
-| `make lint` (beside `make test`) | 442 s | pass |
-| `make elab` (beside `make test`) | 771 s | pass |
-| `make test` | 1,252 s | 181 passed, 0 failed (4x4 bench built in 473 s, 8x8 bench in 453 s) |
-| `make coverage` | 3 s | 97.9% of lines, 96.4% of branches, all 61 cover points hit |
-| `make mutants` | 1,016 s | 28 killed, 2 waived |
-| `make formal` (three cores, beside the rest) | 2,418 s | 10 tasks pass |
-| whole run | about 2,420 s | 284 passed, 0 failed |
+| `make lint` (beside `make test`) | 311 s | pass |
+| `make elab` (beside `make test`) | 512 s | pass |
+| `make test` | 926 s | 182 passed, 0 failed (4x4 bench built in 318 s, 8x8 bench in 316 s) |
+| `make coverage` | 3 s | 98.4% of lines, 96.9% of branches, all 62 cover points hit |
+| `make mutants` | 731 s | 28 killed, each by a test the product passes in the test step, 2 waived |
+| `make formal` (three cores, beside the rest) | 1,668 s | 10 tasks pass |
+| whole run | about 1,670 s (28 minutes), held by the proofs | 286 passed, 0 failed |
 
-The slowest tests of that run were `top/dead_flows` (238 s), `top/dead_sink` (231 s), the four `top/random_long_*` runs (176 to 189 s) and `top/trickle_sink` (162 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
+The slowest tests of that run were `top/dead_flows` (238 s), `top/dead_sink` (213 s) and the four `top/random_long_*` runs (up to 189 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
 
 ## Measured results
 
@@ -111,7 +111,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Class shares at a port fed by every other source, 8x8 | as the 4x4 row | reset values: 4,147, 1,783, 1,736 and 1,734 flits; `C0_RATE` 96, weights 2, 8, 4, 2: 4,169, 2,967, 1,525 and 739, all within their bounds | `make test8` (`top8/hotspot_class0_8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
-| Line and branch coverage of `rtl/` over `make test` | 90% each | 97.9% of lines and 96.4% of branches, all 61 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 90% each | 98.4% of lines and 96.9% of branches, all 62 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 101,662 cells (40 macros), 6,897 flops, +138 ps | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 72,729 cells (59 macros), 8,574 registers, +409 ps (worst group, landing front count into the head decision) | `make synth BLOCK=egress` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the egress read-address change: 199,493 cells (115 macros), 19,461 registers; router 100,462 cells at +142 ps, egress 72,607 at +178 ps, admission 10,202 at +846 ps, ingress 8,600 at +729 ps, the rest above +1,600 ps | `make synth BLOCK=node` |
@@ -153,4 +153,3 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
 - A release that arrives in the same cycle as, or one cycle after, a reserved head to the same destination is accepted is either not reported or frees the new reservation. The specification leaves this outcome open, and the illegal acknowledgement test avoids that window.
 - The 48-pair layout of the 8x8 malformed-load measurement in `make test8` has not been run. The figure in the results table was summed over 27 pairs with the same method on the RTL before this round.
-- `.ci/run` took about 40 minutes in its last run against the half-hour aim, and the proofs hold it: `make formal` runs its ten tasks on three cores for 2,418 s while the other steps end after about 2,270 s.
