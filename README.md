@@ -118,7 +118,8 @@ The figures below were measured by the make target named beside each. Targets ar
 | 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | RTL before the egress read-address change: 12,780,811 cells and 1,246,261 registers composed (64 tiles and the fabric), worst setup +142 ps at WC and +1,235 ps at BC (in the tile); the fabric alone 13,259 cells, timed over a liberty model of the tile, +299 ps at WC on a tile-to-tile link and +1,291 ps in the register block, hold +26 ps at both corners | `make synth BLOCK=node`, `make synth BLOCK=fabric` |
 | Place and route of the ingress, 8x8 sizes, whole | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 9,715 cells, 1,260 um2, 9,455 of 9,455 nets routed, 0 violations, WC +753 ps setup and +45 ps hold, BC +1,555 ps and +32 ps | `make pnr BLOCK=ingress` |
 | Place and route of the acknowledgement router, 8x8 sizes, whole | as above | 2,343 cells, 307 um2, 2,187 of 2,187 nets, 0 violations, WC +1,416 and +47 ps, BC +1,866 and +34 ps | `make pnr BLOCK=ack_router` |
-| Place and route of the egress reader, descriptor tables and writer, 8x8 sizes, unit by unit because the egress is past 40,000 cells | as above | RTL before the egress interfaces: reader 1,274 cells, desc 2,772 cells (4 macros), writer 2,899 cells, every net routed, 0 violations, worst WC +936 ps setup and 0 ps hold, worst BC +1,527 ps and 0 ps (an input wired straight to an output) | `make pnr BLOCK=egress_reader`, `egress_desc`, `egress_writer` |
+| Place and route of the egress output stage, 8x8 sizes, unit by unit because the egress is past 40,000 cells | as above | 9,602 cells, 1,314 um2, 9,491 of 9,491 nets, 0 violations, WC +1,099 and +14 ps, BC +1,595 and +20 ps | `make pnr BLOCK=egress_output` |
+| Place and route of the egress reader, descriptor tables and writer, 8x8 sizes, unit by unit | as above | RTL before the egress interfaces: reader 1,274 cells, desc 2,772 cells (4 macros), writer 2,899 cells, every net routed, 0 violations, worst WC +936 ps setup and 0 ps hold, worst BC +1,527 ps and 0 ps (an input wired straight to an output) | `make pnr BLOCK=egress_reader`, `egress_desc`, `egress_writer` |
 | Place and route of the tile statistics block, 8x8 sizes | as above | on the earlier constraints, whose port clock latency the flow dropped at clock tree synthesis: 5,937 cells, 752 um2, 5,808 of 5,808 nets, 0 violations, WC +1,524 and +17 ps, BC +1,943 and +14 ps | `make pnr BLOCK=tile_stats` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (329 s), `routes` 12 (315 s), `progress` 12 (51 s), `order` 11 (411 s), `packets` 10 (196 s), `framing` 10 (640 s) and `cover` 10 (134 s), and with four-deep buffers `deep_links` (412 s), `deep_packets` (1,170 s) and `deep_cover` (1,157 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
 | Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed (M13 by `router/ecc_buffer_seed1` rather than its named test, M19 and M32 by `top/reset_config`, M33 by `top/hotspot_far`), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), in the last `.ci/run` | `make mutants` |
@@ -134,7 +135,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
-- Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress reader, descriptor and writer units (the last three on the RTL before the egress interfaces). The register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement), the admission unit and the egress output, pages, landing and decide units have not been laid out, the tile statistics block passed only on the earlier constraints, and the router layout waits for its buffer rework. Port delays are given against the clock at one of the block's own registers, which follows the block's clock tree at each corner; one reference register stands for the neighbour's whole tree, so the skew between two trees across a block boundary is not budgeted and must be checked when blocks are joined.
+- Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress output, reader, descriptor and writer units (the last three on the RTL before the egress interfaces). The register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement), the admission unit and the egress pages, landing and decide units have not been laid out, the tile statistics block passed only on the earlier constraints, and the router layout waits for its buffer rework. Port delays are given against the clock at one of the block's own registers, which follows the block's clock tree at each corner; one reference register stands for the neighbour's whole tree, so the skew between two trees across a block boundary is not budgeted and must be checked when blocks are joined.
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
 - `make gate` fails: `make gate_netlist` builds the 4x4 tile (188,076 cells) and fabric netlists, but Icarus needs about 1.6 GB per tile netlist (6.9 GB measured for four tiles), about 26 GB for the 16-tile fabric on this 24 GB machine, and stopped with `std::bad_alloc`. Neither the reset-from-X check nor the smoke test has run on netlists.
 - A damaged state table word is counted again on every read that uses it until it is rewritten, so the counters can exceed the faults. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops. Errors in both copies of a state table word count as `ECC_UNCORRECTED` and their outcome is not specified.
