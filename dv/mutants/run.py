@@ -127,44 +127,47 @@ class Product:
         self.builds = {}
         self.runs = {}
 
+    def once(self, table, key, work):
+        # Rows run in threads, so a build or test is claimed under the lock and the others
+        # wait for its result. Two runs of one test would also write the same log.
+        with self.lock:
+            future = table.get(key)
+            owner = future is None
+            if owner:
+                future = table[key] = concurrent.futures.Future()
+        if owner:
+            try:
+                future.set_result(work())
+            except Exception as error:
+                future.set_exception(error)
+        return future.result()
+
     def bench_dir(self, bench):
         if bench in self.bases:
             return self.bases[bench].result()
-        with self.lock:
-            if bench not in self.builds:
-                self.builds[bench] = threading.Event(), []
-                owner = True
-            else:
-                owner = False
-            done, result = self.builds[bench]
-        if owner:
+
+        def build():
             runner = load_runner(ROOT, "product")
             built, _ = runner.build(bench, self.build_dir, self.jobs, None)
-            result.append((self.build_dir / bench) if built else None)
-            done.set()
-        done.wait()
-        return result[0]
+            return (self.build_dir / bench) if built else None
+        return self.once(self.builds, bench, build)
 
     def passes(self, bench, test, args):
         name = f"{bench}/{test}"
         if name in self.passed:
             return True, "passed in the test step"
-        with self.lock:
-            if name in self.runs:
-                return self.runs[name]
-        place = self.bench_dir(bench)
-        if place is None:
-            verdict = False, "the product bench did not build"
-        else:
+
+        def run():
+            place = self.bench_dir(bench)
+            if place is None:
+                return False, "the product bench did not build"
             runner = load_runner(ROOT, "product")
             passed, wall_limit, _, _ = runner.run(bench, test, args, place.parent, self.timeout,
                                                   None)
-            verdict = passed, ("passed on the product" if passed else
-                               "wall-clock time-out on the product" if wall_limit else
-                               "fails on the product")
-        with self.lock:
-            self.runs[name] = verdict
-        return verdict
+            return passed, ("passed on the product" if passed else
+                            "wall-clock time-out on the product" if wall_limit else
+                            "fails on the product")
+        return self.once(self.runs, name, run)
 
 
 def build_base(bench, build, jobs):
