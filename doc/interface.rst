@@ -408,12 +408,14 @@ stage alternates between the two kinds.
 An in-order head always carries the expected number of its flow, so it is
 appended to the ready queue when taken. After every append, every retirement
 and every slot write, the source's slot is checked and its packet is appended
-if it holds the expected number. A reserved packet that is to be dropped (by
-an error tail before its output started, or by discard) keeps its number and
-its pages in its slot until its number becomes expected. It is then appended
-like any other packet, which sends its sequenced acknowledgement, and is
-dropped when it reaches the head of the ready queue, which sends its release.
-The expected number therefore never skips it and a drop never leaves a gap. Packets leave the ready queue in the order
+if it holds the expected number. A reserved packet that is to be dropped
+because of an error tail before its output started keeps its number and its
+pages in its slot until its number becomes expected. It is then appended like
+any other packet, which sends its sequenced acknowledgement, and is dropped
+when it reaches the head of the ready queue, which sends its release. A
+reserved packet whose number becomes expected while the port is in discard is
+retired in the same way. The expected number therefore never skips such a
+packet and a drop never leaves a gap. Packets leave the ready queue in the order
 they were appended.
 
 No state of the store blocks the packet it waits for
@@ -760,11 +762,17 @@ On entry the packet whose beat is presented, or whose frame has started on the
 master port, is interrupted. A presented beat stays valid until it is
 transferred, as the stream rules require, but the packet is retired at once
 (its reservation released, its store space and descriptor freed and its later
-flits dropped as they land). Every other packet held by the egress is retired
-too, and every packet that reaches the egress while the port is in discard is
-retired from the landing buffers at line rate without using store space. A
-reserved packet that is not yet expected stays in its slot and is retired when
-it becomes expected.
+flits dropped as they land). Every packet in the ready queue is retired too,
+and every packet that reaches the egress while the port is in discard and
+carries the expected number of its flow is retired from the landing buffers at
+line rate without using store space.
+
+A reserved packet that is not yet expected is written to its slot whether or
+not the port is in discard, because the slot is its own space. It stays there
+until its number becomes expected, and the state of the port at that moment
+decides its fate: it is retired if the port is in discard and appended to the
+ready queue for delivery if it is not. A packet in its slot at entry is
+therefore not retired at entry.
 
 When the held beat has been transferred, a closing beat with TKEEP zero, TDATA
 zero, TLAST and the error flag, carrying the interrupted packet's class and
@@ -785,8 +793,9 @@ same way, without stall events, and it leaves discard at the first packet
 boundary after the bit is set again and the open frame has been ended.
 
 For the reference model, a packet to a port that has not started on the
-master port when the port enters discard is either retired or, if it reaches
-the egress after the port has left discard, delivered. Within one flow the
+master port when the port enters discard is either retired or, if its number
+becomes expected at the egress after the port has left discard, delivered.
+Packets of a flow become expected in sequence order, so within one flow the
 packets retired in one discard period are consecutive. A packet that counts as
 retired never appears at the master port, except the interrupted packet,
 whose frame is ended as described above.
