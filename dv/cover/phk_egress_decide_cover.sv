@@ -6,8 +6,6 @@ module phk_egress_decide_cover (
     input logic reserved,
     input logic in_sequence,
     input logic promote,
-    input logic slot_dropped,
-    input logic slot_cut,
     input logic head_wait,
     input logic held_behind,
     input logic bypass_valid,
@@ -27,17 +25,15 @@ module phk_egress_decide_cover (
   reserved_to_slot :
   cover property (@(posedge clk) disable iff (!rst_n) take && reserved && !in_sequence);
 
+  reserved_to_slot_in_discard :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take && reserved && !in_sequence && discard);
+
   promote_after_append :
   cover property (@(posedge clk) disable iff (!rst_n) promote && !discard);
 
   promote_after_retire :
   cover property (@(posedge clk) disable iff (!rst_n) promote && discard);
-
-  dropped_reserved_retired :
-  cover property (@(posedge clk) disable iff (!rst_n) promote && slot_dropped);
-
-  cut_reserved_retired :
-  cover property (@(posedge clk) disable iff (!rst_n) promote && slot_cut);
 
   // in-order heads
   oldest_does_not_fit :
@@ -72,8 +68,6 @@ bind phk_egress_decide phk_egress_decide_cover u_decide_cover (
     .reserved       (reserved),
     .in_sequence    (in_sequence),
     .promote        (promote),
-    .slot_dropped   (slot_dropped_q[source]),
-    .slot_cut       (slot_cut_q[source]),
     .head_wait      (head_wait),
     .held_behind    ((pending_inorder & ~(NUM_VCS'(1) << chosen_vc)) != '0),
     .bypass_valid   (bypass_valid),

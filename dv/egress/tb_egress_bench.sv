@@ -107,6 +107,8 @@ module tb_egress_bench
   longint decided[int];
   longint promoted[$];
   longint slot_released[$];
+  bit discard_seen = 1'b0;
+  longint discard_left = -1;
   bit release_reset = 1'b0;
   int unsigned upset_percent = 0;
   int unsigned upsets = 0;
@@ -439,6 +441,8 @@ module tb_egress_bench
         promoted.push_back(cycle - 1);
       if (u_dut.slot_release_valid && u_dut.slot_release_src == NODE_W'(1))
         slot_released.push_back(cycle - 1);
+      if (discard_seen && !u_dut.discard) discard_left = cycle - 1;
+      discard_seen = u_dut.discard;
       run_sources();
       drive_link();
       if (upset_percent != 0) upset_landing();
@@ -926,40 +930,157 @@ module tb_egress_bench
     end
   endtask
 
-  // a reserved packet waiting in its slot when the port enters discard is retired, even when
-  // its predecessor arrives after the port has left discard
-  task automatic test_slot_at_discard();
+  // discard entered by port disable, or by a sink that stops behind a packet of source 3
+  task automatic enter_discard(bit by_stall);
+    if (by_stall) begin
+      tb_packet held = make(3, 3, 12);
+      held.droppable = 1'b1;
+      sink_block = 1'b1;
+    end else begin
+      cfg.port_enable[NODE_ID] = 1'b0;
+    end
+    while (!u_dut.discard) @(posedge clk);
+  endtask
+
+  task automatic leave_discard();
+    sink_block = 1'b0;
+    cfg.port_enable[NODE_ID] = 1'b1;
+    while (u_dut.discard) @(posedge clk);
+  endtask
+
+  // One round sends open packet N of a flow and reserved packet N+1, with N held in the
+  // network until the round releases it. Its outcome is checked at the master port, in the
+  // acknowledgements and in the counters.
+  task automatic check_pair(int round, tb_packet first, tb_packet second, bit retired,
+                            longint discards_before, longint packets_before, int extra_discards);
+    string want = retired ? "retired" : "delivered";
+    longint discards = counters[CNT_TX_DISCARDS] - discards_before;
+    longint packets = counters[CNT_TX_PACKETS] - packets_before;
+    if (retired && (first.outcome == OUT_DELIVERED || second.outcome == OUT_DELIVERED))
+      model.fail($sformatf("round %0d: a packet of the pair appeared at the master port", round));
+    if (!retired && (first.outcome != OUT_DELIVERED || second.outcome != OUT_DELIVERED))
+      model.fail($sformatf("round %0d: pair not delivered", round));
+    if (!retired && first.last_beat_cycle >= second.first_beat_cycle)
+      model.fail($sformatf("round %0d: %s delivered ahead of its predecessor", round,
+                           second.name()));
+    if (first.acks != "S")
+      model.fail($sformatf("round %0d: %s %s with acks %s", round, first.name(), want,
+                           first.acks));
+    if (second.acks != "SR")
+      model.fail($sformatf("round %0d: %s %s with acks %s", round, second.name(), want,
+                           second.acks));
+    if (discards != (retired ? 2 : 0) + extra_discards)
+      model.fail($sformatf("round %0d: TX_DISCARDS rose by %0d", round, discards));
+    if (packets != (retired ? 0 : 2))
+      model.fail($sformatf("round %0d: TX_PACKETS rose by %0d", round, packets));
+    $display("round %0d: pair %s, acks %s and %s, TX_DISCARDS +%0d, TX_PACKETS +%0d", round, want,
+             first.acks, second.acks, discards, packets);
+  endtask
+
+  // A reserved packet not yet expected is stored in its slot, whether it lands before discard
+  // starts (at_entry) or during discard. Its predecessor arrives during discard (retire), when
+  // both must be retired, or after the port has left discard, when both must be delivered in
+  // order. Even rounds enter discard by port disable and odd rounds by a stalled sink.
+  task automatic test_slot_discard();
+    bit at_entry = 1'b0;
+    bit retire = 1'b0;
+    void'($value$plusargs("at_entry=%d", at_entry));
+    void'($value$plusargs("retire=%d", retire));
+    cfg.stall_limit = 64;
     ready_percent = 100;
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < 8; k++) begin
       tb_packet first;
       tb_packet second;
-      tb_packet third;
-      first = make(1 + k % 3, k % NUM_CLASSES, 1 + k);
+      bit by_stall = k % 2;
+      int unsigned src = 1 + k % 2;
+      int unsigned cls = k % NUM_CLASSES;
+      longint discards_before = counters[CNT_TX_DISCARDS];
+      longint packets_before = counters[CNT_TX_PACKETS];
+      longint stalls_before = counters[CNT_STALL_EVENTS];
+      if (!at_entry) enter_discard(by_stall);
+      first = make(src, cls, 1 + 3 * k);
       first.force_mode = MODE_OPEN;
       first.force_escape = 1;
-      first.delay = 200;
-      second = make(1 + k % 3, k % NUM_CLASSES, 1 + (2 * k) % RES_FLITS);
+      first.delay = 1_000_000;
+      first.droppable = retire;
+      second = make(src, cls, 1 + (5 * k) % RES_FLITS);
       second.force_mode = MODE_RESERVED;
       second.force_escape = 0;
       second.delay = 1;
-      second.droppable = 1'b1;
-      wait_cycles(60 + 3 * k);
-      if (second.tail_cycle < 0) model.fail($sformatf("round %0d: reserved packet not landed", k));
-      cfg.port_enable[NODE_ID] = 1'b0;
-      wait_cycles(10);
-      cfg.port_enable[NODE_ID] = 1'b1;
+      second.droppable = retire;
+      while (second.tail_cycle < 0 || !u_dut.u_decide.slot_waiting_q[src]) @(posedge clk);
+      if (!u_dut.u_decide.slot_valid_q[src])
+        model.fail($sformatf("round %0d: %s not held in its slot", k, second.name()));
+      if (at_entry) begin
+        if (u_dut.discard) model.fail($sformatf("round %0d: discard started early", k));
+        enter_discard(by_stall);
+      end else if (!u_dut.discard) begin
+        model.fail($sformatf("round %0d: %s landed after discard", k, second.name()));
+      end
+      wait_cycles(20);
+      if (retire) begin
+        first.arrival = cycle;
+        while (u_dut.u_decide.slot_waiting_q[src]) @(posedge clk);
+        wait_cycles(5);
+        if (!u_dut.discard) model.fail($sformatf("round %0d: discard ended too early", k));
+        leave_discard();
+      end else begin
+        leave_discard();
+        first.arrival = cycle;
+      end
       wait_drained(100);
-      if (first.outcome != OUT_DELIVERED)
-        model.fail($sformatf("round %0d: %s not delivered", k, first.name()));
-      if (second.outcome == OUT_DELIVERED)
-        model.fail($sformatf("round %0d: %s held at discard entry was delivered", k, second.name()
-                   ));
-      third = make(1 + k % 3, k % NUM_CLASSES, 2);
-      third.force_mode = MODE_RESERVED;
-      third.delay = 1;
-      wait_drained(60);
-      if (third.outcome != OUT_DELIVERED)
-        model.fail($sformatf("round %0d: %s not delivered", k, third.name()));
+      if (counters[CNT_STALL_EVENTS] - stalls_before != by_stall)
+        model.fail($sformatf("round %0d: %0d stall events", k,
+                             counters[CNT_STALL_EVENTS] - stalls_before));
+      check_pair(k, first, second, retire, discards_before, packets_before, by_stall);
+    end
+  endtask
+
+  // The slot write of a reserved packet meets the cycle in which the port leaves discard,
+  // one cycle before, in and after it. Its predecessor arrives afterwards and both are
+  // delivered.
+  task automatic test_slot_at_exit();
+    bit hit[int];
+    int offsets[$];
+    ready_percent = 100;
+    for (int k = 0; k < 16; k++) begin
+      tb_packet first;
+      tb_packet second;
+      longint enable_at;
+      longint discards_before = counters[CNT_TX_DISCARDS];
+      longint packets_before = counters[CNT_TX_PACKETS];
+      int offset;
+      enter_discard(1'b0);
+      first = make(1, 0, 2 + k);
+      first.force_mode = MODE_OPEN;
+      first.force_escape = 1;
+      first.delay = 1_000_000;
+      enable_at = cycle + 40;
+      second = make(1, 0, 1 + k % RES_FLITS);
+      second.force_mode = MODE_RESERVED;
+      second.force_escape = 0;
+      second.delay = 1;
+      second.earliest = enable_at - 8 + k;
+      while (cycle < enable_at) @(posedge clk);
+      leave_discard();
+      // the exit cycle is recorded by the sampling block at the edge that ends this wait
+      @(posedge clk);
+      while (!decided.exists(second.seq) || second.tail_cycle < 0) @(posedge clk);
+      offset = int'(decided[second.seq] - discard_left);
+      $display("round %0d: sent %0d landed %0d decided %0d, discard left at %0d", k,
+               second.sent_cycle, second.head_cycle, decided[second.seq], discard_left);
+      offsets.push_back(offset);
+      hit[offset] = 1'b1;
+      first.arrival = cycle;
+      wait_drained(100);
+      check_pair(k, first, second, 1'b0, discards_before, packets_before, 0);
+      decided.delete(first.seq);
+      decided.delete(second.seq);
+    end
+    foreach (offsets[i]) $write("%0d ", offsets[i]);
+    $display("= slot write minus the first cycle out of discard, per round");
+    for (int d = -1; d <= 1; d++) begin
+      if (!hit.exists(d)) model.fail($sformatf("relative timing %0d never reached", d));
     end
   endtask
 
@@ -1427,7 +1548,8 @@ module tb_egress_bench
         "promote_then_output": test_promote_then_output();
         "release_beside_decision": test_release_beside_decision();
         "late_error_tail": test_late_error_tail();
-        "slot_at_discard": test_slot_at_discard();
+        "slot_discard": test_slot_discard();
+        "slot_at_exit": test_slot_at_exit();
         "acks": test_acks();
         "dropped_reserved": test_dropped_reserved();
         "stall": test_stall();

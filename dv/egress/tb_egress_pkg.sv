@@ -35,6 +35,8 @@ package tb_egress_pkg;
     bit sequenced;
     bit released;
     bit droppable;
+    // acknowledgement kinds in arrival order: S sequenced, R release, B both
+    string acks;
     outcome_e outcome;
     // a poisoned packet is delivered error-marked, with the data of its bad flit unchecked
     bit poisoned;
@@ -58,6 +60,7 @@ package tb_egress_pkg;
       this.first_beat_cycle = -1;
       this.last_beat_cycle = -1;
       this.outcome = OUT_PENDING;
+      this.acks = "";
       this.last_bytes = $urandom_range(32, 1);
       this.poisoned = 1'b0;
       this.bad_index = -1;
@@ -195,6 +198,7 @@ package tb_egress_pkg;
           fail($sformatf("sequenced ack before the head of %s landed", p.name()));
         sequenced_index[k]++;
         p.sequenced = 1'b1;
+        p.acks = {p.acks, (msg.kind == ACK_BOTH) ? "B" : "S"};
         case (p.mode)
           MODE_OPEN: open_out[k]--;
           MODE_ORDERED: ordered_out[k]--;
@@ -213,6 +217,7 @@ package tb_egress_pkg;
         if (p.tail_cycle < 0 && !p.droppable && !p.error_tail)
           fail($sformatf("release before the tail of %s landed", p.name()));
         p.released = 1'b1;
+        if (msg.kind == ACK_RELEASE) p.acks = {p.acks, "R"};
         reservation[msg.dest] = null;
       end
       if (msg.kind == ACK_NONE) fail("ack of kind none");

@@ -262,8 +262,9 @@ module phk_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       $signed(bucket) > -$signed((BURST_W + 10)'(MAX_FLITS * 256)));
 
-  discard_takes_no_store :
-  assert property (@(posedge clk) disable iff (!rst_n) decide_discard |-> !init_valid);
+  discard_stores_only_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_discard && init_valid |-> init_desc >= DESC_W'(INORDER_DESCRIPTORS));
 
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |=> !tvalid && !credit_valid && !ack_valid);

@@ -67,8 +67,6 @@ module phk_egress_decide
   logic [FLOWS-1:0] expected_known_q;
   logic [NODES-1:0] slot_valid_q;
   logic [NODES-1:0] slot_waiting_q;
-  logic [NODES-1:0] slot_dropped_q;
-  logic [NODES-1:0] slot_cut_q;
   logic [CLASS_W-1:0] slot_cls_q[NODES];
   logic [SEQ_W-1:0] slot_seq_q[NODES];
   logic [INORDER_DESCRIPTORS-1:0] pool_free_q;
@@ -164,6 +162,7 @@ module phk_egress_decide
   logic reserved;
   logic selected_in_sequence;
   logic in_sequence;
+  logic to_slot;
   logic [FLOW_W-1:0] flow;
   logic expected_write;
   logic [SEQ_W-1:0] expected_next;
@@ -443,6 +442,8 @@ module phk_egress_decide
   // keep the compare off the end of the decision path.
   assign selected_in_sequence = (head[select_vc_q].hdr.seq == select_expected);
   assign in_sequence = !take_reserved || selected_in_sequence;
+  // a reserved head that is not yet expected is stored in its slot even in discard
+  assign to_slot = take_reserved && !selected_in_sequence;
   assign expected_write = take && (!reserved || in_sequence);
   assign expected_next = promote ? hdr.seq + SEQ_W'(2) : hdr.seq + 1'b1;
   assign slot_desc = DESC_W'(INORDER_DESCRIPTORS) + DESC_W'(source);
@@ -463,7 +464,7 @@ module phk_egress_decide
     head_ack.kind = (reserved && discard) ? ACK_BOTH : ACK_SEQUENCED;
     slot_ack = head_ack;
     slot_ack.mode = MODE_RESERVED;
-    slot_ack.kind = slot_dropped_q[source] ? ACK_BOTH : ACK_SEQUENCED;
+    slot_ack.kind = ACK_SEQUENCED;
   end
 
   // decision outputs
@@ -471,8 +472,8 @@ module phk_egress_decide
     admit_valid = take;
     admit_vc = take_vc;
     admit_desc = reserved ? slot_desc : pool_desc;
-    admit_store = !discard;
-    init_valid = take && !discard;
+    admit_store = !discard || to_slot;
+    init_valid = take && admit_store;
     init_pages = candidate.pages;
     init_src = hdr.src;
     init_cls = hdr.cls;
@@ -482,7 +483,9 @@ module phk_egress_decide
     ready_data[0].desc = admit_desc;
     ready_data[0].bypass = !take_front && !reserved && output_idle;
     ready_data[1].desc = slot_desc;
-    ready_data[1].drop = slot_cut_q[source];
+    // A slot promoted in discard is queued as a drop, so the reader retires it and frees its
+    // pages even when the port has left discard by then.
+    ready_data[1].drop = discard;
     ack_push = '0;
     ack_data[0] = head_ack;
     ack_data[1] = slot_ack;
@@ -497,9 +500,9 @@ module phk_egress_decide
       end
       if (promote) begin
         ack_push[1]   = 1'b1;
-        ready_push[1] = !slot_dropped_q[source];
+        ready_push[1] = 1'b1;
       end
-      if (discard) begin
+      if (discard && !to_slot) begin
         discarded = 1'b1;
       end
     end
@@ -636,8 +639,6 @@ module phk_egress_decide
       expected_known_q <= '0;
       slot_valid_q <= '0;
       slot_waiting_q <= '0;
-      slot_dropped_q <= '0;
-      slot_cut_q <= '0;
       pool_free_q <= '1;
       region_used_q <= '0;
     end else begin
@@ -650,12 +651,6 @@ module phk_egress_decide
       region_used_q <= region_used_q - region_release +
           ((take && !discard && !reserved) ? candidate.pages : '0);
 
-      // A packet already stored in its slot when discard starts is retired when it becomes
-      // expected, even after the port has left discard, so the reader drops it then.
-      if (discard) begin
-        slot_cut_q <= slot_cut_q | (slot_valid_q & slot_waiting_q & ~slot_dropped_q);
-      end
-
       if (expected_write) begin
         expected_known_q[flow] <= 1'b1;
       end
@@ -665,8 +660,6 @@ module phk_egress_decide
           if (!in_sequence || !discard) begin
             slot_valid_q[source] <= 1'b1;
             slot_waiting_q[source] <= !in_sequence;
-            slot_dropped_q[source] <= discard;
-            slot_cut_q[source] <= 1'b0;
             slot_cls_q[source] <= hdr.cls;
             slot_seq_q[source] <= hdr.seq;
           end
@@ -676,9 +669,6 @@ module phk_egress_decide
           end
           if (promote) begin
             slot_waiting_q[source] <= 1'b0;
-            if (slot_dropped_q[source]) begin
-              slot_valid_q[source] <= 1'b0;
-            end
           end
         end
       end
