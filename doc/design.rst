@@ -375,10 +375,13 @@ is held until it is admitted, and pages freed while it does not fit are kept
 for it. An admitted in-order head, or a slot holding the
 expected number, is appended to the ready FIFO, the expected number advances,
 and a sequenced acknowledgement is queued. The slot of the flow is checked
-after every append, every retirement and every slot write. A dropped reserved
-packet stays in its slot marked dropped and is retired when its number becomes
-expected. An unreserved head that does not carry the expected number fires an
-assertion and is reported as a protocol error.
+after every append, every retirement and every slot write. A reserved head
+that is not yet expected is written into its slot in discard too. A slot
+appended while the port is in discard gets a ready FIFO entry marked for
+dropping, so the reader retires the packet, frees its pages and sends its
+release even if the port has left discard by then. An unreserved head that
+does not carry the expected number fires an assertion and is reported as a
+protocol error.
 
 The expected numbers are held in RAM, so a head cannot read its own entry in
 the cycle of its decision. Two protected RAMs (``phk_ram_ecc``, each itself
@@ -535,11 +538,16 @@ Discard
 
 A stall counter counts cycles with TVALID high and TREADY low, and a second
 counts the cycles the chosen in-order head has waited for region space. When
-either reaches ``stall_limit`` the port enters discard. The interrupted
-packet is retired at once, the store contents are released, and heads are
-then retired from the landing buffers at line rate without store space, each
-with its acknowledgements. The closing beat and the exit from discard follow
-the interface specification. A disabled port is in discard in the same way.
+either reaches ``stall_limit`` the port enters discard. The reader retires
+the interrupted packet and then every entry of the ready FIFO in turn, and
+frees their pages. Heads that carry the expected number of their flow are
+retired from the landing buffers at line rate without store space, each with
+its acknowledgements. Reserved heads that are not yet expected are written
+into their slots as outside discard, and packets already in their slots keep
+their pages until their numbers become expected. The port leaves discard only
+when the ready FIFO is empty and the reader is idle, besides the conditions of
+the interface specification for the closing beat. A disabled port is in
+discard in the same way.
 
 Acknowledgements
 ~~~~~~~~~~~~~~~~

@@ -408,15 +408,15 @@ stage alternates between the two kinds.
 An in-order head always carries the expected number of its flow, so it is
 appended to the ready queue when taken. After every append, every retirement
 and every slot write, the source's slot is checked and its packet is appended
-if it holds the expected number. A reserved packet that is to be dropped
-because of an error tail before its output started keeps its number and its
-pages in its slot until its number becomes expected. It is then appended like
-any other packet, which sends its sequenced acknowledgement, and is dropped
-when it reaches the head of the ready queue, which sends its release. A
-reserved packet whose number becomes expected while the port is in discard is
-retired in the same way. The expected number therefore never skips such a
-packet and a drop never leaves a gap. Packets leave the ready queue in the order
-they were appended.
+if it holds the expected number. A reserved packet is dropped instead of
+delivered when its error tail has arrived before its output started, or when
+its number becomes expected while the port is in discard. It keeps its number
+and its pages in its slot until its number becomes expected, and is then
+appended like any other packet, which sends its sequenced acknowledgement. It
+is dropped when it reaches the head of the ready queue, which frees its pages
+and sends its release. The expected number therefore never skips such a
+packet and a drop never leaves a gap. Packets leave the ready queue in the
+order they were appended.
 
 No state of the store blocks the packet it waits for
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -461,8 +461,10 @@ appended. The argument has six steps.
    that point and dropped at the head of the ready queue, so a drop never
    leaves a gap.
 6. If the sink stops draining, the stall rules put the port in discard after
-   ``STALL_LIMIT`` cycles, and in discard every packet is retired from the
-   landing buffers at line rate without store space.
+   ``STALL_LIMIT`` cycles. In discard every head that carries the expected
+   number of its flow is retired from the landing buffers at line rate without
+   store space, and a reserved head that is not yet expected is written to its
+   own slot at the same rate (step 1).
 
 The landing buffers therefore always drain (steps 1, 4, 5 and 6), so ``E``
 reaches the egress even while the store is full and ``E`` travels on the
@@ -768,11 +770,37 @@ carries the expected number of its flow is retired from the landing buffers at
 line rate without using store space.
 
 A reserved packet that is not yet expected is written to its slot whether or
-not the port is in discard, because the slot is its own space. It stays there
-until its number becomes expected, and the state of the port at that moment
-decides its fate: it is retired if the port is in discard and appended to the
-ready queue for delivery if it is not. A packet in its slot at entry is
-therefore not retired at entry.
+not the port is in discard, because the slot is its own space and the write
+keeps line rate. It stays there until its number becomes expected, and the
+state of the port in that cycle decides the outcome. In discard the packet is
+appended and dropped at the head of the ready queue, as described under
+Reorder store, even if the port has left discard by then. Outside discard it
+is appended for delivery. A packet held in its slot at entry is therefore not
+retired at entry, and neither is one written to its slot during discard.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Packet
+     - Outcome
+     - Acknowledgements
+   * - in the ready queue at entry
+     - retired
+     - release when dropped, if reserved (its sequenced acknowledgement was
+       sent when it was appended)
+   * - open or ordered, decided in discard
+     - retired at its decision
+     - sequenced
+   * - reserved, expected when decided in discard
+     - retired at its decision
+     - sequenced and release in one message
+   * - reserved, becomes expected in its slot while the port is in discard
+     - retired at the head of the ready queue
+     - sequenced when appended, release when dropped
+   * - reserved, becomes expected in its slot after the port has left discard
+     - delivered
+     - sequenced when appended, release after delivery
 
 When the held beat has been transferred, a closing beat with TKEEP zero, TDATA
 zero, TLAST and the error flag, carrying the interrupted packet's class and
@@ -786,7 +814,8 @@ carried TLAST, in which case it counts as delivered.
 The port leaves discard at the first packet boundary after the frame open at
 entry, if any, has been ended on the master port and at least one beat has
 been transferred since entry. A port that entered discard with no frame open
-needs only the packet boundary.
+needs only the packet boundary. In both cases the ready queue must also be
+empty, with no packet being read from the store.
 
 While ``PORT_ENABLE`` bit ``n`` is low, egress ``n`` is in discard in the
 same way, without stall events, and it leaves discard at the first packet
