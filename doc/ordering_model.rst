@@ -15,10 +15,10 @@ section End-to-end ordering.
 Both models use the same record of every packet sent. Each sequence number of
 a flow is free, live or done, and the oldest live number is kept. A packet
 that is delivered, or dropped from the ready queue, must be live and must be
-the oldest live packet of its flow. A dropped reserved packet may be retired
-while older packets are still in the ready queue, because it is retired only
-when its number is expected. Exactly-once delivery, order and the absence of
-gaps are checked in this way.
+the oldest live packet of its flow. A head retired at its decision in discard
+may be retired while older packets are still in the ready queue, because it
+is retired only when its number is expected. Exactly-once delivery, order and
+the absence of gaps are checked in this way.
 
 Message-level model
 -------------------
@@ -55,12 +55,14 @@ transfers and acknowledgements is explored.
      - takes the head of the ready queue, or stalls for ever
    * - Discard
      - may start whenever the ready queue is not empty or an in-order head
-       does not fit, and may end at any time. In discard the interrupted packet
-       and every later packet are retired, and a reserved head that is not
-       expected is kept in its slot marked dropped
+       does not fit, and may end whenever the ready queue is empty. In discard
+       the interrupted packet, the ready queue and every head carrying the
+       expected number are retired. A reserved head that is not expected is
+       written to its slot as outside discard, and a slot that becomes
+       expected in discard is appended marked for dropping
    * - Error tails
-     - any reserved packet may carry one and is then kept in its slot marked
-       dropped
+     - any reserved packet may carry one, and its slot is then appended marked
+       for dropping when it becomes expected
    * - Acknowledgements
      - a separate channel per source holding counts of sequenced (by mode),
        release and combined messages, delivered in any order
@@ -85,6 +87,11 @@ sequenced, which the count limit keeps at two.
      - assertion
    * - Exactly-once delivery or retirement, order per flow, no gap
      - assertion on the packet record
+   * - The packets of a flow retired in one discard period are consecutive
+       (a retirement after a delivery that followed a retirement of the same
+       period fails)
+     - assertion on a run flag per flow, cleared at discard entry and when a
+       new round starts
    * - Every packet in flight is ahead of the expected number and no more than
        the count limit are unsequenced, so numbers cannot alias
      - invariant
@@ -148,20 +155,31 @@ held slot (as read through forwarding) ever holds the expected number of its
 source, which is the stranded-packet condition of design review finding DR-1.
 
 Left out: discard and port disable, the bypass from landing buffer to output
-register, flit timing, and more than two landing VCs.
+register, flit timing, and more than two landing VCs. A slot write in the
+cycles around the exit from discard is therefore checked only by the egress
+test ``slot_at_exit``.
 
 Results
 -------
 
-Both models pass. The figures below come from two runs of ``model/run.sh`` on
-an 8-core machine shared with other jobs, so the times are upper figures.
+Both models pass. The figures below come from ``make model``, run with the
+verifier held to two cores of a machine shared with other jobs, so the times
+are upper figures.
 
 ==============  ===============  ============  ==========
 Model           States           Rules fired   Time
 ==============  ===============  ============  ==========
-``order_msg``   1,240,200        7,998,936     62 to 77 s
-``order_pipe``  144,884          500,832       14 to 16 s
+``order_msg``   2,471,120        14,825,456    140 s
+``order_pipe``  144,884          500,832       17 s
 ==============  ===============  ============  ==========
+
+A copy of the message-level model with the earlier discard rule was run to
+confirm that the discard property can fail. In that copy a reserved head that
+lands in discard ahead of its predecessor is kept in its slot and retired
+whenever its number becomes expected. It fails the consecutive assertion
+after 229,843 states in the order of design review row T-1. The packet in the
+ready queue at entry is retired, the predecessor arrives after the exit and is
+delivered, and the reserved packet is then retired.
 
 A larger cycle-level configuration, with three packets per round for one
 source, was also run once and found no error in 1,002,436 states and 196 s.
@@ -276,3 +294,17 @@ Each design counterexample becomes a directed test.
        ``n+1`` lands, with ``n`` taken in the same cycle as ``n+1`` and, in a
        second run, one cycle before and one cycle after
      - ``n`` then ``n+1`` are delivered in order in every case
+   * - Slot packet and discard (egress ``slot_in_discard``,
+       ``slot_at_discard`` and their ``_retired`` runs, design review T-1)
+     - reserved packet ``n+1`` is written to its slot during discard, or is
+       already there at entry, and open packet ``n`` arrives during discard
+       or after the port has left it. Entry is by port disable and by a
+       stalled sink in turn
+     - both delivered in order when ``n`` arrives after the exit, both
+       retired when it arrives in discard. ``n`` receives a sequenced
+       acknowledgement and ``n+1`` a sequenced one and then a release in
+       both cases, and ``TX_PACKETS`` and ``TX_DISCARDS`` rise by the pair
+   * - Slot write at the exit (egress ``slot_at_exit``)
+     - the slot write of ``n+1`` falls one cycle before, in and one cycle
+       after the first cycle out of discard, and ``n`` arrives later
+     - both delivered in order

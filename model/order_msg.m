@@ -21,6 +21,7 @@ type
   mode_t: enum {OPEN, ORDERED, RESERVED, WAIT};
   ghost_t: enum {FREE, LIVE, DONE};
   slot_state_t: enum {EMPTY, HELD, QUEUED};
+  run_t: enum {NONE, RETIRING, CLOSED};
 
   packet_t: record
     valid: boolean;
@@ -63,6 +64,7 @@ type
     seq: seq_t;
     reserved: boolean;
     len: len_t;
+    drop: boolean;
   end;
 
 var
@@ -85,6 +87,7 @@ var
 
   status: array [src_t] of array [seq_t] of ghost_t;
   oldest: array [src_t] of seq_t;
+  run: array [src_t] of run_t;
 
 -- helpers
 
@@ -244,9 +247,24 @@ begin
   advance_oldest(s);
 end;
 
+-- Fates are decided in sequence order, so a flow's packets retired in one discard period
+-- must form one run. A delivery after the run closes it, and a later retirement fails.
+procedure note_retired(s: src_t);
+begin
+  assert run[s] != CLOSED "packets retired in one discard period are not consecutive";
+  run[s] := RETIRING;
+end;
+
+procedure note_delivered(s: src_t);
+begin
+  if run[s] = RETIRING then
+    run[s] := CLOSED;
+  end;
+end;
+
 -- ready fifo
 
-procedure append_ready(s: src_t; q: seq_t; reserved: boolean; len: len_t);
+procedure append_ready(s: src_t; q: seq_t; reserved: boolean; len: len_t; drop: boolean);
 var n: 0..READY_DEPTH;
 begin
   n := ready_count();
@@ -256,6 +274,7 @@ begin
   ready[n].seq := q;
   ready[n].reserved := reserved;
   ready[n].len := len;
+  ready[n].drop := drop;
 end;
 
 procedure pop_ready();
@@ -266,12 +285,19 @@ begin
   clear_entry(ready[READY_DEPTH-1]);
 end;
 
--- the packet at the head of the ready fifo leaves, delivered or dropped
+-- The packet at the head of the ready fifo leaves, delivered or dropped. The fifo is empty
+-- when discard ends, so an entry dropped outside discard carries an error tail and is
+-- retired outside any discard period.
 procedure output_head();
 var s: src_t;
 begin
   s := ready[0].src;
   consume_in_order(s, ready[0].seq);
+  if discard then
+    note_retired(s);
+  elsif !ready[0].drop then
+    note_delivered(s);
+  end;
   if ready[0].reserved then
     assert slot[s].state = QUEUED "reserved packet left without its slot";
     clear_slot(slot[s]);
@@ -283,21 +309,17 @@ begin
   pop_ready();
 end;
 
--- expected number advances, then the slot is checked
+-- Expected number advances, then the slot is checked. A slot that becomes expected is
+-- always appended, and is queued as a drop if it carries an error tail or the port is in
+-- discard at that moment.
 procedure promote(s: src_t);
 begin
   if slot[s].state = HELD & slot[s].seq = expected[s] then
-    if slot[s].dropped then
-      consume_dropped(s, slot[s].seq);
-      clear_slot(slot[s]);
-      send_both(s);
-    else
-      append_ready(s, slot[s].seq, true, 1);
-      slot[s].state := QUEUED;
-      undefine slot[s].seq;
-      undefine slot[s].dropped;
-      send_seq_ack(s, RESERVED);
-    end;
+    append_ready(s, slot[s].seq, true, 1, slot[s].dropped | discard);
+    slot[s].state := QUEUED;
+    undefine slot[s].seq;
+    undefine slot[s].dropped;
+    send_seq_ack(s, RESERVED);
     expected[s] := next(expected[s]);
   end;
 end;
@@ -365,12 +387,9 @@ begin
   s := p.src;
   if p.mode = RESERVED then
     assert slot[s].state = EMPTY "reserved packet found its slot in use";
-    if discard & p.seq != expected[s] then
-      slot[s].state := HELD;
-      slot[s].seq := p.seq;
-      slot[s].dropped := true;
-    elsif discard then
+    if discard & p.seq = expected[s] then
       consume_dropped(s, p.seq);
+      note_retired(s);
       send_both(s);
       expected[s] := next(expected[s]);
       promote(s);
@@ -384,8 +403,9 @@ begin
     assert p.seq = expected[s] "unreserved head out of order";
     if discard then
       consume_dropped(s, p.seq);
+      note_retired(s);
     else
-      append_ready(s, p.seq, false, p.len);
+      append_ready(s, p.seq, false, p.len, false);
       region_free := region_free - p.len;
       desc_free := desc_free - 1;
     end;
@@ -460,6 +480,7 @@ begin
       status[s][q] := FREE;
     end;
     oldest[s] := 0;
+    run[s] := NONE;
   end;
   for i: 0..ADAPTIVE_SLOTS-1 do
     clear_packet(adaptive[i]);
@@ -615,13 +636,17 @@ rule "stall limit reached"
 ==>
 begin
   discard := true;
+  for s: src_t do
+    run[s] := NONE;
+  end;
   if ready[0].valid then
     output_head();
   end;
 end;
 
+-- the port leaves discard only once the ready fifo has been emptied
 rule "sink drains again"
-  discard
+  discard & !ready[0].valid
 ==>
 begin
   discard := false;
@@ -635,6 +660,7 @@ rule "next round"
 begin
   for s: src_t do
     source[s].budget := ROUND - s;
+    run[s] := NONE;
   end;
 end;
 
