@@ -960,7 +960,7 @@ module tb_egress_bench
       model.fail($sformatf("round %0d: a packet of the pair appeared at the master port", round));
     if (!retired && (first.outcome != OUT_DELIVERED || second.outcome != OUT_DELIVERED))
       model.fail($sformatf("round %0d: pair not delivered", round));
-    if (!retired && first.last_beat_cycle >= second.first_beat_cycle)
+    else if (!retired && first.last_beat_cycle >= second.first_beat_cycle)
       model.fail($sformatf("round %0d: %s delivered ahead of its predecessor", round,
                            second.name()));
     if (first.acks != "S")
