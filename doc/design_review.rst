@@ -63,6 +63,27 @@ Row T-1 does not come from a review. It was found by tracing a failure of
 packet in the mesh long enough for the reserved packet behind it to overtake it.
 The egress, admission and test are the same as in the design described here.
 
+Rows T-2 to T-8 come from a review of the change that fixes row T-1, in which
+a reserved packet that is not yet expected is written to its slot also in
+discard and its fate is decided when its number becomes expected. The review
+worked from the statement of work and the interface specification, read the
+egress and top-level testbenches only for what their discard checks do, and
+did not read the RTL. It worked these cases by hand: T-1 itself, a slot packet
+at entry whose predecessor arrives after exit or in discard, a reserved packet
+landing in discard in the exit cycle, discard ending during a slot write, a
+reserved packet with an error tail landing in discard, a port disabled and
+enabled again while slots hold packets, a slot packet spanning two discard
+periods, a slot packet promoted and then interrupted, a slot promotion in the
+entry cycle, reset during discard, and the exit with a slot write in progress.
+Where no row names a case, the new text gives one outcome, or two that both
+keep the reference model's rules and counters, and the store argument holds
+once step 6 is corrected (T-7). A source never runs out of its reservation
+because of a retired predecessor. The predecessor of a slot packet is always
+an in-order packet, because a source holds one reservation per destination,
+so it always reaches the egress, and its retirement, like its append, is
+followed by a slot check that appends the slot packet and leads to its
+release.
+
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
 .. list-table::
@@ -570,6 +591,152 @@ The last column names the test or run that covers each row, and says where it ha
      - Either the specification must except a reserved packet that reached the
        egress in discard ahead of its predecessor from the consecutive rule, or
        such a packet must be written to its slot in discard and retired or
-       delivered by the discard state when it becomes expected. Not applied.
-     - ``top/dead_flows`` seed 106 on the shared-buffer router; no stimulus on
-       this design has been run
+       delivered by the discard state when it becomes expected. The second is
+       applied. A reserved packet that is not yet expected is written to its
+       slot also in discard, a packet in its slot at entry is no longer retired
+       at entry, and a slot packet is retired if the port is in discard when
+       its number becomes expected and is delivered otherwise.
+     - egress tests being written with the change, not yet run: a reserved
+       packet landing in discard ahead of its predecessor, and a slot packet
+       at entry, each with the predecessor arriving after exit and in
+       discard. ``top/dead_flows`` seed 106 on the shared-buffer router, not
+       yet run with the change
+   * - T-2
+     - Port 9 of the 4x4 build enters discard by the region wait. The chosen
+       head is an ordered packet ``N`` of 288 flits from node 2 in class 1,
+       which has waited at the front of its landing VC for ``STALL_LIMIT``
+       cycles, and ``N+1`` and ``N+2`` follow it in the same VC. The new text
+       retires at entry only the packets in the ready queue, and after entry
+       only packets that reach the egress while the port is in discard.
+       ``N`` reached the egress before entry and is not in the ready queue, so
+       no rule gives its fate. The text before the change retired every packet
+       held by the egress, and the design description still does. A testbench
+       written from the new text can expect ``N`` to wait and be delivered
+       after exit, and an egress that kept it waiting would not drain its
+       landing buffers in discard, which step 6 of the store argument needs.
+     - major
+     - Every head decided while the port is in discard that carries the
+       expected number of its flow must be retired from the landing buffers,
+       whenever it landed. This covers the chosen head of a region-wait entry
+       and every other head waiting at entry.
+     - egress ``head_wait_discard`` enters discard by the region wait but
+       accepts either fate for the waiting head. A check that the chosen head
+       and the heads behind it in its VC are retired, with a credit returned
+       for every flit, is not written
+   * - T-3
+     - A flow from node 4 to port 9 has ``N+1`` in its slot. Its predecessor
+       ``N`` is appended, and the slot check that follows appends ``N+1`` in
+       the cycle in which the stall counter reaches ``STALL_LIMIT``. The new
+       text decides the fate of ``N+1`` by the state of the port when its
+       number becomes expected, and at entry retires the packets in the ready
+       queue, but it does not say whether an append in the entry cycle sees
+       the port in discard or is in the ready queue at entry. If it does
+       neither, ``N+1`` stays in the ready queue for delivery through the
+       discard period. ``N`` is interrupted or retired at entry, ``N+2``
+       reaches the egress in discard with the expected number and is retired,
+       and ``N+1`` is delivered after exit. The flow shows ``RDR`` and its
+       retired packets are not consecutive. An in-order head appended in the
+       entry cycle meets the same gap, which the old text closed by retiring
+       every packet held by the egress.
+     - major
+     - The specification must give the outcome, for example that a packet
+       appended in the entry cycle is retired with the ready queue, and list
+       the pair under Simultaneous events. An append in the exit cycle can be
+       left free, because both outcomes keep the consecutive rule.
+     - not written. An egress test must move the entry across the slot
+       promotion (one cycle before, in and after the entry cycle, as
+       ``reserved_after_append`` moves a reserved decision) and check that the
+       retired packets of each flow are consecutive, which the egress model
+       does not check today
+   * - T-4
+     - Node 3 sends an open packet ``N`` of 20 flits and a reserved packet
+       ``N+1`` of 48 flits in class 1 to port 9 of the 4x4 build, which is in
+       discard. The head of ``N+1`` lands first on the adaptive VC and is
+       written to its slot while its body is held in the mesh, and ``N``
+       lands on the escape VC and is retired. ``N+1`` then becomes expected in
+       discard and is appended and dropped at the head of the ready queue,
+       which sends its release. The text gives no fate for the flits of
+       ``N+1`` that have not landed, and does not say whether the drop waits
+       for them. If the release leaves at the drop and the later flits are
+       still written to the slot, the next reserved packet of node 3 to port
+       9, sent in class 2 on another VC, can land first and be written into
+       the same pages. A reserved packet then no longer owns its slot (step 1
+       of the store argument) and can be delivered with the data of another.
+     - major
+     - The specification must say that a slot packet retired before its tail
+       has landed has its later flits dropped as they land, or that its drop
+       and release wait until its tail has been written.
+     - not written. An egress test must hold the body of a 48-flit reserved
+       packet upstream while its predecessor is retired in discard, return
+       the release to the source model, send the next reserved packet of that
+       source in another class ahead of the held flits, and check that this
+       packet is delivered intact after exit
+   * - T-5
+     - Egress ``slot_at_discard`` and ``slot_at_discard_mesh8``, which pass
+       today and are named in row R2-1, check the rule that the change
+       removes. A reserved packet lands in its slot, the port is disabled for
+       10 cycles while its open predecessor is held back by a 200-cycle delay,
+       and the test fails if the reserved packet is delivered. Under the new text the
+       predecessor becomes expected after exit and both packets are
+       delivered, so the test fails on an egress that follows the change. The
+       cover point ``phk_egress_decide_cover.cut_reserved_retired`` (a slot
+       packet cut at discard entry retired when it becomes expected) also
+       names the removed case.
+     - major
+     - The check of ``slot_at_discard`` must follow the new rule (the
+       reserved packet delivered after its predecessor) in the same landing as
+       the RTL, and the cover point must record a slot packet held at entry
+       that is retired because its number became expected in discard.
+     - the egress test of a slot packet at entry with its predecessor
+       arriving after exit, being written with the change
+   * - T-6
+     - The port leaves discard at the first packet boundary after the open
+       frame has been ended, and the text does not say whether a slot write in
+       progress is a packet that the boundary waits for. The sink of port 9
+       of the 4x4 build has returned, and the 15 other sources each keep
+       sending an open packet and a 48-flit reserved packet that overtakes
+       it, so slot writes in discard overlap without a gap. Read as a cycle in
+       which no packet is partly landed, the boundary need never come, and
+       the port keeps retiring the packets of a sink that drains. Read as a
+       boundary of the output, a slot write never holds the port. One slot
+       write alone ends when its tail lands, because its flits travel in VCs
+       it holds alone (step 3 of the store argument).
+     - major
+     - The exit must be defined at the head decision. Heads decided from the
+       cycle after exit see the port out of discard, packets decided in
+       discard keep their fate and have their later flits dropped as they
+       land, and a slot write in progress neither holds nor ends discard.
+     - not written. An egress test must return the sink while several sources
+       keep reserved packets landing ahead of their predecessors in every
+       class, and check that the port leaves discard within a stated number
+       of cycles
+   * - T-7
+     - Step 6 of the argument that no state of the store blocks the packet it
+       waits for still says that in discard every packet is retired from the
+       landing buffers without store space. After the change a reserved
+       packet that is not yet expected is written to its slot in discard, so
+       the step is false as written, and the drain of the landing buffers in
+       discard rests for those packets on step 1, which step 6 does not cite.
+     - minor
+     - Step 6 must say that in discard a packet that carries the expected
+       number of its flow is retired at line rate without store space and a
+       reserved packet that does not is written to its own slot (step 1). The
+       conclusion then holds as before.
+     - none, the fault is in the text
+   * - T-8
+     - The paragraph for the reference model says that a packet not started
+       at entry is retired or, if its number becomes expected after the port
+       has left discard, delivered. ``N+1`` of a flow from node 4 waits in its
+       slot through a first discard period of port 9, and its predecessor
+       ``N`` arrives in a second one. Read against the first period the
+       paragraph predicts delivery, but ``N`` and ``N+1`` are retired in the
+       second. A reserved packet with an error tail that lands in discard and
+       becomes expected after exit is dropped, where the paragraph predicts
+       delivery. A model written from the paragraph reports both as faults.
+     - minor
+     - The paragraph must give the rule per packet. A packet that is neither
+       interrupted nor in the ready queue at entry is retired if its number
+       becomes expected while the port is in discard, and is otherwise handled
+       as outside discard (delivered, or dropped by its error tail).
+     - not written. An egress test with two ``PORT_ENABLE`` low periods and
+       the predecessor of a slot packet arriving in the second
