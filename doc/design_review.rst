@@ -68,13 +68,15 @@ a reserved packet that is not yet expected is written to its slot also in
 discard and its fate is decided when its number becomes expected. The review
 worked from the statement of work and the interface specification, read the
 egress and top-level testbenches only for what their discard checks do, and
-did not read the RTL. It worked these cases by hand: T-1 itself, a slot packet
-at entry whose predecessor arrives after exit or in discard, a reserved packet
-landing in discard in the exit cycle, discard ending during a slot write, a
-reserved packet with an error tail landing in discard, a port disabled and
-enabled again while slots hold packets, a slot packet spanning two discard
-periods, a slot packet promoted and then interrupted, a slot promotion in the
-entry cycle, reset during discard, and the exit with a slot write in progress.
+did not read the RTL. The only tests it ran were ``slot_at_discard`` and
+``slot_at_discard_mesh8``, which pass on the egress before the change. It
+worked these cases by hand: T-1 itself, a slot packet at entry whose
+predecessor arrives after exit or in discard, a reserved packet landing in
+discard in the exit cycle, discard ending during a slot write, a reserved
+packet with an error tail landing in discard, a port disabled and enabled
+again while slots hold packets, a slot packet spanning two discard periods, a
+slot packet promoted and then interrupted, a slot promotion in the entry
+cycle, reset during discard, and the exit with a slot write in progress.
 Where no row names a case, the new text gives one outcome, or two that both
 keep the reference model's rules and counters, and the store argument holds
 once step 6 is corrected (T-7). A source never runs out of its reservation
@@ -673,8 +675,8 @@ The last column names the test or run that covers each row, and says where it ha
        packet is delivered intact after exit
    * - T-5
      - Egress ``slot_at_discard`` and ``slot_at_discard_mesh8``, which pass
-       today and are named in row R2-1, check the rule that the change
-       removes. A reserved packet lands in its slot, the port is disabled for
+       on the egress before the change and are named in row R2-1, check the
+       rule that the change removes. A reserved packet lands in its slot, the port is disabled for
        10 cycles while its open predecessor is held back by a 200-cycle delay,
        and the test fails if the reserved packet is delivered. Under the new text the
        predecessor becomes expected after exit and both packets are
