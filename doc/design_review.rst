@@ -726,19 +726,30 @@ The last column names the test or run that covers each row, and says where it ha
        conclusion then holds as before.
      - none, the fault is in the text
    * - T-8
-     - The paragraph for the reference model says that a packet not started
-       at entry is retired or, if its number becomes expected after the port
-       has left discard, delivered. ``N+1`` of a flow from node 4 waits in its
-       slot through a first discard period of port 9, and its predecessor
-       ``N`` arrives in a second one. Read against the first period the
-       paragraph predicts delivery, but ``N`` and ``N+1`` are retired in the
-       second. A reserved packet with an error tail that lands in discard and
-       becomes expected after exit is dropped, where the paragraph predicts
-       delivery. A model written from the paragraph reports both as faults.
-     - minor
-     - The paragraph must give the rule per packet. A packet that is neither
-       interrupted nor in the ready queue at entry is retired if its number
-       becomes expected while the port is in discard, and is otherwise handled
-       as outside discard (delivered, or dropped by its error tail).
-     - not written. An egress test with two ``PORT_ENABLE`` low periods and
-       the predecessor of a slot packet arriving in the second
+     - The paragraph for the reference model delivers a packet not started at
+       entry only if its number becomes expected after the port has left
+       discard, and the reorder store rules retire a reserved packet whose
+       number becomes expected while the port is in discard. In T-1 itself
+       ``N`` becomes the expected number when ``N-1`` is retired in discard,
+       and ``N`` reaches the egress after exit. Read as written, both passages
+       retire ``N``, or a reserved packet in its place, while the discard
+       rules deliver it because it reaches the egress after exit with the
+       expected number. The moment meant is the later of the two events,
+       which the text does not say. The paragraph is also written per entry.
+       ``N+1`` of a flow from node 4 waits in its slot through a first
+       discard period of port 9 and its predecessor arrives in a second one,
+       so the paragraph predicts delivery against the first period, and both
+       packets are retired in the second. A reserved packet with an error tail
+       that lands in discard and becomes expected after exit is dropped where
+       the paragraph predicts delivery.
+     - major
+     - Both passages must name the moment as the decision of the packet's head
+       with the expected number or, for a slot packet, the slot check that
+       appends it. A packet that is neither interrupted nor in the ready queue
+       at entry is retired if the port is in discard at that moment and is
+       otherwise handled as outside discard (delivered, or dropped by its
+       error tail).
+     - not written. An egress test of the T-1 order (the predecessor of a
+       reserved packet landing after exit with a number that became expected
+       in discard), and one with two ``PORT_ENABLE`` low periods and the
+       predecessor of a slot packet arriving in the second
