@@ -749,7 +749,7 @@ The last column names the test or run that covers each row, and says where it ha
        at entry is retired if the port is in discard at that moment and is
        otherwise handled as outside discard (delivered, or dropped by its
        error tail).
-     - not written. An egress test of the T-1 order (the predecessor of a
-       reserved packet landing after exit with a number that became expected
-       in discard), and one with two ``PORT_ENABLE`` low periods and the
-       predecessor of a slot packet arriving in the second
+     - the egress test of row T-1 with the predecessor arriving after exit,
+       being written, where it checks that the predecessor is delivered. An
+       egress test with two ``PORT_ENABLE`` low periods and the predecessor
+       of a slot packet arriving in the second is not written
