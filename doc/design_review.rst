@@ -63,7 +63,7 @@ Row T-1 does not come from a review. It was found by tracing a failure of
 packet in the mesh long enough for the reserved packet behind it to overtake it.
 The egress, admission and test are the same as in the design described here.
 
-Rows T-2 to T-8 come from a review of the change that fixes row T-1, in which
+Rows T-2 to T-9 come from a review of the change that fixes row T-1, in which
 a reserved packet that is not yet expected is written to its slot also in
 discard and its fate is decided when its number becomes expected. The review
 worked from the statement of work and the interface specification, read the
@@ -76,7 +76,8 @@ discard in the exit cycle, discard ending during a slot write, a reserved
 packet with an error tail landing in discard, a port disabled and enabled
 again while slots hold packets, a slot packet spanning two discard periods, a
 slot packet promoted and then interrupted, a slot promotion in the entry
-cycle, reset during discard, and the exit with a slot write in progress.
+cycle, reset during discard, the exit with a slot write in progress, and
+the class quotas charged for slot packets written in discard.
 Where no row names a case, the new text gives one outcome, or two that both
 keep the reference model's rules and counters, and the store argument holds
 once step 6 is corrected (T-7). A source never runs out of its reservation
@@ -753,3 +754,22 @@ The last column names the test or run that covers each row, and says where it ha
        being written, where it checks that the predecessor is delivered. An
        egress test with two ``PORT_ENABLE`` low periods and the predecessor
        of a slot packet arriving in the second is not written
+   * - T-9
+     - Port 9 of the 4x4 build is in discard, and each of the 15 other sources
+       lands a 48-flit reserved packet of class 1 ahead of its predecessor,
+       which is then retired in discard. The interface specification charges
+       a reserved head to its class when it is written to its slot, and the
+       design description exempts only heads retired in discard, so class 1
+       leaves discard with a debt of up to 720 flits for packets that were
+       never sent. In a window that starts at exit with every class
+       backlogged, class 1 then receives up to about 720 flits less than its
+       share. The floor subtracts only ``R_c``, the reserved packets not yet
+       sequenced at the end of the window, and its other allowance is about
+       120 flits with the reset values.
+     - minor
+     - A reserved packet that is retired must have its charge returned to its
+       class when it is retired, or the floor must also subtract the reserved
+       packets of the class retired since the start of the window.
+     - not written. An egress ``class_shares`` run with a discard period in
+       which every other source lands a reserved packet of one class ahead of
+       its predecessor, with the floor checked over a window from exit
