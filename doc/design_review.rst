@@ -764,8 +764,8 @@ The last column names the test or run that covers each row, and says where it ha
        never sent. In a window that starts at exit with every class
        backlogged, class 1 then receives up to about 720 flits less than its
        share. The floor subtracts only ``R_c``, the reserved packets not yet
-       sequenced at the end of the window, and its other allowance is about
-       120 flits with the reset values.
+       sequenced at the end of the window, and its other allowance is 140
+       flits with the reset values when no packet is longer than 48 flits.
      - minor
      - A reserved packet that is retired must have its charge returned to its
        class when it is retired, or the floor must also subtract the reserved
