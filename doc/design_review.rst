@@ -66,18 +66,18 @@ The egress, admission and test are the same as in the design described here.
 Rows T-2 to T-9 come from a review of the change that fixes row T-1, in which
 a reserved packet that is not yet expected is written to its slot also in
 discard and its fate is decided when its number becomes expected. The review
-worked from the statement of work and the interface specification, read the
-egress and top-level testbenches only for what their discard checks do, and
-did not read the RTL. The only tests it ran were ``slot_at_discard`` and
+worked from the statement of work, the interface specification and the design
+description, read the egress and top-level testbenches only for what their
+discard checks do, and did not read the RTL. The only tests it ran were ``slot_at_discard`` and
 ``slot_at_discard_mesh8``, which pass on the egress before the change. It
 worked these cases by hand: T-1 itself, a slot packet at entry whose
 predecessor arrives after exit or in discard, a reserved packet landing in
-discard in the exit cycle, discard ending during a slot write, a reserved
-packet with an error tail landing in discard, a port disabled and enabled
-again while slots hold packets, a slot packet spanning two discard periods, a
-slot packet promoted and then interrupted, a slot promotion in the entry
-cycle, reset during discard, the exit with a slot write in progress, and
-the class quotas charged for slot packets written in discard.
+discard in the exit cycle, a slot packet still being written at exit, a
+reserved packet with an error tail landing in discard, a port disabled and
+enabled again while slots hold packets, a slot packet spanning two discard
+periods, a slot packet promoted and then interrupted, a slot promotion in the
+entry cycle, reset during discard, whether a slot write can hold the port in
+discard, and the class quotas charged for slot packets written in discard.
 Where no row names a case, the new text gives one outcome, or two that both
 keep the reference model's rules and counters, and the store argument holds
 once step 6 is corrected (T-7). A source never runs out of its reservation
@@ -677,11 +677,12 @@ The last column names the test or run that covers each row, and says where it ha
    * - T-5
      - Egress ``slot_at_discard`` and ``slot_at_discard_mesh8``, which pass
        on the egress before the change and are named in row R2-1, check the
-       rule that the change removes. A reserved packet lands in its slot, the port is disabled for
-       10 cycles while its open predecessor is held back by a 200-cycle delay,
-       and the test fails if the reserved packet is delivered. Under the new text the
-       predecessor becomes expected after exit and both packets are
-       delivered, so the test fails on an egress that follows the change. The
+       rule that the change removes. A reserved packet lands in its slot, the
+       port is disabled for 10 cycles while its open predecessor is held back
+       by a 200-cycle delay, and the test fails if the reserved packet is
+       delivered. Under the new text the predecessor becomes expected after
+       exit and both packets are delivered, so the test fails on an egress
+       that follows the change. The
        cover point ``phk_egress_decide_cover.cut_reserved_retired`` (a slot
        packet cut at discard entry retired when it becomes expected) also
        names the removed case.
@@ -732,10 +733,10 @@ The last column names the test or run that covers each row, and says where it ha
        discard, and the reorder store rules retire a reserved packet whose
        number becomes expected while the port is in discard. In T-1 itself
        ``N`` becomes the expected number when ``N-1`` is retired in discard,
-       and ``N`` reaches the egress after exit. Read as written, both passages
-       retire ``N``, or a reserved packet in its place, while the discard
-       rules deliver it because it reaches the egress after exit with the
-       expected number. The moment meant is the later of the two events,
+       and ``N`` reaches the egress after exit. Read as written, the paragraph
+       retires ``N`` and the reorder store rules retire a reserved packet in
+       the same place, while the discard rules deliver it because it reaches
+       the egress after exit with the expected number. The moment meant is the later of the two events,
        which the text does not say. The paragraph is also written per entry.
        ``N+1`` of a flow from node 4 waits in its slot through a first
        discard period of port 9 and its predecessor arrives in a second one,
