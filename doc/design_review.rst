@@ -599,11 +599,15 @@ The last column names the test or run that covers each row, and says where it ha
        slot also in discard, a packet in its slot at entry is no longer retired
        at entry, and a slot packet is retired if the port is in discard when
        its number becomes expected and is delivered otherwise.
-     - egress tests being written with the change, not yet run: a reserved
-       packet landing in discard ahead of its predecessor, and a slot packet
-       at entry, each with the predecessor arriving after exit and in
-       discard. ``top/dead_flows`` seed 106 on the shared-buffer router, not
-       yet run with the change
+     - egress tests being written with the change, not yet run. A reserved
+       packet lands in discard ahead of its predecessor in ``slot_in_discard``
+       and ``slot_in_discard_mesh8`` (predecessor after exit) and in
+       ``slot_in_discard_retired`` and ``slot_in_discard_retired_mesh8``
+       (predecessor in discard). A slot packet is held at entry in
+       ``slot_at_discard`` and ``slot_at_discard_mesh8`` (predecessor after
+       exit) and in ``slot_at_discard_retired`` (predecessor in discard).
+       ``top/dead_flows`` seed 106 on the shared-buffer router, not yet run
+       with the change
    * - T-2
      - Port 9 of the 4x4 build enters discard by the region wait. The chosen
        head is an ordered packet ``N`` of 288 flits from node 2 in class 1,
@@ -691,8 +695,8 @@ The last column names the test or run that covers each row, and says where it ha
        reserved packet delivered after its predecessor) in the same landing as
        the RTL, and the cover point must record a slot packet held at entry
        that is retired because its number became expected in discard.
-     - the egress test of a slot packet at entry with its predecessor
-       arriving after exit, being written with the change
+     - egress ``slot_at_discard`` and ``slot_at_discard_mesh8``, being
+       rewritten with the change to expect both packets delivered, not yet run
    * - T-6
      - The port leaves discard at the first packet boundary after the open
        frame has been ended, and the text does not say whether a slot write in
@@ -751,10 +755,12 @@ The last column names the test or run that covers each row, and says where it ha
        at entry is retired if the port is in discard at that moment and is
        otherwise handled as outside discard (delivered, or dropped by its
        error tail).
-     - the egress test of row T-1 with the predecessor arriving after exit,
-       being written, where it checks that the predecessor is delivered. An
-       egress test with two ``PORT_ENABLE`` low periods and the predecessor
-       of a slot packet arriving in the second is not written
+     - ``top/dead_flows`` seed 106 on the shared-buffer router has the order
+       of the first case and accepts ``N`` delivered, not yet run with the
+       change. The egress tests of row T-1 do not retire the predecessor of
+       ``N`` in discard. An egress test with two ``PORT_ENABLE`` low periods
+       and the predecessor of a slot packet arriving in the second is not
+       written
    * - T-9
      - Port 9 of the 4x4 build is in discard, and each of the 15 other sources
        lands a 48-flit reserved packet of class 1 ahead of its predecessor,
