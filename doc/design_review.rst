@@ -612,11 +612,11 @@ The last column names the test or run that covers each row, and says where it ha
      - Port 9 of the 4x4 build enters discard by the region wait. The chosen
        head is an ordered packet ``N`` of 288 flits from node 2 in class 1,
        which has waited at the front of its landing VC for ``STALL_LIMIT``
-       cycles, and ``N+1`` and ``N+2`` follow it in the same VC. The new text
-       retires at entry only the packets in the ready queue, and after entry
-       only packets that reach the egress while the port is in discard.
-       ``N`` reached the egress before entry and is not in the ready queue, so
-       no rule gives its fate. The text before the change retired every packet
+       cycles, and ``N+1`` and ``N+2`` follow it on the same escape VCs. The
+       new text retires at entry only the packets in the ready queue, and
+       after entry only packets that reach the egress while the port is in
+       discard. ``N`` reached the egress before entry and is not in the ready
+       queue, so no rule gives its fate. The text before the change retired every packet
        held by the egress, and the design description still does. A testbench
        written from the new text can expect ``N`` to wait and be delivered
        after exit, and an egress that kept it waiting would not drain its
@@ -628,7 +628,7 @@ The last column names the test or run that covers each row, and says where it ha
        and every other head waiting at entry.
      - egress ``head_wait_discard`` enters discard by the region wait but
        accepts either fate for the waiting head. A check that the chosen head
-       and the heads behind it in its VC are retired, with a credit returned
+       and the packets behind it on its VC are retired, with a credit returned
        for every flit, is not written
    * - T-3
      - A flow from node 4 to port 9 has ``N+1`` in its slot. Its predecessor
