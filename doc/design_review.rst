@@ -686,10 +686,10 @@ The last column names the test or run that covers each row, and says where it ha
        by a 200-cycle delay, and the test fails if the reserved packet is
        delivered. Under the new text the predecessor becomes expected after
        exit and both packets are delivered, so the test fails on an egress
-       that follows the change. The
-       cover point ``phk_egress_decide_cover.cut_reserved_retired`` (a slot
-       packet cut at discard entry retired when it becomes expected) also
-       names the removed case.
+       that follows the change. The cover point
+       ``phk_egress_decide_cover.cut_reserved_retired`` (a slot packet cut at
+       discard entry retired when it becomes expected) also names the removed
+       case.
      - major
      - The check of ``slot_at_discard`` must follow the new rule (the
        reserved packet delivered after its predecessor) in the same landing as
@@ -740,8 +740,9 @@ The last column names the test or run that covers each row, and says where it ha
        and ``N`` reaches the egress after exit. Read as written, the paragraph
        retires ``N`` and the reorder store rules retire a reserved packet in
        the same place, while the discard rules deliver it because it reaches
-       the egress after exit with the expected number. The moment meant is the later of the two events,
-       which the text does not say. The paragraph is also written per entry.
+       the egress after exit with the expected number. The moment meant is
+       the later of the two events, which the text does not say. The
+       paragraph is also written per entry.
        ``N+1`` of a flow from node 4 waits in its slot through a first
        discard period of port 9 and its predecessor arrives in a second one,
        so the paragraph predicts delivery against the first period, and both
