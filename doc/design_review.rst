@@ -63,29 +63,28 @@ Row T-1 does not come from a review. It was found by tracing a failure of
 packet in the mesh long enough for the reserved packet behind it to overtake it.
 The egress, admission and test are the same as in the design described here.
 
-Rows T-2 to T-9 come from a review of the change that fixes row T-1, in which
-a reserved packet that is not yet expected is written to its slot also in
-discard and its fate is decided when its number becomes expected. The review
-worked from the statement of work, the interface specification and the design
+Rows T-2 to T-9 come from a review of the change that fixes row T-1, in which a
+reserved packet that is not yet expected is written to its slot also in discard
+and its fate is decided when its number becomes expected. The review worked
+from the statement of work, the interface specification and the design
 description, read the egress and top-level testbenches only for what their
-discard checks do, and did not read the RTL. The only tests it ran were ``slot_at_discard`` and
-``slot_at_discard_mesh8``, which pass on the egress before the change. It
-worked these cases by hand: T-1 itself, a slot packet at entry whose
-predecessor arrives after exit or in discard, a reserved packet landing in
-discard in the exit cycle, a slot packet still being written at exit, a
-reserved packet with an error tail landing in discard, a port disabled and
-enabled again while slots hold packets, a slot packet spanning two discard
+discard checks do, and did not read the RTL. The only tests it ran were
+``slot_at_discard`` and ``slot_at_discard_mesh8``, which pass on the egress
+before the change. It worked these cases by hand: T-1 itself, a slot packet at
+entry whose predecessor arrives after exit or in discard, a reserved packet
+landing in discard in the exit cycle, a slot packet still being written at
+exit, a reserved packet with an error tail landing in discard, a port disabled
+and enabled again while slots hold packets, a slot packet spanning two discard
 periods, a slot packet promoted and then interrupted, a slot promotion in the
 entry cycle, reset during discard, whether a slot write can hold the port in
 discard, and the class quotas charged for slot packets written in discard.
 Where no row names a case, the new text gives one outcome, or two that both
 keep the reference model's rules and counters, and the store argument holds
 once step 6 is corrected (T-7). A source never runs out of its reservation
-because of a retired predecessor. The predecessor of a slot packet is always
-an in-order packet, because a source holds one reservation per destination,
-so it always reaches the egress, and its retirement, like its append, is
-followed by a slot check that appends the slot packet and leads to its
-release.
+because of a retired predecessor. The predecessor of a slot packet is always an
+in-order packet, because a source holds one reservation per destination, so it
+always reaches the egress, and its retirement, like its append, is followed by
+a slot check that appends the slot packet and leads to its release.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
