@@ -68,13 +68,15 @@ reserved packet that is not yet expected is written to its slot also in discard
 and its fate is decided when its number becomes expected. The review worked
 from the statement of work, the interface specification and the design
 description, read the egress and top-level testbenches only for what their
-discard checks do, and did not read the RTL. The only tests it ran were
-``slot_at_discard`` and ``slot_at_discard_mesh8``, which pass on the egress
-before the change. It worked these cases by hand: T-1 itself, a slot packet at
-entry whose predecessor arrives after exit or in discard, a reserved packet
-landing in discard in the exit cycle, a slot packet still being written at
-exit, a reserved packet with an error tail landing in discard, a port disabled
-and enabled again while slots hold packets, a slot packet spanning two discard
+discard checks do, and did not read the RTL. It ran ``slot_at_discard`` and
+``slot_at_discard_mesh8`` on the egress before the change, where both pass. On
+the egress with the change it ran the eight tests named in row T-1 and
+``head_wait_discard``, ``dropped_reserved`` and ``line_rate_discard``, and all
+eleven pass. It worked these cases by hand: T-1 itself, a slot packet at entry
+whose predecessor arrives after exit or in discard, a reserved packet landing
+in discard in the exit cycle, a slot packet still being written at exit, a
+reserved packet with an error tail landing in discard, a port disabled and
+enabled again while slots hold packets, a slot packet spanning two discard
 periods, a slot packet promoted and then interrupted, a slot promotion in the
 entry cycle, reset during discard, whether a slot write can hold the port in
 discard, and the class quotas charged for slot packets written in discard.
@@ -598,15 +600,16 @@ The last column names the test or run that covers each row, and says where it ha
        slot also in discard, a packet in its slot at entry is no longer retired
        at entry, and a slot packet is retired if the port is in discard when
        its number becomes expected and is delivered otherwise.
-     - egress tests being written with the change, not yet run. A reserved
+     - egress tests that come with the change, all passing. A reserved
        packet lands in discard ahead of its predecessor in ``slot_in_discard``
        and ``slot_in_discard_mesh8`` (predecessor after exit) and in
        ``slot_in_discard_retired`` and ``slot_in_discard_retired_mesh8``
        (predecessor in discard). A slot packet is held at entry in
        ``slot_at_discard`` and ``slot_at_discard_mesh8`` (predecessor after
        exit) and in ``slot_at_discard_retired`` (predecessor in discard).
-       ``top/dead_flows`` seed 106 on the shared-buffer router, not yet run
-       with the change
+       ``slot_at_exit`` writes the slot one cycle before, in and after the
+       exit cycle. ``top/dead_flows`` seed 106 on the shared-buffer router,
+       not yet run with the change
    * - T-2
      - Port 9 of the 4x4 build enters discard by the region wait. The chosen
        head is an ordered packet ``N`` of 288 flits from node 2 in class 1,
@@ -694,8 +697,11 @@ The last column names the test or run that covers each row, and says where it ha
        reserved packet delivered after its predecessor) in the same landing as
        the RTL, and the cover point must record a slot packet held at entry
        that is retired because its number became expected in discard.
-     - egress ``slot_at_discard`` and ``slot_at_discard_mesh8``, being
-       rewritten with the change to expect both packets delivered, not yet run
+     - egress ``slot_at_discard`` and ``slot_at_discard_mesh8``, rewritten
+       with the change to expect both packets delivered, passing. The change
+       removes the cover point, and no cover point yet records a slot packet
+       held at entry and retired in discard, which
+       ``slot_at_discard_retired`` exercises
    * - T-6
      - The port leaves discard at the first packet boundary after the open
        frame has been ended, and the text does not say whether a slot write in
