@@ -72,21 +72,23 @@ discard checks do, and did not read the RTL. It ran ``slot_at_discard`` and
 ``slot_at_discard_mesh8`` on the egress before the change, where both pass. On
 the egress with the change it ran the eight tests named in row T-1 and
 ``head_wait_discard``, ``dropped_reserved`` and ``line_rate_discard``, and all
-eleven pass. It worked these cases by hand: T-1 itself, a slot packet at entry
-whose predecessor arrives after exit or in discard, a reserved packet landing
-in discard in the exit cycle, a slot packet still being written at exit, a
-reserved packet with an error tail landing in discard, a port disabled and
-enabled again while slots hold packets, a slot packet spanning two discard
-periods, a slot packet promoted and then interrupted, a slot promotion in the
-entry cycle, reset during discard, whether a slot write can hold the port in
-discard, and the class quotas charged for slot packets written in discard.
-Where no row names a case, the new text gives one outcome, or two that both
-keep the reference model's rules and counters, and the store argument holds
-once step 6 is corrected (T-7). A source never runs out of its reservation
-because of a retired predecessor. The predecessor of a slot packet is always an
-in-order packet, because a source holds one reservation per destination, so it
-always reaches the egress, and its retirement, like its append, is followed by
-a slot check that appends the slot packet and leads to its release.
+eleven pass. It also ran probes of rows T-3 and T-4 in a copy of the egress
+bench with the change, which are not committed. It worked these cases by hand:
+T-1 itself, a slot packet at entry whose predecessor arrives after exit or in
+discard, a reserved packet landing in discard in the exit cycle, a slot packet
+still being written at exit, a reserved packet with an error tail landing in
+discard, a port disabled and enabled again while slots hold packets, a slot
+packet spanning two discard periods, a slot packet promoted and then
+interrupted, a slot promotion in the entry cycle, reset during discard, whether
+a slot write can hold the port in discard, and the class quotas charged for
+slot packets written in discard. Where no row names a case, the new text gives
+one outcome, or two that both keep the reference model's rules and counters,
+and the store argument holds once step 6 is corrected (T-7). A source never
+runs out of its reservation because of a retired predecessor. The predecessor
+of a slot packet is always an in-order packet, because a source holds one
+reservation per destination, so it always reaches the egress, and its
+retirement, like its append, is followed by a slot check that appends the slot
+packet and leads to its release.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -646,17 +648,21 @@ The last column names the test or run that covers each row, and says where it ha
        and ``N+1`` is delivered after exit. The flow shows ``RDR`` and its
        retired packets are not consecutive. An in-order head appended in the
        entry cycle meets the same gap, which the old text closed by retiring
-       every packet held by the egress.
-     - major
+       every packet held by the egress. A probe in the egress bench with the
+       change found the flow consecutive at every offset, so the gap is in
+       the text.
+     - minor
      - The specification must give the outcome, for example that a packet
        appended in the entry cycle is retired with the ready queue, and list
        the pair under Simultaneous events. An append in the exit cycle can be
        left free, because both outcomes keep the consecutive rule.
-     - not written. An egress test must move the entry across the slot
-       promotion (one cycle before, in and after the entry cycle, as
-       ``reserved_after_append`` moves a reserved decision) and check that the
-       retired packets of each flow are consecutive, which the egress model
-       does not check today
+     - a probe of this review in the egress bench with the change, not
+       committed. It entered discard by ``PORT_ENABLE`` from 0 to 23 cycles
+       after the decision of ``N``, one round per offset, and the promotion
+       of ``N+1`` follows that decision by a few cycles. Every round gave
+       ``RRR``, ``DRR``, ``DDR`` or ``DDD`` for ``N`` to ``N+2``. No committed
+       test moves the entry across the promotion, and the egress model does
+       not check that retired packets are consecutive
    * - T-4
      - Node 3 sends an open packet ``N`` of 20 flits and a reserved packet
        ``N+1`` of 48 flits in class 1 to port 9 of the 4x4 build, which is in
@@ -671,15 +677,18 @@ The last column names the test or run that covers each row, and says where it ha
        9, sent in class 2 on another VC, can land first and be written into
        the same pages. A reserved packet then no longer owns its slot (step 1
        of the store argument) and can be delivered with the data of another.
-     - major
+       A probe in the egress bench with the change shows that the egress
+       drops the late flits, so the gap is in the text only.
+     - minor
      - The specification must say that a slot packet retired before its tail
-       has landed has its later flits dropped as they land, or that its drop
-       and release wait until its tail has been written.
-     - not written. An egress test must hold the body of a 48-flit reserved
-       packet upstream while its predecessor is retired in discard, return
-       the release to the source model, send the next reserved packet of that
-       source in another class ahead of the held flits, and check that this
-       packet is delivered intact after exit
+       has landed has its later flits dropped as they land and that its
+       release does not wait for them, which is what the egress does.
+     - a probe of this review in the egress bench with the change, not
+       committed, in the 4x4 and 8x8 builds (``N`` of 5 flits, ``N+1`` of 48
+       and 8 flits). The release of ``N+1`` left 2,884 cycles before its held
+       tail landed, the next reserved packet of
+       the source was written to the slot a cycle later, and it was delivered
+       intact after exit. No committed test covers the case
    * - T-5
      - Egress ``slot_at_discard`` and ``slot_at_discard_mesh8``, which pass
        on the egress before the change and are named in row R2-1, check the
