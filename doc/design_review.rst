@@ -72,13 +72,13 @@ discard checks do, and did not read the RTL. It ran ``slot_at_discard`` and
 ``slot_at_discard_mesh8`` on the egress before the change, where both pass. On
 the egress with the change it ran the eight tests named in row T-1 and
 ``head_wait_discard``, ``dropped_reserved`` and ``line_rate_discard``, and all
-eleven pass. It also ran probes of rows T-3 and T-4 in a copy of the egress
-bench with the change, which are not committed. It worked these cases by hand:
-T-1 itself, a slot packet at entry whose predecessor arrives after exit or in
-discard, a reserved packet landing in discard in the exit cycle, a slot packet
-still being written at exit, a reserved packet with an error tail landing in
-discard, a port disabled and enabled again while slots hold packets, a slot
-packet spanning two discard periods, a slot packet promoted and then
+eleven pass. It also ran probes of rows T-2, T-3, T-4 and T-6 in a copy of the
+egress bench with the change, which are not committed. It worked these cases by
+hand: T-1 itself, a slot packet at entry whose predecessor arrives after exit
+or in discard, a reserved packet landing in discard in the exit cycle, a slot
+packet still being written at exit, a reserved packet with an error tail
+landing in discard, a port disabled and enabled again while slots hold packets,
+a slot packet spanning two discard periods, a slot packet promoted and then
 interrupted, a slot promotion in the entry cycle, reset during discard, whether
 a slot write can hold the port in discard, and the class quotas charged for
 slot packets written in discard. Where no row names a case, the new text gives
@@ -625,15 +625,19 @@ The last column names the test or run that covers each row, and says where it ha
        written from the new text can expect ``N`` to wait and be delivered
        after exit, and an egress that kept it waiting would not drain its
        landing buffers in discard, which step 6 of the store argument needs.
-     - major
+       A probe in the egress bench with the change found the head retired, so
+       the gap is in the text.
+     - minor
      - Every head decided while the port is in discard that carries the
        expected number of its flow must be retired from the landing buffers,
        whenever it landed. This covers the chosen head of a region-wait entry
        and every other head waiting at entry.
      - egress ``head_wait_discard`` enters discard by the region wait but
-       accepts either fate for the waiting head. A check that the chosen head
-       and the packets behind it on its VC are retired, with a credit returned
-       for every flit, is not written
+       accepts either fate for the waiting head. In a probe of this review
+       built on it, not committed, the port counted one stall event, the
+       chosen 288-flit ordered head was retired with its sequenced
+       acknowledgement, and the ordered packet behind it was delivered after
+       exit. No committed test checks the fate of the chosen head
    * - T-3
      - A flow from node 4 to port 9 has ``N+1`` in its slot. Its predecessor
        ``N`` is appended, and the slot check that follows appends ``N+1`` in
@@ -722,16 +726,19 @@ The last column names the test or run that covers each row, and says where it ha
        the port keeps retiring the packets of a sink that drains. Read as a
        boundary of the output, a slot write never holds the port. One slot
        write alone ends when its tail lands, because its flits travel in VCs
-       it holds alone (step 3 of the store argument).
-     - major
+       it holds alone (step 3 of the store argument). A probe in the egress
+       bench with the change found that slot writes do not hold the port, so
+       the gap is in the text.
+     - minor
      - The exit must be defined at the head decision. Heads decided from the
        cycle after exit see the port out of discard, packets decided in
        discard keep their fate and have their later flits dropped as they
        land, and a slot write in progress neither holds nor ends discard.
-     - not written. An egress test must return the sink while several sources
-       keep reserved packets landing ahead of their predecessors in every
-       class, and check that the port leaves discard within a stated number
-       of cycles
+     - a probe of this review in the egress bench with the change, not
+       committed. Four 48-flit reserved packets were in their slots with
+       their tails held upstream, and the port left discard one cycle after
+       ``PORT_ENABLE`` was set again. Every packet of the six flows was then
+       delivered in order. No committed test bounds the exit
    * - T-7
      - Step 6 of the argument that no state of the store blocks the packet it
        waits for still says that in discard every packet is retired from the
