@@ -72,23 +72,23 @@ discard checks do, and did not read the RTL. It ran ``slot_at_discard`` and
 ``slot_at_discard_mesh8`` on the egress before the change, where both pass. On
 the egress with the change it ran the eight tests named in row T-1 and
 ``head_wait_discard``, ``dropped_reserved`` and ``line_rate_discard``, and all
-eleven pass. It also ran probes of rows T-2, T-3, T-4 and T-6 in a copy of the
-egress bench with the change, which are not committed. It worked these cases by
-hand: T-1 itself, a slot packet at entry whose predecessor arrives after exit
-or in discard, a reserved packet landing in discard in the exit cycle, a slot
-packet still being written at exit, a reserved packet with an error tail
-landing in discard, a port disabled and enabled again while slots hold packets,
-a slot packet spanning two discard periods, a slot packet promoted and then
-interrupted, a slot promotion in the entry cycle, reset during discard, whether
-a slot write can hold the port in discard, and the class quotas charged for
-slot packets written in discard. Where no row names a case, the new text gives
-one outcome, or two that both keep the reference model's rules and counters,
-and the store argument holds once step 6 is corrected (T-7). A source never
-runs out of its reservation because of a retired predecessor. The predecessor
-of a slot packet is always an in-order packet, because a source holds one
-reservation per destination, so it always reaches the egress, and its
-retirement, like its append, is followed by a slot check that appends the slot
-packet and leads to its release.
+eleven pass. It also ran probes of rows T-2, T-3, T-4, T-6 and T-9 in a copy of
+the egress bench with the change, which are not committed. It worked these
+cases by hand: T-1 itself, a slot packet at entry whose predecessor arrives
+after exit or in discard, a reserved packet landing in discard in the exit
+cycle, a slot packet still being written at exit, a reserved packet with an
+error tail landing in discard, a port disabled and enabled again while slots
+hold packets, a slot packet spanning two discard periods, a slot packet
+promoted and then interrupted, a slot promotion in the entry cycle, reset
+during discard, whether a slot write can hold the port in discard, and the
+class quotas charged for slot packets written in discard. Where no row names a
+case, the new text gives one outcome, or two that both keep the reference
+model's rules and counters, and the store argument holds once step 6 is
+corrected (T-7). A source never runs out of its reservation because of a
+retired predecessor. The predecessor of a slot packet is always an in-order
+packet, because a source holds one reservation per destination, so it always
+reaches the egress, and its retirement, like its append, is followed by a slot
+check that appends the slot packet and leads to its release.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -788,17 +788,22 @@ The last column names the test or run that covers each row, and says where it ha
        lands a 48-flit reserved packet of class 1 ahead of its predecessor,
        which is then retired in discard. The interface specification charges
        a reserved head to its class when it is written to its slot, and the
-       design description exempts only heads retired in discard, so class 1
-       leaves discard with a debt of up to 720 flits for packets that were
-       never sent. In a window that starts at exit with every class
-       backlogged, class 1 then receives up to about 720 flits less than its
-       share. The floor subtracts only ``R_c``, the reserved packets not yet
-       sequenced at the end of the window, and its other allowance is 140
-       flits with the reset values when no packet is longer than 48 flits.
+       design description exempts only heads retired in discard, so by the
+       text class 1 leaves discard with a debt of up to 720 flits for packets
+       that were never sent. In a window that starts at exit with every class
+       backlogged, class 1 would then receive up to about 720 flits less than
+       its share. The floor subtracts only ``R_c``, the reserved packets not
+       yet sequenced at the end of the window, and its other allowance is 140
+       flits with the reset values when no packet is longer than 48 flits. A
+       probe in the egress bench with the change found no shortfall, so the
+       gap is in the text.
      - minor
-     - A reserved packet that is retired must have its charge returned to its
-       class when it is retired, or the floor must also subtract the reserved
-       packets of the class retired since the start of the window.
-     - not written. An egress ``class_shares`` run with a discard period in
-       which every other source lands a reserved packet of one class ahead of
-       its predecessor, with the floor checked over a window from exit
+     - The specification must say that a reserved packet retired without
+       being sent leaves no charge on its class, either because a head
+       written to its slot in discard is not charged or because the charge is
+       returned at retirement, whichever the egress does.
+     - a probe of this review built on egress ``class_shares``, not
+       committed. After the 15 packets of the case were retired, class 1
+       received 337 of 1,818 flits in the 2,000 cycles from 20 cycles after
+       exit, against 333 of 1,804 in the same run without them. No committed
+       test runs the class floor after a discard period
