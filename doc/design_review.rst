@@ -805,5 +805,7 @@ The last column names the test or run that covers each row, and says where it ha
      - a probe of this review built on egress ``class_shares``, not
        committed. After the 15 packets of the case were retired, class 1
        received 337 of 1,818 flits in the 2,000 cycles from 20 cycles after
-       exit, against 333 of 1,804 in the same run without them. No committed
-       test runs the class floor after a discard period
+       exit, against 333 of 1,804 in the same run without them. Both runs
+       carried about 0.9 flit per cycle, below the 0.95 that ``class_shares``
+       checks, because the window starts so soon after the traffic. No
+       committed test runs the class floor after a discard period
