@@ -63,6 +63,33 @@ Row T-1 does not come from a review. It was found by tracing a failure of
 packet in the mesh long enough for the reserved packet behind it to overtake it.
 The egress, admission and test are the same as in the design described here.
 
+Rows T-2 to T-9 come from a review of the change that fixes row T-1, in which a
+reserved packet that is not yet expected is written to its slot also in discard
+and its fate is decided when its number becomes expected. The review worked
+from the statement of work, the interface specification and the design
+description, read the egress and top-level testbenches only for what their
+discard checks do, and did not read the RTL. It ran ``slot_at_discard`` and
+``slot_at_discard_mesh8`` on the egress before the change, where both pass. On
+the egress with the change it ran the eight tests named in row T-1 and
+``head_wait_discard``, ``dropped_reserved`` and ``line_rate_discard``, and all
+eleven pass. It also ran probes of rows T-2, T-3, T-4, T-6 and T-9 in a copy of
+the egress bench with the change, which are not committed. It worked these
+cases by hand: T-1 itself, a slot packet at entry whose predecessor arrives
+after exit or in discard, a reserved packet landing in discard in the exit
+cycle, a slot packet still being written at exit, a reserved packet with an
+error tail landing in discard, a port disabled and enabled again while slots
+hold packets, a slot packet spanning two discard periods, a slot packet
+promoted and then interrupted, a slot promotion in the entry cycle, reset
+during discard, whether a slot write can hold the port in discard, and the
+class quotas charged for slot packets written in discard. Where no row names a
+case, the new text gives one outcome, or two that both keep the reference
+model's rules and counters, and the store argument holds once step 6 is
+corrected (T-7). A source never runs out of its reservation because of a
+retired predecessor. The predecessor of a slot packet is always an in-order
+packet, because a source holds one reservation per destination, so it always
+reaches the egress, and its retirement, like its append, is followed by a slot
+check that appends the slot packet and leads to its release.
+
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
 .. list-table::
@@ -570,6 +597,215 @@ The last column names the test or run that covers each row, and says where it ha
      - Either the specification must except a reserved packet that reached the
        egress in discard ahead of its predecessor from the consecutive rule, or
        such a packet must be written to its slot in discard and retired or
-       delivered by the discard state when it becomes expected. Not applied.
-     - ``top/dead_flows`` seed 106 on the shared-buffer router; no stimulus on
-       this design has been run
+       delivered by the discard state when it becomes expected. The second is
+       applied. A reserved packet that is not yet expected is written to its
+       slot also in discard, a packet in its slot at entry is no longer retired
+       at entry, and a slot packet is retired if the port is in discard when
+       its number becomes expected and is delivered otherwise.
+     - egress tests that come with the change, all passing. A reserved
+       packet lands in discard ahead of its predecessor in ``slot_in_discard``
+       and ``slot_in_discard_mesh8`` (predecessor after exit) and in
+       ``slot_in_discard_retired`` and ``slot_in_discard_retired_mesh8``
+       (predecessor in discard). A slot packet is held at entry in
+       ``slot_at_discard`` and ``slot_at_discard_mesh8`` (predecessor after
+       exit) and in ``slot_at_discard_retired`` (predecessor in discard).
+       ``slot_at_exit`` writes the slot one cycle before, in and after the
+       exit cycle. ``top/dead_flows`` seed 106 on the shared-buffer router,
+       not yet run with the change
+   * - T-2
+     - Port 9 of the 4x4 build enters discard by the region wait. The chosen
+       head is an ordered packet ``N`` of 288 flits from node 2 in class 1,
+       which has waited at the front of its landing VC for ``STALL_LIMIT``
+       cycles, and ``N+1`` and ``N+2`` follow it on the same escape VCs. The
+       new text retires at entry only the packets in the ready queue, and
+       after entry only packets that reach the egress while the port is in
+       discard. ``N`` reached the egress before entry and is not in the ready
+       queue, so no rule gives its fate. The text before the change retired every packet
+       held by the egress, and the design description still does. A testbench
+       written from the new text can expect ``N`` to wait and be delivered
+       after exit, and an egress that kept it waiting would not drain its
+       landing buffers in discard, which step 6 of the store argument needs.
+       A probe in the egress bench with the change found the head retired, so
+       the gap is in the text.
+     - minor
+     - Every head decided while the port is in discard that carries the
+       expected number of its flow must be retired from the landing buffers,
+       whenever it landed. This covers the chosen head of a region-wait entry
+       and every other head waiting at entry.
+     - egress ``head_wait_discard`` enters discard by the region wait but
+       accepts either fate for the waiting head. In a probe of this review
+       built on it, not committed, the port counted one stall event, the
+       chosen 288-flit ordered head was retired with its sequenced
+       acknowledgement, and the ordered packet behind it was delivered after
+       exit. No committed test checks the fate of the chosen head
+   * - T-3
+     - A flow from node 4 to port 9 has ``N+1`` in its slot. Its predecessor
+       ``N`` is appended, and the slot check that follows appends ``N+1`` in
+       the cycle in which the stall counter reaches ``STALL_LIMIT``. The new
+       text decides the fate of ``N+1`` by the state of the port when its
+       number becomes expected, and at entry retires the packets in the ready
+       queue, but it does not say whether an append in the entry cycle sees
+       the port in discard or is in the ready queue at entry. If it does
+       neither, ``N+1`` stays in the ready queue for delivery through the
+       discard period. ``N`` is interrupted or retired at entry, ``N+2``
+       reaches the egress in discard with the expected number and is retired,
+       and ``N+1`` is delivered after exit. The flow shows ``RDR`` and its
+       retired packets are not consecutive. An in-order head appended in the
+       entry cycle meets the same gap, which the old text closed by retiring
+       every packet held by the egress. A probe in the egress bench with the
+       change found the flow consecutive at every offset, so the gap is in
+       the text.
+     - minor
+     - The specification must give the outcome, for example that a packet
+       appended in the entry cycle is retired with the ready queue, and list
+       the pair under Simultaneous events. An append in the exit cycle can be
+       left free, because both outcomes keep the consecutive rule.
+     - a probe of this review in the egress bench with the change, not
+       committed. It entered discard by ``PORT_ENABLE`` from 0 to 23 cycles
+       after the decision of ``N``, one round per offset, and the promotion
+       of ``N+1`` follows that decision by a few cycles. Every round gave
+       ``RRR``, ``DRR``, ``DDR`` or ``DDD`` for ``N`` to ``N+2``. No committed
+       test moves the entry across the promotion, and the egress model does
+       not check that retired packets are consecutive
+   * - T-4
+     - Node 3 sends an open packet ``N`` of 20 flits and a reserved packet
+       ``N+1`` of 48 flits in class 1 to port 9 of the 4x4 build, which is in
+       discard. The head of ``N+1`` lands first on the adaptive VC and is
+       written to its slot while its body is held in the mesh, and ``N``
+       lands on the escape VC and is retired. ``N+1`` then becomes expected in
+       discard and is appended and dropped at the head of the ready queue,
+       which sends its release. The text gives no fate for the flits of
+       ``N+1`` that have not landed, and does not say whether the drop waits
+       for them. If the release leaves at the drop and the later flits are
+       still written to the slot, the next reserved packet of node 3 to port
+       9, sent in class 2 on another VC, can land first and be written into
+       the same pages. A reserved packet then no longer owns its slot (step 1
+       of the store argument) and can be delivered with the data of another.
+       A probe in the egress bench with the change shows that the egress
+       drops the late flits, so the gap is in the text only.
+     - minor
+     - The specification must say that a slot packet retired before its tail
+       has landed has its later flits dropped as they land and that its
+       release does not wait for them, which is what the egress does.
+     - a probe of this review in the egress bench with the change, not
+       committed, in the 4x4 and 8x8 builds (``N`` of 5 flits, ``N+1`` of 48
+       and 8 flits). The release of ``N+1`` left 2,884 cycles before its held
+       tail landed, the next reserved packet of
+       the source was written to the slot a cycle later, and it was delivered
+       intact after exit. No committed test covers the case
+   * - T-5
+     - Egress ``slot_at_discard`` and ``slot_at_discard_mesh8``, which pass
+       on the egress before the change and are named in row R2-1, check the
+       rule that the change removes. A reserved packet lands in its slot, the
+       port is disabled for 10 cycles while its open predecessor is held back
+       by a 200-cycle delay, and the test fails if the reserved packet is
+       delivered. Under the new text the predecessor becomes expected after
+       exit and both packets are delivered, so the test fails on an egress
+       that follows the change. The cover point
+       ``phk_egress_decide_cover.cut_reserved_retired`` (a slot packet cut at
+       discard entry retired when it becomes expected) also names the removed
+       case.
+     - major
+     - The check of ``slot_at_discard`` must follow the new rule (the
+       reserved packet delivered after its predecessor) in the same landing as
+       the RTL, and the cover point must record a slot packet held at entry
+       that is retired because its number became expected in discard.
+     - egress ``slot_at_discard`` and ``slot_at_discard_mesh8``, rewritten
+       with the change to expect both packets delivered, passing. The change
+       removes the cover point, and no cover point yet records a slot packet
+       held at entry and retired in discard, which
+       ``slot_at_discard_retired`` exercises
+   * - T-6
+     - The port leaves discard at the first packet boundary after the open
+       frame has been ended, and the text does not say whether a slot write in
+       progress is a packet that the boundary waits for. The sink of port 9
+       of the 4x4 build has returned, and the 15 other sources each keep
+       sending an open packet and a 48-flit reserved packet that overtakes
+       it, so slot writes in discard overlap without a gap. Read as a cycle in
+       which no packet is partly landed, the boundary need never come, and
+       the port keeps retiring the packets of a sink that drains. Read as a
+       boundary of the output, a slot write never holds the port. One slot
+       write alone ends when its tail lands, because its flits travel in VCs
+       it holds alone (step 3 of the store argument). A probe in the egress
+       bench with the change found that slot writes do not hold the port, so
+       the gap is in the text.
+     - minor
+     - The exit must be defined at the head decision. Heads decided from the
+       cycle after exit see the port out of discard, packets decided in
+       discard keep their fate and have their later flits dropped as they
+       land, and a slot write in progress neither holds nor ends discard.
+     - a probe of this review in the egress bench with the change, not
+       committed. Four 48-flit reserved packets were in their slots with
+       their tails held upstream, and the port left discard one cycle after
+       ``PORT_ENABLE`` was set again. Every packet of the six flows was then
+       delivered in order. No committed test bounds the exit
+   * - T-7
+     - Step 6 of the argument that no state of the store blocks the packet it
+       waits for still says that in discard every packet is retired from the
+       landing buffers without store space. After the change a reserved
+       packet that is not yet expected is written to its slot in discard, so
+       the step is false as written, and the drain of the landing buffers in
+       discard rests for those packets on step 1, which step 6 does not cite.
+     - minor
+     - Step 6 must say that in discard a packet that carries the expected
+       number of its flow is retired at line rate without store space and a
+       reserved packet that does not is written to its own slot (step 1). The
+       conclusion then holds as before.
+     - none, the fault is in the text
+   * - T-8
+     - The paragraph for the reference model delivers a packet not started at
+       entry only if its number becomes expected after the port has left
+       discard, and the reorder store rules retire a reserved packet whose
+       number becomes expected while the port is in discard. In T-1 itself
+       ``N`` becomes the expected number when ``N-1`` is retired in discard,
+       and ``N`` reaches the egress after exit. Read as written, the paragraph
+       retires ``N`` and the reorder store rules retire a reserved packet in
+       the same place, while the discard rules deliver it because it reaches
+       the egress after exit with the expected number. The moment meant is
+       the later of the two events, which the text does not say. The
+       paragraph is also written per entry.
+       ``N+1`` of a flow from node 4 waits in its slot through a first
+       discard period of port 9 and its predecessor arrives in a second one,
+       so the paragraph predicts delivery against the first period, and both
+       packets are retired in the second. A reserved packet with an error tail
+       that lands in discard and becomes expected after exit is dropped where
+       the paragraph predicts delivery.
+     - major
+     - Both passages must name the moment as the decision of the packet's head
+       with the expected number or, for a slot packet, the slot check that
+       appends it. A packet that is neither interrupted nor in the ready queue
+       at entry is retired if the port is in discard at that moment and is
+       otherwise handled as outside discard (delivered, or dropped by its
+       error tail).
+     - ``top/dead_flows`` seed 106 on the shared-buffer router has the order
+       of the first case and accepts ``N`` delivered, not yet run with the
+       change. The egress tests of row T-1 do not retire the predecessor of
+       ``N`` in discard. An egress test with two ``PORT_ENABLE`` low periods
+       and the predecessor of a slot packet arriving in the second is not
+       written
+   * - T-9
+     - Port 9 of the 4x4 build is in discard, and each of the 15 other sources
+       lands a 48-flit reserved packet of class 1 ahead of its predecessor,
+       which is then retired in discard. The interface specification charges
+       a reserved head to its class when it is written to its slot, and the
+       design description exempts only heads retired in discard, so by the
+       text class 1 leaves discard with a debt of up to 720 flits for packets
+       that were never sent. In a window that starts at exit with every class
+       backlogged, class 1 would then receive up to about 720 flits less than
+       its share. The floor subtracts only ``R_c``, the reserved packets not
+       yet sequenced at the end of the window, and its other allowance is 140
+       flits with the reset values when no packet is longer than 48 flits. A
+       probe in the egress bench with the change found no shortfall, so the
+       gap is in the text.
+     - minor
+     - The specification must say that a reserved packet retired without
+       being sent leaves no charge on its class, either because a head
+       written to its slot in discard is not charged or because the charge is
+       returned at retirement, whichever the egress does.
+     - a probe of this review built on egress ``class_shares``, not
+       committed. After the 15 packets of the case were retired, class 1
+       received 337 of 1,818 flits in the 2,000 cycles from 20 cycles after
+       exit, against 333 of 1,804 in the same run without them. Both runs
+       carried about 0.9 flit per cycle, below the 0.95 that ``class_shares``
+       checks, because the window starts so soon after the traffic. No
+       committed test runs the class floor after a discard period
