@@ -61,7 +61,6 @@ The fixes of R6-1 to R6-4 are not applied.
 Row T-1 does not come from a review. It was found by tracing a failure of
 ``top/dead_flows`` on a router with shared input buffers, which holds a long open
 packet in the mesh long enough for the reserved packet behind it to overtake it.
-The egress, admission and test are the same as in the design described here.
 
 Rows T-2 to T-9 come from a review of the change that fixes row T-1, in which a
 reserved packet that is not yet expected is written to its slot also in discard
@@ -610,8 +609,10 @@ The last column names the test or run that covers each row, and says where it ha
        ``slot_at_discard`` and ``slot_at_discard_mesh8`` (predecessor after
        exit) and in ``slot_at_discard_retired`` (predecessor in discard).
        ``slot_at_exit`` writes the slot one cycle before, in and after the
-       exit cycle. ``top/dead_flows`` seed 106 on the shared-buffer router,
-       not yet run with the change
+       exit cycle. ``top/dead_flows`` seed 106 on the shared-buffer router
+       passes with the change, the flow retiring ``RRRRRRDDDDDD``. The message
+       model ``order_msg`` checks that the packets of a flow retired in one
+       discard period are consecutive, and fails with the old rule
    * - T-2
      - Port 9 of the 4x4 build enters discard by the region wait. The chosen
        head is an ordered packet ``N`` of 288 flits from node 2 in class 1,
@@ -631,7 +632,8 @@ The last column names the test or run that covers each row, and says where it ha
      - Every head decided while the port is in discard that carries the
        expected number of its flow must be retired from the landing buffers,
        whenever it landed. This covers the chosen head of a region-wait entry
-       and every other head waiting at entry.
+       and every other head waiting at entry. Applied in the discard rules of
+       the interface specification.
      - egress ``head_wait_discard`` enters discard by the region wait but
        accepts either fate for the waiting head. In a probe of this review
        built on it, not committed, the port counted one stall event, the
@@ -659,7 +661,9 @@ The last column names the test or run that covers each row, and says where it ha
      - The specification must give the outcome, for example that a packet
        appended in the entry cycle is retired with the ready queue, and list
        the pair under Simultaneous events. An append in the exit cycle can be
-       left free, because both outcomes keep the consecutive rule.
+       left free, because both outcomes keep the consecutive rule. Applied in
+       the discard rules and the table of simultaneous events of the interface
+       specification, which give the outcome the egress has.
      - a probe of this review in the egress bench with the change, not
        committed. It entered discard by ``PORT_ENABLE`` from 0 to 23 cycles
        after the decision of ``N``, one round per offset, and the promotion
@@ -685,8 +689,9 @@ The last column names the test or run that covers each row, and says where it ha
        drops the late flits, so the gap is in the text only.
      - minor
      - The specification must say that a slot packet retired before its tail
-       has landed has its later flits dropped as they land and that its
-       release does not wait for them, which is what the egress does.
+       has landed has its later flits dropped as they land and that its release
+       does not wait for them, which is what the egress does. Applied in the
+       discard rules of the interface specification.
      - a probe of this review in the egress bench with the change, not
        committed, in the 4x4 and 8x8 builds (``N`` of 5 flits, ``N+1`` of 48
        and 8 flits). The release of ``N+1`` left 2,884 cycles before its held
@@ -706,10 +711,12 @@ The last column names the test or run that covers each row, and says where it ha
        discard entry retired when it becomes expected) also names the removed
        case.
      - major
-     - The check of ``slot_at_discard`` must follow the new rule (the
-       reserved packet delivered after its predecessor) in the same landing as
-       the RTL, and the cover point must record a slot packet held at entry
-       that is retired because its number became expected in discard.
+     - The check of ``slot_at_discard`` must follow the new rule (the reserved
+       packet delivered after its predecessor) in the same landing as the RTL,
+       and the cover point must record a slot packet held at entry that is
+       retired because its number became expected in discard. The tests are
+       rewritten with the change. ``promote_after_retire`` records a slot
+       packet retired in discard, which includes one held at entry.
      - egress ``slot_at_discard`` and ``slot_at_discard_mesh8``, rewritten
        with the change to expect both packets delivered, passing. The change
        removes the cover point, and no cover point yet records a slot packet
@@ -731,9 +738,12 @@ The last column names the test or run that covers each row, and says where it ha
        the gap is in the text.
      - minor
      - The exit must be defined at the head decision. Heads decided from the
-       cycle after exit see the port out of discard, packets decided in
-       discard keep their fate and have their later flits dropped as they
-       land, and a slot write in progress neither holds nor ends discard.
+       cycle after exit see the port out of discard, packets decided in discard
+       keep their fate and have their later flits dropped as they land, and a
+       slot write in progress neither holds nor ends discard. Applied. The
+       interface specification defines the exit by the state of the output and
+       the ready queue, which is what the egress does, and says that packets
+       still landing neither hold nor end discard.
      - a probe of this review in the egress bench with the change, not
        committed. Four 48-flit reserved packets were in their slots with
        their tails held upstream, and the port left discard one cycle after
@@ -750,7 +760,7 @@ The last column names the test or run that covers each row, and says where it ha
      - Step 6 must say that in discard a packet that carries the expected
        number of its flow is retired at line rate without store space and a
        reserved packet that does not is written to its own slot (step 1). The
-       conclusion then holds as before.
+       conclusion then holds as before. Applied in step 6.
      - none, the fault is in the text
    * - T-8
      - The paragraph for the reference model delivers a packet not started at
@@ -775,8 +785,9 @@ The last column names the test or run that covers each row, and says where it ha
        with the expected number or, for a slot packet, the slot check that
        appends it. A packet that is neither interrupted nor in the ready queue
        at entry is retired if the port is in discard at that moment and is
-       otherwise handled as outside discard (delivered, or dropped by its
-       error tail).
+       otherwise handled as outside discard (delivered, or dropped by its error
+       tail). Applied in the reorder store rules and the paragraph for the
+       reference model.
      - ``top/dead_flows`` seed 106 on the shared-buffer router has the order
        of the first case and accepts ``N`` delivered, not yet run with the
        change. The egress tests of row T-1 do not retire the predecessor of
@@ -798,10 +809,12 @@ The last column names the test or run that covers each row, and says where it ha
        probe in the egress bench with the change found no shortfall, so the
        gap is in the text.
      - minor
-     - The specification must say that a reserved packet retired without
-       being sent leaves no charge on its class, either because a head
-       written to its slot in discard is not charged or because the charge is
-       returned at retirement, whichever the egress does.
+     - The specification must say that a reserved packet retired without being
+       sent leaves no charge on its class, either because a head written to its
+       slot in discard is not charged or because the charge is returned at
+       retirement, whichever the egress does. Applied in the class floors of
+       the interface specification, which exempt heads decided in discard from
+       the charge, as the egress does.
      - a probe of this review built on egress ``class_shares``, not
        committed. After the 15 packets of the case were retired, class 1
        received 337 of 1,818 flits in the 2,000 cycles from 20 cycles after

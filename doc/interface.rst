@@ -284,7 +284,8 @@ is the longest packet in flits, and ``R_c`` is the sum of the declared lengths
 of the reserved packets of class ``c`` whose heads reached the port before the
 end of the window and whose sequenced acknowledgement had not been sent by
 then. A reserved head is charged when it is written to its slot, which can be
-long before it is sent. Each other source holds at most one reservation at the
+long before it is sent. A head decided while the port is in discard is not
+charged, including a reserved head written to its slot then. Each other source holds at most one reservation at the
 port, so ``R_c`` is at most ``(NODES - 1) * 4 * res_pages(NODES)`` flits (720
 in the 4x4 build and 504 in the 8x8 build).
 
@@ -765,18 +766,21 @@ master port, is interrupted. A presented beat stays valid until it is
 transferred, as the stream rules require, but the packet is retired at once
 (its reservation released, its store space and descriptor freed and its later
 flits dropped as they land). Every packet in the ready queue is retired too,
-and every packet that reaches the egress while the port is in discard and
-carries the expected number of its flow is retired from the landing buffers at
-line rate without using store space.
+including one appended in the cycle of entry. While the port is in discard,
+every head decided with the expected number of its flow is retired from the
+landing buffers at line rate without using store space, whether it landed
+before or after entry, and its later flits are dropped as they land.
 
 A reserved packet that is not yet expected is written to its slot whether or
 not the port is in discard, because the slot is its own space and the write
 keeps line rate. It stays there until its number becomes expected, and the
 state of the port in that cycle decides the outcome. In discard the packet is
 appended and dropped at the head of the ready queue, as described under
-Reorder store, even if the port has left discard by then. Outside discard it
-is appended for delivery. A packet held in its slot at entry is therefore not
-retired at entry, and neither is one written to its slot during discard.
+Reorder store, even if the port has left discard by then. Its flits that have
+not landed by then are dropped as they land, and its release does not wait for
+them. Outside discard it is appended for delivery. A packet held in its slot at
+entry is therefore not retired at entry, and neither is one written to its slot
+during discard.
 
 .. list-table::
    :header-rows: 1
@@ -811,23 +815,29 @@ by a closing beat presented at once. The interrupted packet counts in
 ``TX_DISCARDS`` and raises an ``EGRESS_DROP`` event, unless its held beat
 carried TLAST, in which case it counts as delivered.
 
-The port leaves discard at the first packet boundary after the frame open at
-entry, if any, has been ended on the master port and at least one beat has
-been transferred since entry. A port that entered discard with no frame open
-needs only the packet boundary. In both cases the ready queue must also be
-empty, with no packet being read from the store.
+The port leaves discard in the first cycle in which it is enabled, no beat is
+presented on the master port, the frame open at entry, if any, has been ended
+there, the ready queue is empty and no packet is being read from the store.
+Packets that are still landing, whether retired or written to their slots,
+neither hold the port in discard nor end it. A head decided from the cycle
+after exit sees the port out of discard, and a packet decided in discard keeps
+its outcome.
 
 While ``PORT_ENABLE`` bit ``n`` is low, egress ``n`` is in discard in the
-same way, without stall events, and it leaves discard at the first packet
-boundary after the bit is set again and the open frame has been ended.
+same way, without stall events, and it leaves discard by the rule above once
+the bit is set again.
 
-For the reference model, a packet to a port that has not started on the
-master port when the port enters discard is either retired or, if its number
-becomes expected at the egress after the port has left discard, delivered.
-Packets of a flow become expected in sequence order, so within one flow the
-packets retired in one discard period are consecutive. A packet that counts as
-retired never appears at the master port, except the interrupted packet,
-whose frame is ended as described above.
+For the reference model, the outcome of a packet that has not started on the
+master port when the port enters discard is fixed when it is appended: at the
+decision of its head with the expected number of its flow, or, for a packet
+held in its slot, at the slot check that appends it. A packet in the ready
+queue at entry, or appended while the port is in discard, is retired. Any
+other packet is handled as outside discard, so it is delivered, or dropped if
+its error tail arrived before its output started. Packets of a flow are
+appended in sequence order, so within one flow the packets retired in one
+discard period are consecutive. A packet that counts as retired never appears
+at the master port, except the interrupted packet, whose frame is ended as
+described above.
 
 Reset and configuration
 -----------------------
@@ -935,8 +945,9 @@ Kind  Name                    Event                                Detail
 7     ``KEEP_HOLE``           TKEEP hole                           beat index
 8     ``GAP``                 idle gap longer than ``GAP_LIMIT``   beat index
 9     ``ECC_DOUBLE``          double-bit payload error, a field    as kind 0
-                              lost in both copies, or a double-bit
-                              error in a state table copy
+                              lost in both copies, or a
+                              double-bit error in a state
+                              table copy
 10    ``HDR_COPY``            one copy unusable, other used        as kind 0
 11    ``ERROR_DELIVERY``      packet delivered error-marked        ``[15:8]`` source, ``[7:4]`` class
 12    ``EGRESS_DROP``         packet retired without delivery      as kind 11
@@ -1040,6 +1051,8 @@ several sources sending to one port in several classes   arbitration tiers decid
 stall entry while the held packet has an error tail      retired by discard, closing beat rules apply
 error tail and the start of output in one cycle          free, as for any error-tailed packet
 port disabled while a frame to it is in flight           free per packet, consecutive within a flow
+discard entry and an append in the same cycle            retired with the ready queue
+discard exit and an append in the same cycle             free, consecutive within a flow
 register write while a frame starts                      either value within 8 cycles of the write
 error report and ``IRQ_STATUS`` clear of the same kind   bit stays set
 error report and a write of ``ERR_LOG0``                 the new report is captured
