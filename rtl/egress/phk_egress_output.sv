@@ -170,9 +170,17 @@ module phk_egress_output
     end
   end
 
-  // a closing beat carries no bytes, only TLAST and the error flag of the cut frame
+  // A closing beat carries no bytes, only TLAST and the error flag of the cut frame. The
+  // sideband fields are reset so TKEEP, TLAST and TUSER are known from reset, and the data
+  // is not.
   always_ff @(posedge clk) begin
-    if (load_closing) begin
+    if (!rst_n) begin
+      out_q.bytes <= '0;
+      out_q.last  <= 1'b0;
+      out_q.error <= 1'b0;
+      out_q.src   <= '0;
+      out_q.cls   <= '0;
+    end else if (load_closing) begin
       out_q.data  <= '0;
       out_q.bytes <= '0;
       out_q.last  <= 1'b1;
