@@ -11,6 +11,7 @@ module tb_gate;
   localparam int FRAMES = 6;
   localparam int MAX_BEATS = 4;
   localparam int TIMEOUT = 3000;
+  localparam int DRAIN_CYCLES = 100;
   localparam int WATCH_CYCLES = 64;
 
   logic                       clk;
@@ -139,12 +140,13 @@ module tb_gate;
     end
   endtask
 
-  // every control output must be known from the first cycle after reset
+  // Every control output must be known from the first cycle after reset. The reset test
+  // runs in Icarus over tile_reset_model.v, so m_axis_tlast, a tile output passed straight
+  // through, is left to tb_gate_tile.
   task automatic check_known();
-    if ((^{s_axis_tready, m_axis_tvalid, m_axis_tlast, pready, pslverr, irq}) === 1'bx) begin
-      $display(
-          "cycle %0d: control output unknown: tready %b tvalid %b tlast %b pready %b pslverr %b irq %b",
-          cycle, s_axis_tready, m_axis_tvalid, m_axis_tlast, pready, pslverr, irq);
+    if ((^{s_axis_tready, m_axis_tvalid, pready, pslverr, irq}) === 1'bx) begin
+      $display("cycle %0d: control output unknown: tready %b tvalid %b pready %b pslverr %b irq %b",
+               cycle, s_axis_tready, m_axis_tvalid, pready, pslverr, irq);
       errors++;
     end
   endtask
@@ -234,6 +236,16 @@ module tb_gate;
     if (test == "smoke" && delivered != FRAMES) begin
       $display("%0d of %0d frames delivered in %0d cycles", delivered, FRAMES, cycle);
       errors++;
+    end
+
+    // nothing more may leave the fabric
+    if (test == "smoke") begin
+      repeat (DRAIN_CYCLES) begin
+        @(negedge clk);
+        for (int node = 0; node < NODES; node++) begin
+          if (m_axis_tvalid[node] === 1'b1) check_beat(node);
+        end
+      end
     end
     $display("gate %s: %s, %0d errors, %0d cycles after reset", test, errors ? "FAIL" : "PASS",
              errors, cycle);
