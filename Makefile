@@ -83,13 +83,14 @@ pnr:
 	  nice -n 10 sh syn/run.sh pnr BLOCK=$$block NUM_CORES=$(NUM_CORES) || exit 1; \
 	done
 
-# gate level, outside CI: the 4x4 tile and fabric netlists, then the Icarus bench
+# gate level, outside CI: the 4x4 tile and fabric netlists, then the reset check of one tile in
+# Icarus and the smoke test of the fabric in Verilator
 gate_netlist:
 	nice -n 10 sh syn/run.sh netlist BLOCK=node MESH=4 NUM_CORES=$(NUM_CORES)
 	nice -n 10 sh syn/run.sh netlist BLOCK=fabric MESH=4 NUM_CORES=$(NUM_CORES)
 
 gate:
-	nice -n 10 sh dv/gate/run.sh $(BUILD)/gate
+	nice -n 10 sh dv/gate/run.sh $(BUILD)/gate $(NUM_CORES)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,6 +1,7 @@
 #!/bin/sh
 set -eu
 out=${1:-build/gate}
+jobs=${2:-2}
 work=${WORK_HOME:-build/syn}
 : "${FLOW_HOME:?FLOW_HOME must name the flow directory of OpenROAD-flow-scripts}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
@@ -13,26 +14,79 @@ for netlist in "$tile" "$fabric"; do
     exit 1
   }
 done
+for tool in iverilog vvp verilator /usr/bin/time; do
+  command -v "$tool" > /dev/null || {
+    echo "gate: $tool not found" >&2
+    exit 1
+  }
+done
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
+models="dv/gate/fakeregfile_128x64.v dv/gate/fakeregfile_32x46.v $cells/empty.v $(ls "$cells"/*RVT*.v)"
+verilator_flags="-Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/10ps
+  --x-assign unique --x-initial unique --output-split 20000 -j $jobs"
 
-# zero-delay run, so the specify blocks of the cell models are skipped
-iverilog -g2012 -gno-specify -o "$out/tb_gate" -s tb_gate \
-  dv/gate/tb_gate.sv dv/gate/fakeregfile_*.v "$fabric" "$tile" \
-  "$cells"/*RVT*.v "$cells/empty.v" 2> "$out/compile.log" || {
-  cat "$out/compile.log" >&2
-  exit 1
+# time and peak memory of each step go to <step>.time
+step() {
+  name=$1
+  shift
+  if /usr/bin/time -o "$out/$name.time" -f "%e s, %M kB" "$@" > "$out/$name.log" 2>&1; then
+    echo "gate: $name done in $(cat "$out/$name.time")"
+  else
+    tail -20 "$out/$name.log" >&2
+    echo "gate: $name failed, see $out/$name.log" >&2
+    return 1
+  fi
+}
+
+# result line of test $2 in the log of step $1
+verdict() {
+  result=$(grep "^gate $2: " "$out/$1.log" || echo "gate $2: FAIL, no result line")
+  echo "$result"
+  case "$result" in
+    *PASS*) return 0 ;;
+    *) return 1 ;;
+  esac
 }
 
 status=0
-for test in reset smoke; do
-  cycles=1
-  [ "$test" = smoke ] && cycles=4
-  vvp -n "$out/tb_gate" +test=$test +reset_cycles=$cycles > "$out/$test.log" 2>&1 || status=1
-  result=$(grep '^gate ' "$out/$test.log" || echo "gate $test: FAIL, no result line")
-  echo "$result"
-  case "$result" in
-    *PASS*) ;;
-    *) status=1 ;;
-  esac
-done
+
+# Reset from X in Icarus. The 16 tile netlists need about 26 GB there, so one tile is checked
+# with the bench standing in for its neighbours, and the fabric netlist is checked around a
+# model of the tile that gives the same outputs.
+# shellcheck disable=SC2086
+if step tile_compile iverilog -g2012 -gno-specify -o "$out/tb_gate_tile" -s tb_gate_tile \
+  dv/gate/tb_gate_tile.sv "$tile" $models; then
+  step tile_reset vvp -n "$out/tb_gate_tile" || true
+  verdict tile_reset tile_reset || status=1
+else
+  status=1
+fi
+# shellcheck disable=SC2086
+if step fabric_reset_compile iverilog -g2012 -gno-specify -o "$out/tb_gate_reset" -s tb_gate \
+  dv/gate/tb_gate.sv dv/gate/tile_reset_model.v "$fabric" $models; then
+  step fabric_reset vvp -n "$out/tb_gate_reset" +test=reset +reset_cycles=1 || true
+  verdict fabric_reset reset || status=1
+else
+  status=1
+fi
+
+# Verilator elaborates every tile instance before it splits the design, about 10 GB for the
+# 16 tiles, so the tile netlist is built once as a library and the fabric netlist calls it.
+# The library is 550 MB of C++, so it is compiled file by file at -O0 to keep each compile
+# small and short. By default -j groups it into one file per job.
+# shellcheck disable=SC2086
+if step tile_library verilator $verilator_flags --cc --build --lib-create phk_node \
+  --output-groups 0 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
+  --top-module phk_node -Mdir "$out/tile" "$tile" $models \
+  && step fabric_build verilator $verilator_flags --binary --timing --build-jobs "$jobs" \
+    --top-module tb_gate -Mdir "$out/fabric" -o tb_gate dv/gate/tb_gate.sv "$fabric" \
+    "$out/tile/phk_node.sv" "$out/tile/libphk_node.a" $models; then
+  step smoke "$out/fabric/tb_gate" +test=smoke +reset_cycles=4 +verilator+rand+reset+2 \
+    +verilator+seed+1 || true
+  verdict smoke smoke || status=1
+else
+  status=1
+fi
+
 exit $status
