@@ -206,6 +206,8 @@ class phk_tb_model;
     int unsigned total;
     total = 0;
     foreach (weight[c]) total += weight[c];
+    // a class of weight 0 is served only when no other class requests, so it has no bound
+    if (weight[cls] == 0) return 32'hFFFF;
     if (cls == 0) return (3 * total + weight[0] - 1) / weight[0];
     return (3 * total * 256 + weight[cls] * (256 - c0_rate) - 1) / (weight[cls] * (256 - c0_rate));
   endfunction
