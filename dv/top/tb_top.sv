@@ -119,6 +119,7 @@ module tb_top #(
   `include "phk_tb_tests_random.svh"
   `include "phk_tb_tests_mutant.svh"
   `include "phk_tb_tests_state.svh"
+  `include "phk_tb_tests_overtake.svh"
 
   initial begin
     string name;
@@ -176,6 +177,7 @@ module tb_top #(
       "dead_flows": test_dead_flows();
       "reset_config": test_reset_config();
       "state_ecc": test_state_ecc();
+      "reserved_overtake": test_reserved_overtake();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
