@@ -507,6 +507,38 @@ one ``TX_DISCARDS`` per retired packet and one ``TX_PACKETS`` per whole frame
 seen, and the first error logged must be its ``STALL`` or ``EGRESS_DROP``
 report.
 
+Reserved packets across a discard period
+----------------------------------------
+
+The ``reserved_overtake`` test makes a reserved packet reach its destination
+ahead of its open predecessor while the port goes through one discard
+period. Source (0,1) sends a 16-flit open packet of class 3 to port (1,2) with
+``xy_only`` set, so it turns north at router (1,1). Class 1 packets of 8 flits
+from (1,0) and (1,1) to (1,3) keep that north output requested in every cycle,
+and ``CLASS_WEIGHT`` gives class 3 weight 0, so the open packet waits there.
+``xy_only`` is then cleared and the same source sends a 4-flit packet of the
+flow, which is sent reserved and goes north first, around the waiting one.
+A 32-flit frame from (2,2) is held at the stopped sink until the port enters
+discard with ``STALL_LIMIT`` at 300. The sink is started again, and 300 cycles
+after the closing beat the flood stops and the weights return to their reset
+values, which releases the open packet.
+
+=============================  ==================================================
+Test                           Reserved packet
+=============================  ==================================================
+``reserved_overtake_discard``  sent after discard entry, 400 cycles before the
+                               sink is started again
+``reserved_overtake_slot``     sent 400 cycles before the sink is stopped
+=============================  ==================================================
+
+Both packets must be delivered, the reserved one after its predecessor. The
+test fails as not exercising the case when the open packet is delivered before
+its release or is retired, when the reserved packet was not sent with the
+margin above, when the source counts other than one open and one reserved
+packet, or when the port counts other than one stall event. The 400 cycles
+are many times the zero-load latency of the reserved packet's two hops, on a
+path without other traffic.
+
 8x8 bench
 ---------
 
