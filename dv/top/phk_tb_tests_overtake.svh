@@ -65,8 +65,6 @@
     clear_all_counters();
     clear_errors();
     apb_write(REG_STALL_LIMIT, limit);
-    env.monitors[port].keep_log = 1;
-    env.monitors[port].log.delete();
     env.model.discard_seen = 1;
     env.model.kind(ERR_STALL, 1);
     env.model.kind(ERR_EGRESS_DROP, 0);
