@@ -112,7 +112,12 @@ frame must match source, class and position in the flow and have no more beats
 than declared. A frame the model expects may be skipped only if the model
 allows its drop. At the end of a test, after an idle period, every frame the
 model must deliver has been delivered, and the counters read over APB equal
-the model's counts.
+the model's counts. A frame that may be dropped can still be in the fabric at
+that point, for example behind a port that has just left discard. The drain
+waits until each such frame is seen at its port or the counters show every
+frame taken at the ingresses as dropped there, delivered or retired, for up to
+the progress bound of the slowest of them and one ``STALL_LIMIT``, before it
+treats the frames not seen as retired.
 
 Invariants
 ----------

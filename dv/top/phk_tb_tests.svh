@@ -68,6 +68,19 @@
 
   task automatic drain(longint limit = 200000);
     longint start;
+    longint bound;
+    longint settle;
+    longint taken;
+    longint entered;
+    longint dropped;
+    longint finished;
+    logic [31:0] value;
+    int unsigned listed;
+    phk_tb_scoreboard board;
+    phk_tb_model model;
+
+    board = env.scoreboard;
+    model = env.model;
     start = env.now;
     while (!env.quiet()) begin
       @(posedge clk);
@@ -76,6 +89,46 @@
                           env.scoreboard.pending_good()));
     end
     wait_cycles(300);
+
+    // free frames still listed
+    settle = 0;
+    listed = 0;
+    foreach (board.flows[k]) begin
+      foreach (board.flows[k][i]) begin
+        bound = model.progress_bound(board.flows[k][i], model.outstanding_flits[board.flows[k][i].dest]);
+        if (bound > settle) settle = bound;
+        listed++;
+      end
+    end
+
+    // A free frame can still be in the fabric when the good ones are out, and a port that has
+    // left discard delivers it. Wait until each is seen at its port or the counters account
+    // for every frame taken, for up to the progress bound and one stall counted from here.
+    // Deliveries are read before admissions, so equal sums cannot hide a packet that entered
+    // the mesh between the reads.
+    start = env.now;
+    while (listed != 0 && env.now - start <= settle + model.stall_limit) begin
+      finished = 0;
+      for (int n = 0; n < env.nodes; n++) begin
+        read_counter(n, CNT_TX_PACKETS, value);
+        finished += value;
+        read_counter(n, CNT_TX_DISCARDS, value);
+        finished += value;
+      end
+      taken = 0;
+      entered = 0;
+      dropped = 0;
+      for (int n = 0; n < env.nodes; n++) begin
+        read_counter(n, CNT_RX_PACKETS, value);
+        entered += value;
+        read_counter(n, CNT_RX_DROPS, value);
+        dropped += value;
+        taken += model.frames_taken[n];
+      end
+      if (entered + dropped == taken && entered == finished) break;
+      listed = 0;
+      foreach (board.flows[k]) listed += board.flows[k].size();
+    end
     env.scoreboard.final_check();
   endtask
 
