@@ -923,12 +923,10 @@ counts every instance.
    * - ``phk_egress_decide_cover.promote_after_retire``
      - a slot promoted after an in-order head is retired in discard
      - 29
-   * - ``phk_egress_decide_cover.dropped_reserved_retired``
-     - a reserved packet dropped in discard retired when it becomes expected
-     - 20
-   * - ``phk_egress_decide_cover.cut_reserved_retired``
-     - a slot packet cut at discard entry retired when it becomes expected
-     - 39
+   * - ``phk_egress_decide_cover.reserved_to_slot_in_discard``
+     - a reserved head stored in its slot out of order while the port is in
+       discard
+     - 54
    * - ``phk_egress_decide_cover.oldest_does_not_fit``
      - the chosen in-order head not fitting the region
      - 556639

@@ -67,7 +67,7 @@ make lint elab test coverage formal mutants
 | `make model` | the Murphi models through rumur (installs it with apt if missing) |
 | `make synth` | ASAP7 synthesis and timing at both corners of the 8x8 design, as the tile (`node`) and the fabric with the tiles as black boxes (`fabric`), through OpenROAD-flow-scripts in `$FLOW_HOME`; `BLOCK=` picks one block of `syn/config.mk` |
 | `make pnr` | place and route of every block of the layout list, one at a time, each ending with the sign-off check `syn/signoff.py`; `BLOCK=` picks one |
-| `make gate_netlist`, `make gate` | the 4x4 tile and fabric netlists, then the Icarus gate-level bench `dv/gate/` (outside CI) |
+| `make gate_netlist`, `make gate` | the 4x4 tile and fabric netlists, then the gate-level checks of `dv/gate/`: reset from X in Icarus on one tile netlist and on the fabric netlist around a model of the tile, and the smoke test in Verilator on the fabric netlist over the tile netlist (outside CI) |
 
 Both top-level benches build the tile once as a Verilator library (`--lib-create`, file list `tile.f` in the bench folder) and the fabric and testbench over the wrapper that Verilator writes for it, which `dv/top8/tile_wrapper.py` reworks as described in `doc/verification.rst`. The 4x4 library is built with coverage. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here. A mutant in a tile unit rebuilds only the tile library on its copy and relinks the fabric objects of the product bench.
 
@@ -137,7 +137,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
 - Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress output, reader, descriptor and writer units (the last three on the RTL before the egress interfaces). The register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement), the admission unit and the egress pages, landing and decide units have not been laid out, the tile statistics block passed only on the earlier constraints, and the router layout waits for its buffer rework. Port delays are given against the clock at one of the block's own registers, which follows the block's clock tree at each corner; one reference register stands for the neighbour's whole tree, so the skew between two trees across a block boundary is not budgeted and must be checked when blocks are joined.
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
-- `make gate` fails: `make gate_netlist` builds the 4x4 tile (188,076 cells) and fabric netlists, but Icarus needs about 1.6 GB per tile netlist (6.9 GB measured for four tiles), about 26 GB for the 16-tile fabric on this 24 GB machine, and stopped with `std::bad_alloc`. Neither the reset-from-X check nor the smoke test has run on netlists.
+- Reset from X is checked in Icarus on one tile netlist, with the bench driving its neighbours and the register block, and on the fabric netlist around a model of the tile, not on the 16-tile netlist fabric: Icarus needs 1.64 GB per tile netlist to compile it, about 26.6 GB for the fabric, and about 11 GB to run it. The smoke test runs in Verilator over the tile netlist built once as a library, not in Icarus, for the same reason (16 tile instances in one Verilator model passed 10 GB).
 - A damaged state table word is counted again on every read that uses it until it is rewritten, so the counters can exceed the faults. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops. Errors in both copies of a state table word count as `ECC_UNCORRECTED` and their outcome is not specified.
 - The cycle-level Murphi model lets its sources see the egress decision of the same cycle. The admission unit sees acknowledgements a cycle later through its stage register, and that a later view can only remove sends is argued in the ordering model document, not checked by a model.
 - The egress class tiers act per packet. The class 0 floor of the interface specification holds only while `C0_BURST` is at least L + C0_RATE/256 (L + 4) and no reserved packet is sent, and it is not proven for a head chosen in the cycle after a class 0 charge. The floor of classes 1 to 3 carries a term R_c for reserved packets charged before they are sent, up to 720 flits in the 4x4 build and 504 in the 8x8 build. Egress `large_head_class0_priority` and `large_head` check each 288-flit head against the progress bound only, because the specification gives class 3 0.0625 of the port at `C0_RATE` 192 with classes 0 to 2 backlogged, and the 2,475-cycle bound the test used before came from the oldest-first admission of review row DR-2. Their worst waits are 3,851 and 1,934 cycles.
@@ -148,7 +148,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit. A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog. The egress ECC counter increments saturate at 7 per cycle.
 - A second double-bit payload error in a flit that is already poisoned is not counted, because routers pass a poisoned payload on with its check bits unchanged and cannot tell a new error from the first.
 - An open or ordered head that carries the wrong sequence number moves its flow's expected number past its own, and the protocol error is reported a cycle later. The specification does not define the expected number after such a head.
-- The discard rules of the interface specification contradict each other when a reserved packet reaches the egress in discard ahead of its predecessor, which arrives after the port has left discard (design review row T-1). The reserved packet is retired and its predecessor delivered, so the packets of the flow retired in that discard period are not consecutive. It was traced on the shared-buffer router; on this design it needs an open packet of up to about 100 flits held in the mesh, and no test shows it.
+- The ports do not show which way a packet went through the mesh, so `top/reserved_overtake_*` depend on the route the router picks for the reserved packet. With the egress rule before this change both fail on the current router, which shows that the reserved packet reached the egress ahead of its predecessor, but a change of the adaptive choice could let them pass without the overtake. No cover point tells a slot packet held at discard entry from one written during discard (design review row T-5).
 - While a port stops draining, traffic between other ports that shares its escape VCs can be delayed for up to about the stall limit before discard starts.
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
