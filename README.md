@@ -116,6 +116,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 72,729 cells (59 macros), 8,574 registers, +409 ps (worst group, landing front count into the head decision) | `make synth BLOCK=egress` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the egress read-address change: 199,493 cells (115 macros), 19,461 registers; router 100,462 cells at +142 ps, egress 72,607 at +178 ps, admission 10,202 at +846 ps, ingress 8,600 at +729 ps, the rest above +1,600 ps | `make synth BLOCK=node` |
 | 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | RTL before the egress read-address change: 12,780,811 cells and 1,246,261 registers composed (64 tiles and the fabric), worst setup +142 ps at WC and +1,235 ps at BC (in the tile); the fabric alone 13,259 cells, timed over a liberty model of the tile, +299 ps at WC on a tile-to-tile link and +1,291 ps in the register block, hold +26 ps at both corners | `make synth BLOCK=node`, `make synth BLOCK=fabric` |
+| Gate level, 4x4 tile netlist (188,835 cells) with the ASAP7 cell models and the project's macro models | leaves reset from X with every control output known, and passes one top-level test | reset from X in Icarus: 10 control outputs of one tile netlist known and idle in the 64 cycles after reset (its neighbours and register block driven by the bench), and `pready`, `pslverr`, `irq` and the port handshakes of the fabric netlist known around a model of the tile; smoke test in Verilator on the fabric netlist with 16 tile netlist instances: 6 frames in order, 37 cycles after reset | `make gate_netlist`, `make gate` |
 | Place and route of the ingress, 8x8 sizes, whole | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 9,715 cells, 1,260 um2, 9,455 of 9,455 nets routed, 0 violations, WC +753 ps setup and +45 ps hold, BC +1,555 ps and +32 ps | `make pnr BLOCK=ingress` |
 | Place and route of the acknowledgement router, 8x8 sizes, whole | as above | 2,343 cells, 307 um2, 2,187 of 2,187 nets, 0 violations, WC +1,416 and +47 ps, BC +1,866 and +34 ps | `make pnr BLOCK=ack_router` |
 | Place and route of the egress output stage, 8x8 sizes, unit by unit because the egress is past 40,000 cells | as above | 9,602 cells, 1,314 um2, 9,491 of 9,491 nets, 0 violations, WC +1,099 and +14 ps, BC +1,595 and +20 ps | `make pnr BLOCK=egress_output` |
@@ -130,7 +131,7 @@ Synthesis detail per unit and per pipeline stage, the layout of each block and t
 ## Known issues
 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
-- Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. Input buffers shared by the eight VCs of a port, with the pool tracked at every sender, a wider birth epoch and the router units joined through interfaces, were built but are not part of the design: with every escape VC held to 16 words of its receiver they pass the router tests and the 4x4 far-source hot spot (0.975 to 1.035 of the mean), and reach 0.366 flit per cycle per node and a spread of 0.784 to 1.229 at 8x8, short of both targets, while `top/dead_flows` fails on them because of the discard rule fault of design review row T-1.
+- Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
