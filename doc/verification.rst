@@ -544,6 +544,13 @@ packet, or when the port counts other than one stall event. The 400 cycles
 are many times the zero-load latency of the reserved packet's two hops, on a
 path without other traffic.
 
+The ports do not show which way the reserved packet went. Built with the
+egress rule that retired a slot packet held at discard entry or written in
+discard, both tests fail because the reserved packet is retired after its
+predecessor is delivered (the open packet leaves the port at cycle 1,895 in
+``reserved_overtake_slot``), which shows that the reserved packet reached the
+egress first.
+
 8x8 bench
 ---------
 
