@@ -1,0 +1,110 @@
+module phk_router_output_flat
+  import phk_pkg::*;
+#(
+    parameter  int unsigned MESH_X     = 8,
+    parameter  int unsigned PORT       = PORT_EAST,
+    parameter  int unsigned CLASSES    = NUM_CLASSES,
+    parameter  int unsigned DEPTH      = VC_DEPTH,
+    localparam int unsigned VCS        = 2 * CLASSES,
+    localparam int unsigned VC_INDEX_W = $clog2(VCS),
+    localparam int unsigned CHARGE_W   = $clog2(VCS * DEPTH + 1)
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic         [    NODE_W-1:0]               node_id,
+    input  logic         [    TIME_W-1:0]               now,
+    output logic                                        out_valid,
+    output logic         [      VC_W-1:0]               out_vc,
+    output flit_t                                       out_flit,
+    input  logic                                        out_credit_valid,
+    input  logic         [      VC_W-1:0]               out_credit_vc,
+    input  logic                                        first_valid,
+    input  logic         [VC_INDEX_W-1:0]               first_vc,
+    input  logic                                        first_head,
+    input  logic                                        first_tail,
+    input  logic                                        first_charge,
+    input  logic         [     FIT_W-1:0]               first_length,
+    input  logic         [    PORT_W-1:0]               first_source,
+    input  logic                                        second_valid,
+    input  logic         [VC_INDEX_W-1:0]               second_vc,
+    input  logic                                        second_head,
+    input  logic                                        second_tail,
+    input  logic         [    PORT_W-1:0]               second_source,
+    input  logic                                        slot_valid,
+    input  logic         [    PORT_W-1:0]               slot_source,
+    input  logic         [VC_INDEX_W-1:0]               slot_vc,
+    input  logic         [VC_INDEX_W-1:0]               slot_in_vc,
+    input  logic                                        slot_head,
+    input  stored_flit_t                                slot_flit,
+    output logic         [       VCS-1:0]               head_free,
+    output logic         [       VCS-1:0]               has_room,
+    output logic         [       VCS-1:0][CHARGE_W-1:0] room,
+    output logic         [       VCS-1:0][CHARGE_W-1:0] charge_room,
+    output logic                                        read_corrected,
+    output logic                                        read_uncorrected,
+    output logic                                        read_repaired,
+    output logic         [    PORT_W-1:0]               read_source,
+    output logic         [VC_INDEX_W-1:0]               read_vc
+);
+
+  phk_link_if out_link ();
+  phk_send_if #(.CLASSES(CLASSES)) send ();
+  phk_slot_if #(.CLASSES(CLASSES)) slot ();
+  phk_room_if #(
+      .CLASSES(CLASSES),
+      .DEPTH  (DEPTH)
+  ) vc_state ();
+
+  assign out_valid = out_link.valid;
+  assign out_vc = out_link.vc;
+  assign out_flit = out_link.flit;
+  assign out_link.credit_valid = out_credit_valid;
+  assign out_link.credit_vc = out_credit_vc;
+
+  assign send.first_valid = first_valid;
+  assign send.first_vc = first_vc;
+  assign send.first_head = first_head;
+  assign send.first_tail = first_tail;
+  assign send.first_charge = first_charge;
+  assign send.first_length = first_length;
+  assign send.first_source = first_source;
+  assign send.second_valid = second_valid;
+  assign send.second_vc = second_vc;
+  assign send.second_head = second_head;
+  assign send.second_tail = second_tail;
+  assign send.second_source = second_source;
+
+  assign slot.valid = slot_valid;
+  assign slot.source = slot_source;
+  assign slot.vc = slot_vc;
+  assign slot.in_vc = slot_in_vc;
+  assign slot.head = slot_head;
+  assign slot.flit = slot_flit;
+
+  assign head_free = vc_state.head_free;
+  assign has_room = vc_state.has_room;
+  assign room = vc_state.room;
+  assign charge_room = vc_state.charge_room;
+
+  phk_output_unit #(
+      .MESH_X (MESH_X),
+      .PORT   (PORT),
+      .CLASSES(CLASSES),
+      .DEPTH  (DEPTH)
+  ) u_output (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .node_id         (node_id),
+      .now             (now),
+      .out_link        (out_link),
+      .send            (send),
+      .slot            (slot),
+      .vc_state        (vc_state),
+      .read_corrected  (read_corrected),
+      .read_uncorrected(read_uncorrected),
+      .read_repaired   (read_repaired),
+      .read_source     (read_source),
+      .read_vc         (read_vc)
+  );
+
+endmodule
