@@ -70,18 +70,62 @@ def final_timing(log_dir):
     return routed, slack, tns
 
 
+def netlist_ports(result_dir):
+    modules = 0
+    ports = {"input": set(), "output": set()}
+    for line in read(result_dir / "6_final.v"):
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "module":
+            modules += 1
+        elif words[0] in ("input", "output", "inout"):
+            match = re.fullmatch(r"(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);",
+                                 line.strip())
+            if not match or match.group(1) == "inout":
+                fail(f"unparsed netlist port: {line.strip()}")
+            direction, high, low, name = match.groups()
+            if high is None:
+                ports[direction].add(name)
+            else:
+                first, last = sorted((int(high), int(low)))
+                ports[direction].update(f"{name}[{bit}]" for bit in range(first, last + 1))
+    if modules != 1:
+        fail(f"final netlist holds {modules} modules, expected the flat top alone")
+    return ports
+
+
 def port_delays(result_dir):
     # the flow rewrites the constraints at every stage, and a port delay that has
     # lost its reference pin is timed against the ideal clock edge
-    delays = 0
+    clocks = set()
+    found = {(kind, bound): set() for kind in ("input", "output") for bound in ("min", "max")}
     for line in read(result_dir / "6_final.sdc"):
-        if line.startswith(("set_input_delay", "set_output_delay")):
+        if line.startswith("create_clock"):
+            match = re.search(r"\[get_ports \{([^}]*)\}\]\s*$", line)
+            if not match:
+                fail(f"unparsed clock line: {line.strip()}")
+            clocks.update(match.group(1).split())
+        elif line.startswith(("set_input_delay", "set_output_delay")):
             if "-reference_pin" not in line:
                 fail(f"port delay without reference pin: {line.strip()}")
-            delays += 1
-    if delays == 0:
-        fail("final constraints have no port delays")
-    return delays
+            match = re.search(r"\s-(min|max)\s.*\[get_ports \{([^}]*)\}\]\s*$", line)
+            if not match:
+                fail(f"unparsed port delay: {line.strip()}")
+            kind = "input" if line.startswith("set_input_delay") else "output"
+            found[(kind, match.group(1))].update(match.group(2).split())
+    if not clocks:
+        fail("final constraints have no clock on a port")
+
+    # every data port needs its own minimum and maximum delay
+    ports = netlist_ports(result_dir)
+    ports["input"] -= clocks
+    for (kind, bound), named in found.items():
+        missing = ports[kind] - named
+        if missing:
+            fail(f"{len(missing)} {kind} ports without a {bound} delay, "
+                 f"first {sorted(missing)[0]}")
+    return len(ports["input"]) + len(ports["output"])
 
 
 def main():
@@ -95,7 +139,7 @@ def main():
     violations, markers = route_violations(log_dir, report_dir)
     (routed, nets), slack, tns = final_timing(log_dir)
 
-    print(f"port delays {delays}, every one against the reference pin")
+    print(f"{delays} ports with minimum and maximum delays against the reference pin")
     print(f"nets routed {routed} of {nets}")
     print(f"router drc violations {violations} (markers {markers})")
     for corner in CORNERS:
