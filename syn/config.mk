@@ -42,9 +42,10 @@ TOP_egress_pages = phk_egress_pages
 PARAMS_egress_desc = DESCS 128
 
 # Router units go through flat wrappers at 8x8 sizes. The VC allocator has no clock and
-# meets the switch allocator in the same cycle, so the two are laid out together as
-# router_alloc, and the route computation inside it. The output unit is built for the
-# east port, and router_output_local builds the local port with its own pool reserves.
+# its requests reach the switch allocator grants in the same cycle, so the two form one
+# block (router_alloc) with the route computation inside. The output unit is built for
+# the east port, and router_output_local builds the local port with its own pool
+# reserves.
 ROUTER_UNITS = input alloc crossbar output output_local
 $(foreach unit,$(ROUTER_UNITS),$(eval LISTS_router_$(unit) = rtl/router/router.f))
 TOP_router_output_local = phk_router_output_flat
