@@ -125,7 +125,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed (M13 by `router/ecc_buffer_seed1` rather than its named test, M19 and M32 by `top/reset_config`, M33 by `top/hotspot_far`), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), in the last `.ci/run` | `make mutants` |
 | Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
 
-Synthesis detail per unit and per pipeline stage, the layout of each block and the way one tile layout serves every node are in `syn/results.rst`.
+Every tile takes its node number on its `node_id` port, and no unit of the tile has the node number or its coordinates as a parameter, so one layout of each block stands for all 64 nodes of the 8x8 build. The blocks that use the node number (the ingress, the acknowledgement router, the egress decide and reader units and the router output units) are laid out with `node_id` as a port. Synthesis detail per unit and per pipeline stage and the layout of each block are in `syn/results.rst`.
 
 ## Known issues
 
