@@ -4,6 +4,9 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CLOCK_PERIOD_PS = 2500
+EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
+              "set_disable_timing", "set_case_analysis")
 
 
 def fail(message):
@@ -102,10 +105,16 @@ def port_delays(result_dir):
     found = {(kind, bound): set() for kind in ("input", "output") for bound in ("min", "max")}
     for line in read(result_dir / "6_final.sdc"):
         if line.startswith("create_clock"):
-            match = re.search(r"\[get_ports \{([^}]*)\}\]\s*$", line)
+            match = re.search(r"-period\s+([\d.]+)\s.*\[get_ports \{([^}]*)\}\]\s*$", line)
             if not match:
                 fail(f"unparsed clock line: {line.strip()}")
-            clocks.update(match.group(1).split())
+            if float(match.group(1)) != CLOCK_PERIOD_PS:
+                fail(f"clock period {match.group(1)} ps, not {CLOCK_PERIOD_PS} ps")
+            clocks.update(match.group(2).split())
+        elif line.startswith(EXCEPTIONS):
+            # the constraints hold no timing exception, so one here was added without
+            # its reason being written down
+            fail(f"timing exception: {line.strip()}")
         elif line.startswith(("set_input_delay", "set_output_delay")):
             if "-reference_pin" not in line:
                 fail(f"port delay without reference pin: {line.strip()}")
