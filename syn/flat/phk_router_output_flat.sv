@@ -2,7 +2,7 @@ module phk_router_output_flat
   import phk_pkg::*;
 #(
     parameter  int unsigned MESH_X     = 8,
-    parameter  int unsigned PORT       = PORT_EAST,
+    parameter  int unsigned PORT       = int'(PORT_EAST),
     parameter  int unsigned CLASSES    = NUM_CLASSES,
     parameter  int unsigned DEPTH      = VC_DEPTH,
     localparam int unsigned VCS        = 2 * CLASSES,
