@@ -120,6 +120,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the acknowledgement router, 8x8 sizes, whole | as above | 2,343 cells, 307 um2, 2,187 of 2,187 nets, 0 violations, WC +1,416 and +47 ps, BC +1,866 and +34 ps | `make pnr BLOCK=ack_router` |
 | Place and route of the egress output stage, 8x8 sizes, unit by unit because the egress is past 40,000 cells | as above | 9,602 cells, 1,314 um2, 9,491 of 9,491 nets, 0 violations, WC +1,099 and +14 ps, BC +1,595 and +20 ps | `make pnr BLOCK=egress_output` |
 | Place and route of the egress landing buffers, 8x8 sizes, unit by unit | as above | 15,522 cells (7 macros, 50 hold buffers), 3,868 um2, 15,188 of 15,188 nets, 0 violations, WC +762 and +83 ps, BC +1,425 and +7 ps | `make pnr BLOCK=egress_landing` |
+| Place and route of the router input unit, 8x8 sizes, unit by unit because the router is past 40,000 cells | as above | router RTL with interfaces (`router-land` at `b8ee208`): 17,421 cells (10 macros, 17 hold buffers), 4,840 um2, 17,034 of 17,034 nets, 0 violations, WC +751 and +49 ps, BC +1,502 and +1 ps | `make pnr BLOCK=router_input` |
 | Place and route of the egress reader, descriptor tables and writer, 8x8 sizes, unit by unit | as above | RTL before the egress interfaces: reader 1,274 cells, desc 2,772 cells (4 macros), writer 2,899 cells, every net routed, 0 violations, worst WC +936 ps setup and 0 ps hold, worst BC +1,527 ps and 0 ps (an input wired straight to an output) | `make pnr BLOCK=egress_reader`, `egress_desc`, `egress_writer` |
 | Place and route of the tile statistics block, 8x8 sizes | as above | on the earlier constraints, whose port clock latency the flow dropped at clock tree synthesis: 5,937 cells, 752 um2, 5,808 of 5,808 nets, 0 violations, WC +1,524 and +17 ps, BC +1,943 and +14 ps | `make pnr BLOCK=tile_stats` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (329 s), `routes` 12 (315 s), `progress` 12 (51 s), `order` 11 (411 s), `packets` 10 (196 s), `framing` 10 (640 s) and `cover` 10 (134 s), and with four-deep buffers `deep_links` (412 s), `deep_packets` (1,170 s) and `deep_cover` (1,157 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
