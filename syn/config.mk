@@ -141,7 +141,8 @@ export MACRO_PLACE_HALO = 2 2
 # 4,786 pins, so its core is sized for the pins rather than the cells. At 20 % the
 # die edge holds only 3,896 pin positions.
 UTILIZATION_csr = 12
-# The crossbar is a multiplexer with 4,002 pins, which need a die edge of about 420 um.
+# The crossbar is a multiplexer with 4,002 pins, which need at least 400 um of die edge
+# at the pin spacing of two tracks.
 UTILIZATION_router_crossbar = 4
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(BLOCK)),40)
 export CORE_MARGIN ?= 2
