@@ -138,7 +138,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
-- Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router, the egress output, landing, reader, descriptor and writer units (the last three on the RTL before the egress interfaces) and the router input unit and east output unit (on the router RTL with interfaces, which is not yet the design's router). The router output unit keeps only +75 ps of WC setup slack, from `out_credit_valid` through the pool tracker into its room registers. The egress pages and decide units, the router crossbar and local output unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, the admission unit waits for its new RTL, and the tile statistics block passed only on the earlier constraints. The router allocator block (the VC allocator with the switch allocator, 85,868 generic gates) is past 40,000 cells and has no layout. Its requests reach the grants in the same cycle, so it is not split, and with two classes it is still 45,286 gates. Port delays are given against the clock at one of the block's own registers, which follows the block's clock tree at each corner. One reference register stands for the neighbour's whole tree, so the skew between two trees across a block boundary is not budgeted and must be checked when blocks are joined, and a path that crosses two router or egress units in one cycle is timed only in two halves.
+- Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router, the egress output, landing, reader, descriptor and writer units (the last three on the RTL before the egress interfaces) and the router input unit and east output unit (on the router RTL with interfaces, which is not yet the design's router). The router output unit keeps only +75 ps of WC setup slack, from `out_credit_valid` through the pool tracker into its room registers. The router crossbar layout was killed in detailed routing at a peak of 15.9 GB (most likely out of memory on the shared machine, at 4% utilization for its 4,002 pins) and has not been run again. The egress pages and decide units, the router local output unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, the admission unit waits for its new RTL, and the tile statistics block passed only on the earlier constraints. The router allocator block (the VC allocator with the switch allocator, 85,868 generic gates) is past 40,000 cells and has no layout. Its requests reach the grants in the same cycle, so it is not split, and with two classes it is still 45,286 gates. Port delays are given against the clock at one of the block's own registers, which follows the block's clock tree at each corner. One reference register stands for the neighbour's whole tree, so the skew between two trees across a block boundary is not budgeted and must be checked when blocks are joined, and a path that crosses two router or egress units in one cycle is timed only in two halves.
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
 - `make gate` fails: `make gate_netlist` builds the 4x4 tile (188,076 cells) and fabric netlists, but Icarus needs about 1.6 GB per tile netlist (6.9 GB measured for four tiles), about 26 GB for the 16-tile fabric on this 24 GB machine, and stopped with `std::bad_alloc`. Neither the reset-from-X check nor the smoke test has run on netlists.
 - A damaged state table word is counted again on every read that uses it until it is rewritten, so the counters can exceed the faults. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops. Errors in both copies of a state table word count as `ECC_UNCORRECTED` and their outcome is not specified.
