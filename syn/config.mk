@@ -41,19 +41,8 @@ PARAMS_egress_decide = NODES 64
 TOP_egress_pages = phk_egress_pages
 PARAMS_egress_desc = DESCS 128
 
-# Router units go through flat wrappers at 8x8 sizes. The VC allocator has no clock and
-# its requests reach the switch allocator grants in the same cycle, so the two form one
-# block (router_alloc) with the route computation inside. The output unit is built for
-# the east port, and router_output_local builds the local port with its own pool
-# reserves.
-ROUTER_UNITS = input alloc crossbar output output_local
-$(foreach unit,$(ROUTER_UNITS),$(eval LISTS_router_$(unit) = rtl/router/router.f))
-TOP_router_output_local = phk_router_output_flat
-FILES_router_output_local = syn/flat/phk_router_output_flat.sv
-PARAMS_router_output_local = PORT 0
-
 LAYOUT_BLOCKS = ingress csr admit ack_router tile_stats router egress node fabric \
-         $(addprefix egress_,$(EGRESS_UNITS)) $(addprefix router_,$(ROUTER_UNITS))
+         $(addprefix egress_,$(EGRESS_UNITS))
 ifeq ($(filter $(BLOCK),$(LAYOUT_BLOCKS)),)
   $(error BLOCK must be one of $(LAYOUT_BLOCKS))
 endif
@@ -141,9 +130,6 @@ export MACRO_PLACE_HALO = 2 2
 # 4,786 pins, so its core is sized for the pins rather than the cells. At 20 % the
 # die edge holds only 3,896 pin positions.
 UTILIZATION_csr = 12
-# The crossbar is a multiplexer with 4,002 pins, which need at least 400 um of die edge
-# at the pin spacing of two tracks.
-UTILIZATION_router_crossbar = 4
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(BLOCK)),40)
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60

@@ -121,8 +121,6 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the acknowledgement router, 8x8 sizes, whole | as above | 2,343 cells, 307 um2, 2,187 of 2,187 nets, 0 violations, WC +1,416 and +47 ps, BC +1,866 and +34 ps | `make pnr BLOCK=ack_router` |
 | Place and route of the egress output stage, 8x8 sizes, unit by unit because the egress is past 40,000 cells | as above | 9,602 cells, 1,314 um2, 9,491 of 9,491 nets, 0 violations, WC +1,099 and +14 ps, BC +1,595 and +20 ps | `make pnr BLOCK=egress_output` |
 | Place and route of the egress landing buffers, 8x8 sizes, unit by unit | as above | 15,522 cells (7 macros, 50 hold buffers), 3,868 um2, 15,188 of 15,188 nets, 0 violations, WC +762 and +83 ps, BC +1,425 and +7 ps | `make pnr BLOCK=egress_landing` |
-| Place and route of the router input unit, 8x8 sizes, unit by unit because the router is past 40,000 cells | as above | router RTL with interfaces (`router-land` at `b8ee208`): 17,421 cells (10 macros, 17 hold buffers), 4,840 um2, 17,034 of 17,034 nets, 0 violations, WC +751 and +49 ps, BC +1,502 and +1 ps | `make pnr BLOCK=router_input` |
-| Place and route of the router output unit, east port, 8x8 sizes, unit by unit | as above | router RTL with interfaces (`router-land` at `b8ee208`): 9,795 cells, 1,150 um2, 9,647 of 9,647 nets, 0 violations, WC +75 and +36 ps, BC +1,261 and +29 ps | `make pnr BLOCK=router_output` |
 | Place and route of the egress reader, descriptor tables and writer, 8x8 sizes, unit by unit | as above | RTL before the egress interfaces: reader 1,274 cells, desc 2,772 cells (4 macros), writer 2,899 cells, every net routed, 0 violations, worst WC +936 ps setup and 0 ps hold, worst BC +1,527 ps and 0 ps (an input wired straight to an output) | `make pnr BLOCK=egress_reader`, `egress_desc`, `egress_writer` |
 | Place and route of the tile statistics block, 8x8 sizes | as above | on the earlier constraints, whose port clock latency the flow dropped at clock tree synthesis: 5,937 cells, 752 um2, 5,808 of 5,808 nets, 0 violations, WC +1,524 and +17 ps, BC +1,943 and +14 ps | `make pnr BLOCK=tile_stats` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (329 s), `routes` 12 (315 s), `progress` 12 (51 s), `order` 11 (411 s), `packets` 10 (196 s), `framing` 10 (640 s) and `cover` 10 (134 s), and with four-deep buffers `deep_links` (412 s), `deep_packets` (1,170 s) and `deep_cover` (1,157 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
@@ -139,7 +137,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
-- Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router, the egress output, landing, reader, descriptor and writer units (the last three on the RTL before the egress interfaces) and the router input unit and east output unit (on the router RTL with interfaces, which is not yet the design's router). The router output unit keeps only +75 ps of WC setup slack, from `out_credit_valid` through the pool tracker into its room registers. The router crossbar layout was killed in detailed routing at a peak of 15.9 GB (most likely out of memory on the shared machine, at 4% utilization for its 4,002 pins) and has not been run again. The egress pages and decide units, the router local output unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, the admission unit waits for its new RTL, and the tile statistics block passed only on the earlier constraints. The router allocator block (the VC allocator with the switch allocator, 85,868 generic gates) is past 40,000 cells and has no layout. Its requests reach the grants in the same cycle, so it is not split, and with two classes it is still 45,286 gates. Port delays are given against the clock at one of the block's own registers, which follows the block's clock tree at each corner. One reference register stands for the neighbour's whole tree, so the skew between two trees across a block boundary is not budgeted and must be checked when blocks are joined, and a path that crosses two router or egress units in one cycle is timed only in two halves.
+- Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress output, landing, reader, descriptor and writer units (the last three on the RTL before the egress interfaces). The egress pages and decide units, the admission unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, the tile statistics block passed only on the earlier constraints, and the router, past 40,000 cells, has no layout of its units. The input unit and the east output unit of the router with shared input buffers passed layout (WC setup +751 and +75 ps), but that router is not part of the design, and its crossbar run was killed in detailed routing at a peak of 15.9 GB. Port delays are given against the clock at one of the block's own registers, which follows the block's clock tree at each corner. One reference register stands for the neighbour's whole tree, so the skew between two trees across a block boundary is not budgeted and must be checked when blocks are joined, and a path that crosses two egress units in one cycle is timed only in two halves.
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
 - Reset from X is checked in Icarus on one tile netlist, with the bench driving its neighbours and the register block, and on the fabric netlist around a model of the tile, not on the 16-tile netlist fabric: Icarus needs 1.64 GB per tile netlist to compile it, about 26.6 GB for the fabric, and about 11 GB to run it. The smoke test runs in Verilator over the tile netlist built once as a library, not in Icarus, for the same reason (16 tile instances in one Verilator model passed 10 GB).
 - A damaged state table word is counted again on every read that uses it until it is rewritten, so the counters can exceed the faults. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops. Errors in both copies of a state table word count as `ECC_UNCORRECTED` and their outcome is not specified.
