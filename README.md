@@ -71,19 +71,19 @@ make lint elab test coverage formal mutants
 
 Both top-level benches build the tile once as a Verilator library (`--lib-create`, file list `tile.f` in the bench folder) and the fabric and testbench over the wrapper that Verilator writes for it, which `dv/top8/tile_wrapper.py` reworks as described in `doc/verification.rst`. The 4x4 library is built with coverage. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here. A mutant in a tile unit rebuilds only the tile library on its copy and relinks the fabric objects of the product bench.
 
-The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, while a layout and two simulations shared the machine at a lower priority.
+The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, while a layout shared the machine at a lower priority.
 
 | Step | Wall time | Result |
 | --- | --- | --- |
-| `make lint` (beside `make test`) | 311 s | pass |
-| `make elab` (beside `make test`) | 512 s | pass |
-| `make test` | 926 s | 182 passed, 0 failed (4x4 bench built in 318 s, 8x8 bench in 316 s) |
-| `make coverage` | 3 s | 98.4% of lines, 96.9% of branches, all 62 cover points hit |
-| `make mutants` | 731 s | 28 killed, each by a test the product passes in the test step, 2 waived |
-| `make formal` (three cores, beside the rest) | 1,668 s | 10 tasks pass |
-| whole run | about 1,670 s (28 minutes), held by the proofs | 286 passed, 0 failed |
+| `make lint` (beside `make test`) | 249 s | pass |
+| `make elab` (beside `make test`) | 305 s | pass |
+| `make test` | 715 s | 190 passed, 0 failed (4x4 bench built in 305 s, 8x8 bench in 328 s) |
+| `make coverage` | 2 s | 98.4% of lines, 96.9% of branches, all 61 cover points hit |
+| `make mutants` | 608 s | 28 killed, each by a test the product passes in the test step, 2 waived |
+| `make formal` (three cores, beside the rest) | 1,115 s | 10 tasks pass |
+| whole run | 1,326 s (22 minutes) | 293 passed, 0 failed |
 
-The slowest tests of that run were `top/dead_flows` (238 s), `top/dead_sink` (213 s) and the four `top/random_long_*` runs (up to 189 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
+The slowest tests of that run were `top/dead_flows` (171 s), `top/dead_sink` (152 s) and the four `top/random_long_*` runs (up to 130 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
 
 ## Measured results
 
@@ -102,7 +102,8 @@ The figures below were measured by the make target named beside each. Targets ar
 | Class 0 profile at a loaded egress port, `C0_RATE` 128, `C0_BURST` 64, weights 1 and 7 | class 0 floor of the interface specification | 5,587 of 10,000 flits against 5,539 | `make test` (`egress/class0_profile`) |
 | Class 1 to 3 floor with `C0_BURST` 1000 | floor of the interface specification with the burst and reserved terms | 1,862, 1,865 and 1,878 flits against 1,521 | `make test` (`egress/class_shares_burst`) |
 | Constrained-random runs, 4x4, 3,400 frames offered per seed over four phases | every packet delivered once and in order within the progress bound, counters and error log as the model | 4 of 4 seeds pass (two with 1% malformed frames), 31,913 to 36,018 cycles and 3,099 to 3,196 frames delivered per seed | `make test` (`top/random_long_*`) |
-| Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | passes, 89 of 162 packets retired | `make test` (`top/dead_flows`) |
+| Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | passes, 88 of 175 packets retired | `make test` (`top/dead_flows`) |
+| Reserved packet overtaking its held open predecessor across one discard period, 4x4 | delivered after its predecessor | passes with the reserved packet landing during discard and with it in its slot at entry | `make test` (`top/reserved_overtake_discard`, `top/reserved_overtake_slot`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
 | Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | 3H + 7 at every distance (256 frames) | `make test8` (`top8/latency8`) |
 | Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | 0.323, 0.327 and 0.327 at offered 0.4, 0.5 and 1.0 (10,000-cycle window at 1.0); the four-class mix 0.381, 0.401 and 0.406 | `make test8` (`top8/throughput8`, known failing) |
@@ -111,7 +112,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Class shares at a port fed by every other source, 8x8 | as the 4x4 row | reset values: 4,147, 1,783, 1,736 and 1,734 flits; `C0_RATE` 96, weights 2, 8, 4, 2: 4,169, 2,967, 1,525 and 739, all within their bounds | `make test8` (`top8/hotspot_class0_8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
-| Line and branch coverage of `rtl/` over `make test` | 90% each | 98.4% of lines and 96.9% of branches, all 62 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 90% each | 98.4% of lines and 96.9% of branches, all 61 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 101,662 cells (40 macros), 6,897 flops, +138 ps | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 72,729 cells (59 macros), 8,574 registers, +409 ps (worst group, landing front count into the head decision) | `make synth BLOCK=egress` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the egress read-address change: 199,493 cells (115 macros), 19,461 registers; router 100,462 cells at +142 ps, egress 72,607 at +178 ps, admission 10,202 at +846 ps, ingress 8,600 at +729 ps, the rest above +1,600 ps | `make synth BLOCK=node` |
@@ -123,9 +124,9 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the egress landing buffers, 8x8 sizes, unit by unit | as above | 15,522 cells (7 macros, 50 hold buffers), 3,868 um2, 15,188 of 15,188 nets, 0 violations, WC +762 and +83 ps, BC +1,425 and +7 ps | `make pnr BLOCK=egress_landing` |
 | Place and route of the egress reader, descriptor tables and writer, 8x8 sizes, unit by unit | as above | RTL before the egress interfaces: reader 1,274 cells, desc 2,772 cells (4 macros), writer 2,899 cells, every net routed, 0 violations, worst WC +936 ps setup and 0 ps hold, worst BC +1,527 ps and 0 ps (an input wired straight to an output) | `make pnr BLOCK=egress_reader`, `egress_desc`, `egress_writer` |
 | Place and route of the tile statistics block, 8x8 sizes | as above | on the earlier constraints, whose port clock latency the flow dropped at clock tree synthesis: 5,937 cells, 752 um2, 5,808 of 5,808 nets, 0 violations, WC +1,524 and +17 ps, BC +1,943 and +14 ps | `make pnr BLOCK=tile_stats` |
-| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (329 s), `routes` 12 (315 s), `progress` 12 (51 s), `order` 11 (411 s), `packets` 10 (196 s), `framing` 10 (640 s) and `cover` 10 (134 s), and with four-deep buffers `deep_links` (412 s), `deep_packets` (1,170 s) and `deep_cover` (1,157 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
+| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (236 s), `routes` 12 (195 s), `progress` 12 (31 s), `order` 11 (374 s), `packets` 10 (149 s), `framing` 10 (297 s) and `cover` 10 (91 s), and with four-deep buffers `deep_links` (341 s), `deep_packets` (771 s) and `deep_cover` (786 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
 | Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed (M13 by `router/ecc_buffer_seed1` rather than its named test, M19 and M32 by `top/reset_config`, M33 by `top/hotspot_far`), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), in the last `.ci/run` | `make mutants` |
-| Ordering protocol models | no error or deadlock | message model 1,240,200 states, pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
+| Ordering protocol models | no error or deadlock, and the packets of a flow retired in one discard period consecutive | message model 2,471,120 states, pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
 
 Every tile takes its node number on its `node_id` port, and no unit of the tile has the node number or its coordinates as a parameter, so one layout of each block stands for all 64 nodes of the 8x8 build. The blocks that use the node number (the ingress, the acknowledgement router, the egress decide and reader units and the router output units) are laid out with `node_id` as a port. Synthesis detail per unit and per pipeline stage and the layout of each block are in `syn/results.rst`.
 
