@@ -1087,7 +1087,7 @@ Results
 
 The figures below were taken with ``make coverage`` over the data of the
 ``make test`` run of the last ``.ci/run``, with every bench except the 8x8 one
-built with coverage. Every one of the 62 cover points was hit. The ``top`` row
+built with coverage. Every one of the 61 cover points was hit. The ``top`` row
 holds ``phk_fabric``, ``phk_node`` and ``phk_tile_stats``.
 
 .. list-table::
@@ -1100,29 +1100,29 @@ holds ``phk_fabric``, ``phk_node`` and ``phk_tile_stats``.
      - Branch points hit
      - Branch coverage
    * - admit
-     - 43/43
+     - 58/58
      - 100.0%
-     - 46/48
-     - 95.8%
+     - 68/68
+     - 100.0%
    * - csr
      - 40/40
      - 100.0%
      - 36/37
      - 97.3%
    * - egress
-     - 129/130
-     - 99.2%
-     - 293/298
-     - 98.3%
+     - 139/140
+     - 99.3%
+     - 294/302
+     - 97.4%
    * - ingress
      - 36/36
      - 100.0%
      - 57/58
      - 98.3%
    * - prim
-     - 19/19
+     - 21/21
      - 100.0%
-     - 43/43
+     - 45/45
      - 100.0%
    * - router
      - 126/126
@@ -1135,14 +1135,14 @@ holds ``phk_fabric``, ``phk_node`` and ``phk_tile_stats``.
      - 24/32
      - 75.0%
    * - overall
-     - 403/410
-     - 98.3%
-     - 652/673
+     - 430/437
+     - 98.4%
+     - 677/699
      - 96.9%
 
 The least covered files are ``phk_fabric.sv`` (0 of 6 line points, 0 of 8
-branch points), none of which is counted as hit, and ``phk_egress.sv`` (11 of
-12 and 7 of 10), whose protocol-error report no test reaches.
+branch points), none of which is counted as hit, and ``phk_egress.sv`` (15 of
+16 and 10 of 16), whose protocol-error report no test reaches.
 
 Formal and mutation
 -------------------
