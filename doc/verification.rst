@@ -1142,7 +1142,8 @@ holds ``phk_fabric``, ``phk_node`` and ``phk_tile_stats``.
 
 The least covered files are ``phk_fabric.sv`` (0 of 6 line points, 0 of 8
 branch points), none of which is counted as hit, and ``phk_egress.sv`` (15 of
-16 and 10 of 16), whose protocol-error report no test reaches.
+16 and 10 of 16), whose protocol-error report no test reaches, with six of its
+branch points not hit.
 
 Formal and mutation
 -------------------
