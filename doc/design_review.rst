@@ -715,13 +715,13 @@ The last column names the test or run that covers each row, and says where it ha
        packet delivered after its predecessor) in the same landing as the RTL,
        and the cover point must record a slot packet held at entry that is
        retired because its number became expected in discard. The tests are
-       rewritten with the change. ``promote_after_retire`` records a slot
-       packet retired in discard, which includes one held at entry.
+       rewritten with the change, and the cover point
+       ``held_at_entry_retired`` records a slot packet held at entry and
+       retired in the same discard period.
      - egress ``slot_at_discard`` and ``slot_at_discard_mesh8``, rewritten
-       with the change to expect both packets delivered, passing. The change
-       removes the cover point, and no cover point yet records a slot packet
-       held at entry and retired in discard, which
-       ``slot_at_discard_retired`` exercises
+       with the change to expect both packets delivered, passing. Cover
+       point ``phk_egress_decide_cover.held_at_entry_retired``, hit by
+       ``slot_at_discard_retired`` among others
    * - T-6
      - The port leaves discard at the first packet boundary after the open
        frame has been ended, and the text does not say whether a slot write in

@@ -888,7 +888,8 @@ internal signals of the unit and change no RTL file. Verilator's
 merged data file and lists it as hit or missed by name. A missed point, or one
 that no bench elaborated, fails ``make coverage``. A point bound to a unit
 that appears several times, such as the switch arbiter of each router output,
-counts every instance.
+counts every instance. The hits are those of the ``make test`` run of the last
+``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -899,182 +900,186 @@ counts every instance.
      - Hits
    * - ``phk_admit_cover.open_sent``
      - a head sent open
-     - 130556
+     - 140776
    * - ``phk_admit_cover.ordered_sent``
      - a head sent ordered
-     - 43191
+     - 56500
    * - ``phk_admit_cover.reserved_sent``
      - a head sent reserved
-     - 17288
+     - 20532
    * - ``phk_admit_cover.head_waits``
      - a head starting to wait at the admission unit
-     - 8583
+     - 10395
    * - ``phk_admit_cover.wait_ends_ordered``
      - a wait ending with the head sent ordered
-     - 8090
+     - 7523
    * - ``phk_admit_cover.wait_ends_reserved``
      - a wait ending with the head sent reserved
-     - 493
+     - 2653
    * - ``phk_admit_cover.sequence_wraps``
      - a flow's sequence number wrapping from 4095 to 0
      - 12
    * - ``phk_egress_decide_cover.reserved_in_sequence``
      - a reserved head that is the expected one, appended at its own slot write
-     - 2825
+     - 2902
    * - ``phk_egress_decide_cover.reserved_to_slot``
      - a reserved head stored in its slot out of order
-     - 700
+     - 746
    * - ``phk_egress_decide_cover.promote_after_append``
      - a slot promoted after an in-order append
-     - 667
+     - 695
    * - ``phk_egress_decide_cover.promote_after_retire``
      - a slot promoted after an in-order head is retired in discard
-     - 29
+     - 47
+   * - ``phk_egress_decide_cover.held_at_entry_retired``
+     - a slot that held a waiting packet at discard entry, retired in the same
+       discard period
+     - 17 in the egress suite, not yet in a whole run
    * - ``phk_egress_decide_cover.reserved_to_slot_in_discard``
      - a reserved head stored in its slot out of order while the port is in
        discard
      - 54
    * - ``phk_egress_decide_cover.oldest_does_not_fit``
      - the chosen in-order head not fitting the region
-     - 556639
+     - 506454
    * - ``phk_egress_decide_cover.held_behind_oldest``
      - an in-order head held back behind a chosen head that does not fit
-     - 489751
+     - 441070
    * - ``phk_egress_decide_cover.reserved_turn``
      - a reserved head taking its turn over an in-order head that fits
-     - 26
+     - 23
    * - ``phk_egress_decide_cover.bypass``
      - a head going from the landing buffer to the output register
-     - 9847
+     - 9753
    * - ``phk_egress_decide_cover.class0_during_wait``
      - a class 0 head in profile taken while another class is held
-     - 7771
+     - 3181
    * - ``phk_egress_decide_cover.refill_without_choice``
      - a quota refill at a loaded port that leaves no class to choose
-     - 232467
+     - 243081
    * - ``phk_egress_decide_cover.wait_for_class_head``
      - the chosen class held at a loaded port while its next head has not landed
-     - 1580263
+     - 1697769
    * - ``phk_router_cover.local_head_follows_tail``
      - a head entering an adaptive VC of the local input in the cycle after the tail, while that VC is still owed credits
-     - 27213
+     - 26676
    * - ``phk_stat_cover.class_range``
      - a tile reporting error kind ``CLASS_RANGE``
-     - 84
+     - 88
    * - ``phk_stat_cover.dest_disabled``
      - a tile reporting error kind ``DEST_DISABLED``
-     - 1163
+     - 738
    * - ``phk_stat_cover.dest_range``
      - a tile reporting error kind ``DEST_RANGE``
      - 76
    * - ``phk_stat_cover.ecc_double``
      - a tile reporting error kind ``ECC_DOUBLE``
-     - 383
+     - 1553
    * - ``phk_stat_cover.ecc_single``
      - a tile reporting error kind ``ECC_SINGLE``
-     - 3787
+     - 4892
    * - ``phk_stat_cover.egress_drop``
      - a tile reporting error kind ``EGRESS_DROP``
-     - 1891
+     - 1757
    * - ``phk_stat_cover.error_delivery``
      - a tile reporting error kind ``ERROR_DELIVERY``
-     - 128
+     - 134
    * - ``phk_stat_cover.gap``
      - a tile reporting error kind ``GAP``
-     - 134
+     - 137
    * - ``phk_stat_cover.hdr_copy``
      - a tile reporting error kind ``HDR_COPY``
-     - 2071
+     - 2034
    * - ``phk_stat_cover.keep_hole``
      - a tile reporting error kind ``KEEP_HOLE``
-     - 406
+     - 405
    * - ``phk_stat_cover.len_range``
      - a tile reporting error kind ``LEN_RANGE``
-     - 175
+     - 178
    * - ``phk_stat_cover.long_frame``
      - a tile reporting error kind ``LONG_FRAME``
-     - 189
+     - 191
    * - ``phk_stat_cover.port_disabled``
      - a tile reporting error kind ``PORT_DISABLED``
-     - 5367
+     - 5016
    * - ``phk_stat_cover.protocol``
      - a tile reporting error kind ``PROTOCOL``
-     - 50347
+     - 49390
    * - ``phk_stat_cover.short_frame``
      - a tile reporting error kind ``SHORT_FRAME``
-     - 206
+     - 204
    * - ``phk_stat_cover.stall``
      - a tile reporting error kind ``STALL``
-     - 18
+     - 46
    * - ``phk_egress_output_cover.enter_on_stall``
      - discard entered on the TREADY stall limit
-     - 8
+     - 36
    * - ``phk_egress_output_cover.enter_on_region_wait``
      - discard entered on the region wait limit
      - 10
    * - ``phk_egress_output_cover.enter_on_disable``
      - discard entered because the port is disabled
-     - 59
+     - 58
    * - ``phk_egress_output_cover.leave_discard``
      - discard left
-     - 67
+     - 92
    * - ``phk_egress_output_cover.closing_beat``
      - a closing beat ending a cut frame
-     - 19
+     - 48
    * - ``phk_egress_output_cover.held_last_beat``
      - a held beat with TLAST transferred in discard
      - 1
    * - ``phk_ingress_cover.body_error_drop``
      - a body error dropping a frame whose head has not left
-     - 191
+     - 195
    * - ``phk_ingress_cover.body_error_tail``
      - a body error closing a packet with an error tail
-     - 215
+     - 219
    * - ``phk_ingress_cover.gap_drop``
      - an idle gap dropping a frame whose head has not left
      - 34
    * - ``phk_ingress_cover.gap_tail``
      - an idle gap closing a packet with a tail of its own
-     - 100
+     - 103
    * - ``phk_ingress_cover.one_beat_frame_error``
      - a body error on the first and last beat of a frame
-     - 238
+     - 229
    * - ``phk_stat_cover.*``
      - each of the 16 error kinds reported by some unit (one point per kind, named after it)
      - 15 of 16 kinds hit, missed: ``protocol``
    * - ``phk_switch_arb_cover.class0_in_profile``
      - a first-iteration grant to class 0 in profile
-     - 2460795
+     - 2365579
    * - ``phk_switch_arb_cover.class0_beyond_profile``
      - a grant to class 0 beyond its profile, in the weighted tier
-     - 212115
+     - 259706
    * - ``phk_switch_arb_cover.weighted_among_classes``
      - a weighted round robin choice among several classes
-     - 642578
+     - 615561
    * - ``phk_switch_arb_cover.weights_refilled``
      - a grant that refills the class quotas
-     - 943445
+     - 1027436
    * - ``phk_switch_arb_cover.second_iteration_grant``
      - a grant in the second iteration
-     - 162183
+     - 151631
    * - ``phk_switch_age_cover.oldest_wins``
      - a grant decided by age
-     - 655980
+     - 657956
    * - ``phk_switch_age_cover.equal_age_round_robin``
      - a grant between equal ages decided by round robin
-     - 261079
+     - 250118
    * - ``phk_switch_accept_cover.two_ports_granted``
      - a head granted two ports
-     - 33110
+     - 33589
    * - ``phk_switch_accept_cover.more_credits_chosen``
      - a head granted two ports taking the higher port for its free credits
-     - 15460
+     - 15619
    * - ``phk_output_unit_cover.escape_head_behind_tail``
      - a head entering an escape VC while flits of the last packet are still downstream
-     - 302111
+     - 303408
    * - ``phk_csr_cover.several_tiles_report``
      - several tiles reporting errors in one cycle
-     - 55
+     - 39
    * - ``phk_csr_cover.status_set_and_clear``
      - a status bit cleared by a write and set by a report in one cycle
      - 58

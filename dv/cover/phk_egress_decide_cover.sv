@@ -1,4 +1,7 @@
-module phk_egress_decide_cover (
+module phk_egress_decide_cover #(
+    parameter int unsigned NODES = 16,
+    localparam int unsigned SOURCE_W = $clog2(NODES)
+) (
     input logic clk,
     input logic rst_n,
     input logic take,
@@ -6,6 +9,8 @@ module phk_egress_decide_cover (
     input logic reserved,
     input logic in_sequence,
     input logic promote,
+    input logic [SOURCE_W-1:0] source,
+    input logic [NODES-1:0] slot_held,
     input logic head_wait,
     input logic held_behind,
     input logic bypass_valid,
@@ -19,21 +24,38 @@ module phk_egress_decide_cover (
 
   // reserved packets
   reserved_in_sequence :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      take && reserved && in_sequence && !discard);
+  cover property (@(posedge clk) disable iff (!rst_n) take && reserved && in_sequence && !discard);
 
   reserved_to_slot :
   cover property (@(posedge clk) disable iff (!rst_n) take && reserved && !in_sequence);
 
   reserved_to_slot_in_discard :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      take && reserved && !in_sequence && discard);
+  cover property (@(posedge clk) disable iff (!rst_n) take && reserved && !in_sequence && discard);
 
   promote_after_append :
   cover property (@(posedge clk) disable iff (!rst_n) promote && !discard);
 
   promote_after_retire :
   cover property (@(posedge clk) disable iff (!rst_n) promote && discard);
+
+  // slots that already held a waiting packet when the port entered discard
+  logic discard_q;
+  logic [NODES-1:0] held_at_entry_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discard_q <= 1'b0;
+      held_at_entry_q <= '0;
+    end else begin
+      discard_q <= discard;
+      if (discard && !discard_q) held_at_entry_q <= slot_held;
+      else if (!discard) held_at_entry_q <= '0;
+    end
+  end
+
+  held_at_entry_retired :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      promote && discard && held_at_entry_q[source]);
 
   // in-order heads
   oldest_does_not_fit :
@@ -60,7 +82,9 @@ module phk_egress_decide_cover (
 
 endmodule
 
-bind phk_egress_decide phk_egress_decide_cover u_decide_cover (
+bind phk_egress_decide phk_egress_decide_cover #(
+    .NODES(NODES)
+) u_decide_cover (
     .clk            (clk),
     .rst_n          (rst_n),
     .take           (take),
@@ -68,6 +92,8 @@ bind phk_egress_decide phk_egress_decide_cover u_decide_cover (
     .reserved       (reserved),
     .in_sequence    (in_sequence),
     .promote        (promote),
+    .source         (source),
+    .slot_held      (slot_valid_q & slot_waiting_q),
     .head_wait      (head_wait),
     .held_behind    ((pending_inorder & ~(NUM_VCS'(1) << chosen_vc)) != '0),
     .bypass_valid   (bypass_valid),

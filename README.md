@@ -151,7 +151,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - A unit reports one error event per cycle, so a second error kind found by the same unit in the same cycle is counted but can miss its status bit. A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog. The egress ECC counter increments saturate at 7 per cycle.
 - A second double-bit payload error in a flit that is already poisoned is not counted, because routers pass a poisoned payload on with its check bits unchanged and cannot tell a new error from the first.
 - An open or ordered head that carries the wrong sequence number moves its flow's expected number past its own, and the protocol error is reported a cycle later. The specification does not define the expected number after such a head.
-- The ports do not show which way a packet went through the mesh, so `top/reserved_overtake_*` depend on the route the router picks for the reserved packet. With the egress rule before this change both fail on the current router, which shows that the reserved packet reached the egress ahead of its predecessor, but a change of the adaptive choice could let them pass without the overtake. No cover point tells a slot packet held at discard entry from one written during discard (design review row T-5).
+- The ports do not show which way a packet went through the mesh, so `top/reserved_overtake_*` depend on the route the router picks for the reserved packet. With the egress rule before this change both fail on the current router, which shows that the reserved packet reached the egress ahead of its predecessor, but a change of the adaptive choice could let them pass without the overtake.
 - While a port stops draining, traffic between other ports that shares its escape VCs can be delayed for up to about the stall limit before discard starts.
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
