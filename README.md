@@ -138,7 +138,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
-- Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress output, landing, reader, descriptor and writer units (the last three on the RTL before the egress interfaces). The egress pages and decide units, the admission unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, the tile statistics block passed only on the earlier constraints, and the router, past 40,000 cells, has no layout of its units. The input unit and the east output unit of the router with shared input buffers passed layout (WC setup +751 and +75 ps), but that router is not part of the design, and its crossbar run was killed in detailed routing at a peak of 15.9 GB. Port delays are given against the clock at one of the block's own registers, which follows the block's clock tree at each corner. One reference register stands for the neighbour's whole tree, so the skew between two trees across a block boundary is not budgeted and must be checked when blocks are joined, and a path that crosses two egress units in one cycle is timed only in two halves.
+- Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress output, landing, reader, descriptor and writer units (the last three on the RTL before the egress interfaces). The egress decide unit fails on its first run with -9 ps of WC setup slack (every net routed, 0 violations) on a path that enters from the landing unit and leaves to the ready queue without a register, so the unit constraints charge it both port budgets; it needs an RTL change before a second run. The egress pages unit, the admission unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, the tile statistics block passed only on the earlier constraints, and the router, past 40,000 cells, has no layout of its units. The input unit and the east output unit of the router with shared input buffers passed layout (WC setup +751 and +75 ps), but that router is not part of the design, and its crossbar run was killed in detailed routing at a peak of 15.9 GB. Port delays are given against the clock at one of the block's own registers, which follows the block's clock tree at each corner. One reference register stands for the neighbour's whole tree, so the skew between two trees across a block boundary is not budgeted and must be checked when blocks are joined, and a path that crosses two egress units in one cycle is timed only in two halves.
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
 - Reset from X is checked in Icarus on one tile netlist, with the bench driving its neighbours and the register block, and on the fabric netlist around a model of the tile, not on the 16-tile netlist fabric: Icarus needs 1.64 GB per tile netlist to compile it, about 26.6 GB for the fabric, and about 11 GB to run it. The smoke test runs in Verilator over the tile netlist built once as a library, not in Icarus, for the same reason (16 tile instances in one Verilator model passed 10 GB).
 - A damaged state table word is counted again on every read that uses it until it is rewritten, so the counters can exceed the faults. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops. Errors in both copies of a state table word count as `ECC_UNCORRECTED` and their outcome is not specified.
