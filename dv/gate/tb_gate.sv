@@ -140,13 +140,12 @@ module tb_gate;
     end
   endtask
 
-  // Every control output must be known from the first cycle after reset. The reset test
-  // runs in Icarus over tile_reset_model.v, so m_axis_tlast, a tile output passed straight
-  // through, is left to tb_gate_tile.
+  // every control output must be known from the first cycle after reset
   task automatic check_known();
-    if ((^{s_axis_tready, m_axis_tvalid, pready, pslverr, irq}) === 1'bx) begin
-      $display("cycle %0d: control output unknown: tready %b tvalid %b pready %b pslverr %b irq %b",
-               cycle, s_axis_tready, m_axis_tvalid, pready, pslverr, irq);
+    if ((^{s_axis_tready, m_axis_tvalid, m_axis_tlast, pready, pslverr, irq}) === 1'bx) begin
+      $display(
+          "cycle %0d: control output unknown: tready %b tvalid %b tlast %b pready %b pslverr %b irq %b",
+          cycle, s_axis_tready, m_axis_tvalid, m_axis_tlast, pready, pslverr, irq);
       errors++;
     end
   endtask

@@ -21,7 +21,6 @@ module tb_gate_tile;
   localparam int ERR_EVENT_W = 21;
   localparam int WATCH_CYCLES = 64;
   localparam int OUTPUTS = 10;
-  localparam int TLAST_INDEX = 2;
 
   // register block reset values of the 4x4 build
   localparam logic [CFG_W-1:0] CFG_RESET = {
@@ -177,8 +176,7 @@ module tb_gate_tile;
     endcase
   endfunction
 
-  // Outputs must be known and idle, TLAST known only. tile_reset_model.v gives the same idle
-  // values to the fabric reset check.
+  // outputs must be known and idle, as tile_reset_model.v gives them to the fabric check
   task automatic check_outputs();
     for (int index = 0; index < OUTPUTS; index++) begin
       logic [15:0] value;
@@ -187,7 +185,7 @@ module tb_gate_tile;
         if (unknown_cycles[index] == 0)
           $display("cycle %0d: %s unknown", cycle, output_name[index]);
         unknown_cycles[index]++;
-      end else if (index != TLAST_INDEX && value !== idle_value[index]) begin
+      end else if (value !== idle_value[index]) begin
         if (wrong_cycles[index] == 0)
           $display(
               "cycle %0d: %s is %h, idle is %h", cycle, output_name[index], value, idle_value[index]

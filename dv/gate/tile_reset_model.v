@@ -2,7 +2,7 @@
 
 // Stands in for the tile netlist in the fabric reset check. Its outputs are X until a
 // rising edge with rst_n low and then take the values the tile netlist shows after reset
-// in tb_gate_tile, except m_axis_tlast, which stays X as it does there.
+// in tb_gate_tile.
 module phk_node (
     input  wire          clk,
     input  wire          rst_n,
@@ -57,6 +57,7 @@ module phk_node (
   assign ack_out_valid = in_reset_seen ? 4'h0 : 4'hx;
   assign s_axis_tready = in_reset_seen ? 1'b1 : 1'bx;
   assign m_axis_tvalid = in_reset_seen ? 1'b0 : 1'bx;
+  assign m_axis_tlast = in_reset_seen ? 1'b0 : 1'bx;
   assign csr_rd_ack = in_reset_seen ? 1'b0 : 1'bx;
   assign csr_err_seen = in_reset_seen ? 16'h0 : 16'hx;
   assign csr_err_first = {in_reset_seen ? 1'b0 : 1'bx, 20'hx};
@@ -68,7 +69,6 @@ module phk_node (
   assign ack_out_msg = 72'hx;
   assign m_axis_tdata = 256'hx;
   assign m_axis_tkeep = 32'hx;
-  assign m_axis_tlast = 1'bx;
   assign m_axis_tuser = 12'hx;
   assign csr_rd_data = 32'hx;
 
