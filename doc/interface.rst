@@ -506,16 +506,31 @@ below. The bound is generous so that a testbench can use it as a watchdog.
 The fabric is said to drain at interval ``R`` when every sink, whenever its
 TVALID is high, raises TREADY at least once in every ``R`` cycles, and every
 source presents each next beat of a frame within ``R`` cycles after the
-previous beat was transferred. For a packet ``P`` of class ``c`` with ``n``
-flits and ``H`` hops, whose first beat is transferred at the ingress at
-cycle ``t_in``, let
+previous beat was transferred. Take a packet ``P`` of class ``c`` with ``n``
+flits and ``H`` hops. Its first beat is presented at the ingress at cycle
+``t_p`` and transferred at cycle ``t_in``. A packet is said to be ahead of
+``P`` when it goes to the same destination, of any class and source, is
+neither delivered nor retired at ``t_in``, and meets one of these
+conditions:
 
-* ``Y`` be the number of flits in packets to the same destination, of any class
-  and source, whose first beat was transferred at an ingress before
-  ``t_in + 16 + 32*D`` and that were neither delivered nor retired at
-  ``t_in``, ``P`` excluded (the packets ahead of it), where ``D`` is the
-  mesh diameter in hops (14 in the 8x8 build, 6 in the 4x4 build), because a
-  packet born that much later with fewer hops behind it can outrank ``P``
+1. Its first beat was presented before ``t_p + 16 + 32*D``, where ``D`` is the
+   mesh diameter in hops (14 in the 8x8 build, 6 in the 4x4 build).
+2. It holds the top age level (2047) at a router input or on a link in some
+   cycle in which ``P`` is in the fabric.
+3. ``P`` is still in the fabric at ``t_p + 65024`` and the packet's first beat
+   was presented before ``P`` is delivered or retired.
+
+Condition 1 covers every packet that can rank above or level with ``P`` while
+both levels are below the top. A packet presented ``16 + 32*D`` cycles after
+``P`` is at least one epoch younger than ``P`` even when ``P`` has taken
+``D`` more hops, because each hop charges 32 cycles. Condition 2 covers the
+ties at the top level, and condition 3 covers a ``P`` whose age has reached
+the zero band. Epochs that tie within the window are part of condition 1, so
+the bound has no separate term for them.
+
+Let
+
+* ``Y`` be the number of flits in the packets ahead of ``P``, ``P`` excluded
 * ``K`` be ``W / w_0`` for class 0 and
   ``(W / w_c) * 256 / (256 - C0_RATE)`` for the other classes, where
   ``W = w_0 + w_1 + w_2 + w_3`` and ``w_c`` is at least 1
@@ -526,13 +541,14 @@ Then the last beat of ``P`` is transferred, or ``P`` is retired, no later than
 cycle::
 
   t_in + 8*H + 256 + C0_BURST
-       + K * R * (n + Y + 1024 + 128 + 288*(H + 2))
+       + K * R * (n + Y + 1024 + 288*(H + 2))
        + S * STALL_LIMIT
 
-The bound holds when ``R * 1088 <= STALL_LIMIT``, so that a draining port is
-never put into discard, and while no head waits long enough for its age level
-to saturate (4,080 cycles, see Known limitations). With the reset values this allows ``R`` up to 3, and
-``K`` is 4 for class 0 and about 5.33 for the other classes.
+``Y`` and ``S`` can grow while ``P`` waits, so a watchdog compares the cycle
+with the bound evaluated on the counts so far. The bound holds for every
+packet when ``R * 1088 <= STALL_LIMIT``, so that a draining port is never put
+into discard. With the reset values this allows ``R`` up to 3, and ``K`` is 4
+for class 0 and about 5.33 for the other classes.
 
 Performance
 -----------
