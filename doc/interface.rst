@@ -517,7 +517,7 @@ conditions:
    mesh diameter in hops (14 in the 8x8 build, 6 in the 4x4 build).
 2. It holds the top age level (2047) at a router input or on a link in some
    cycle in which ``P`` is in the fabric.
-3. ``P`` is still in the fabric at ``t_p + 65024`` and the packet's first beat
+3. ``P`` is still in the fabric at ``t_p + 65008`` and the packet's first beat
    was presented before ``P`` is delivered or retired.
 
 Condition 1 covers every packet that can rank above or level with ``P`` while
