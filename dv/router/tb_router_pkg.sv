@@ -32,6 +32,19 @@ package tb_router_pkg;
     INJECT_POISONED_DOUBLE
   } inject_e;
 
+  // age rule with the figures of the interface specification: 16-cycle epochs, a 12-bit
+  // birth epoch charged 2 epochs per hop, levels up to 2047 and 0 from 4064 epochs
+  function automatic int rule_birth(int time_value, int hops);
+    return (time_value / 16 + 2 * hops) % 4096;
+  endfunction
+
+  function automatic int rule_level(int link_now, int birth_epoch);
+    int elapsed;
+    elapsed = ((link_now / 16 - birth_epoch) % 4096 + 4096) % 4096;
+    if (elapsed >= 4064) return 0;
+    return (elapsed > 2047) ? 2047 : elapsed;
+  endfunction
+
   // reference secded, written from the code definition: the hamming bits are the xor of
   // the positions of the set data bits, data sit at the positions that are not powers of
   // two and the overall parity is on top
@@ -618,10 +631,10 @@ package tb_router_pkg;
              want.hdr_a
              ));
       end
-      if (flit.birth != want.birth + EPOCH_W'(AGE_HOP)) begin
-        fail($sformatf("packet %0d flit %0d birth", id, index));
+      if (int'(flit.birth) != rule_birth(int'(packet.birth), 1)) begin
+        fail($sformatf("packet %0d flit %0d birth %0d", id, index, flit.birth));
       end
-      if (flit.level != age_level(time_epoch(link_now), want.birth + EPOCH_W'(AGE_HOP))) begin
+      if (int'(flit.level) != rule_level(int'(link_now), rule_birth(int'(packet.birth), 1))) begin
         fail($sformatf("packet %0d flit %0d level %0d", id, index, flit.level));
       end
       if (!packet.poisoned[index] && flit.payload != want.payload) begin

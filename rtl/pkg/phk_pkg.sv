@@ -34,14 +34,16 @@ package phk_pkg;
   localparam int unsigned BYTE_LEN_W = 14;
   localparam int unsigned LEN_W = 9;
   localparam int unsigned SEQ_W = 12;
-  localparam int unsigned TIME_W = 13;
+  localparam int unsigned TIME_W = 16;
 
   // age seen by the switch allocator, in epochs of 2**AGE_SHIFT cycles, less AGE_HOP
   // epochs for every hop taken
   localparam int unsigned AGE_SHIFT = 4;
   localparam int unsigned AGE_HOP = 2;
-  localparam int unsigned AGE_W = 8;
+  localparam int unsigned AGE_W = 11;
   localparam int unsigned EPOCH_W = TIME_W - AGE_SHIFT;
+  localparam int unsigned AGE_BAND_W = 5;
+  localparam logic [EPOCH_W-1:0] AGE_TOP = EPOCH_W'((1 << AGE_W) - 1);
 
   // reorder store
   localparam int unsigned STORE_FLITS = 1024;
@@ -192,14 +194,29 @@ package phk_pkg;
     return EPOCH_W'(time_value >> AGE_SHIFT);
   endfunction
 
-  // Age level in epochs since birth, saturating. Hop charges can put the birth up to 28
-  // epochs ahead of the clock in the 8x8 build, so the top eighth of the range reads as 0.
-  function automatic logic [AGE_W-1:0] age_level(logic [EPOCH_W-1:0] epoch_now,
-                                                 logic [EPOCH_W-1:0] birth);
+  // Epochs since birth, held at AGE_TOP. Hop charges can put the birth up to 28 epochs
+  // ahead of the clock in the 8x8 build, so the top 2**AGE_BAND_W epochs of the range are
+  // kept as they are and read as level 0.
+  function automatic logic [EPOCH_W-1:0] age_elapsed(logic [EPOCH_W-1:0] epoch_now,
+                                                     logic [EPOCH_W-1:0] birth);
     logic [EPOCH_W-1:0] elapsed;
     elapsed = epoch_now - birth;
-    if (elapsed[EPOCH_W-1-:3] == '1) return '0;
-    return (elapsed > EPOCH_W'((1 << AGE_W) - 1)) ? '1 : elapsed[AGE_W-1:0];
+    if (elapsed[EPOCH_W-1:AGE_BAND_W] == '1) return elapsed;
+    return (elapsed > AGE_TOP) ? AGE_TOP : elapsed;
+  endfunction
+
+  function automatic logic [AGE_W-1:0] elapsed_level(logic [EPOCH_W-1:0] elapsed);
+    return (elapsed > AGE_TOP) ? '0 : AGE_W'(elapsed);
+  endfunction
+
+  // one epoch later, leaving the band through zero
+  function automatic logic [EPOCH_W-1:0] elapsed_step(logic [EPOCH_W-1:0] elapsed);
+    return (elapsed == AGE_TOP) ? elapsed : elapsed + 1'b1;
+  endfunction
+
+  function automatic logic [AGE_W-1:0] age_level(logic [EPOCH_W-1:0] epoch_now,
+                                                 logic [EPOCH_W-1:0] birth);
+    return elapsed_level(age_elapsed(epoch_now, birth));
   endfunction
 
   // flit from the ingress to the admission unit: payload already coded

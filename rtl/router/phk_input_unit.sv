@@ -99,6 +99,7 @@ module phk_input_unit
   side_code_t                                  arrival_side_code;
   side_word_t                                  side_write_word;
   logic          [   EPOCH_W-1:0]              epoch_next;
+  logic                                        epoch_tick;
   ctrl_code_t                                  unused_ctrl_code;
   header_code_t                                unused_header_code;
   logic                                        unused_ctrl_corrected;
@@ -108,16 +109,19 @@ module phk_input_unit
   logic          [       VCS-1:0][  PTR_W-1:0] write_ptr;
   logic          [       VCS-1:0][  PTR_W-1:0] read_ptr;
   logic          [       VCS-1:0][COUNT_W-1:0] fill;
-  logic          [       VCS-1:0][  AGE_W-1:0] level_q;
+  logic          [       VCS-1:0][EPOCH_W-1:0] elapsed_q;
   logic          [       VCS-1:0]              arrive;
   logic          [       VCS-1:0]              buffered;
   logic          [       VCS-1:0]              sent;
   logic          [       VCS-1:0]              refill;
-  logic          [       VCS-1:0][  AGE_W-1:0] level_next;
+  logic          [       VCS-1:0][EPOCH_W-1:0] elapsed_next;
 
-  // side fields of the oldest unsent flits of every vc, front first
-  entry_t        [       VCS-1:0][  AHEAD-1:0] entry_q;
-  entry_t        [       VCS-1:0][  AHEAD-1:0] entry_next;
+  // Side fields of the oldest unsent flits of every vc, front first. The front keeps
+  // its age in elapsed_q instead of a birth, which saves 11 flops per vc.
+  side_t         [       VCS-1:0][  AHEAD-1:0] side_q;
+  side_t         [       VCS-1:0][  AHEAD-1:0] side_next;
+  logic          [       VCS-1:0][  AHEAD-1:1][EPOCH_W-1:0] birth_q;
+  logic          [       VCS-1:0][  AHEAD-1:1][EPOCH_W-1:0] birth_next;
   logic          [       VCS-1:0][ HELD_W-1:0] held_q;
   logic          [       VCS-1:0][ HELD_W-1:0] held_next;
 
@@ -214,6 +218,7 @@ module phk_input_unit
 
   assign arrival_head = ctrl_in.ftype[0];
   assign epoch_next = time_epoch(now + 1'b1);
+  assign epoch_tick = now[AGE_SHIFT-1:0] == '1;
 
   // a double payload error or an unreadable header poisons the flit, so both
   // ctrl copies are re-encoded before the write
@@ -283,11 +288,11 @@ module phk_input_unit
       buffered[vc] = fill[vc] != '0;
       front_valid[vc] = buffered[vc] || (arrive[vc] && bypass_clean);
       if (buffered[vc]) begin
-        front_head[vc] = entry_q[vc][0].side.ftype[0];
-        front_tail[vc] = entry_q[vc][0].side.ftype[1];
-        front_route[vc] = entry_q[vc][0].side.route;
-        front_ordered[vc] = entry_q[vc][0].side.ordered;
-        front_level[vc] = level_q[vc];
+        front_head[vc] = side_q[vc][0].ftype[0];
+        front_tail[vc] = side_q[vc][0].ftype[1];
+        front_route[vc] = side_q[vc][0].route;
+        front_ordered[vc] = side_q[vc][0].ordered;
+        front_level[vc] = elapsed_level(elapsed_q[vc]);
       end else begin
         front_head[vc] = raw_ctrl.ftype[0];
         front_tail[vc] = raw_ctrl.ftype[1];
@@ -310,38 +315,57 @@ module phk_input_unit
     for (int vc = 0; vc < VCS; vc++) begin
       logic data_here;
       logic arrival_here;
+      logic moved;
       logic [HELD_W-1:0] kept;
-      logic [EPOCH_W-1:0] stay_birth;
+      logic [HELD_W-1:0] arrival_place;
       logic [EPOCH_W-1:0] move_birth;
       data_here = side_valid_q && (side_vc_q == VC_INDEX_W'(vc));
       arrival_here = arrive[vc] && (fill[vc] < COUNT_W'(AHEAD)) && !(sent[vc] && !buffered[vc]);
-      kept = (sent[vc] && buffered[vc]) ? held_q[vc] - 1'b1 : held_q[vc];
+      moved = sent[vc] && buffered[vc];
+      kept = moved ? held_q[vc] - 1'b1 : held_q[vc];
+      arrival_place = kept + HELD_W'(data_here);
 
-      entry_next[vc] = entry_q[vc];
-      if (sent[vc] && buffered[vc]) begin
+      side_next[vc]  = side_q[vc];
+      birth_next[vc] = birth_q[vc];
+      if (moved) begin
         for (int place = 0; place < AHEAD - 1; place++) begin
-          entry_next[vc][place] = entry_q[vc][place+1];
+          side_next[vc][place] = side_q[vc][place+1];
+        end
+        for (int place = 1; place < AHEAD - 1; place++) begin
+          birth_next[vc][place] = birth_q[vc][place+1];
         end
       end
       if (data_here) begin
-        entry_next[vc][kept] = side_entry;
+        side_next[vc][kept] = side_entry.side;
       end
       if (arrival_here) begin
-        entry_next[vc][kept+HELD_W'(data_here)] = arrival_entry;
+        side_next[vc][arrival_place] = arrival_entry.side;
       end
-      held_next[vc] = kept + HELD_W'(data_here) + HELD_W'(arrival_here);
+      for (int place = 1; place < AHEAD; place++) begin
+        if (data_here && (kept == HELD_W'(place))) begin
+          birth_next[vc][place] = side_entry.birth;
+        end
+        if (arrival_here && (arrival_place == HELD_W'(place))) begin
+          birth_next[vc][place] = arrival_entry.birth;
+        end
+      end
+      held_next[vc] = arrival_place + HELD_W'(arrival_here);
 
       // front age one cycle ahead, from whichever flit is at the front next
-      stay_birth = buffered[vc] ? entry_q[vc][0].birth : in_link.flit.birth;
       if (held_q[vc] > HELD_W'(1)) begin
-        move_birth = entry_q[vc][1].birth;
+        move_birth = birth_q[vc][1];
       end else if (data_here) begin
         move_birth = side_entry.birth;
       end else begin
         move_birth = in_link.flit.birth;
       end
-      level_next[vc] = (sent[vc] && buffered[vc]) ? age_level(epoch_next, move_birth) :
-          age_level(epoch_next, stay_birth);
+      if (moved) begin
+        elapsed_next[vc] = age_elapsed(epoch_next, move_birth);
+      end else if (buffered[vc]) begin
+        elapsed_next[vc] = epoch_tick ? elapsed_step(elapsed_q[vc]) : elapsed_q[vc];
+      end else begin
+        elapsed_next[vc] = age_elapsed(epoch_next, in_link.flit.birth);
+      end
     end
   end
 
@@ -351,14 +375,14 @@ module phk_input_unit
       write_ptr <= '0;
       read_ptr <= '0;
       fill <= '0;
-      level_q <= '0;
+      elapsed_q <= '0;
       held_q <= '0;
       active <= '0;
       alloc_port <= '0;
       alloc_escape <= '0;
     end else begin
-      level_q <= level_next;
-      held_q  <= held_next;
+      elapsed_q <= elapsed_next;
+      held_q <= held_next;
       for (int vc = 0; vc < VCS; vc++) begin
         if (arrive[vc]) begin
           write_ptr[vc] <= write_ptr[vc] + 1'b1;
@@ -385,7 +409,8 @@ module phk_input_unit
 
   // entries beyond held_q are don't-care, so the side registers need no reset
   always_ff @(posedge clk) begin
-    entry_q <= entry_next;
+    side_q  <= side_next;
+    birth_q <= birth_next;
   end
 
   // buffer and side RAM read: the second iteration reads at once, the first one a cycle later

@@ -97,12 +97,24 @@ module phk_input_unit_checker
         front_route[vc] == written[vc][read_ptr[vc]].route &&
         front_ordered[vc] == written[vc][read_ptr[vc]].ordered);
 
+    // a buffered front that has reached the top level keeps it until it leaves
+    logic [AGE_W-1:0] rule_level;
+    logic             front_topped_q;
+
+    assign rule_level = age_level(time_epoch(now), written_birth[vc][read_ptr[vc]]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || sent[vc]) begin
+        front_topped_q <= 1'b0;
+      end else if (fill[vc] != '0 && rule_level == AGE_W'(AGE_TOP)) begin
+        front_topped_q <= 1'b1;
+      end
+    end
+
     side_front_level :
     assert property (@(posedge clk) disable iff (!rst_n)
         fill[vc] != '0 |->
-        front_level[vc] == age_level(
-        time_epoch(now), written_birth[vc][read_ptr[vc]]
-    ));
+        front_level[vc] == (front_topped_q ? AGE_W'(AGE_TOP) : rule_level));
 
     // a head waits for allocation, a body follows an allocated head
     head_only_between_packets :

@@ -97,16 +97,22 @@ module phk_switch_alloc
     end
   end
 
+  // each pair of levels is compared once, and the reverse order is taken from that result
   always_comb begin
+    older = '0;
+    same_age = '0;
     for (int cls = 0; cls < CLASSES; cls++) begin
       for (int first = 0; first < 2 * NUM_PORTS; first++) begin
-        for (int second = 0; second < 2 * NUM_PORTS; second++) begin
+        same_age[cls][first][first] = 1'b1;
+        for (int second = first + 1; second < 2 * NUM_PORTS; second++) begin
           logic [AGE_W-1:0] first_level;
           logic [AGE_W-1:0] second_level;
           first_level = level[first/2][2*cls+first%2];
           second_level = level[second/2][2*cls+second%2];
           older[cls][first][second] = first_level > second_level;
           same_age[cls][first][second] = first_level == second_level;
+          same_age[cls][second][first] = same_age[cls][first][second];
+          older[cls][second][first] = !older[cls][first][second] && !same_age[cls][first][second];
         end
       end
     end
