@@ -133,7 +133,7 @@ module tb_router;
           valid_next[port] = 1'b1;
           vc_next[port] = vc;
           flit_next[port] = flit;
-          flit_next[port].level = age_level(time_epoch(now + 1'b1), flit.birth);
+          flit_next[port].level = AGE_W'(rule_level(int'(TIME_W'(now + 1'b1)), int'(flit.birth)));
           if (port == stream_input && int'(vc) == stream_vc) stream_sent.push_back(cycle);
           expect_event(port, senders[port].last_packet, senders[port].last_index);
         end
@@ -944,6 +944,55 @@ module tb_router;
     if (late != 0) fail($sformatf("older head left second in %0d of 10 rounds", late));
   endtask
 
+  // Two class 1 heads queue behind a class 0 hot spot at one output, the second one
+  // presented 2,000 cycles after the first. After about 7,000 cycles both must still
+  // rank by age, so the first one presented leaves first.
+  task automatic run_age_hot_spot();
+    int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
+    int dest;
+    int late;
+    dest = HERE_Y * MESH_X + (MESH_X - 1);
+    cfg.c0_rate = RATE_W'(255);
+    cfg.c0_burst = BURST_W'(4095);
+    late = 0;
+    // The bucket starts from the reset burst, so it is filled first to keep class 0 in
+    // profile for the whole hot spot.
+    wait_cycles(3000);
+    for (int round = 0; round < 2; round++) begin
+      tb_packet first_packet;
+      tb_packet second_packet;
+      int start;
+      start = cycle + 2;
+      foreach (flood_inputs[index]) begin
+        for (int count = 0; count < 180; count++) begin
+          tb_packet packet;
+          packet = fixed_packet(flood_inputs[index], dest, 0, MODE_OPEN, 20, 1);
+          packet.release_cycle = start;
+          send(packet);
+        end
+      end
+      first_packet = fixed_packet(round ? PORT_SOUTH : PORT_WEST, dest, 1, MODE_OPEN, 4, 0);
+      second_packet = fixed_packet(round ? PORT_WEST : PORT_SOUTH, dest, 1, MODE_OPEN, 4, 0);
+      first_packet.release_cycle = start + 20;
+      second_packet.release_cycle = start + 2020;
+      first_packet.birth = TIME_W'(first_packet.release_cycle);
+      second_packet.birth = TIME_W'(second_packet.release_cycle);
+      send(first_packet);
+      send(second_packet);
+      wait_delivered();
+      $display("round %0d: heads presented at %0d and %0d left at %0d and %0d", round,
+               first_packet.release_cycle, second_packet.release_cycle,
+               first_packet.head_out_cycle, second_packet.head_out_cycle);
+      if (second_packet.head_out_cycle - second_packet.release_cycle < 4000 ||
+          first_packet.head_out_cycle - first_packet.release_cycle < 6000) begin
+        fail($sformatf("round %0d: the hot spot did not hold both heads", round));
+      end
+      if (first_packet.head_out_cycle > second_packet.head_out_cycle) late++;
+      wait_cycles(30);
+    end
+    if (late != 0) fail($sformatf("older head left second in %0d of 2 rounds", late));
+  endtask
+
   // bit errors in the side RAM word of buffered one-flit packets, alone or after an
   // error in the flit itself, which is then the only one counted
   task automatic run_ecc_side_ram();
@@ -1350,6 +1399,7 @@ module tb_router;
       end
       "tier_age_arrival": run_age_arrival();
       "tier_age_long_wait": run_age_long_wait();
+      "tier_age_hot_spot": run_age_hot_spot();
       "ecc_side_ram": run_ecc_side_ram();
       "ecc_buffer": run_ecc_buffer();
       "ecc_burst": run_ecc_burst();
