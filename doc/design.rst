@@ -188,9 +188,14 @@ write to a read.
 The side RAM word keeps the type and the routing and ordering fields as two
 copies with independent check bits, as the flit does, and is corrected when
 it is read, so a double-bit error in the side RAM neither misroutes nor merges
-packets. The front age level is registered a cycle ahead from the birth epoch
-of the flit that will be at the front in the next cycle, whether that flit
-comes from the registers, the side RAM read data or the link. A head arriving
+packets. The front age is registered a cycle ahead as a 12-bit count of the
+epochs since birth (``elapsed_q``), computed from the birth epoch of the flit
+that will be at the front in the next cycle, whether that flit comes from the
+registers, the side RAM read data or the link. While the front stays, the
+count steps once per epoch and stops at 2047, so the front register keeps no
+birth epoch and only the two registers behind it do. This saves 11 flops per
+VC against a birth and a level for every register. The level is the count,
+or 0 while the count is in the top 32 epochs of its range. A head arriving
 into an empty VC requests in that cycle with the ``level`` field of the link.
 
 ===========  ====  ============================================================
@@ -199,10 +204,10 @@ Field        Bits  Content
 ``side_a``   12    type, ordered flag and route (7 data bits), first copy
 ``side_b``   12    the same fields, second copy
 ``counted``  1     the arrival of the flit already reported an ECC event
-``birth``    9     birth epoch
+``birth``    12    birth epoch
 ===========  ====  ============================================================
 
-The side word is 34 bits and the side RAM holds 128 of them per input port.
+The side word is 37 bits and the side RAM holds 128 of them per input port.
 Errors found in a side word are reported like errors in the flit's own copies,
 but only when ``counted`` is clear, so a flit is counted at most once. The
 route and ordered flag of a body flit are stored as zero. The three side
@@ -253,8 +258,10 @@ source's share at every merge. The hop charge takes back part of the travel
 time that oldest-first rewards. The output unit subtracts the charge from
 its epoch count when it computes the link level, so no adder sits between
 the buffer read and the level. Because the charge can move a birth epoch
-ahead of the clock, a difference in the top eighth of the epoch range reads
-as level 0.
+ahead of the clock by up to 28 epochs in the 8x8 build, a difference in the
+top 32 epochs of the 4096-epoch range reads as level 0. The switch allocator
+compares the levels of every pair of input VCs of a class once, and takes the
+reverse order from the same comparison.
 
 Iteration 2 of slot ``S`` runs in the same cycle as iteration 1 of slot
 ``S + 1``. Iteration 1 therefore excludes every input VC, output VC and credit

@@ -144,7 +144,7 @@ assertions observe them and because error injection targets their fields.
 
 A flit carries two SECDED-coded copies of its control word, two coded copies of
 the header, the birth epoch and age level of its packet and the coded payload,
-401 bits in all. Every
+407 bits in all. Every
 coded word is ``{check bits, data bits}``, with ``k + secded_check_w(k)`` bits
 for ``k`` data bits (extended Hamming, single-error correcting and
 double-error detecting). Fields are listed from the most significant bit
@@ -157,9 +157,9 @@ Field        Bits  Content
 ``ctrl_b``   8     control word, second copy
 ``hdr_a``    48    header (41 data bits), first copy
 ``hdr_b``    48    header, second copy
-``birth``    9     birth epoch, bits [12:4] of the ingress time of the frame's
+``birth``    12    birth epoch, bits [15:4] of the ingress time of the frame's
                    first beat plus ``AGE_HOP`` per hop taken, not protected
-``level``    8     age level of the packet in the cycle the flit is on the
+``level``    11    age level of the packet in the cycle the flit is on the
                    link, not protected
 ``payload``  272   byte count (6 bits) and data (256 bits)
 ===========  ====  ==========================================================
@@ -249,14 +249,17 @@ tiers. Body and tail flits belong to the class of their packet.
    ``c`` receiving ``CLASS_WEIGHT`` field ``c`` flits per round. The tier is
    work conserving. A class of weight 0 is served only when no class of
    nonzero weight requests, and classes of weight 0 share by round robin.
-3. Within the chosen class, the oldest head. With ``d = (now[12:4] - birth)
-   mod 512``, the age level is ``min(255, d)``, or 0 when ``d`` is 448 or
-   more, where ``now`` is the tile's 13-bit cycle counter. The ingress sets
-   ``birth`` to bits [12:4] of ``now`` when the frame's first beat was
+3. Within the chosen class, the oldest head. With ``d = (now[15:4] - birth)
+   mod 4096``, the age level is ``min(2047, d)``, or 0 when ``d`` is 4064 or
+   more, where ``now`` is the tile's 16-bit cycle counter. The ingress sets
+   ``birth`` to bits [15:4] of ``now`` when the frame's first beat was
    presented, and every router adds ``AGE_HOP`` (2) to it as the flit leaves
    on a link, so a packet is charged 32 cycles of age for every hop. All
    tiles leave reset together, so their counters agree. The level of a head
-   on a link is the level for the cycle it is on the link.
+   on a link is the level for the cycle it is on the link. A head that waits
+   at the front of a router input VC keeps level 2047 from the cycle it
+   reaches it until it leaves, even when ``d`` moves into the range that
+   reads 0.
 4. Round robin among equal levels.
 
 When every class requests an output port, class ``c > 0`` therefore receives
@@ -1087,15 +1090,15 @@ Known limitations
   be put into discard by the region wait, although it drains.
 * A packet waiting at admission holds TREADY of its source low, so later frames
   from that source to other destinations wait behind it.
-* Age levels count 16-cycle epochs, saturate at 255 (4,080 cycles), and the
-  9-bit birth epoch wraps every 512 epochs (8,192 cycles). Heads that have
-  waited 4,080 to 7,167 cycles tie at level 255 and are served by round
-  robin, a head that has waited longer reads as level 0 until its epoch count
-  wraps, and after 8,192 cycles it ranks as if it had just arrived. Oldest-first
-  order is therefore kept only for waits below 4,080 cycles. A hot spot of
-  288-flit packets from 63 sources, whose fair waits reach 18,144 cycles, is
-  not served oldest first, and the levels alone give no bound on the delay of
-  one packet there.
+* Age levels count 16-cycle epochs and saturate at 2047 (32,752 cycles), and
+  the 12-bit birth epoch wraps every 65,536 cycles. Heads that have waited
+  32,752 cycles or more tie at level 2047 and are served by round robin. A
+  head that has waited 65,008 cycles or more can read level 0, and
+  after the wrap it ranks as if it had just arrived. Oldest-first order is
+  kept for waits below 32,752 cycles, which covers the fair wait of 18,144
+  cycles of a hot spot of 288-flit packets from 63 sources with its hop
+  charges. Longer waits are covered by conditions 2 and 3 of the progress
+  bound.
 * A unit reports one error event per cycle, so an error that coincides with
   another in the same unit is counted but sets no status bit.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
