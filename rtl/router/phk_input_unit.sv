@@ -74,86 +74,86 @@ module phk_input_unit
     logic [EPOCH_W-1:0] birth;
   } entry_t;
 
-  ctrl_t                                       ctrl_in;
-  ctrl_t                                       ctrl_stored;
-  header_t                                     header_in;
-  ctrl_code_t                                  ctrl_code;
-  header_code_t                                header_code;
-  payload_code_t                               payload_fixed;
-  stored_flit_t                                write_flit;
-  logic                                        ctrl_corrected;
-  logic                                        ctrl_repaired;
-  logic                                        ctrl_failed;
-  logic                                        header_corrected;
-  logic                                        header_repaired;
-  logic                                        header_failed;
-  logic                                        payload_single;
-  logic                                        payload_double;
-  logic                                        arrival_head;
-  ctrl_t                                       raw_ctrl;
-  header_t                                     raw_header;
-  ctrl_code_t                                  ctrl_expected;
-  header_code_t                                header_expected;
-  logic                                        bypass_clean;
-  entry_t                                      arrival_entry;
-  side_code_t                                  arrival_side_code;
-  side_word_t                                  side_write_word;
-  logic          [   EPOCH_W-1:0]              epoch_next;
-  logic                                        epoch_tick;
-  ctrl_code_t                                  unused_ctrl_code;
-  header_code_t                                unused_header_code;
-  logic                                        unused_ctrl_corrected;
-  logic                                        unused_header_corrected;
-  logic          [ PAYLOAD_W-1:0]              unused_payload_data;
+  ctrl_t                                                    ctrl_in;
+  ctrl_t                                                    ctrl_stored;
+  header_t                                                  header_in;
+  ctrl_code_t                                               ctrl_code;
+  header_code_t                                             header_code;
+  payload_code_t                                            payload_fixed;
+  stored_flit_t                                             write_flit;
+  logic                                                     ctrl_corrected;
+  logic                                                     ctrl_repaired;
+  logic                                                     ctrl_failed;
+  logic                                                     header_corrected;
+  logic                                                     header_repaired;
+  logic                                                     header_failed;
+  logic                                                     payload_single;
+  logic                                                     payload_double;
+  logic                                                     arrival_head;
+  ctrl_t                                                    raw_ctrl;
+  header_t                                                  raw_header;
+  ctrl_code_t                                               ctrl_expected;
+  header_code_t                                             header_expected;
+  logic                                                     bypass_clean;
+  entry_t                                                   arrival_entry;
+  side_code_t                                               arrival_side_code;
+  side_word_t                                               side_write_word;
+  logic          [   EPOCH_W-1:0]                           epoch_next;
+  logic                                                     epoch_tick;
+  ctrl_code_t                                               unused_ctrl_code;
+  header_code_t                                             unused_header_code;
+  logic                                                     unused_ctrl_corrected;
+  logic                                                     unused_header_corrected;
+  logic          [ PAYLOAD_W-1:0]                           unused_payload_data;
 
-  logic          [       VCS-1:0][  PTR_W-1:0] write_ptr;
-  logic          [       VCS-1:0][  PTR_W-1:0] read_ptr;
-  logic          [       VCS-1:0][COUNT_W-1:0] fill;
-  logic          [       VCS-1:0][EPOCH_W-1:0] elapsed_q;
-  logic          [       VCS-1:0]              arrive;
-  logic          [       VCS-1:0]              buffered;
-  logic          [       VCS-1:0]              sent;
-  logic          [       VCS-1:0]              refill;
-  logic          [       VCS-1:0][EPOCH_W-1:0] elapsed_next;
+  logic          [       VCS-1:0][  PTR_W-1:0]              write_ptr;
+  logic          [       VCS-1:0][  PTR_W-1:0]              read_ptr;
+  logic          [       VCS-1:0][COUNT_W-1:0]              fill;
+  logic          [       VCS-1:0][EPOCH_W-1:0]              elapsed_q;
+  logic          [       VCS-1:0]                           arrive;
+  logic          [       VCS-1:0]                           buffered;
+  logic          [       VCS-1:0]                           sent;
+  logic          [       VCS-1:0]                           refill;
+  logic          [       VCS-1:0][EPOCH_W-1:0]              elapsed_next;
 
   // Side fields of the oldest unsent flits of every vc, front first. The front keeps
   // its age in elapsed_q instead of a birth, which saves 11 flops per vc.
-  side_t         [       VCS-1:0][  AHEAD-1:0] side_q;
-  side_t         [       VCS-1:0][  AHEAD-1:0] side_next;
+  side_t         [       VCS-1:0][  AHEAD-1:0]              side_q;
+  side_t         [       VCS-1:0][  AHEAD-1:0]              side_next;
   logic          [       VCS-1:0][  AHEAD-1:1][EPOCH_W-1:0] birth_q;
   logic          [       VCS-1:0][  AHEAD-1:1][EPOCH_W-1:0] birth_next;
-  logic          [       VCS-1:0][ HELD_W-1:0] held_q;
-  logic          [       VCS-1:0][ HELD_W-1:0] held_next;
+  logic          [       VCS-1:0][ HELD_W-1:0]              held_q;
+  logic          [       VCS-1:0][ HELD_W-1:0]              held_next;
 
   // side RAM read and its data a cycle later
-  logic                                        side_read;
-  logic          [    ADDR_W-1:0]              side_read_addr;
-  logic                                        side_forward;
-  side_word_t                                  side_read_word;
-  logic                                        side_valid_q;
-  logic          [VC_INDEX_W-1:0]              side_vc_q;
-  logic                                        side_forward_q;
-  entry_t                                      side_forward_entry_q;
-  logic                                        side_corrected_raw;
-  logic                                        side_repaired_raw;
-  logic                                        side_failed_raw;
-  logic                                        side_report;
-  entry_t                                      side_entry;
-  side_t                                       side_data;
-  side_code_t                                  unused_side_code;
-  logic                                        unused_side_corrected;
+  logic                                                     side_read;
+  logic          [    ADDR_W-1:0]                           side_read_addr;
+  logic                                                     side_forward;
+  side_word_t                                               side_read_word;
+  logic                                                     side_valid_q;
+  logic          [VC_INDEX_W-1:0]                           side_vc_q;
+  logic                                                     side_forward_q;
+  entry_t                                                   side_forward_entry_q;
+  logic                                                     side_corrected_raw;
+  logic                                                     side_repaired_raw;
+  logic                                                     side_failed_raw;
+  logic                                                     side_report;
+  entry_t                                                   side_entry;
+  side_t                                                    side_data;
+  side_code_t                                               unused_side_code;
+  logic                                                     unused_side_corrected;
 
-  logic                                        first_pending_q;
-  logic          [    ADDR_W-1:0]              first_addr_q;
-  logic          [    PORT_W-1:0]              first_port_q;
-  logic          [VC_INDEX_W-1:0]              first_out_vc_q;
-  logic          [VC_INDEX_W-1:0]              first_vc_q;
-  logic                                        first_head_q;
-  logic                                        first_refill_q;
-  logic          [    ADDR_W-1:0]              read_addr;
-  logic                                        read_refill;
-  logic                                        credit_valid_q;
-  logic          [VC_INDEX_W-1:0]              credit_vc_q;
+  logic                                                     first_pending_q;
+  logic          [    ADDR_W-1:0]                           first_addr_q;
+  logic          [    PORT_W-1:0]                           first_port_q;
+  logic          [VC_INDEX_W-1:0]                           first_out_vc_q;
+  logic          [VC_INDEX_W-1:0]                           first_vc_q;
+  logic                                                     first_head_q;
+  logic                                                     first_refill_q;
+  logic          [    ADDR_W-1:0]                           read_addr;
+  logic                                                     read_refill;
+  logic                                                     credit_valid_q;
+  logic          [VC_INDEX_W-1:0]                           credit_vc_q;
 
   // arriving flit decode, where a single error in the copy that is not used still counts
   phk_dual_select #(
@@ -325,7 +325,7 @@ module phk_input_unit
       kept = moved ? held_q[vc] - 1'b1 : held_q[vc];
       arrival_place = kept + HELD_W'(data_here);
 
-      side_next[vc]  = side_q[vc];
+      side_next[vc] = side_q[vc];
       birth_next[vc] = birth_q[vc];
       if (moved) begin
         for (int place = 0; place < AHEAD - 1; place++) begin
