@@ -523,8 +523,11 @@ The last column names the test or run that covers each row, and says where it ha
        plus the hop lead. With 16-cycle epochs this needs a 12-bit birth epoch
        (65,536-cycle wrap) and an 11-bit level that saturates at 32,752
        cycles, with the zero band kept for the top 32 epochs only. Each flit
-       and side RAM word grows by three bits.
-     - router ``tier_age_long_wait``, failing. A trial that kept the 9-bit
+       and side RAM word grows by three bits. Applied as suggested. The input
+       unit keeps the age of each VC front as a 12-bit epoch count that stops
+       at 2047, instead of a birth epoch and a level, to pay for the wider
+       fields in flops.
+     - router ``tier_age_long_wait``, passing. A trial that kept the 9-bit
        birth passed it and the rest of the router suite. It counted 64-cycle
        epochs, charged one epoch at routers with odd ``x + y`` and read the
        level as ``d`` below 128 epochs and ``128 + (d - 128) / 4`` above.
@@ -545,8 +548,10 @@ The last column names the test or run that covers each row, and says where it ha
        new packet. No bound on its delay follows.
      - minor
      - The bullet must be withdrawn, or replaced by a bound once R6-1 is
-       fixed.
-     - no test yet
+       fixed. Applied. The bullet now gives the saturation at 32,752 cycles
+       and the wrap at 65,536 cycles, and the progress bound covers longer
+       waits.
+     - no test, the bullet is text
    * - R6-3
      - The progress bound counts in ``Y`` only packets that entered before
        ``t_in + 16 + 32*D``, which holds while every level is below 255. A
@@ -565,8 +570,14 @@ The last column names the test or run that covers each row, and says where it ha
        its level saturates, and the bound must say so, or ``Y`` must count every
        packet to the destination that enters before ``P`` is delivered and
        reaches level 255 while ``P`` is there. The 128-flit term must be
-       derived or dropped.
-     - no test yet
+       derived or dropped. Applied. A packet counts in ``Y`` when it was
+       presented before ``t_p + 16 + 32*D``, or holds level 2047 while ``P``
+       is in the fabric, or is presented before ``P`` leaves once ``P`` has
+       been in the fabric for 65,008 cycles. The 128-flit term is dropped,
+       because heads that tie within one epoch are inside the window.
+     - router ``tier_age_hot_spot``: ``P`` is presented 2,000 cycles before
+       ``Q``, both wait about 7,000 cycles behind class 0 traffic at one
+       output, and ``P`` must leave first, with each head on either input
    * - R6-4
      - ``Y`` counts packets by the cycle their first beat is transferred, but
        the ingress stamps the birth when the first beat is presented. A frame
@@ -580,7 +591,9 @@ The last column names the test or run that covers each row, and says where it ha
      - minor
      - The window must count packets by the cycle their first beat was
        presented, or the ingress must stamp the birth at the transfer.
-     - no test yet
+       Applied. The window counts packets by the cycle their first beat was
+       presented, which is the cycle the ingress stamps.
+     - no test of a frame held at admission
    * - T-1
      - The discard rules of the interface specification contradict each other.
        Flow 0 to 14 in class 2 sends an open packet ``N`` of 288 flits and a
