@@ -2,8 +2,8 @@
 # The first matching pattern wins, and whatever matches none lands in "other".
 set router_stage_patterns {
   "1 buffer write"          {u_buffer\..*/(wdata_in|waddr_in|wen_in)}
-  "1 side registers"        {u_input\.(entry_q|held_q|side_)}
-  "1 iteration 1, input"    {u_input\.(first_|level_q)}
+  "1 side registers"        {u_input\.(birth_q|held_q|side_)}
+  "1 iteration 1, input"    {u_input\.(first_|elapsed_q)}
   "1 iteration 1, result"   {u_switch_alloc\.(request_q|escape_q|in_matched_q|out_matched_q)}
   "2 buffer read address"   {u_buffer\..*/(raddr_in|ren_in)}
   "2 input vc state"        {u_input\.(read_ptr|write_ptr|fill|active|alloc_|credit_)}
