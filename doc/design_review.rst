@@ -55,8 +55,12 @@ and ``tier_wrr_local`` pass. The birth adder of the output unit lies on the
 flit path into the link register, unlike the level arithmetic, but it is a
 9-bit increment beside the deeper level subtraction, and stage 3 had 886 ps of
 slack. The zero band adds a three-input AND and a mux to the level, which the
-input unit registers a cycle ahead. The router has not been synthesized again.
-The fixes of R6-1 to R6-4 are not applied.
+input unit registers a cycle ahead. The fixes of R6-1 to R6-4 are applied.
+The band is now the top 32 of 4,096 epochs, which still holds the lead of at
+most 26 epochs at a router input, and the two charges agree modulo 4,096
+across the 65,536-cycle wrap. Router tests ``tier_age_long_wait`` and ``tier_age_hot_spot`` pass, and
+on the RTL before the fixes ``tier_age_hot_spot`` sends the younger head first
+in both of its rounds.
 
 Row T-1 does not come from a review. It was found by tracing a failure of
 ``top/dead_flows`` on a router with shared input buffers, which holds a long open
