@@ -528,8 +528,9 @@ both levels are below the top. A packet presented ``16 + 32*D`` cycles after
 ``P`` is at least one epoch younger than ``P`` even when ``P`` has taken
 ``D`` more hops, because each hop charges 32 cycles. Condition 2 covers the
 ties at the top level, and condition 3 covers a ``P`` whose age has reached
-the zero band. Epochs that tie within the window are part of condition 1, so
-the bound has no separate term for them.
+the zero band. Heads that tie because they were presented in the same epoch
+are inside the window of condition 1, so the bound has no separate term for
+them.
 
 Let
 
