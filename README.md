@@ -113,7 +113,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 98.4% of lines and 96.9% of branches, all 61 cover points hit | `make coverage` |
-| Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 101,662 cells (40 macros), 6,897 flops, +138 ps | `make synth BLOCK=router` |
+| Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 104,495 cells (40 macros), 6,942 flops, +186 ps (previous RTL with the 9-bit birth epoch: 101,662 cells, 6,897 flops, +138 ps) | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 72,729 cells (59 macros), 8,574 registers, +409 ps (worst group, landing front count into the head decision) | `make synth BLOCK=egress` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the egress read-address change: 199,493 cells (115 macros), 19,461 registers; router 100,462 cells at +142 ps, egress 72,607 at +178 ps, admission 10,202 at +846 ps, ingress 8,600 at +729 ps, the rest above +1,600 ps | `make synth BLOCK=node` |
 | 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | RTL before the egress read-address change: 12,780,811 cells and 1,246,261 registers composed (64 tiles and the fabric), worst setup +142 ps at WC and +1,235 ps at BC (in the tile); the fabric alone 13,259 cells, timed over a liberty model of the tile, +299 ps at WC on a tile-to-tile link and +1,291 ps in the register block, hold +26 ps at both corners | `make synth BLOCK=node`, `make synth BLOCK=fabric` |
@@ -136,7 +136,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
 - Age levels count 16-cycle epochs up to 2047 (32,752 cycles) and the 12-bit birth epoch wraps every 65,536 cycles, so heads that wait longer than 32,752 cycles tie at the top level and a head that waits 65,008 cycles or more can read level 0. The progress bound of the specification counts those cases. The 8x8 hot spot with 288-flit frames has not been run, so the age order is tested only in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`).
-- The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
+- The router is 104,495 cells at synthesis, above its 90,000 (its flops, 6,942, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the output credit counters and the class pointers) have 186 and 198 ps of slack before placement against the 250 ps target. Hold before placement is -125 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps in the previous run, and the cause has not been traced.
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
 - Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress output, landing, reader, descriptor and writer units (the last three on the RTL before the egress interfaces). The egress decide unit fails on its first run with -9 ps of WC setup slack (every net routed, 0 violations) on a path that enters from the landing unit and leaves to the ready queue without a register, so the unit constraints charge it both port budgets; it needs an RTL change before a second run. The egress pages unit, the admission unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, the tile statistics block passed only on the earlier constraints, and the router, past 40,000 cells, has no layout of its units. The input unit and the east output unit of the router with shared input buffers passed layout (WC setup +751 and +75 ps), but that router is not part of the design, and its crossbar run was killed in detailed routing at a peak of 15.9 GB. Port delays are given against the clock at one of the block's own registers, which follows the block's clock tree at each corner. One reference register stands for the neighbour's whole tree, so the skew between two trees across a block boundary is not budgeted and must be checked when blocks are joined, and a path that crosses two egress units in one cycle is timed only in two halves.
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
