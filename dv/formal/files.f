@@ -1,6 +1,14 @@
 rtl/pkg/phk_pkg.sv
 rtl/if/phk_link_if.sv
 rtl/if/phk_stat_if.sv
+rtl/if/phk_router_front_if.sv
+rtl/if/phk_router_grant_if.sv
+rtl/if/phk_router_request_if.sv
+rtl/if/phk_router_credit_if.sv
+rtl/if/phk_router_read_if.sv
+rtl/if/phk_router_slot_if.sv
+rtl/if/phk_router_send_if.sv
+rtl/if/phk_router_ecc_if.sv
 rtl/prim/phk_secded_enc.sv
 rtl/prim/phk_secded_dec.sv
 rtl/prim/phk_dual_select.sv

@@ -214,7 +214,7 @@ module tb_router;
             cover_head_behind_sent++;
           end
           if (arrive && !sent && unsent == 0 && dut.front_head[port][vc] &&
-              dut.front_valid[port][vc]) begin
+              dut.front[port].valid[vc]) begin
             cover_head_lost_first++;
           end
           if (dut.gen_input[port].u_input.side_valid_q &&

@@ -1,13 +1,23 @@
 module phk_crossbar
   import phk_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic         [NUM_PORTS-1:0]             select_valid,
-    input  logic         [NUM_PORTS-1:0][PORT_W-1:0] select_source,
-    input  stored_flit_t [NUM_PORTS-1:0]             read_flit,
-    output stored_flit_t [NUM_PORTS-1:0]             out_flit
+    input logic                       clk,
+    input logic                       rst_n,
+          phk_router_read_if.crossbar read [NUM_PORTS],
+          phk_router_slot_if.crossbar slot [NUM_PORTS]
 );
+
+  logic         [NUM_PORTS-1:0]             select_valid;
+  logic         [NUM_PORTS-1:0][PORT_W-1:0] select_source;
+  stored_flit_t [NUM_PORTS-1:0]             read_flit;
+  stored_flit_t [NUM_PORTS-1:0]             out_flit;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
+    assign select_valid[port] = slot[port].valid;
+    assign select_source[port] = slot[port].source;
+    assign read_flit[port] = read[port].flit;
+    assign slot[port].flit = out_flit[port];
+  end
 
   logic [NUM_PORTS-1:0][PORT_W-1:0] source_q;
 

@@ -12,58 +12,95 @@ module phk_input_unit
     localparam int unsigned AHEAD      = 3,
     localparam int unsigned HELD_W     = $clog2(AHEAD + 1)
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic          [TIME_W-1:0] now,
-          phk_link_if.rx              in_link,
-
-    // front flit of every vc
-    output logic   [VCS-1:0]            front_valid,
-    output logic   [VCS-1:0]            front_head,
-    output logic   [VCS-1:0]            front_tail,
-    output route_t [VCS-1:0]            front_route,
-    output logic   [VCS-1:0]            front_ordered,
-    output logic   [VCS-1:0][AGE_W-1:0] front_level,
-
-    // packet state
-    output logic [VCS-1:0]             active,
-    output logic [VCS-1:0][PORT_W-1:0] alloc_port,
-    output logic [VCS-1:0]             alloc_escape,
-
-    // sends decided this cycle
-    input logic                  first_valid,
-    input logic [VC_INDEX_W-1:0] first_vc,
-    input logic [    PORT_W-1:0] first_port,
-    input logic                  first_escape,
-    input logic                  second_valid,
-    input logic [VC_INDEX_W-1:0] second_vc,
-    input logic [    PORT_W-1:0] second_port,
-    input logic                  second_escape,
-
-    // buffer read for the slot in stage 2, data in stage 3
-    output logic                          read_valid,
-    output logic         [    PORT_W-1:0] read_port,
-    output logic         [VC_INDEX_W-1:0] read_out_vc,
-    output logic                          read_head,
-    output logic         [VC_INDEX_W-1:0] read_vc,
-    output stored_flit_t                  read_flit,
-
-    // ecc events of the arriving flit
-    output logic                  ecc_corrected,
-    output logic                  ecc_uncorrected,
-    output logic                  hdr_repaired,
-    output logic [VC_INDEX_W-1:0] arrival_vc,
-
-    // ecc events of the side RAM word read in the previous cycle
-    output logic                  side_corrected,
-    output logic                  side_uncorrected,
-    output logic                  side_repaired,
-    output logic [VC_INDEX_W-1:0] side_vc
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                    [TIME_W-1:0] now,
+          phk_link_if.rx                        in_link,
+          phk_router_front_if.unit              front,
+          phk_router_grant_if.unit              grant,
+          phk_router_read_if.unit               read,
+          phk_router_ecc_if.unit                ecc
 );
 
   if ((1 << PTR_W) != DEPTH) begin : gen_depth_check
     $error("phk_input_unit needs a power-of-two DEPTH of at least two");
   end
+
+  // front flit of every vc
+  logic         [       VCS-1:0]             front_valid;
+  logic         [       VCS-1:0]             front_head;
+  logic         [       VCS-1:0]             front_tail;
+  route_t       [       VCS-1:0]             front_route;
+  logic         [       VCS-1:0]             front_ordered;
+  logic         [       VCS-1:0][ AGE_W-1:0] front_level;
+
+  // packet state
+  logic         [       VCS-1:0]             active;
+  logic         [       VCS-1:0][PORT_W-1:0] alloc_port;
+  logic         [       VCS-1:0]             alloc_escape;
+
+  // sends decided this cycle
+  logic                                      first_valid;
+  logic         [VC_INDEX_W-1:0]             first_vc;
+  logic         [    PORT_W-1:0]             first_port;
+  logic                                      first_escape;
+  logic                                      second_valid;
+  logic         [VC_INDEX_W-1:0]             second_vc;
+  logic         [    PORT_W-1:0]             second_port;
+  logic                                      second_escape;
+
+  // buffer read for the slot in stage 2, data in stage 3
+  logic                                      read_valid;
+  logic         [    PORT_W-1:0]             read_port;
+  logic         [VC_INDEX_W-1:0]             read_out_vc;
+  logic                                      read_head;
+  logic         [VC_INDEX_W-1:0]             read_vc;
+  stored_flit_t                              read_flit;
+
+  // ecc events of the arriving flit and of the side RAM word
+  logic                                      ecc_corrected;
+  logic                                      ecc_uncorrected;
+  logic                                      hdr_repaired;
+  logic         [VC_INDEX_W-1:0]             arrival_vc;
+  logic                                      side_corrected;
+  logic                                      side_uncorrected;
+  logic                                      side_repaired;
+  logic         [VC_INDEX_W-1:0]             side_vc;
+
+  assign front.valid = front_valid;
+  assign front.head = front_head;
+  assign front.tail = front_tail;
+  assign front.route = front_route;
+  assign front.ordered = front_ordered;
+  assign front.level = front_level;
+  assign front.active = active;
+  assign front.alloc_port = alloc_port;
+  assign front.alloc_escape = alloc_escape;
+
+  assign first_valid = grant.first_valid;
+  assign first_vc = grant.first_vc;
+  assign first_port = grant.first_port;
+  assign first_escape = grant.first_escape;
+  assign second_valid = grant.second_valid;
+  assign second_vc = grant.second_vc;
+  assign second_port = grant.second_port;
+  assign second_escape = grant.second_escape;
+
+  assign read.valid = read_valid;
+  assign read.port = read_port;
+  assign read.out_vc = read_out_vc;
+  assign read.head = read_head;
+  assign read.vc = read_vc;
+  assign read.flit = read_flit;
+
+  assign ecc.arrival_corrected = ecc_corrected;
+  assign ecc.arrival_uncorrected = ecc_uncorrected;
+  assign ecc.arrival_repaired = hdr_repaired;
+  assign ecc.arrival_vc = arrival_vc;
+  assign ecc.side_corrected = side_corrected;
+  assign ecc.side_uncorrected = side_uncorrected;
+  assign ecc.side_repaired = side_repaired;
+  assign ecc.side_vc = side_vc;
 
   function automatic logic [VC_INDEX_W-1:0] output_vc(logic [VC_INDEX_W-1:0] vc, logic escape_kind);
     return (vc & ~VC_INDEX_W'(1)) | VC_INDEX_W'(escape_kind);

@@ -15,42 +15,74 @@ module phk_output_unit
     input logic [NODE_W-1:0] node_id,
     input logic [TIME_W-1:0] now,
     phk_link_if.tx out_link,
-
-    // sends decided this cycle on this port
-    input logic                  first_valid,
-    input logic [VC_INDEX_W-1:0] first_vc,
-    input logic                  first_head,
-    input logic                  first_tail,
-    input logic [    PORT_W-1:0] first_source,
-    input logic                  second_valid,
-    input logic [VC_INDEX_W-1:0] second_vc,
-    input logic                  second_head,
-    input logic                  second_tail,
-    input logic [    PORT_W-1:0] second_source,
-
-    // slot in stage 2 and its flit from the crossbar in stage 3
-    input logic                          slot_valid,
-    input logic         [VC_INDEX_W-1:0] slot_vc,
-    input logic                          slot_head,
-    input logic         [    PORT_W-1:0] slot_source,
-    input logic         [VC_INDEX_W-1:0] slot_in_vc,
-    input stored_flit_t                  flit,
-
-    // copy errors of the flit read from the input buffer, a cycle after stage 3
-    output logic                  read_corrected,
-    output logic                  read_uncorrected,
-    output logic                  read_repaired,
-    output logic [    PORT_W-1:0] read_source,
-    output logic [VC_INDEX_W-1:0] read_vc,
-
-    output logic [  VCS-1:0] head_free,
-    output logic [  VCS-1:0] has_credit,
-    output logic [SUM_W-1:0] credit_sum
+    phk_router_send_if.unit send,
+    phk_router_slot_if.unit slot,
+    phk_router_credit_if.unit credit
 );
 
   localparam int unsigned X_W = $clog2(MESH_X);
   localparam int STEP_X = (PORT == int'(PORT_EAST)) ? 1 : (PORT == int'(PORT_WEST)) ? -1 : 0;
   localparam int STEP_Y = (PORT == int'(PORT_NORTH)) ? 1 : (PORT == int'(PORT_SOUTH)) ? -1 : 0;
+
+  // sends decided this cycle on this port
+  logic                          first_valid;
+  logic         [VC_INDEX_W-1:0] first_vc;
+  logic                          first_head;
+  logic                          first_tail;
+  logic         [    PORT_W-1:0] first_source;
+  logic                          second_valid;
+  logic         [VC_INDEX_W-1:0] second_vc;
+  logic                          second_head;
+  logic                          second_tail;
+  logic         [    PORT_W-1:0] second_source;
+
+  // slot in stage 2 and its flit from the crossbar in stage 3
+  logic                          slot_valid;
+  logic         [VC_INDEX_W-1:0] slot_vc;
+  logic                          slot_head;
+  logic         [    PORT_W-1:0] slot_source;
+  logic         [VC_INDEX_W-1:0] slot_in_vc;
+  stored_flit_t                  flit;
+
+  // copy errors of the flit read from the input buffer, a cycle after stage 3
+  logic                          read_corrected;
+  logic                          read_uncorrected;
+  logic                          read_repaired;
+  logic         [    PORT_W-1:0] read_source;
+  logic         [VC_INDEX_W-1:0] read_vc;
+
+  // output vc state for the allocators
+  logic         [       VCS-1:0] head_free;
+  logic         [       VCS-1:0] has_credit;
+  logic         [     SUM_W-1:0] credit_sum;
+
+  assign first_valid = send.first_valid;
+  assign first_vc = send.first_vc;
+  assign first_head = send.first_head;
+  assign first_tail = send.first_tail;
+  assign first_source = send.first_source;
+  assign second_valid = send.second_valid;
+  assign second_vc = send.second_vc;
+  assign second_head = send.second_head;
+  assign second_tail = send.second_tail;
+  assign second_source = send.second_source;
+
+  assign slot_valid = slot.valid;
+  assign slot_vc = slot.vc;
+  assign slot_head = slot.head;
+  assign slot_source = slot.source;
+  assign slot_in_vc = slot.in_vc;
+  assign flit = slot.flit;
+
+  assign slot.read_corrected = read_corrected;
+  assign slot.read_uncorrected = read_uncorrected;
+  assign slot.read_repaired = read_repaired;
+  assign slot.read_source = read_source;
+  assign slot.read_vc = read_vc;
+
+  assign credit.head_free = head_free;
+  assign credit.has_credit = has_credit;
+  assign credit.credit_sum = credit_sum;
 
   // coordinates of the router behind this port
   logic [NODE_W-1:0] here_x;

@@ -17,7 +17,6 @@ module phk_router
 
   localparam int unsigned VCS = 2 * CLASSES;
   localparam int unsigned VC_INDEX_W = $clog2(VCS);
-  localparam int unsigned SUM_W = $clog2(VCS * DEPTH + 1);
   localparam int unsigned EVENT_SUM_W = $clog2(3 * NUM_PORTS + 1);
   localparam int unsigned BACKLOG_W = 6;
 
@@ -40,171 +39,148 @@ module phk_router
   endfunction
 
   // input side
-  logic         [NUM_PORTS-1:0][       VCS-1:0]                front_valid;
-  logic         [NUM_PORTS-1:0][       VCS-1:0]                front_head;
-  logic         [NUM_PORTS-1:0][       VCS-1:0]                front_tail;
-  route_t       [NUM_PORTS-1:0][       VCS-1:0]                front_route;
-  logic         [NUM_PORTS-1:0][       VCS-1:0]                front_ordered;
-  logic         [NUM_PORTS-1:0][       VCS-1:0][    AGE_W-1:0] front_level;
-  logic         [NUM_PORTS-1:0][       VCS-1:0]                active;
-  logic         [NUM_PORTS-1:0][       VCS-1:0][   PORT_W-1:0] alloc_port;
-  logic         [NUM_PORTS-1:0][       VCS-1:0]                alloc_escape;
-  logic         [NUM_PORTS-1:0]                                read_valid;
-  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                read_port;
-  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                read_out_vc;
-  logic         [NUM_PORTS-1:0]                                read_head;
-  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                read_vc;
-  stored_flit_t [NUM_PORTS-1:0]                                read_flit;
-  logic         [NUM_PORTS-1:0]                                ecc_corrected;
-  logic         [NUM_PORTS-1:0]                                ecc_uncorrected;
-  logic         [NUM_PORTS-1:0]                                hdr_repaired;
-  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                arrival_vc;
-  logic         [NUM_PORTS-1:0]                                arrival_corrected_q;
-  logic         [NUM_PORTS-1:0]                                arrival_uncorrected_q;
-  logic         [NUM_PORTS-1:0]                                arrival_repaired_q;
-  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                arrival_vc_q;
-  logic         [NUM_PORTS-1:0]                                side_corrected;
-  logic         [NUM_PORTS-1:0]                                side_uncorrected;
-  logic         [NUM_PORTS-1:0]                                side_repaired;
-  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                side_vc;
+  logic      [NUM_PORTS-1:0][       VCS-1:0] front_head;
+  logic      [NUM_PORTS-1:0][       VCS-1:0] front_tail;
+  logic      [NUM_PORTS-1:0]                 read_valid;
+  logic      [NUM_PORTS-1:0][    PORT_W-1:0] read_port;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] read_out_vc;
+  logic      [NUM_PORTS-1:0]                 read_head;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] read_vc;
+  logic      [NUM_PORTS-1:0]                 ecc_corrected;
+  logic      [NUM_PORTS-1:0]                 ecc_uncorrected;
+  logic      [NUM_PORTS-1:0]                 hdr_repaired;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] arrival_vc;
+  logic      [NUM_PORTS-1:0]                 arrival_corrected_q;
+  logic      [NUM_PORTS-1:0]                 arrival_uncorrected_q;
+  logic      [NUM_PORTS-1:0]                 arrival_repaired_q;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] arrival_vc_q;
+  logic      [NUM_PORTS-1:0]                 side_corrected;
+  logic      [NUM_PORTS-1:0]                 side_uncorrected;
+  logic      [NUM_PORTS-1:0]                 side_repaired;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] side_vc;
 
   // allocation
-  logic         [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] request;
-  logic         [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] escape;
-  logic         [NUM_PORTS-1:0][       VCS-1:0]                exclude_in;
-  logic         [NUM_PORTS-1:0][       VCS-1:0]                exclude_out;
-  logic         [NUM_PORTS-1:0]                                first_valid;
-  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                first_vc;
-  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                first_port;
-  logic         [NUM_PORTS-1:0]                                first_escape;
-  logic         [NUM_PORTS-1:0]                                second_valid;
-  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                second_vc;
-  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                second_port;
-  logic         [NUM_PORTS-1:0]                                second_escape;
+  logic      [NUM_PORTS-1:0]                 first_valid;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] first_vc;
+  logic      [NUM_PORTS-1:0][    PORT_W-1:0] first_port;
+  logic      [NUM_PORTS-1:0]                 first_escape;
+  logic      [NUM_PORTS-1:0]                 second_valid;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] second_vc;
+  logic      [NUM_PORTS-1:0][    PORT_W-1:0] second_port;
+  logic      [NUM_PORTS-1:0]                 second_escape;
 
   // output side, indexed by output port
-  logic         [NUM_PORTS-1:0][       VCS-1:0]                head_free;
-  logic         [NUM_PORTS-1:0][       VCS-1:0]                has_credit;
-  logic         [NUM_PORTS-1:0][     SUM_W-1:0]                credit_sum;
-  logic         [NUM_PORTS-1:0]                                first_out_valid;
-  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                first_out_vc;
-  logic         [NUM_PORTS-1:0]                                first_out_head;
-  logic         [NUM_PORTS-1:0]                                first_out_tail;
-  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                first_out_source;
-  logic         [NUM_PORTS-1:0]                                second_out_valid;
-  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                second_out_vc;
-  logic         [NUM_PORTS-1:0]                                second_out_head;
-  logic         [NUM_PORTS-1:0]                                second_out_tail;
-  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                second_out_source;
-  logic         [NUM_PORTS-1:0]                                slot_valid;
-  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                slot_source;
-  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                slot_vc;
-  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                slot_in_vc;
-  logic         [NUM_PORTS-1:0]                                slot_head;
-  stored_flit_t [NUM_PORTS-1:0]                                out_flit;
-  logic         [NUM_PORTS-1:0]                                read_corrected;
-  logic         [NUM_PORTS-1:0]                                read_uncorrected;
-  logic         [NUM_PORTS-1:0]                                read_repaired;
-  logic         [NUM_PORTS-1:0][    PORT_W-1:0]                read_source;
-  logic         [NUM_PORTS-1:0][VC_INDEX_W-1:0]                read_source_vc;
+  logic      [NUM_PORTS-1:0]                 first_out_valid;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] first_out_vc;
+  logic      [NUM_PORTS-1:0]                 first_out_head;
+  logic      [NUM_PORTS-1:0]                 first_out_tail;
+  logic      [NUM_PORTS-1:0][    PORT_W-1:0] first_out_source;
+  logic      [NUM_PORTS-1:0]                 second_out_valid;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] second_out_vc;
+  logic      [NUM_PORTS-1:0]                 second_out_head;
+  logic      [NUM_PORTS-1:0]                 second_out_tail;
+  logic      [NUM_PORTS-1:0][    PORT_W-1:0] second_out_source;
+  logic      [NUM_PORTS-1:0]                 slot_valid;
+  logic      [NUM_PORTS-1:0][    PORT_W-1:0] slot_source;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] slot_vc;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] slot_in_vc;
+  logic      [NUM_PORTS-1:0]                 slot_head;
+  logic      [NUM_PORTS-1:0]                 read_corrected;
+  logic      [NUM_PORTS-1:0]                 read_uncorrected;
+  logic      [NUM_PORTS-1:0]                 read_repaired;
+  logic      [NUM_PORTS-1:0][    PORT_W-1:0] read_source;
+  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] read_source_vc;
 
-  logic         [BACKLOG_W-1:0]                                corrected_backlog_q;
-  logic         [BACKLOG_W-1:0]                                uncorrected_backlog_q;
-  logic         [BACKLOG_W-1:0]                                repaired_backlog_q;
-  logic         [BACKLOG_W-1:0]                                corrected_backlog_next;
-  logic         [BACKLOG_W-1:0]                                uncorrected_backlog_next;
-  logic         [BACKLOG_W-1:0]                                repaired_backlog_next;
-  stat_inc_t                                                   inc_next;
-  stat_inc_t                                                   inc_q;
-  err_evt_t                                                    err_next;
-  logic                                                        unused_cfg;
-  err_evt_t                                                    err_q;
+  logic      [BACKLOG_W-1:0]                 corrected_backlog_q;
+  logic      [BACKLOG_W-1:0]                 uncorrected_backlog_q;
+  logic      [BACKLOG_W-1:0]                 repaired_backlog_q;
+  logic      [BACKLOG_W-1:0]                 corrected_backlog_next;
+  logic      [BACKLOG_W-1:0]                 uncorrected_backlog_next;
+  logic      [BACKLOG_W-1:0]                 repaired_backlog_next;
+  stat_inc_t                                 inc_next;
+  stat_inc_t                                 inc_q;
+  err_evt_t                                  err_next;
+  logic                                      unused_cfg;
+  err_evt_t                                  err_q;
+
+  // unit wiring
+  phk_router_front_if #(.CLASSES(CLASSES)) front[NUM_PORTS] ();
+  phk_router_grant_if #(.CLASSES(CLASSES)) grant[NUM_PORTS] ();
+  phk_router_read_if #(.CLASSES(CLASSES)) read[NUM_PORTS] ();
+  phk_router_ecc_if #(.CLASSES(CLASSES)) ecc[NUM_PORTS] ();
+  phk_router_request_if #(.CLASSES(CLASSES)) requests ();
+  phk_router_send_if #(.CLASSES(CLASSES)) send[NUM_PORTS] ();
+  phk_router_slot_if #(.CLASSES(CLASSES)) slot[NUM_PORTS] ();
+  phk_router_credit_if #(
+      .CLASSES(CLASSES),
+      .DEPTH  (DEPTH)
+  ) credit[NUM_PORTS] ();
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_input
     phk_input_unit #(
         .CLASSES(CLASSES),
         .DEPTH  (DEPTH)
     ) u_input (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .now             (now),
-        .in_link         (in_link[port]),
-        .front_valid     (front_valid[port]),
-        .front_head      (front_head[port]),
-        .front_tail      (front_tail[port]),
-        .front_route     (front_route[port]),
-        .front_ordered   (front_ordered[port]),
-        .front_level     (front_level[port]),
-        .active          (active[port]),
-        .alloc_port      (alloc_port[port]),
-        .alloc_escape    (alloc_escape[port]),
-        .first_valid     (first_valid[port]),
-        .first_vc        (first_vc[port]),
-        .first_port      (first_port[port]),
-        .first_escape    (first_escape[port]),
-        .second_valid    (second_valid[port]),
-        .second_vc       (second_vc[port]),
-        .second_port     (second_port[port]),
-        .second_escape   (second_escape[port]),
-        .read_valid      (read_valid[port]),
-        .read_port       (read_port[port]),
-        .read_out_vc     (read_out_vc[port]),
-        .read_head       (read_head[port]),
-        .read_vc         (read_vc[port]),
-        .read_flit       (read_flit[port]),
-        .ecc_corrected   (ecc_corrected[port]),
-        .ecc_uncorrected (ecc_uncorrected[port]),
-        .hdr_repaired    (hdr_repaired[port]),
-        .arrival_vc      (arrival_vc[port]),
-        .side_corrected  (side_corrected[port]),
-        .side_uncorrected(side_uncorrected[port]),
-        .side_repaired   (side_repaired[port]),
-        .side_vc         (side_vc[port])
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .now    (now),
+        .in_link(in_link[port]),
+        .front  (front[port]),
+        .grant  (grant[port]),
+        .read   (read[port]),
+        .ecc    (ecc[port])
     );
+
+    assign front_head[port] = front[port].head;
+    assign front_tail[port] = front[port].tail;
+
+    assign first_valid[port] = grant[port].first_valid;
+    assign first_vc[port] = grant[port].first_vc;
+    assign first_port[port] = grant[port].first_port;
+    assign first_escape[port] = grant[port].first_escape;
+    assign second_valid[port] = grant[port].second_valid;
+    assign second_vc[port] = grant[port].second_vc;
+    assign second_port[port] = grant[port].second_port;
+    assign second_escape[port] = grant[port].second_escape;
+
+    assign read_valid[port] = read[port].valid;
+    assign read_port[port] = read[port].port;
+    assign read_out_vc[port] = read[port].out_vc;
+    assign read_head[port] = read[port].head;
+    assign read_vc[port] = read[port].vc;
+
+    assign ecc_corrected[port] = ecc[port].arrival_corrected;
+    assign ecc_uncorrected[port] = ecc[port].arrival_uncorrected;
+    assign hdr_repaired[port] = ecc[port].arrival_repaired;
+    assign arrival_vc[port] = ecc[port].arrival_vc;
+    assign side_corrected[port] = ecc[port].side_corrected;
+    assign side_uncorrected[port] = ecc[port].side_uncorrected;
+    assign side_repaired[port] = ecc[port].side_repaired;
+    assign side_vc[port] = ecc[port].side_vc;
   end
 
   phk_vc_alloc #(
       .CLASSES(CLASSES)
   ) u_vc_alloc (
-      .xy_only      (cfg.xy_only),
-      .front_valid  (front_valid),
-      .front_head   (front_head),
-      .front_route  (front_route),
-      .front_ordered(front_ordered),
-      .active       (active),
-      .alloc_port   (alloc_port),
-      .alloc_escape (alloc_escape),
-      .head_free    (head_free),
-      .has_credit   (has_credit),
-      .exclude_in   (exclude_in),
-      .exclude_out  (exclude_out),
-      .request      (request),
-      .escape       (escape)
+      .xy_only (cfg.xy_only),
+      .front   (front),
+      .credit  (credit),
+      .requests(requests)
   );
 
   phk_switch_alloc #(
       .CLASSES(CLASSES),
       .DEPTH  (DEPTH)
   ) u_switch_alloc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .class_weight (cfg.class_weight),
-      .c0_rate      (cfg.c0_rate),
-      .c0_burst     (cfg.c0_burst),
-      .request      (request),
-      .escape       (escape),
-      .level        (front_level),
-      .credit_sum   (credit_sum),
-      .first_valid  (first_valid),
-      .first_vc     (first_vc),
-      .first_port   (first_port),
-      .first_escape (first_escape),
-      .second_valid (second_valid),
-      .second_vc    (second_vc),
-      .second_port  (second_port),
-      .second_escape(second_escape),
-      .exclude_in   (exclude_in),
-      .exclude_out  (exclude_out)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .class_weight(cfg.class_weight),
+      .c0_rate     (cfg.c0_rate),
+      .c0_burst    (cfg.c0_burst),
+      .requests    (requests),
+      .front       (front),
+      .credit      (credit),
+      .grant       (grant)
   );
 
   // sends and stage 2 slot regrouped by output port
@@ -252,12 +228,10 @@ module phk_router
   end
 
   phk_crossbar u_crossbar (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .select_valid (slot_valid),
-      .select_source(slot_source),
-      .read_flit    (read_flit),
-      .out_flit     (out_flit)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .read (read),
+      .slot (slot)
   );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_output
@@ -267,36 +241,38 @@ module phk_router
         .CLASSES(CLASSES),
         .DEPTH  (DEPTH)
     ) u_output (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .node_id         (node_id),
-        .now             (now),
-        .out_link        (out_link[port]),
-        .first_valid     (first_out_valid[port]),
-        .first_vc        (first_out_vc[port]),
-        .first_head      (first_out_head[port]),
-        .first_tail      (first_out_tail[port]),
-        .first_source    (first_out_source[port]),
-        .second_valid    (second_out_valid[port]),
-        .second_vc       (second_out_vc[port]),
-        .second_head     (second_out_head[port]),
-        .second_tail     (second_out_tail[port]),
-        .second_source   (second_out_source[port]),
-        .slot_valid      (slot_valid[port]),
-        .slot_vc         (slot_vc[port]),
-        .slot_head       (slot_head[port]),
-        .slot_source     (slot_source[port]),
-        .slot_in_vc      (slot_in_vc[port]),
-        .flit            (out_flit[port]),
-        .read_corrected  (read_corrected[port]),
-        .read_uncorrected(read_uncorrected[port]),
-        .read_repaired   (read_repaired[port]),
-        .read_source     (read_source[port]),
-        .read_vc         (read_source_vc[port]),
-        .head_free       (head_free[port]),
-        .has_credit      (has_credit[port]),
-        .credit_sum      (credit_sum[port])
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .node_id (node_id),
+        .now     (now),
+        .out_link(out_link[port]),
+        .send    (send[port]),
+        .slot    (slot[port]),
+        .credit  (credit[port])
     );
+
+    assign send[port].first_valid = first_out_valid[port];
+    assign send[port].first_vc = first_out_vc[port];
+    assign send[port].first_head = first_out_head[port];
+    assign send[port].first_tail = first_out_tail[port];
+    assign send[port].first_source = first_out_source[port];
+    assign send[port].second_valid = second_out_valid[port];
+    assign send[port].second_vc = second_out_vc[port];
+    assign send[port].second_head = second_out_head[port];
+    assign send[port].second_tail = second_out_tail[port];
+    assign send[port].second_source = second_out_source[port];
+
+    assign slot[port].valid = slot_valid[port];
+    assign slot[port].vc = slot_vc[port];
+    assign slot[port].head = slot_head[port];
+    assign slot[port].source = slot_source[port];
+    assign slot[port].in_vc = slot_in_vc[port];
+
+    assign read_corrected[port] = slot[port].read_corrected;
+    assign read_uncorrected[port] = slot[port].read_uncorrected;
+    assign read_repaired[port] = slot[port].read_repaired;
+    assign read_source[port] = slot[port].read_source;
+    assign read_source_vc[port] = slot[port].read_vc;
   end
 
   // fields used by other units of the tile

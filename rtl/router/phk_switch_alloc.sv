@@ -12,29 +12,51 @@ module phk_switch_alloc
     input logic [NUM_CLASSES-1:0][WEIGHT_W-1:0] class_weight,
     input logic [RATE_W-1:0] c0_rate,
     input logic [BURST_W-1:0] c0_burst,
-
-    // first iteration requests, already clear of the excluded vcs
-    input logic [NUM_PORTS-1:0][  VCS-1:0][NUM_PORTS-1:0] request,
-    input logic [NUM_PORTS-1:0][  VCS-1:0][NUM_PORTS-1:0] escape,
-    input logic [NUM_PORTS-1:0][  VCS-1:0][    AGE_W-1:0] level,
-    input logic [NUM_PORTS-1:0][SUM_W-1:0]                credit_sum,
-
-    // first iteration of the next slot, indexed by input port
-    output logic [NUM_PORTS-1:0]                 first_valid,
-    output logic [NUM_PORTS-1:0][VC_INDEX_W-1:0] first_vc,
-    output logic [NUM_PORTS-1:0][    PORT_W-1:0] first_port,
-    output logic [NUM_PORTS-1:0]                 first_escape,
-
-    // second iteration of the current slot
-    output logic [NUM_PORTS-1:0]                 second_valid,
-    output logic [NUM_PORTS-1:0][VC_INDEX_W-1:0] second_vc,
-    output logic [NUM_PORTS-1:0][    PORT_W-1:0] second_port,
-    output logic [NUM_PORTS-1:0]                 second_escape,
-
-    // what the second iteration may still take, kept out of the first
-    output logic [NUM_PORTS-1:0][VCS-1:0] exclude_in,
-    output logic [NUM_PORTS-1:0][VCS-1:0] exclude_out
+    phk_router_request_if.switch_alloc requests,
+    phk_router_front_if.switch_alloc front[NUM_PORTS],
+    phk_router_credit_if.switch_alloc credit[NUM_PORTS],
+    phk_router_grant_if.alloc grant[NUM_PORTS]
 );
+
+  // first iteration requests, already clear of the excluded vcs
+  logic [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] request;
+  logic [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] escape;
+  logic [NUM_PORTS-1:0][       VCS-1:0][    AGE_W-1:0] level;
+  logic [NUM_PORTS-1:0][     SUM_W-1:0]                credit_sum;
+
+  // first iteration of the next slot, indexed by input port
+  logic [NUM_PORTS-1:0]                                first_valid;
+  logic [NUM_PORTS-1:0][VC_INDEX_W-1:0]                first_vc;
+  logic [NUM_PORTS-1:0][    PORT_W-1:0]                first_port;
+  logic [NUM_PORTS-1:0]                                first_escape;
+
+  // second iteration of the current slot
+  logic [NUM_PORTS-1:0]                                second_valid;
+  logic [NUM_PORTS-1:0][VC_INDEX_W-1:0]                second_vc;
+  logic [NUM_PORTS-1:0][    PORT_W-1:0]                second_port;
+  logic [NUM_PORTS-1:0]                                second_escape;
+
+  // what the second iteration may still take, kept out of the first
+  logic [NUM_PORTS-1:0][       VCS-1:0]                exclude_in;
+  logic [NUM_PORTS-1:0][       VCS-1:0]                exclude_out;
+
+  assign request = requests.request;
+  assign escape = requests.escape;
+  assign requests.exclude_in = exclude_in;
+  assign requests.exclude_out = exclude_out;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_unit
+    assign level[port] = front[port].level;
+    assign credit_sum[port] = credit[port].credit_sum;
+    assign grant[port].first_valid = first_valid[port];
+    assign grant[port].first_vc = first_vc[port];
+    assign grant[port].first_port = first_port[port];
+    assign grant[port].first_escape = first_escape[port];
+    assign grant[port].second_valid = second_valid[port];
+    assign grant[port].second_vc = second_vc[port];
+    assign grant[port].second_port = second_port[port];
+    assign grant[port].second_escape = second_escape[port];
+  end
 
   logic [NUM_PORTS-1:0][        VCS-1:0][  NUM_PORTS-1:0] request_q;
   logic [NUM_PORTS-1:0][        VCS-1:0][  NUM_PORTS-1:0] escape_q;

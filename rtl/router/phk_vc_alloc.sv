@@ -5,26 +5,48 @@ module phk_vc_alloc
     localparam int unsigned VCS        = 2 * CLASSES,
     localparam int unsigned VC_INDEX_W = $clog2(VCS)
 ) (
-    input logic                                        xy_only,
-    input logic   [NUM_PORTS-1:0][VCS-1:0]             front_valid,
-    input logic   [NUM_PORTS-1:0][VCS-1:0]             front_head,
-    input route_t [NUM_PORTS-1:0][VCS-1:0]             front_route,
-    input logic   [NUM_PORTS-1:0][VCS-1:0]             front_ordered,
-    input logic   [NUM_PORTS-1:0][VCS-1:0]             active,
-    input logic   [NUM_PORTS-1:0][VCS-1:0][PORT_W-1:0] alloc_port,
-    input logic   [NUM_PORTS-1:0][VCS-1:0]             alloc_escape,
-
-    // output vc state, indexed by output port
-    input logic [NUM_PORTS-1:0][VCS-1:0] head_free,
-    input logic [NUM_PORTS-1:0][VCS-1:0] has_credit,
-
-    // held back for the second iteration of the previous slot
-    input logic [NUM_PORTS-1:0][VCS-1:0] exclude_in,
-    input logic [NUM_PORTS-1:0][VCS-1:0] exclude_out,
-
-    output logic [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] request,
-    output logic [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] escape
+    input logic                          xy_only,
+          phk_router_front_if.vc_alloc   front   [NUM_PORTS],
+          phk_router_credit_if.vc_alloc  credit  [NUM_PORTS],
+          phk_router_request_if.vc_alloc requests
 );
+
+  // front state of every input vc
+  logic   [NUM_PORTS-1:0][VCS-1:0]                front_valid;
+  logic   [NUM_PORTS-1:0][VCS-1:0]                front_head;
+  route_t [NUM_PORTS-1:0][VCS-1:0]                front_route;
+  logic   [NUM_PORTS-1:0][VCS-1:0]                front_ordered;
+  logic   [NUM_PORTS-1:0][VCS-1:0]                active;
+  logic   [NUM_PORTS-1:0][VCS-1:0][   PORT_W-1:0] alloc_port;
+  logic   [NUM_PORTS-1:0][VCS-1:0]                alloc_escape;
+
+  // output vc state, indexed by output port
+  logic   [NUM_PORTS-1:0][VCS-1:0]                head_free;
+  logic   [NUM_PORTS-1:0][VCS-1:0]                has_credit;
+
+  // held back for the second iteration of the previous slot
+  logic   [NUM_PORTS-1:0][VCS-1:0]                exclude_in;
+  logic   [NUM_PORTS-1:0][VCS-1:0]                exclude_out;
+
+  logic   [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] request;
+  logic   [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] escape;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_unit
+    assign front_valid[port] = front[port].valid;
+    assign front_head[port] = front[port].head;
+    assign front_route[port] = front[port].route;
+    assign front_ordered[port] = front[port].ordered;
+    assign active[port] = front[port].active;
+    assign alloc_port[port] = front[port].alloc_port;
+    assign alloc_escape[port] = front[port].alloc_escape;
+    assign head_free[port] = credit[port].head_free;
+    assign has_credit[port] = credit[port].has_credit;
+  end
+
+  assign exclude_in = requests.exclude_in;
+  assign exclude_out = requests.exclude_out;
+  assign requests.request = request;
+  assign requests.escape = escape;
 
   logic [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] adaptive_ports;
   logic [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] escape_ports;
