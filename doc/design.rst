@@ -33,9 +33,11 @@ Units meet through SystemVerilog interfaces with modports: ``phk_link_if``
 for flits and credits, ``phk_inject_if`` from ingress to admission,
 ``phk_ack_if`` for acknowledgements, ``phk_axis_if`` for the streams,
 ``phk_stat_if`` for counter increments and error events, ``phk_csr_if`` from
-the register block to each tile and ``phk_apb_if`` for the bus. Types, widths
-and register constants are in the package ``phk_pkg``. Every unit has a
-checker module bound to it that holds its assertions.
+the register block to each tile and ``phk_apb_if`` for the bus. The units
+inside the router meet through the router interfaces listed under Router,
+Unit wiring. Types, widths and register constants are in the package
+``phk_pkg``. Every unit has a checker module bound to it that holds its
+assertions.
 
 Tile
 ----
@@ -279,6 +281,56 @@ Stage  Work
 
 Credit returns are registered, one per cycle per link, for every flit that
 leaves a VC buffer.
+
+Unit wiring
+~~~~~~~~~~~
+
+The units of the router meet through the interfaces in the table. An
+interface kept per input or output port is an array of five instances, and
+the allocators and the crossbar take the whole array. Widths come from the
+package and from the ``CLASSES`` parameter of the router, which every router
+interface takes. The credit interface also takes ``DEPTH`` for the width of
+the credit sum.
+
+=========================  ============  ==================================  ==========================================
+Interface                  Instances     Modports                            Content
+=========================  ============  ==================================  ==========================================
+``phk_router_front_if``    input port    ``unit`` (input unit),              front flit of every VC (valid, head, tail,
+                                         ``vc_alloc``, ``switch_alloc``      route, ordered flag, age level) and packet
+                                                                             state (active, allocated port and VC kind)
+``phk_router_request_if``  one           ``vc_alloc``, ``switch_alloc``      requests and escape kind of every input VC
+                                                                             to every output port, and the input and
+                                                                             output VCs held back for iteration 2
+``phk_router_credit_if``   output port   ``unit`` (output unit),             ``head_free`` and ``has_credit`` of every
+                                         ``vc_alloc``, ``switch_alloc``      output VC, registered free-credit sum
+``phk_router_grant_if``    input port    ``alloc`` (switch allocator),       grant of each iteration (valid, input VC,
+                                         ``unit`` (input unit)               output port, escape kind)
+``phk_router_read_if``     input port    ``unit`` (input unit),              buffer read of the slot (output port,
+                                         ``crossbar``                        input and output VC, head flag) and the
+                                                                             flit read a cycle later
+``phk_router_slot_if``     output port   ``crossbar``, ``unit`` (output      slot select and the flit from the
+                                         unit)                               crossbar, and the copy errors found by
+                                                                             the output unit
+``phk_router_send_if``     output port   ``unit`` (output unit)              sends of both iterations on the port,
+                                                                             with head, tail and source port
+``phk_router_ecc_if``      input port    ``unit`` (input unit)               ECC events of the arriving flit and of the
+                                                                             side RAM word
+=========================  ============  ==================================  ==========================================
+
+The router regroups the grants and buffer reads by output port into
+``phk_router_send_if`` and ``phk_router_slot_if`` and counts the events of
+``phk_router_ecc_if`` and the copy errors of ``phk_router_slot_if``. It
+drives and reads these signals on the interface instances directly, so they
+have no modport of their own on the router side. Each unit copies the
+signals of its interfaces to local names at its ports, and its logic and
+bound checker use those names.
+
+The route computation inside the VC allocator and the arbiter, accept and age
+stages inside the switch allocator (``phk_route_compute``, ``phk_switch_arb``,
+``phk_switch_accept``, ``phk_switch_age``) keep flat ports. They are
+instantiated per VC, per output port or per input port on slices of the
+regrouped arrays, and ``phk_switch_arb`` is also elaborated alone for an
+equivalence proof.
 
 Error counting
 ~~~~~~~~~~~~~~
