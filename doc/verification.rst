@@ -1355,6 +1355,19 @@ loop. M34 to M37 were drawn in their place, all in control logic to keep the
 half, and none fell in the router. Each was run against its whole bench and
 then against its named test, and each was killed.
 
+Joining the router units through interfaces moved the router rows without
+changing their text, so no router row left the table. M09 and M13 hold a
+reset condition (``if (!rst_n) begin``) that occurs several times in its
+file, and the runner applies a row to the copy nearest its recorded line.
+After earlier changes to the router and the output unit that copy had become
+the arrival error register (M09) and the copy error register (M13), not the
+statistics register and the link output register the rows were drawn on, so
+their recorded lines were set back to those registers. The router rows were
+then run again, two at a time with one compile job each on the shared machine
+at a load average between 25 and 60. Every simulated row was killed by the
+test named in the table, each in 887 s to 1,540 s, and M20 was proved
+equivalent again in 746 s.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 24 24
