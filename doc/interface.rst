@@ -662,6 +662,22 @@ those of the destination port at the egress node.
      - other copy used, no other effect
      - ``ECC_UNCORRECTED``
      - ``ECC_DOUBLE``
+   * - admission word (table 0 or 1) lost in both copies
+     - flow fenced at the source, see `Words lost in both copies`_
+     - ``ECC_UNCORRECTED``, then ``RX_DROPS`` per frame dropped
+     - ``FLOW_FENCED``
+   * - expected number (table 4) lost in both copies in a reserved decision
+     - flow fenced at the destination, see `Words lost in both copies`_
+     - ``ECC_UNCORRECTED``, then ``TX_DISCARDS`` per packet retired
+     - ``FLOW_FENCED``, then ``EGRESS_DROP`` per later packet
+   * - expected number lost in both copies in the check after an open or ordered head
+     - no other effect
+     - ``ECC_UNCORRECTED``
+     - ``ECC_DOUBLE``
+   * - descriptor word (table 2 or 3) lost in both copies
+     - not specified
+     - ``ECC_UNCORRECTED``
+     - ``ECC_DOUBLE``
    * - sink stalled, or in-order head waiting past the stall limit
      - port enters discard
      - ``STALL_EVENTS`` once, ``TX_DISCARDS`` per packet
@@ -704,11 +720,11 @@ in a poisoned flit as in any other. Note that a second double-bit payload
 error in a poisoned flit is not counted, because it cannot be told from the
 first.
 
-Errors beyond these, such as both copies of a field or of a state table word
-uncorrectable, are counted as ``ECC_UNCORRECTED`` and their outcome is not
-specified. The birth epoch and
-the age level are not protected, and an error in them changes only
-arbitration.
+A field of a flit lost in both copies is counted as ``ECC_UNCORRECTED``
+and handled as described above for the router and the landing buffer. A
+state table word lost in both copies is handled as described under `Words
+lost in both copies`_. The birth epoch and the age level are not protected,
+and an error in them changes only arbitration.
 
 State tables
 ~~~~~~~~~~~~
@@ -749,6 +765,131 @@ in the cycle of the read or in the next cycle, finds nothing. In particular,
 an error written into a word is found by the next read when that read comes at
 least four cycles after the damaged write and the word is not written again
 before the read or in the cycle after it.
+
+Words lost in both copies
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read that finds a double-bit error in both copies of a word has lost the
+word. It counts in ``ECC_UNCORRECTED`` once, as any read with a double-bit
+error does. Where the lost word belongs to one flow, that flow is fenced at
+the unit that read it, and every other flow keeps its delivery exactly as
+without the error. A fence stays until the flow is reset by software (see
+`Flow reset`_). A fenced flow never delivers a packet twice or out of order,
+and every packet of it that is not delivered is counted and reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Table
+     - Outcome
+     - Counted and reported
+   * - 0 or 1, read for a head
+     - flow (destination, class) fenced at the source, the frame of that
+       head dropped whole at admission without a sequence number
+     - ``RX_DROPS``, ``FLOW_FENCED`` with the start bit
+   * - 0 or 1, read for a sequenced acknowledgement
+     - flow fenced at the source, the acknowledgement absorbed
+     - ``FLOW_FENCED`` with the start bit
+   * - 4, read for a reserved head
+     - flow (source, class) fenced at the destination, the head retired at
+       its decision with a sequenced acknowledgement and a release in one
+       message
+     - ``TX_DISCARDS``, ``FLOW_FENCED`` with the start bit
+   * - 4, read after an open or ordered head
+     - no other effect, because that head writes the word again with its own
+       sequence number plus one, and the head is not checked for sequence
+     - ``ECC_DOUBLE``
+   * - 2 or 3
+     - not specified (see below)
+     - ``ECC_DOUBLE``
+
+A flow fenced at the source behaves as follows from the cycle after the read
+that lost the word.
+
+* Every later frame of the flow is dropped whole at admission. It takes no
+  sequence number, counts in ``RX_DROPS`` and raises ``FLOW_FENCED`` without
+  the start bit. It still counts in ``RX_PACKETS`` and ``RX_FLITS``, because
+  the ingress counts a packet as it hands it to admission.
+* A head of the flow that was waiting at admission is dropped in the same
+  way.
+* Packets of the flow already sent are delivered as usual, because the egress
+  state of the flow is intact.
+* Sequenced acknowledgements of the flow are absorbed. They change no table
+  and raise no ``PROTOCOL`` event. A release part is applied as usual,
+  because the reservation flags are not in the tables.
+
+A flow fenced at the destination behaves as follows for every packet of the
+flow decided after the decision that lost the word.
+
+* An open or ordered packet is appended to the ready queue as usual, which
+  sends its sequenced acknowledgement, and it is retired when it reaches the
+  head of the queue. In discard it is retired at its decision as any other
+  head.
+* A reserved packet is retired at its decision without store space, with
+  its sequenced acknowledgement and release in one message, whether or not
+  its number is expected.
+* Its heads are not checked for sequence, so a fenced flow raises no
+  ``PROTOCOL`` event at the egress.
+* Each retired packet counts in ``TX_DISCARDS`` and raises ``EGRESS_DROP``,
+  or ``PORT_DISABLED`` at a disabled port.
+
+Packets of the flow appended before the fence started are delivered or
+retired as without it. No reserved packet of the flow can be waiting in its
+slot when the fence starts, because the fence starts at the decision of a
+reserved head of the same source, and the source holds one reservation at
+the port. The source's window therefore drains, since every packet it sends
+is acknowledged. The delivered packets of the flow are a prefix of its
+sequence, and the retired ones follow it, each counted and reported, so the
+gap is never silent.
+
+The ``FLOW_FENCED`` detail names the flow.
+
+===========  ======================================================================
+Bits         Content
+===========  ======================================================================
+``[15:8]``   destination of the flow at the source, source of the flow at the
+             destination
+``[7:4]``    class
+``[3]``      start, set when this event fenced the flow
+``[2:0]``    table number of the lost word when the start bit is set, otherwise 0
+===========  ======================================================================
+
+A word of table 2 or 3 lost in both copies is counted and raises
+``ECC_DOUBLE`` with its table number, and the outcome of its packet and of
+the store space that packet holds is not specified. The declared length and
+the first page of a stored packet are held only in these words, so neither
+can be rebuilt after the loss.
+
+Flow reset
+~~~~~~~~~~
+
+A write of ``FLOW_RESET`` names a flow by source, destination and class. It
+returns the admission words of the flow at the source and the expected
+number of the flow at the destination to the values after reset (sequence
+number 0, every count 0, expected number 0) and clears both fences of the
+flow. The write takes effect at both tiles no later than 8 cycles after the
+end of its access phase, and a damaged word of the flow is ignored from then
+on until it is written again. A source or destination not below ``NODES``
+names no tile, and that end is left unchanged.
+
+Software must issue the reset only when the flow has drained. The flow has
+drained when both of these hold:
+
+* no frame of the flow is in the source ingress or admission unit, and none
+  is presented at the source until 8 cycles after the write
+* every packet of the flow that took a sequence number has been delivered or
+  retired at the destination, and its acknowledgements have reached the
+  source
+
+Seen at the ports, the second condition holds once every such packet has
+left the destination master port or has been counted as retired and the
+fabric has been idle for 64 cycles. The usual procedure after a
+``FLOW_FENCED`` event is therefore to stop the flow at the source line card,
+wait for its packets to leave the fabric, issue ``FLOW_RESET`` and restart
+the flow. A reset issued before the flow has drained leaves the outcome of
+that flow, and of its source's reservation at the destination, not
+specified. Other flows are not affected.
 
 Stall and discard
 ~~~~~~~~~~~~~~~~~
@@ -889,10 +1030,12 @@ Address     Name                    Access  Reset                             Co
 0x0018      ``C0_BURST``            RW      0x00000040                        ``[11:0]`` class 0 burst in flits
 0x001C      ``STALL_LIMIT``         RW      0x00001000                        ``[19:0]`` stall limit in cycles, 0 disables
 0x0020      ``GAP_LIMIT``           RW      0x00000010                        ``[7:0]`` longest legal idle gap in cycles
-0x0024      ``IRQ_STATUS``          W1C     0x00000000                        ``[15:0]`` sticky bit per error kind
-0x0028      ``IRQ_MASK``            RW      0x00000000                        ``[15:0]`` interrupt enable per error kind
+0x0024      ``IRQ_STATUS``          W1C     0x00000000                        ``[16:0]`` sticky bit per error kind
+0x0028      ``IRQ_MASK``            RW      0x00000000                        ``[16:0]`` interrupt enable per error kind
 0x002C      ``ERR_LOG0``            RO, WC  0x00000000                        first error since the log was cleared
 0x0030      ``ERR_LOG1``            RO      0x00000000                        error reports since the log was cleared
+0x0034      ``FLOW_RESET``          RW      0x00000000                        ``[5:0]`` source, ``[13:8]`` destination,
+                                                                              ``[17:16]`` class, every write resets that flow
 0x1000      ``COUNTER``             RO      0x00000000                        counter ``i`` of node ``n`` at
                                                                               ``0x1000 + 64*n + 4*i``
 ==========  ======================  ======  ================================  ====================================================
@@ -907,6 +1050,10 @@ write, whatever the data and strobes, which also re-arms the capture.
 ``ERR_LOG1`` counts error reports and saturates at 0xFFFFFFFF. Counters are
 32 bits and wrap.
 
+``FLOW_RESET`` reads back the value last written. Every write to it, whatever
+its strobes, resets the flow that the register names after the write (see
+`Flow reset`_).
+
 Error log
 ~~~~~~~~~
 
@@ -914,7 +1061,7 @@ Error log
 Bits         Field   Meaning
 ===========  ======  ========================================================
 ``[31]``     valid   an error has been captured
-``[27:24]``  kind    error kind
+``[28:24]``  kind    error kind
 ``[21:16]``  node    node that reported the error
 ``[15:0]``   detail  depends on the kind, see `Error kinds`_
 ===========  ======  ========================================================
@@ -957,6 +1104,9 @@ Kind  Name                    Event                                Detail
 15    ``PROTOCOL``            unreserved head out of sequence at   as kind 11 at the egress, see below at
                               the egress, or unexpected            the source
                               acknowledgement at the source
+16    ``FLOW_FENCED``         flow fenced after a lost state       see `Words lost in both copies`_
+                              table word, or frame dropped at a
+                              fenced source
 ====  ======================  ===================================  ==========================================
 
 The head-check details repeat TUSER bits of the frame's first beat. The beat
@@ -992,7 +1142,7 @@ Index  Name                    Counts at its node
 =====  ======================  ============================================================
 0      ``RX_PACKETS``          packets that entered the mesh, error-tailed ones included
 1      ``RX_FLITS``            flits of those packets, error tails included
-2      ``RX_DROPS``            frames dropped whole at the ingress
+2      ``RX_DROPS``            frames dropped whole at the ingress or at admission for a fenced flow
 3      ``RX_ERROR_TAILS``      packets closed with an error tail
 4      ``TX_PACKETS``          packets delivered whole, with or without the error flag
 5      ``TX_FLITS``            beats of packet data transferred, closing beats excluded
@@ -1008,9 +1158,10 @@ Index  Name                    Counts at its node
 15     ``OPEN_SENT``           packets sent open
 =====  ======================  ============================================================
 
-At every node ``RX_PACKETS`` equals the sum of counters 13 to 15, and once
-traffic has drained, the sum of ``RX_PACKETS`` over all nodes equals the sum
-of ``TX_PACKETS`` and ``TX_DISCARDS``. The mode of a packet and whether it
+At every node ``RX_PACKETS`` equals the sum of counters 13 to 15 plus the
+frames dropped at admission for a fenced flow, and once traffic has drained,
+the sum of ``RX_PACKETS`` over all nodes equals the sum of ``TX_PACKETS``,
+``TX_DISCARDS`` and those frames. The mode of a packet and whether it
 waits depend on acknowledgement timing, so of counters 12 to 15 only the sum
 of 13 to 15 follows from what is seen at the ports. A counter reflects an
 event within 16 cycles of it, and every counter is exact after the fabric has
@@ -1059,6 +1210,7 @@ error report and a write of ``ERR_LOG0``                 the new report is captu
 reports from several tiles in one cycle                  lowest node captured, each counted in ``ERR_LOG1``
 counter increment and ``clear_counters``                 increment may be lost, free
 counter increment and a read of that counter             value before or after the increment, free
+``FLOW_RESET`` of a flow that has not drained            not specified for that flow and its source's reservation
 =======================================================  ==============================================================
 
 Known limitations
