@@ -17,6 +17,7 @@
 #define PHK_REG_IRQ_MASK        0x0028u
 #define PHK_REG_ERR_LOG0        0x002Cu
 #define PHK_REG_ERR_LOG1        0x0030u
+#define PHK_REG_FLOW_RESET      0x0034u
 #define PHK_REG_COUNTER_BASE    0x1000u
 
 /* counters */
@@ -56,14 +57,14 @@
 #define PHK_GAP_LIMIT_MASK      0x000000FFu
 
 /* IRQ_STATUS and IRQ_MASK, one bit per error kind */
-#define PHK_IRQ_MASK_ALL        0x0000FFFFu
+#define PHK_IRQ_MASK_ALL        0x0001FFFFu
 #define PHK_IRQ_BIT(kind)       (1u << (uint32_t)(kind))
 
 /* ERR_LOG0 */
 #define PHK_ERR_LOG0_VALID_SHIFT   31u
 #define PHK_ERR_LOG0_VALID_MASK    0x80000000u
 #define PHK_ERR_LOG0_KIND_SHIFT    24u
-#define PHK_ERR_LOG0_KIND_MASK     0x0F000000u
+#define PHK_ERR_LOG0_KIND_MASK     0x1F000000u
 #define PHK_ERR_LOG0_NODE_SHIFT    16u
 #define PHK_ERR_LOG0_NODE_MASK     0x003F0000u
 #define PHK_ERR_LOG0_DETAIL_SHIFT  0u
@@ -85,6 +86,26 @@
 #define PHK_DETAIL_CLASS_SHIFT        4u
 #define PHK_DETAIL_CLASS_MASK         0x00F0u
 
+/* ERR_LOG0 detail, FLOW_FENCED */
+#define PHK_DETAIL_FENCE_NODE_SHIFT   8u
+#define PHK_DETAIL_FENCE_NODE_MASK    0xFF00u
+#define PHK_DETAIL_FENCE_START_SHIFT  3u
+#define PHK_DETAIL_FENCE_START_MASK   0x0008u
+#define PHK_DETAIL_FENCE_TABLE_SHIFT  0u
+#define PHK_DETAIL_FENCE_TABLE_MASK   0x0007u
+
+/* FLOW_RESET, every write resets the flow it names */
+#define PHK_FLOW_RESET_SRC_SHIFT      0u
+#define PHK_FLOW_RESET_SRC_MASK       0x0000003Fu
+#define PHK_FLOW_RESET_DEST_SHIFT     8u
+#define PHK_FLOW_RESET_DEST_MASK      0x00003F00u
+#define PHK_FLOW_RESET_CLASS_SHIFT    16u
+#define PHK_FLOW_RESET_CLASS_MASK     0x00030000u
+#define PHK_FLOW_RESET_VALUE(src, dest, cls) \
+    (((uint32_t)(src) << PHK_FLOW_RESET_SRC_SHIFT) | \
+     ((uint32_t)(dest) << PHK_FLOW_RESET_DEST_SHIFT) | \
+     ((uint32_t)(cls) << PHK_FLOW_RESET_CLASS_SHIFT))
+
 /* ERR_LOG0 detail, ECC kinds */
 #define PHK_DETAIL_VC_SHIFT        0u
 #define PHK_DETAIL_VC_MASK         0x0007u
@@ -98,7 +119,8 @@ enum phk_place {
     PHK_PLACE_NORTH = 3,
     PHK_PLACE_SOUTH = 4,
     PHK_PLACE_LANDING = 5,
-    PHK_PLACE_STORE = 6
+    PHK_PLACE_STORE = 6,
+    PHK_PLACE_TABLE = 7
 };
 
 /* reset values */
@@ -145,7 +167,8 @@ enum phk_err_kind {
     PHK_ERR_STALL = 13,
     PHK_ERR_PORT_DISABLED = 14,
     PHK_ERR_PROTOCOL = 15,
-    PHK_NUM_ERR_KINDS = 16
+    PHK_ERR_FLOW_FENCED = 16,
+    PHK_NUM_ERR_KINDS = 17
 };
 
 #endif

@@ -46,6 +46,8 @@ module tb_csr_env
   logic            [             31:0]                                   model_log0;
   longint unsigned                                                       model_log_count;
   bit                                                                    model_clear_due;
+  logic            [             31:0]                                   model_flow_reset;
+  bit                                                                    model_flow_due;
 
   // reports on their way to the status register, two stages
   logic            [NUM_ERR_KINDS-1:0]                                   pending_seen;
@@ -82,6 +84,7 @@ module tb_csr_env
   int unsigned                                                           errors_checked;
   int unsigned                                                           first_cycle_accesses;
   int unsigned                                                           clears_seen;
+  int unsigned                                                           flow_resets_seen;
   int unsigned                                                           report_percent;
 
   task automatic fail(string reason);
@@ -133,7 +136,8 @@ module tb_csr_env
     case (address)
       REG_ID, REG_ERR_LOG1: return !write;
       REG_CTRL, REG_PORT_ENABLE_LO, REG_PORT_ENABLE_HI, REG_CLASS_WEIGHT, REG_C0_RATE,
-      REG_C0_BURST, REG_STALL_LIMIT, REG_GAP_LIMIT, REG_IRQ_STATUS, REG_IRQ_MASK, REG_ERR_LOG0:
+      REG_C0_BURST, REG_STALL_LIMIT, REG_GAP_LIMIT, REG_IRQ_STATUS, REG_IRQ_MASK, REG_ERR_LOG0,
+      REG_FLOW_RESET:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -153,6 +157,7 @@ module tb_csr_env
       REG_IRQ_STATUS: return 32'(model_status);
       REG_IRQ_MASK: return 32'(model_mask);
       REG_ERR_LOG0: return model_log0;
+      REG_FLOW_RESET: return model_flow_reset;
       REG_ERR_LOG1: return (model_log_count > 32'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(model_log_count);
       default: return tile_value[(address-REG_COUNTER_BASE)/COUNTER_NODE_STRIDE][address[5:2]];
     endcase
@@ -181,6 +186,8 @@ module tb_csr_env
     model_log0 = '0;
     model_log_count = 0;
     model_clear_due = 1'b0;
+    model_flow_reset = '0;
+    model_flow_due = 1'b0;
     pending_seen = '0;
     pending_first = '0;
     pending_count = 0;
@@ -214,6 +221,10 @@ module tb_csr_env
       REG_STALL_LIMIT: model_stall_limit = lanes(model_stall_limit, data, strobe) & 32'hF_FFFF;
       REG_GAP_LIMIT: model_gap_limit = lanes(model_gap_limit, data, strobe) & 32'hFF;
       REG_IRQ_MASK: model_mask = NUM_ERR_KINDS'(lanes(32'(model_mask), data, strobe));
+      REG_FLOW_RESET: begin
+        model_flow_reset = lanes(model_flow_reset, data, strobe) & 32'h0003_3F3F;
+        model_flow_due = 1'b1;
+      end
       default: ;
     endcase
   endfunction
@@ -236,7 +247,7 @@ module tb_csr_env
     if (pending_first.valid && !model_log_valid) begin
       model_log_valid = 1'b1;
       model_log0 = {
-        1'b1, 3'b000, 4'(pending_first.kind), 2'b00, 6'(pending_first_node), pending_first.detail
+        1'b1, 2'b00, 5'(pending_first.kind), 2'b00, 6'(pending_first_node), pending_first.detail
       };
     end
     model_log_count += pending_count;
@@ -291,9 +302,20 @@ module tb_csr_env
         if (tile_clear[node] !== model_clear_due) begin
           fail($sformatf("counters_clear at tile %0d is %b", node, tile_clear[node]));
         end
+        if (tile_cfg[node].flow_reset.valid !== model_flow_due || (model_flow_due &&
+            (32'(tile_cfg[node].flow_reset.src) !== 32'(model_flow_reset[5:0]) ||
+             32'(tile_cfg[node].flow_reset.dest) !== 32'(model_flow_reset[13:8]) ||
+             32'(tile_cfg[node].flow_reset.cls) !== 32'(model_flow_reset[17:16])))) begin
+          fail($sformatf("flow reset at tile %0d is %b %0d/%0d/%0d, register %h", node,
+                         tile_cfg[node].flow_reset.valid, tile_cfg[node].flow_reset.src,
+                         tile_cfg[node].flow_reset.dest, tile_cfg[node].flow_reset.cls,
+                         model_flow_reset));
+        end
       end
       if (model_clear_due) clears_seen++;
       model_clear_due = 1'b0;
+      if (model_flow_due) flow_resets_seen++;
+      model_flow_due = 1'b0;
 
       // counter read requests
       for (int node = 0; node < NODES; node++) begin
@@ -386,13 +408,13 @@ module tb_csr_env
     case ($urandom_range(
         9, 0
     ))
-      0, 1, 2, 3: return APB_ADDR_W'($urandom_range(12, 0) * 4);
+      0, 1, 2, 3: return APB_ADDR_W'($urandom_range(13, 0) * 4);
       4, 5, 6: begin
         return APB_ADDR_W'(REG_COUNTER_BASE + COUNTER_NODE_STRIDE * $urandom_range(NODES - 1, 0) +
                            4 * $urandom_range(NUM_COUNTERS - 1, 0));
       end
       7: return APB_ADDR_W'($urandom_range(16'hFFFF, 0));
-      8: return APB_ADDR_W'($urandom_range(16'h0FFF, 16'h0034) & 16'hFFFC);
+      8: return APB_ADDR_W'($urandom_range(16'h0FFF, 16'h0038) & 16'hFFFC);
       default: begin
         case ($urandom_range(
             2, 0
@@ -425,7 +447,7 @@ module tb_csr_env
 
   task automatic read_all_registers();
     logic [31:0] data;
-    logic [APB_ADDR_W-1:0] addresses[13] = '{
+    logic [APB_ADDR_W-1:0] addresses[14] = '{
         REG_ID,
         REG_CTRL,
         REG_PORT_ENABLE_LO,
@@ -438,7 +460,8 @@ module tb_csr_env
         REG_IRQ_STATUS,
         REG_IRQ_MASK,
         REG_ERR_LOG0,
-        REG_ERR_LOG1
+        REG_ERR_LOG1,
+        REG_FLOW_RESET
     };
     foreach (addresses[index]) read_register(addresses[index], data);
   endtask
@@ -463,8 +486,8 @@ module tb_csr_env
     if (!error) fail("write to ERR_LOG1 accepted");
     apb_transfer(1'b1, REG_COUNTER_BASE, 32'h1, 4'hF, data, error);
     if (!error) fail("write to a counter accepted");
-    apb_transfer(1'b0, 16'h0034, '0, '0, data, error);
-    if (!error) fail("read of 0x0034 accepted");
+    apb_transfer(1'b0, 16'h0038, '0, '0, data, error);
+    if (!error) fail("read of 0x0038 accepted");
     apb_transfer(1'b0, 16'h0006, '0, '0, data, error);
     if (!error) fail("unaligned read accepted");
     apb_transfer(1'b1, 16'h2000, 32'h1, 4'hF, data, error);
@@ -487,6 +510,36 @@ module tb_csr_env
     write_register(REG_PORT_ENABLE_HI, 32'hFFFF_FFFF);
     read_all_registers();
 
+    // flow reset commands, whole and by byte lane, the last one naming a missing node
+    write_register(REG_FLOW_RESET, 32'hFFFF_FFFF);
+    write_register(REG_FLOW_RESET, 32'h0002_0305);
+    write_register(REG_FLOW_RESET, 32'h0000_0A00, 4'b0010);
+    write_register(REG_FLOW_RESET, 32'h0001_0000, 4'b0100);
+    write_register(REG_FLOW_RESET, 32'(NODES), 4'b0001);
+    read_all_registers();
+    if (flow_resets_seen != 5) fail($sformatf("%0d flow resets seen of 5", flow_resets_seen));
+
+    // the kind above 15 reaches its own status bit and the log
+    write_register(REG_IRQ_MASK, 32'h0001_0000);
+    write_register(REG_ERR_LOG0, 32'h0);
+    write_register(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    @(negedge clk);
+    #1;
+    drive_first[3] = '{valid: 1'b1, kind: ERR_FLOW_FENCED, detail: 16'h091C};
+    drive_seen[3][ERR_FLOW_FENCED] = 1'b1;
+    repeat (4) @(negedge clk);
+    read_register(REG_ERR_LOG0, data);
+    if (data !== {1'b1, 2'b00, 5'(ERR_FLOW_FENCED), 2'b00, 6'd3, 16'h091C}) begin
+      fail($sformatf("ERR_LOG0 %h after a FLOW_FENCED report", data));
+    end
+    read_register(REG_IRQ_STATUS, data);
+    if (data !== 32'h0001_0000) fail($sformatf("IRQ_STATUS %h after a FLOW_FENCED report", data));
+    if (!irq) fail("irq low with the FLOW_FENCED status and mask set");
+    write_register(REG_IRQ_STATUS, 32'h0001_0000);
+    repeat (2) @(negedge clk);
+    if (irq) fail("irq high after the FLOW_FENCED status was cleared");
+    write_register(REG_IRQ_MASK, 32'h0000_0000);
+
     // simultaneous reports: the lowest node is logged
     write_register(REG_IRQ_MASK, 32'h0000_FFFF);
     @(negedge clk);
@@ -508,7 +561,7 @@ module tb_csr_env
     join
     repeat (3) @(negedge clk);
     read_register(REG_ERR_LOG0, data);
-    if (data !== {1'b1, 3'b000, 4'(ERR_KEEP_HOLE), 2'b00, 6'd1, 16'h1234}) begin
+    if (data !== {1'b1, 2'b00, 5'(ERR_KEEP_HOLE), 2'b00, 6'd1, 16'h1234}) begin
       fail($sformatf("ERR_LOG0 %h after simultaneous reports", data));
     end
     read_register(REG_ERR_LOG1, data);
@@ -606,9 +659,10 @@ module tb_csr_env
       fail("counter reads or error registers not exercised");
     end
     if (test_name == "random" && clears_seen == 0) fail("counter clear not exercised");
+    if (test_name == "random" && flow_resets_seen == 0) fail("flow reset not exercised");
     $display(
-        "%0dx%0d: reads checked %0d, counter requests %0d, error register reads %0d, clears %0d",
-        MESH_X, MESH_Y, reads_checked, requests_seen, errors_checked, clears_seen);
+        "%0dx%0d: reads checked %0d, counter requests %0d, error register reads %0d, clears %0d, flow resets %0d",
+        MESH_X, MESH_Y, reads_checked, requests_seen, errors_checked, clears_seen, flow_resets_seen);
     done = 1'b1;
   end
 

@@ -15,16 +15,16 @@ module tb_gate_tile;
   localparam int KEEP_W = 32;
   localparam int S_TUSER_W = 25;
   localparam int M_TUSER_W = 12;
-  localparam int CFG_W = 145;
+  localparam int CFG_W = 160;
   localparam int COUNTER_W = 32;
-  localparam int ERR_KINDS = 16;
-  localparam int ERR_EVENT_W = 21;
+  localparam int ERR_KINDS = 17;
+  localparam int ERR_EVENT_W = 22;
   localparam int WATCH_CYCLES = 64;
   localparam int OUTPUTS = 10;
 
   // register block reset values of the 4x4 build
   localparam logic [CFG_W-1:0] CFG_RESET = {
-    1'b0, 64'hffff, {4{8'd4}}, 8'd64, 12'd64, 20'd4096, 8'd16
+    1'b0, 64'hffff, {4{8'd4}}, 8'd64, 12'd64, 20'd4096, 8'd16, 15'd0
   };
 
   logic                         clk;

@@ -210,7 +210,7 @@
   endtask
 
   task automatic clear_errors();
-    apb_write(REG_IRQ_STATUS, 32'h0000_FFFF);
+    apb_write(REG_IRQ_STATUS, 32'h0001_FFFF);
     apb_write(REG_ERR_LOG0, $urandom);
     env.model.clear_kinds();
   endtask
@@ -219,7 +219,7 @@
     logic [31:0] word;
     word = '0;
     word[31] = 1;
-    word[27:24] = kind;
+    word[28:24] = kind;
     word[21:16] = node;
     word[15:0] = detail;
     return word;
@@ -460,7 +460,7 @@
     masks[REG_C0_BURST] = 32'hFFF;
     masks[REG_STALL_LIMIT] = 32'hF_FFFF;
     masks[REG_GAP_LIMIT] = 32'hFF;
-    masks[REG_IRQ_MASK] = 32'hFFFF;
+    masks[REG_IRQ_MASK] = 32'h1_FFFF;
 
     // reset values without wait states
     foreach (resets[addr]) begin
@@ -509,7 +509,7 @@
     expect_read(REG_ERR_LOG1, 0, "ERR_LOG1 after a write");
 
     // unmapped and unaligned addresses
-    bad_addr = '{16'h0034, 16'h0040, 16'h0FFC, 16'h0006, 16'h0011, 16'h1002,
+    bad_addr = '{16'h0038, 16'h0040, 16'h0FFC, 16'h0006, 16'h0011, 16'h1002,
                  REG_COUNTER_BASE + APB_ADDR_W'(COUNTER_NODE_STRIDE * NODES), 16'hFFFC};
     foreach (bad_addr[i]) begin
       for (int write = 0; write < 2; write++) begin

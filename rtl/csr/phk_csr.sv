@@ -21,6 +21,7 @@ module phk_csr
   localparam logic [WORD_W-1:0] ID_VALUE = {ID_MAGIC, 8'(MESH_Y), 8'(MESH_X)};
 
   // decode
+  logic      [        WORD_W-1:0]                    merged_flow;
   logic                                              access;
   logic      [    APB_ADDR_W-1:0]                    word_address;
   logic                                              counter_space;
@@ -49,6 +50,8 @@ module phk_csr
   logic      [      DETAIL_W-1:0]                    log_detail;
   logic      [        WORD_W-1:0]                    log_count;
   logic                                              clear_counters;
+  flow_reset_t                                       flow_reset;
+  logic      [        WORD_W-1:0]                    flow_reset_word;
 
   // counter read
   logic      [         NODES-1:0]                    read_request;
@@ -88,6 +91,7 @@ module phk_csr
   endfunction
 
   assign access = apb.psel && apb.penable;
+  assign merged_flow = merge(flow_reset_word, apb.pwdata, apb.pstrb) & FLOW_RESET_MASK;
   assign word_address = {apb.paddr[APB_ADDR_W-1:2], 2'b00};
   assign counter_space = (apb.paddr[APB_ADDR_W-1:12] == REG_COUNTER_BASE[APB_ADDR_W-1:12]) &&
       (32'(apb.paddr[11:6]) < NODES);
@@ -116,7 +120,7 @@ module phk_csr
       REG_IRQ_MASK: register_data = WORD_W'(irq_mask);
       REG_ERR_LOG0: begin
         register_data[31] = log_valid;
-        register_data[27:24] = log_kind;
+        register_data[28:24] = log_kind;
         register_data[21:16] = log_node;
         register_data[15:0] = log_detail;
       end
@@ -124,6 +128,7 @@ module phk_csr
         register_data = log_count;
         read_only = 1'b1;
       end
+      REG_FLOW_RESET: register_data = flow_reset_word;
       default: register_hit = 1'b0;
     endcase
     if (counter_space) begin
@@ -153,6 +158,7 @@ module phk_csr
       gap_limit <= GAP_LIMIT_RESET;
       irq_mask <= '0;
       clear_counters <= 1'b0;
+      flow_reset_word <= '0;
     end else begin
       clear_counters <= 1'b0;
       if (write_enable) begin
@@ -181,9 +187,24 @@ module phk_csr
           REG_IRQ_MASK: begin
             irq_mask <= NUM_ERR_KINDS'(merge(WORD_W'(irq_mask), apb.pwdata, apb.pstrb));
           end
+          REG_FLOW_RESET: begin
+            flow_reset_word <= merged_flow;
+          end
           default: ;
         endcase
       end
+    end
+  end
+
+  // every write issues the command, with the fields as they read after the write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flow_reset <= '0;
+    end else begin
+      flow_reset.valid <= write_enable && (word_address == REG_FLOW_RESET);
+      flow_reset.src <= merged_flow[FLOW_RESET_SRC+:NODE_W];
+      flow_reset.dest <= merged_flow[FLOW_RESET_DEST+:NODE_W];
+      flow_reset.cls <= merged_flow[FLOW_RESET_CLASS+:CLASS_W];
     end
   end
 
@@ -196,6 +217,7 @@ module phk_csr
     assign tiles[node].cfg.c0_burst = c0_burst;
     assign tiles[node].cfg.stall_limit = stall_limit;
     assign tiles[node].cfg.gap_limit = gap_limit;
+    assign tiles[node].cfg.flow_reset = flow_reset;
     assign tiles[node].counters_clear = clear_counters;
     assign tiles[node].rd_valid = read_request[node];
     assign tiles[node].rd_index = read_index;

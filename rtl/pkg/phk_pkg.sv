@@ -226,6 +226,14 @@ package phk_pkg;
     ack_kind_e          kind;
   } ack_msg_t;
 
+  // flow named by a FLOW_RESET write, valid for one cycle
+  typedef struct packed {
+    logic               valid;
+    logic [NODE_W-1:0]  src;
+    logic [NODE_W-1:0]  dest;
+    logic [CLASS_W-1:0] cls;
+  } flow_reset_t;
+
   // configuration fanned out from the register block
   typedef struct packed {
     logic                                 xy_only;
@@ -235,6 +243,7 @@ package phk_pkg;
     logic [BURST_W-1:0]                   c0_burst;
     logic [STALL_W-1:0]                   stall_limit;
     logic [GAP_W-1:0]                     gap_limit;
+    flow_reset_t                          flow_reset;
   } cfg_t;
 
   localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = 8'd4;
@@ -267,26 +276,27 @@ package phk_pkg;
   typedef logic [NUM_COUNTERS-1:0][INC_W-1:0] stat_inc_t;
 
   // error kinds, one sticky status and interrupt bit each
-  localparam int unsigned NUM_ERR_KINDS = 16;
-  localparam int unsigned ERR_KIND_W = 4;
+  localparam int unsigned NUM_ERR_KINDS = 17;
+  localparam int unsigned ERR_KIND_W = 5;
 
   typedef enum logic [ERR_KIND_W-1:0] {
-    ERR_ECC_SINGLE     = 4'd0,
-    ERR_DEST_RANGE     = 4'd1,
-    ERR_DEST_DISABLED  = 4'd2,
-    ERR_CLASS_RANGE    = 4'd3,
-    ERR_LEN_RANGE      = 4'd4,
-    ERR_SHORT_FRAME    = 4'd5,
-    ERR_LONG_FRAME     = 4'd6,
-    ERR_KEEP_HOLE      = 4'd7,
-    ERR_GAP            = 4'd8,
-    ERR_ECC_DOUBLE     = 4'd9,
-    ERR_HDR_COPY       = 4'd10,
-    ERR_ERROR_DELIVERY = 4'd11,
-    ERR_EGRESS_DROP    = 4'd12,
-    ERR_STALL          = 4'd13,
-    ERR_PORT_DISABLED  = 4'd14,
-    ERR_PROTOCOL       = 4'd15
+    ERR_ECC_SINGLE     = 5'd0,
+    ERR_DEST_RANGE     = 5'd1,
+    ERR_DEST_DISABLED  = 5'd2,
+    ERR_CLASS_RANGE    = 5'd3,
+    ERR_LEN_RANGE      = 5'd4,
+    ERR_SHORT_FRAME    = 5'd5,
+    ERR_LONG_FRAME     = 5'd6,
+    ERR_KEEP_HOLE      = 5'd7,
+    ERR_GAP            = 5'd8,
+    ERR_ECC_DOUBLE     = 5'd9,
+    ERR_HDR_COPY       = 5'd10,
+    ERR_ERROR_DELIVERY = 5'd11,
+    ERR_EGRESS_DROP    = 5'd12,
+    ERR_STALL          = 5'd13,
+    ERR_PORT_DISABLED  = 5'd14,
+    ERR_PROTOCOL       = 5'd15,
+    ERR_FLOW_FENCED    = 5'd16
   } err_kind_e;
 
   typedef struct packed {
@@ -310,6 +320,7 @@ package phk_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_MASK = 16'h0028;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_LOG0 = 16'h002C;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_LOG1 = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] REG_FLOW_RESET = 16'h0034;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 16'h1000;
   localparam int unsigned COUNTER_NODE_STRIDE = 64;
 
@@ -318,6 +329,12 @@ package phk_pkg;
   // CTRL register bits
   localparam int unsigned CTRL_XY_ONLY = 0;
   localparam int unsigned CTRL_CLEAR_COUNTERS = 1;
+
+  // FLOW_RESET register fields
+  localparam int unsigned FLOW_RESET_SRC = 0;
+  localparam int unsigned FLOW_RESET_DEST = 8;
+  localparam int unsigned FLOW_RESET_CLASS = 16;
+  localparam logic [31:0] FLOW_RESET_MASK = 32'h0003_3F3F;
 
   // tuser layouts at the fabric ports
   localparam int unsigned S_TUSER_W = BYTE_LEN_W + TUSER_CLASS_W + TUSER_DEST_W;
