@@ -1,5 +1,6 @@
 +define+PHK_SIM_FAULTS
 +incdir+dv/common
++incdir+dv/admit
 -f rtl/pkg/pkg.f
 -f rtl/if/if.f
 -f rtl/prim/prim.f

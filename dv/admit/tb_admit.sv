@@ -178,6 +178,7 @@ module tb_admit;
         num_packets = 6000;
         min_meets = 200;
       end
+      "fence": ;
       "ecc_tables": begin
         num_packets = 8000;
         max_len = 8;
@@ -190,7 +191,9 @@ module tb_admit;
     endcase
   end
 
-  // configuration is not read by admission but is driven as the register block would
+  // configuration is driven as the register block would
+  flow_reset_t flow_reset_drive = '0;
+
   always_comb begin
     cfg = '0;
     cfg.port_enable = '1;
@@ -199,6 +202,7 @@ module tb_admit;
     cfg.c0_burst = C0_BURST_RESET;
     cfg.stall_limit = STALL_LIMIT_RESET;
     cfg.gap_limit = GAP_LIMIT_RESET;
+    cfg.flow_reset = flow_reset_drive;
   end
 
   // testbench state
@@ -400,7 +404,9 @@ module tb_admit;
   endtask
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (test_name == "fence") begin
+      // the fence test drives the unit from its own process
+    end else if (!rst_n) begin
       model = new(NODES, NODE_ID, ORDERED_MAX);
       inject.valid <= 1'b0;
       inject.flit <= '0;
@@ -865,6 +871,8 @@ module tb_admit;
       end
     end
   end
+
+  `include "tb_admit_fence.svh"
 
   // cycle counter for the age level
   always @(posedge clk) begin

@@ -9,7 +9,7 @@ module phk_admit
     input logic            [NODE_W-1:0] node_id,
     input logic            [TIME_W-1:0] now,
     // verilator lint_off UNUSEDSIGNAL
-    // admission reads no configuration field and keeps the port for a uniform contract
+    // admission reads only the flow reset command
     input cfg_t                         cfg,
     // verilator lint_on UNUSEDSIGNAL
           phk_inject_if.rx              inject,
@@ -31,6 +31,7 @@ module phk_admit
   localparam logic [2:0] ECC_PLACE_TABLE = 3'd7;
   localparam logic [2:0] TABLE_SENT = 3'd0;
   localparam logic [2:0] TABLE_ACKED = 3'd1;
+  localparam int unsigned NODE_LIMIT = NODES;
 
   typedef struct packed {
     logic [SINGLE_W-1:0]  open;
@@ -69,6 +70,12 @@ module phk_admit
   logic    [   FLOWS-1:0] sent_known;
   logic    [   FLOWS-1:0] acked_known;
 
+  // flows whose table word was lost in both copies, and the software reset that clears them
+  logic    [   FLOWS-1:0] fenced_q;
+  logic                   dropping;
+  logic                   reset_hit;
+  logic    [  FLOW_W-1:0] reset_flow;
+
   // table writes, each applied a cycle after it is decided
   logic                   send_valid;
   logic    [  FLOW_W-1:0] send_flow;
@@ -106,10 +113,7 @@ module phk_admit
   counts_t                acked_ack_read;
   logic    [         3:0] read_corrected;
   logic    [         3:0] read_double;
-  // verilator lint_off UNUSEDSIGNAL
-  // a word lost in both copies is counted as a double error and has no outcome of its own
   logic    [         3:0] read_lost;
-  // verilator lint_on UNUSEDSIGNAL
   logic                   head_sent_known_q;
   logic                   head_acked_known_q;
   logic                   ack_sent_known_q;
@@ -117,6 +121,10 @@ module phk_admit
 
   assign ack_read = rst_n && ack_in.valid && ack_in.msg.kind[0];
   assign ack_in_flow = {ack_in.msg.acker[DEST_W-1:0], ack_in.msg.cls};
+
+  assign reset_hit = cfg.flow_reset.valid && (cfg.flow_reset.src == node_id) &&
+      (32'(cfg.flow_reset.dest) < NODE_LIMIT);
+  assign reset_flow = {cfg.flow_reset.dest[DEST_W-1:0], cfg.flow_reset.cls};
 
   phk_ram_ecc #(
       .WIDTH        ($bits(sent_t)),
@@ -187,7 +195,8 @@ module phk_admit
       .rd_lost     (read_lost[3])
   );
 
-  // A flow has no entry until its first write, so the RAM words are ignored until then.
+  // A flow has no entry until its first write, so the RAM words are ignored until then. A
+  // flow reset clears the flags, which also hides a damaged word until the next write.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sent_known  <= '0;
@@ -195,6 +204,10 @@ module phk_admit
     end else begin
       if (send_valid) sent_known[send_flow] <= 1'b1;
       if (acked_write) acked_known[acked_write_flow] <= 1'b1;
+      if (reset_hit) begin
+        sent_known[reset_flow]  <= 1'b0;
+        acked_known[reset_flow] <= 1'b0;
+      end
     end
   end
 
@@ -288,7 +301,12 @@ module phk_admit
   logic [VC_W-1:0] flit_vc;
   logic            head_go;
   logic            body_go;
+  logic            drop_go;
+  logic            body_drop;
+  logic            send;
   logic            accept;
+  logic            head_lost;
+  logic            head_fenced;
 
   assign head_vc = (head_mode == MODE_ORDERED) ? escape_vc(
       in_flit.hdr.cls
@@ -300,9 +318,15 @@ module phk_admit
   // waiting in the local input holds no other vc, so the adaptive vcs need not be atomic here.
   assign head_vc_free = (credits[head_vc] != '0);
 
-  assign head_go = rst_n && stage_valid && !in_packet && in_head && !head_wait && head_vc_free;
+  // a fenced head and the rest of its frame leave the stage without a credit
+  assign head_fenced = fenced_q[head_flow] || head_lost;
+  assign head_go = rst_n && stage_valid && !in_packet && in_head && !head_fenced && !head_wait &&
+      head_vc_free;
   assign body_go = rst_n && stage_valid && in_packet && (credits[packet_vc] != '0);
-  assign accept = head_go || body_go;
+  assign drop_go = rst_n && stage_valid && !in_packet && !dropping && in_head && head_fenced;
+  assign body_drop = rst_n && stage_valid && dropping;
+  assign send = head_go || body_go;
+  assign accept = send || drop_go || body_drop;
   assign flit_vc = in_packet ? packet_vc : head_vc;
 
   // stage register
@@ -329,6 +353,7 @@ module phk_admit
       in_packet <= 1'b0;
       packet_vc <= '0;
       waited    <= 1'b0;
+      dropping  <= 1'b0;
     end else begin
       if (head_go) begin
         in_packet <= !in_tail;
@@ -337,7 +362,13 @@ module phk_admit
         in_packet <= 1'b0;
       end
 
-      if (head_go) begin
+      if (drop_go) begin
+        dropping <= !in_tail;
+      end else if (body_drop && in_tail) begin
+        dropping <= 1'b0;
+      end
+
+      if (head_go || drop_go) begin
         waited <= 1'b0;
       end else if (stage_valid && !in_packet && in_head && head_wait) begin
         waited <= 1'b1;
@@ -353,10 +384,10 @@ module phk_admit
       end
     end else begin
       for (int vc = 0; vc < NUM_VCS; vc++) begin
-        if (accept && (flit_vc == VC_W'(vc))
+        if (send && (flit_vc == VC_W'(vc))
             && !(to_router.credit_valid && (to_router.credit_vc == VC_W'(vc)))) begin
           credits[vc] <= credits[vc] - 1'b1;
-        end else if (!(accept && (flit_vc == VC_W'(vc)))
+        end else if (!(send && (flit_vc == VC_W'(vc)))
                      && to_router.credit_valid && (to_router.credit_vc == VC_W'(vc))) begin
           credits[vc] <= credits[vc] + 1'b1;
         end
@@ -404,12 +435,12 @@ module phk_admit
     if (!rst_n) begin
       to_router.valid <= 1'b0;
     end else begin
-      to_router.valid <= accept;
+      to_router.valid <= send;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (send) begin
       to_router.vc           <= flit_vc;
       to_router.flit.ctrl_a  <= ctrl_code;
       to_router.flit.ctrl_b  <= ctrl_code;
@@ -454,6 +485,8 @@ module phk_admit
   end
 
   // acknowledged table update, with the two writes before it forwarded
+  logic    ack_lost;
+  logic    ack_fenced;
   counts_t ack_sent;
   counts_t ack_acked;
   counts_t acked_next;
@@ -492,7 +525,7 @@ module phk_admit
       end
       default: count_underflow = 1'b1;
     endcase
-    count_underflow = count_underflow && ack_valid && ack_sequenced;
+    count_underflow = count_underflow && ack_valid && ack_sequenced && !ack_fenced;
   end
 
   always_ff @(posedge clk) begin
@@ -505,7 +538,7 @@ module phk_admit
     end else begin
       send_valid  <= head_go;
       send_last   <= send_valid;
-      acked_write <= ack_valid && ack_sequenced && !count_underflow;
+      acked_write <= ack_valid && ack_sequenced && !count_underflow && !ack_fenced;
       acked_last  <= acked_write;
       send_mode   <= head_mode;
     end
@@ -553,6 +586,7 @@ module phk_admit
   logic [3:0] read_checked;
   logic [3:0] found_corrected;
   logic [3:0] found_double;
+  logic [3:0] found_lost;
   logic       head_sent_forwarded;
   logic       head_acked_forwarded;
   logic       ack_sent_forwarded;
@@ -575,6 +609,27 @@ module phk_admit
   };
   assign found_corrected = read_checked & read_corrected;
   assign found_double = read_checked & read_double;
+  assign found_lost = read_checked & read_lost;
+
+  // fences
+  logic fence_head;
+  logic fence_ack;
+
+  assign head_lost = found_lost[0] || found_lost[1];
+  assign ack_lost = found_lost[2] || found_lost[3];
+  assign ack_fenced = fenced_q[ack_flow] || ack_lost;
+  assign fence_head = head_lost && !fenced_q[head_flow];
+  assign fence_ack = ack_lost && !fenced_q[ack_flow];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fenced_q <= '0;
+    end else begin
+      if (head_lost) fenced_q[head_flow] <= 1'b1;
+      if (ack_lost) fenced_q[ack_flow] <= 1'b1;
+      if (reset_hit) fenced_q[reset_flow] <= 1'b0;
+    end
+  end
 
   // statistics and errors
   always_ff @(posedge clk) begin
@@ -584,7 +639,8 @@ module phk_admit
     end else begin
       stat.inc <= '0;
       stat.inc[CNT_ADMIT_WAITS] <= INC_W'(stage_valid && !in_packet && in_head && head_wait
-                                          && !waited);
+                                          && !waited && !head_fenced);
+      stat.inc[CNT_RX_DROPS] <= INC_W'(drop_go);
       stat.inc[CNT_OPEN_SENT] <= INC_W'(head_go && (head_mode == MODE_OPEN));
       stat.inc[CNT_ORDERED_SENT] <= INC_W'(head_go && (head_mode == MODE_ORDERED));
       stat.inc[CNT_RESERVED_SENT] <= INC_W'(head_go && (head_mode == MODE_RESERVED));
@@ -593,7 +649,22 @@ module phk_admit
       stat.inc[CNT_ECC_UNCORRECTED] <= INC_W'($countones(found_double));
 
       stat.err <= '0;
-      if (count_underflow || (release_unheld != '0)) begin
+      if (fence_head || fence_ack) begin
+        stat.err.valid <= 1'b1;
+        stat.err.kind <= ERR_FLOW_FENCED;
+        if (fence_head) begin
+          stat.err.detail <= DETAIL_W'({
+            8'(head_dest), 4'(in_flit.hdr.cls), 1'b1, found_lost[0] ? TABLE_SENT : TABLE_ACKED
+          });
+        end else begin
+          stat.err.detail <= DETAIL_W'({
+            8'(ack_flow[FLOW_W-1:CLASS_W]),
+            4'(ack_flow[CLASS_W-1:0]),
+            1'b1,
+            found_lost[2] ? TABLE_SENT : TABLE_ACKED
+          });
+        end
+      end else if (count_underflow || (release_unheld != '0)) begin
         stat.err.valid <= 1'b1;
         stat.err.kind <= ERR_PROTOCOL;
         stat.err.detail <= DETAIL_W'({
@@ -603,6 +674,10 @@ module phk_admit
           ack_release,
           ack_mode
         });
+      end else if (drop_go) begin
+        stat.err.valid <= 1'b1;
+        stat.err.kind <= ERR_FLOW_FENCED;
+        stat.err.detail <= DETAIL_W'({8'(head_dest), 4'(in_flit.hdr.cls), 4'(0)});
       end else if (found_double != '0) begin
         stat.err.valid <= 1'b1;
         stat.err.kind <= ERR_ECC_DOUBLE;

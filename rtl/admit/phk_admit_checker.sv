@@ -21,7 +21,10 @@ module phk_admit_checker
     input logic                   ack_ready,
     input ack_msg_t               ack_msg,
     input logic                   err_valid,
-    input err_kind_e              err_kind
+    input err_kind_e              err_kind,
+    input logic                   ack_fenced,
+    input logic                   flow_reset_hit,
+    input logic      [$clog2(MESH_X * MESH_Y) + CLASS_W - 1:0] flow_reset_flow
 );
 
   localparam int unsigned NODES = MESH_X * MESH_Y;
@@ -81,6 +84,9 @@ module phk_admit_checker
       if (link_head) begin
         next_seq[link_flow] <= link_hdr.seq + 1'b1;
       end
+      if (flow_reset_hit) begin
+        next_seq[flow_reset_flow] <= '0;
+      end
 
       for (int flow = 0; flow < FLOWS; flow ++) begin
         for (int mode = 0; mode < 3; mode++) begin
@@ -137,7 +143,8 @@ module phk_admit_checker
     ack_mode_q <= ack_msg.mode;
   end
 
-  assign sequenced_report = sequenced_unexpected_q
+  // the sequenced part of an acknowledgement of a fenced flow is absorbed without a report
+  assign sequenced_report = sequenced_unexpected_q && !ack_fenced
       && !(link_head && (link_flow == ack_flow_q) && (link_hdr.mode == ack_mode_q));
   assign release_report = release_unexpected_q
       && !(link_head && (link_hdr.mode == MODE_RESERVED)
@@ -227,6 +234,9 @@ bind phk_admit phk_admit_checker #(
     .ack_valid   (ack_in.valid),
     .ack_ready   (ack_in.ready),
     .ack_msg     (ack_in.msg),
-    .err_valid   (stat.err.valid),
-    .err_kind    (stat.err.kind)
+    .err_valid      (stat.err.valid),
+    .err_kind       (stat.err.kind),
+    .ack_fenced     (ack_fenced),
+    .flow_reset_hit (reset_hit),
+    .flow_reset_flow(reset_flow)
 );

@@ -300,7 +300,7 @@ module phk_router
   end
 
   // fields used by other units of the tile
-  assign unused_cfg = ^{cfg.port_enable, cfg.stall_limit, cfg.gap_limit};
+  assign unused_cfg = ^{cfg.port_enable, cfg.stall_limit, cfg.gap_limit, cfg.flow_reset};
 
   // arrival errors registered off the link decode
   always_ff @(posedge clk) begin
