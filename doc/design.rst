@@ -567,6 +567,51 @@ from the egress and the local output goes to the admission unit, which always
 accepts. Because its sinks never wait and its routing is XY, the mesh is free
 of deadlock and never depends on the data mesh.
 
+Flow fences
+-----------
+
+The table wrapper ``phk_ram_ecc`` reports ``rd_lost`` when both copies of a
+word decode with a double error. The admission unit and the egress decision
+stage turn such a read into a fence on the one flow that owns the word, a
+flag per flow in flops beside the flags that say whether the flow has an
+entry. The interface specification (Words lost in both copies) gives the
+outcome per table. Both fences act only on paths that already exist, so no
+send, acknowledgement or decision takes an extra cycle.
+
+At the admission unit the lost flag of a head read is known in the decision
+cycle, in parallel with the mode rules, so a fenced head never reaches the
+link register. The head and the rest of its frame leave the stage register at
+one flit per cycle without a credit, which keeps the ingress draining, and a
+flag marks the flits of the dropped frame. A sequenced acknowledgement of a
+fenced flow writes nothing, and its underflow check is masked. The release
+part still acts on the reservation flags.
+
+At the egress only the selection read of a reserved head can start a fence.
+A lost word in the check read after an open or ordered head is harmless,
+because that head writes the word again a cycle later with its own number,
+so only the protocol check is masked for that read. The fence flag of the
+selected reserved head is read from the registered selection flow, beside
+the table read, and a fenced or lost selection is retired at the decision
+through the discard path (no store, both acknowledgements in one message).
+An open or ordered head of a fenced flow takes the normal in-order path, but
+its ready FIFO entry is marked for dropping and it is kept off the bypass,
+so the reader retires it as it does a promoted slot in discard and returns
+its pages, region share and descriptor. The fence flag of each landing VC head
+is looked up in parallel with the head selection, which adds a 256-to-1
+multiplexer per VC in the 8x8 build beside the decision path.
+
+``FLOW_RESET`` travels to the tiles as a one-cycle command in the
+configuration word (``cfg.flow_reset``). The source tile clears the entry
+flags and the fence of the flow, and the destination tile clears the
+expected-number flag and its fence, so both ends read the flow as after reset
+and a damaged word stays hidden until the flow writes it again. No RAM port is
+taken for the reset.
+
+A lost descriptor word (tables 2 and 3) is still only counted. The declared
+page count and the first page of a stored packet are held nowhere else, so
+the design cannot rebuild them, and the packet is handled with the first
+copy's data.
+
 Register block
 --------------
 

@@ -839,7 +839,9 @@ retired as without it. No reserved packet of the flow can be waiting in its
 slot when the fence starts, because the fence starts at the decision of a
 reserved head of the same source, and the source holds one reservation at
 the port. The source's window therefore drains, since every packet it sends
-is acknowledged. The delivered packets of the flow are a prefix of its
+is acknowledged. The acknowledgements of a fenced flow can arrive out of
+sequence order across modes (a retired reserved packet ahead of its open
+predecessor), which the source accepts because it counts per mode. The delivered packets of the flow are a prefix of its
 sequence, and the retired ones follow it, each counted and reported, so the
 gap is never silent.
 

@@ -19,8 +19,33 @@ module phk_egress_decide_cover #(
     input logic class_wait,
     input logic overtake,
     input logic refill,
-    input logic chose
+    input logic chose,
+    input logic fence_start,
+    input logic fence_retire,
+    input logic fenced_append,
+    input logic fenced_arrival,
+    input logic check_lost,
+    input logic flow_reset
 );
+
+  // fences at the destination
+  fence_at_reserved_decision :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_start);
+
+  fenced_reserved_retired :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_retire && !fence_start);
+
+  fenced_inorder_appended_for_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) fenced_append);
+
+  fenced_arrival_kept_off_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) fenced_arrival);
+
+  check_word_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) check_lost);
+
+  fenced_flow_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) flow_reset);
 
   // reserved packets
   reserved_in_sequence :
@@ -90,7 +115,7 @@ bind phk_egress_decide phk_egress_decide_cover #(
     .take           (take),
     .discard        (discard),
     .reserved       (reserved),
-    .in_sequence    (in_sequence),
+    .in_sequence    (in_sequence && !fence_retire),
     .promote        (promote),
     .source         (source),
     .slot_held      (slot_valid_q & slot_waiting_q),
@@ -102,5 +127,11 @@ bind phk_egress_decide phk_egress_decide_cover #(
     .class_wait     (hold_q && !class_request[hold_cls_q]),
     .overtake       (overtake),
     .refill         (refill),
-    .chose          (pick != '0)
+    .chose          (pick != '0),
+    .fence_start    (fence_start),
+    .fence_retire   (fence_retire),
+    .fenced_append  (ready_push[0] && ready_data[0].drop),
+    .fenced_arrival (take && !take_front && !reserved && !discard && output_idle && arrival_fenced),
+    .check_lost     (check_q && check_known_q && !check_prev_hit && expected_read_lost[1]),
+    .flow_reset     (flow_reset_valid && fenced_q[flow_reset_flow])
 );

@@ -1,3 +1,4 @@
++incdir+dv/egress
 -f rtl/pkg/pkg.f
 -f rtl/if/if.f
 -f rtl/prim/prim.f

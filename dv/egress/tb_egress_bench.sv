@@ -134,6 +134,11 @@ module tb_egress_bench
   // longest wait of a presented beat, the drain interval R of the progress bound
   int unsigned sink_wait = 0;
   int unsigned drain_interval = 1;
+  // expected number words damaged by the fence test, and the reports they raise
+  int unsigned table_damage = 0;
+  logic [DETAIL_W-1:0] fence_reports[$];
+  int unsigned protocol_reports = 0;
+  int unsigned drop_reports = 0;
 
   // only the bench of the requested mesh size runs its clock
   initial begin
@@ -409,6 +414,8 @@ module tb_egress_bench
         if (report.detail[15:6] != '0) model.fail($sformatf("ecc detail %h", report.detail));
         if (place == 6) begin
           known = (vc == 0) && (store_upsets != 0) && (report.kind != ERR_HDR_COPY);
+        end else if (place == 7) begin
+          known = (vc == 4) && (table_damage != 0) && (report.kind == ERR_ECC_DOUBLE);
         end else if (place == 5) begin
           for (longint c = cycle - 4; c < cycle; c++) begin
             if (link_flip_vc.exists(c) && link_flip_vc[c] == vc) known = 1'b1;
@@ -421,7 +428,10 @@ module tb_egress_bench
       ERR_ERROR_DELIVERY, ERR_EGRESS_DROP, ERR_STALL, ERR_PORT_DISABLED, ERR_PROTOCOL: begin
         if (report.detail[15:8] >= NODES || report.detail[7:4] >= NUM_CLASSES)
           model.fail($sformatf("%s report with detail %h", report.kind.name(), report.detail));
+        if (report.kind == ERR_PROTOCOL) protocol_reports++;
+        if (report.kind == ERR_EGRESS_DROP) drop_reports++;
       end
+      ERR_FLOW_FENCED: fence_reports.push_back(report.detail);
       default: model.fail($sformatf("egress reports %s", report.kind.name()));
     endcase
   endtask
@@ -929,6 +939,8 @@ module tb_egress_bench
       end
     end
   endtask
+
+  `include "tb_egress_fence.svh"
 
   // discard entered by port disable, or by a sink that stops behind a packet of source 3
   task automatic enter_discard(bit by_stall);
@@ -1557,6 +1569,7 @@ module tb_egress_bench
         "reset": test_reset();
         "head_wait": test_head_wait();
         "ecc_double": test_ecc_double();
+        "fence": test_fence();
         default: model.fail($sformatf("unknown test %s", test));
       endcase
       finish_test();

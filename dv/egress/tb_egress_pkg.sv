@@ -102,6 +102,8 @@ package tb_egress_pkg;
     tb_packet flow[MAX_NODES*NUM_CLASSES][$];
     int unsigned delivered_index[MAX_NODES*NUM_CLASSES];
     int unsigned sequenced_index[MAX_NODES*NUM_CLASSES];
+    // a fenced flow is acknowledged as its packets are retired, in any order across modes
+    bit loose_acks[MAX_NODES*NUM_CLASSES];
     int unsigned errors;
     int unsigned frames_whole;
     int unsigned frames_truncated;
@@ -124,6 +126,7 @@ package tb_egress_pkg;
         reserved_out[i] = 0;
         delivered_index[i] = 0;
         sequenced_index[i] = 0;
+        loose_acks[i] = 1'b0;
       end
       foreach (reservation[i]) reservation[i] = null;
     endfunction
@@ -192,12 +195,21 @@ package tb_egress_pkg;
           return;
         end
         p = flow[k][sequenced_index[k]];
+        if (loose_acks[k]) begin
+          for (int i = sequenced_index[k]; i < flow[k].size(); i++) begin
+            if (!flow[k][i].sequenced && flow[k][i].mode == msg.mode) begin
+              p = flow[k][i];
+              break;
+            end
+          end
+        end
         if (p.mode != msg.mode)
           fail($sformatf("sequenced ack mode %s for %s", msg.mode.name(), p.name()));
         if (p.head_cycle < 0)
           fail($sformatf("sequenced ack before the head of %s landed", p.name()));
-        sequenced_index[k]++;
         p.sequenced = 1'b1;
+        while (sequenced_index[k] < flow[k].size() && flow[k][sequenced_index[k]].sequenced)
+          sequenced_index[k]++;
         p.acks = {p.acks, (msg.kind == ACK_BOTH) ? "B" : "S"};
         case (p.mode)
           MODE_OPEN: open_out[k]--;

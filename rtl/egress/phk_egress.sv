@@ -81,6 +81,14 @@ module phk_egress
   logic [DETAIL_W-1:0] decide_detail;
   logic [DETAIL_W-1:0] protocol_detail;
   logic [PAGE_W-1:0] region_used;
+  logic fence_start;
+  logic flow_reset_hit;
+  logic [$clog2(NODES * NUM_CLASSES)-1:0] flow_reset_flow;
+
+  // a flow reset names this port as its destination
+  assign flow_reset_hit = cfg.flow_reset.valid && (cfg.flow_reset.dest == node_id) &&
+      (32'(cfg.flow_reset.src) < NODES);
+  assign flow_reset_flow = {cfg.flow_reset.src[$clog2(NODES)-1:0], cfg.flow_reset.cls};
 
   // store and pages
   logic [PAGE_W-1:0] free_page;
@@ -207,6 +215,8 @@ module phk_egress
       .region_release    (region_release),
       .slot_release_valid(slot_release_valid),
       .slot_release_src  (slot_release_src),
+      .flow_reset_valid  (flow_reset_hit),
+      .flow_reset_flow   (flow_reset_flow),
       .admit_valid       (admit_valid),
       .admit_vc          (admit_vc),
       .admit_desc        (admit_desc),
@@ -228,7 +238,8 @@ module phk_egress
       .protocol_detail   (protocol_detail),
       .region_used       (region_used),
       .expected_corrected(expected_corrected),
-      .expected_double   (expected_double)
+      .expected_double   (expected_double),
+      .fence_start       (fence_start)
   );
 
   phk_egress_writer u_writer (
@@ -489,6 +500,12 @@ module phk_egress
             valid: 1'b1,
             kind: ERR_ECC_DOUBLE,
             detail: ecc_detail(landing_uncorrected, refill_uncorrected, payload_uncorrected)
+        };
+      end else if (fence_start) begin
+        stat.err <= '{
+            valid: 1'b1,
+            kind: ERR_FLOW_FENCED,
+            detail: {decide_detail[15:4], 1'b1, TABLE_EXPECTED}
         };
       end else if (table_double != '0) begin
         stat.err <= '{valid: 1'b1, kind: ERR_ECC_DOUBLE, detail: table_detail(desc_double)};

@@ -39,6 +39,8 @@ module phk_egress_decide
     // source numbers never exceed the mesh, so only the low bits index the slots
     input  logic           [     NODE_W-1:0]               slot_release_src,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                                           flow_reset_valid,
+    input  logic           [     FLOW_W-1:0]               flow_reset_flow,
     output logic                                           admit_valid,
     output logic           [       VC_W-1:0]               admit_vc,
     output logic           [     DESC_W-1:0]               admit_desc,
@@ -60,7 +62,8 @@ module phk_egress_decide
     output logic           [   DETAIL_W-1:0]               protocol_detail,
     output logic           [     PAGE_W-1:0]               region_used,
     output logic           [            1:0]               expected_corrected,
-    output logic           [            1:0]               expected_double
+    output logic           [            1:0]               expected_double,
+    output logic                                           fence_start
 );
 
   // ordering state, with the expected numbers in RAM behind a flag per flow
@@ -71,6 +74,18 @@ module phk_egress_decide
   logic [SEQ_W-1:0] slot_seq_q[NODES];
   logic [INORDER_DESCRIPTORS-1:0] pool_free_q;
   logic [PAGE_W-1:0] region_used_q;
+
+  // flows fenced after their expected number was lost in both copies
+  logic [FLOWS-1:0] fenced_q;
+  logic [NUM_VCS-1:0] head_fenced;
+  logic arrival_fenced;
+  logic candidate_fenced;
+  logic select_lost;
+  logic select_void;
+  logic fence_retire;
+  logic [1:0] expected_read_corrected;
+  logic [1:0] expected_read_double;
+  logic [1:0] expected_read_lost;
 
   // age order of heads waiting at the front of their vc
   logic [NUM_VCS-1:0] pending_q;
@@ -193,6 +208,7 @@ module phk_egress_decide
   logic check_q;
   logic [SEQ_W-1:0] check_seq_q;
   logic check_known_q;
+  logic check_fenced_q;
   logic [DETAIL_W-1:0] check_detail_q;
   logic [SEQ_W-1:0] check_read;
   logic [SEQ_W-1:0] check_expected;
@@ -206,6 +222,7 @@ module phk_egress_decide
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       head[v] = vc_idle[v] ? front[v] : second[v];
+      head_fenced[v] = fenced_q[{head[v].hdr.src[SOURCE_W-1:0], head[v].hdr.cls}];
       pending[v] = front_valid[v] && (vc_idle[v] ? front[v].ctrl.ftype[0] :
           (vc_lookahead[v] && front[v].ctrl.ftype[1] && second_valid[v] &&
            second[v].ctrl.ftype[0]));
@@ -431,6 +448,8 @@ module phk_egress_decide
   assign head_wait = chosen_valid && !chosen_fits && !discard;
 
   assign candidate = take_front ? head[take_vc] : arrival;
+  assign arrival_fenced = fenced_q[{arrival.hdr.src[SOURCE_W-1:0], arrival.hdr.cls}];
+  assign candidate_fenced = take_front ? head_fenced[take_vc] : arrival_fenced;
   assign hdr = candidate.hdr;
   assign source = hdr.src[SOURCE_W-1:0];
   assign reserved = (hdr.mode == MODE_RESERVED);
@@ -441,10 +460,19 @@ module phk_egress_decide
   // ever taken from the selection register, so its number is compared before the take, to
   // keep the compare off the end of the decision path.
   assign selected_in_sequence = (head[select_vc_q].hdr.seq == select_expected);
-  assign in_sequence = !take_reserved || selected_in_sequence;
+
+  // A reserved head whose expected number is lost, or whose flow is fenced, is retired at its
+  // decision with both acknowledgements, because it cannot be told whether it is expected.
+  assign select_lost = select_known_q && !select_last_hit && !select_prev_hit &&
+      expected_read_lost[0];
+  assign select_void = fenced_q[select_flow_q] || select_lost;
+  assign fence_retire = take_reserved && select_void;
+  assign fence_start = fence_retire && !fenced_q[select_flow_q];
+
+  assign in_sequence = !take_reserved || selected_in_sequence || select_void;
   // a reserved head that is not yet expected is stored in its slot even in discard
-  assign to_slot = take_reserved && !selected_in_sequence;
-  assign expected_write = take && (!reserved || in_sequence);
+  assign to_slot = take_reserved && !selected_in_sequence && !select_void;
+  assign expected_write = take && (!reserved || in_sequence) && !fence_retire;
   assign expected_next = promote ? hdr.seq + SEQ_W'(2) : hdr.seq + 1'b1;
   assign slot_desc = DESC_W'(INORDER_DESCRIPTORS) + DESC_W'(source);
   assign pool_desc = DESC_W'(pool_pick);
@@ -461,7 +489,7 @@ module phk_egress_decide
     head_ack.acker = node_id;
     head_ack.cls = hdr.cls;
     head_ack.mode = hdr.mode;
-    head_ack.kind = (reserved && discard) ? ACK_BOTH : ACK_SEQUENCED;
+    head_ack.kind = (reserved && (discard || fence_retire)) ? ACK_BOTH : ACK_SEQUENCED;
     slot_ack = head_ack;
     slot_ack.mode = MODE_RESERVED;
     slot_ack.kind = ACK_SEQUENCED;
@@ -472,7 +500,7 @@ module phk_egress_decide
     admit_valid = take;
     admit_vc = take_vc;
     admit_desc = reserved ? slot_desc : pool_desc;
-    admit_store = !discard || to_slot;
+    admit_store = (!discard && !fence_retire) || to_slot;
     init_valid = take && admit_store;
     init_pages = candidate.pages;
     init_src = hdr.src;
@@ -481,7 +509,8 @@ module phk_egress_decide
     ready_push = '0;
     ready_data = '0;
     ready_data[0].desc = admit_desc;
-    ready_data[0].bypass = !take_front && !reserved && output_idle;
+    ready_data[0].bypass = !take_front && !reserved && output_idle && !arrival_fenced;
+    ready_data[0].drop = candidate_fenced;
     ready_data[1].desc = slot_desc;
     // A slot promoted in discard is queued as a drop, so the reader retires it and frees its
     // pages even when the port has left discard by then.
@@ -492,7 +521,7 @@ module phk_egress_decide
     discarded = 1'b0;
 
     if (take) begin
-      if (!discard && (!reserved || in_sequence)) begin
+      if (!discard && !fence_retire && (!reserved || in_sequence)) begin
         ready_push[0] = 1'b1;
       end
       if (!reserved || in_sequence) begin
@@ -502,14 +531,14 @@ module phk_egress_decide
         ack_push[1]   = 1'b1;
         ready_push[1] = 1'b1;
       end
-      if (discard && !to_slot) begin
+      if ((discard && !to_slot) || fence_retire) begin
         discarded = 1'b1;
       end
     end
 
     // only a head straight off the link goes past the store, since a landed payload is
     // read a cycle late
-    bypass_valid = take && !take_front && !discard && !reserved && output_idle;
+    bypass_valid = take && !take_front && !discard && !reserved && output_idle && !arrival_fenced;
     bypass_beat.data = arrival_payload[DATA_W-1:0];
     bypass_beat.bytes = arrival_payload[DATA_W+:BYTES_W];
     bypass_beat.last = candidate.ctrl.ftype[1];
@@ -527,13 +556,6 @@ module phk_egress_decide
   assign keep_flow = {head[select_vc_q].hdr.src[SOURCE_W-1:0], head[select_vc_q].hdr.cls};
   assign other_flow = {head[reserved_vc].hdr.src[SOURCE_W-1:0], head[reserved_vc].hdr.cls};
   assign select_flow = select_load ? other_flow : keep_flow;
-
-  logic [1:0] expected_read_corrected;
-  logic [1:0] expected_read_double;
-  // verilator lint_off UNUSEDSIGNAL
-  // a word lost in both copies is counted as a double error and has no outcome of its own
-  logic [1:0] expected_read_lost;
-  // verilator lint_on UNUSEDSIGNAL
 
   phk_ram_ecc #(
       .WIDTH        (SEQ_W),
@@ -599,7 +621,11 @@ module phk_egress_decide
     else check_expected = check_known_q ? check_read : '0;
   end
 
-  assign protocol_error  = check_q && (check_seq_q != check_expected);
+  // The check skips a fenced flow, and a lost word, which the checked head has already
+  // rewritten with its own number.
+  assign protocol_error = check_q && !check_fenced_q &&
+      !(check_known_q && !check_prev_hit && expected_read_lost[1]) &&
+      (check_seq_q != check_expected);
   assign protocol_detail = check_detail_q;
 
   always_ff @(posedge clk) begin
@@ -629,6 +655,7 @@ module phk_egress_decide
     write_prev_seq_q <= write_last_seq_q;
     check_seq_q <= hdr.seq;
     check_known_q <= expected_known_q[flow];
+    check_fenced_q <= candidate_fenced;
     check_detail_q <= detail;
   end
   assign region_used = region_used_q;
@@ -637,6 +664,7 @@ module phk_egress_decide
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expected_known_q <= '0;
+      fenced_q <= '0;
       slot_valid_q <= '0;
       slot_waiting_q <= '0;
       pool_free_q <= '1;
@@ -654,10 +682,19 @@ module phk_egress_decide
       if (expected_write) begin
         expected_known_q[flow] <= 1'b1;
       end
+      if (fence_start) begin
+        fenced_q[flow] <= 1'b1;
+      end
+
+      // a flow reset restarts the flow at expected number 0 and lifts its fence
+      if (flow_reset_valid) begin
+        expected_known_q[flow_reset_flow] <= 1'b0;
+        fenced_q[flow_reset_flow] <= 1'b0;
+      end
 
       if (take) begin
         if (reserved) begin
-          if (!in_sequence || !discard) begin
+          if (!fence_retire && (!in_sequence || !discard)) begin
             slot_valid_q[source] <= 1'b1;
             slot_waiting_q[source] <= !in_sequence;
             slot_cls_q[source] <= hdr.cls;
@@ -735,7 +772,7 @@ module phk_egress_decide
       positive_q <= positive_next;
       refill_positive_q <= refill_positive_next;
       pointer_q <= pointer_next;
-      charge_q <= take && !discard;
+      charge_q <= take && !discard && !fence_retire;
       hold_q <= hold_keep && !discard && (overtake || !(take && !take_reserved));
     end
   end

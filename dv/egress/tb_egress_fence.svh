@@ -1,0 +1,156 @@
+  // Both copies of one expected number word get two flipped bits, so the next read that takes
+  // the word from RAM finds it lost.
+  localparam int unsigned EXPECTED_CODE_W = SEQ_W + secded_check_w(SEQ_W);
+
+  function automatic logic [EXPECTED_CODE_W-1:0] two_code_bits();
+    int unsigned first;
+    int unsigned second;
+    first  = $urandom_range(EXPECTED_CODE_W - 1);
+    second = $urandom_range(EXPECTED_CODE_W - 2);
+    if (second >= first) second++;
+    return (EXPECTED_CODE_W'(1) << first) | (EXPECTED_CODE_W'(1) << second);
+  endfunction
+
+  task automatic damage_expected(bit check_ram, int unsigned flow);
+    if (check_ram) begin
+      u_dut.u_decide.u_expected_check.gen_copy[0].u_ram.memory[flow] ^= two_code_bits();
+      u_dut.u_decide.u_expected_check.gen_copy[1].u_ram.memory[flow] ^= two_code_bits();
+    end else begin
+      u_dut.u_decide.u_expected_select.gen_copy[0].u_ram.memory[flow] ^= two_code_bits();
+      u_dut.u_decide.u_expected_select.gen_copy[1].u_ram.memory[flow] ^= two_code_bits();
+    end
+    table_damage++;
+    expect_uncorrected++;
+  endtask
+
+  task automatic flow_reset(int unsigned src, int unsigned cls);
+    @(posedge clk);
+    cfg.flow_reset <= '{valid: 1'b1, src: NODE_W'(src), dest: NODE_W'(NODE_ID),
+                        cls: CLASS_W'(cls)};
+    @(posedge clk);
+    cfg.flow_reset <= '0;
+    model.next_seq[tb_model::key(src, cls)] = 0;
+    wait_cycles(4);
+  endtask
+
+  function automatic void expect_retired(tb_packet p);
+    string want;
+    want = (p.mode == MODE_RESERVED) ? "B" : "S";
+    if (p.outcome != OUT_PENDING || p.first_beat_cycle >= 0)
+      model.fail($sformatf("fenced %s reached the master port", p.name()));
+    if (p.acks != want)
+      model.fail($sformatf("fenced %s acknowledged %s, expected %s", p.name(), p.acks, want));
+  endfunction
+
+  // Flow 2/1 is fenced at the decision of a reserved head whose open predecessor is still
+  // in flight, and later packets of the flow are retired while flow 3/1 runs beside it. A
+  // reset then restarts the flow at number 0. A lost word in the check after an open head
+  // only counts.
+  task automatic test_fence();
+    int unsigned fenced_key;
+    int unsigned other_key;
+    tb_packet p;
+    tb_packet predecessor;
+    tb_packet fenced[$];
+    tb_packet later[$];
+    longint discards_before;
+    int unsigned drops_before;
+    int unsigned rounds = 3;
+    void'($value$plusargs("rounds=%d", rounds));
+    fenced_key = tb_model::key(2, 1);
+    other_key = tb_model::key(3, 1);
+
+    // one packet of each flow writes its expected number
+    p = make(2, 1, 3);
+    void'(make(3, 1, 5));
+    wait_drained(60);
+    if (p.outcome != OUT_DELIVERED) model.fail($sformatf("%s not delivered", p.name()));
+
+    // reserved head decided while its predecessor is on its way
+    damage_expected(1'b0, fenced_key);
+    model.loose_acks[fenced_key] = 1'b1;
+    discards_before = counters[CNT_TX_DISCARDS];
+    drops_before = drop_reports;
+    predecessor = make(2, 1, 6);
+    predecessor.force_mode = MODE_OPEN;
+    predecessor.delay = 200;
+    predecessor.droppable = 1'b1;
+    fenced.push_back(predecessor);
+    p = make(2, 1, 2);
+    p.force_mode = MODE_RESERVED;
+    p.delay = 1;
+    p.droppable = 1'b1;
+    fenced.push_back(p);
+    for (int n = 0; n < 4; n++) void'(make(3, 1, random_len(20)));
+    wait_drained(100);
+    if (fence_reports.size() != 1 || fence_reports[0] != {8'd2, 4'd1, 1'b1, 3'd4}) begin
+      model.fail($sformatf("%0d FLOW_FENCED reports, the first %h", fence_reports.size(),
+                           (fence_reports.size() != 0) ? fence_reports[0] : 16'h0));
+    end
+    if (p.head_cycle > predecessor.head_cycle) model.fail("reserved head did not land first");
+
+    // later packets of the fenced flow, in-order ones through the ready queue, one straight off
+    // the link into an idle port and one long, and reserved ones at their decision
+    for (int unsigned round = 0; round < rounds; round++) begin
+      p = make(2, 1, 1);
+      p.droppable = 1'b1;
+      fenced.push_back(p);
+      wait_drained(40);
+      p = make(2, 1, 40);
+      p.droppable = 1'b1;
+      fenced.push_back(p);
+      p = make(2, 1, 3);
+      p.force_mode = MODE_RESERVED;
+      p.droppable = 1'b1;
+      fenced.push_back(p);
+      for (int n = 0; n < 6; n++) begin
+        p = make(2, 1, random_len(12));
+        p.droppable = 1'b1;
+        fenced.push_back(p);
+        void'(make(3, 1, random_len(12)));
+        void'(make(n % 2, n % NUM_CLASSES, random_len(12)));
+      end
+      wait_drained(100);
+    end
+    foreach (fenced[i]) expect_retired(fenced[i]);
+    if (counters[CNT_TX_DISCARDS] - discards_before != fenced.size())
+      model.fail($sformatf("TX_DISCARDS counted %0d of %0d fenced packets",
+                           counters[CNT_TX_DISCARDS] - discards_before, fenced.size()));
+    if (drop_reports == drops_before) model.fail("no EGRESS_DROP report for a fenced packet");
+    if (fence_reports.size() != 1) model.fail("fence reported more than once");
+    if (protocol_reports != 0) model.fail("PROTOCOL reported for the fenced flow");
+
+    // the reset restarts the flow, which is delivered again from number 0
+    model.loose_acks[fenced_key] = 1'b0;
+    flow_reset(2, 1);
+    for (int n = 0; n < 12; n++) begin
+      p = make(2, 1, (n % 4 == 3) ? 1 + n % 4 : random_len(12));
+      if (n % 4 == 3) p.force_mode = MODE_RESERVED;
+      later.push_back(p);
+      void'(make(3, 1, random_len(12)));
+    end
+    wait_drained(100);
+    foreach (later[i]) begin
+      if (later[i].outcome != OUT_DELIVERED)
+        model.fail($sformatf("%s ended as %s after the reset", later[i].name(),
+                             later[i].outcome.name()));
+      if (later[i].seq != i) model.fail($sformatf("%s numbered after the reset", later[i].name()));
+    end
+
+    // a lost word in the check after an open head is rewritten by that head
+    damage_expected(1'b1, other_key);
+    for (int n = 0; n < 6; n++) begin
+      p = make(3, 1, random_len(12));
+      later.push_back(p);
+      wait_drained(40);
+    end
+    foreach (later[i]) begin
+      if (later[i].outcome != OUT_DELIVERED)
+        model.fail($sformatf("%s ended as %s", later[i].name(), later[i].outcome.name()));
+    end
+    if (double_reports[7] != 1) model.fail($sformatf("%0d table reports", double_reports[7]));
+    if (protocol_reports != 0) model.fail("PROTOCOL reported after a lost check word");
+    if (fence_reports.size() != 1) model.fail("the lost check word fenced its flow");
+    $display("fence: %0d packets retired by the fence, %0d delivered after the reset",
+             fenced.size(), later.size());
+  endtask
