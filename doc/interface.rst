@@ -872,8 +872,10 @@ number of the flow at the destination to the values after reset (sequence
 number 0, every count 0, expected number 0) and clears both fences of the
 flow. The write takes effect at both tiles no later than 8 cycles after the
 end of its access phase, and a damaged word of the flow is ignored from then
-on until it is written again. A source or destination not below ``NODES``
-names no tile, and that end is left unchanged.
+on until it is written again. A write that names a source or a
+destination not below ``NODES`` changes nothing. The reservation of the source
+at the destination is not changed, because it is shared by the four classes,
+and a drained flow holds none.
 
 Software must issue the reset only when the flow has drained. The flow has
 drained when both of these hold:
