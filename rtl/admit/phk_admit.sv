@@ -615,11 +615,11 @@ module phk_admit
   logic fence_head;
   logic fence_ack;
 
-  assign head_lost = found_lost[0] || found_lost[1];
-  assign ack_lost = found_lost[2] || found_lost[3];
+  assign head_lost  = found_lost[0] || found_lost[1];
+  assign ack_lost   = found_lost[2] || found_lost[3];
   assign ack_fenced = fenced_q[ack_flow] || ack_lost;
   assign fence_head = head_lost && !fenced_q[head_flow];
-  assign fence_ack = ack_lost && !fenced_q[ack_flow];
+  assign fence_ack  = ack_lost && !fenced_q[ack_flow];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -651,7 +651,7 @@ module phk_admit
       stat.err <= '0;
       if (fence_head || fence_ack) begin
         stat.err.valid <= 1'b1;
-        stat.err.kind <= ERR_FLOW_FENCED;
+        stat.err.kind  <= ERR_FLOW_FENCED;
         if (fence_head) begin
           stat.err.detail <= DETAIL_W'({
             8'(head_dest), 4'(in_flit.hdr.cls), 1'b1, found_lost[0] ? TABLE_SENT : TABLE_ACKED
@@ -675,8 +675,8 @@ module phk_admit
           ack_mode
         });
       end else if (drop_go) begin
-        stat.err.valid <= 1'b1;
-        stat.err.kind <= ERR_FLOW_FENCED;
+        stat.err.valid  <= 1'b1;
+        stat.err.kind   <= ERR_FLOW_FENCED;
         stat.err.detail <= DETAIL_W'({8'(head_dest), 4'(in_flit.hdr.cls), 4'(0)});
       end else if (found_double != '0) begin
         stat.err.valid <= 1'b1;

@@ -24,7 +24,10 @@ module phk_admit_checker
     input err_kind_e              err_kind,
     input logic                   ack_fenced,
     input logic                   flow_reset_hit,
-    input logic      [$clog2(MESH_X * MESH_Y) + CLASS_W - 1:0] flow_reset_flow
+    // verilator lint_off UNUSEDSIGNAL
+    // the flow number of the smaller mesh leaves the top bits zero
+    input logic      [       7:0] flow_reset_flow
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned NODES = MESH_X * MESH_Y;
@@ -85,7 +88,7 @@ module phk_admit_checker
         next_seq[link_flow] <= link_hdr.seq + 1'b1;
       end
       if (flow_reset_hit) begin
-        next_seq[flow_reset_flow] <= '0;
+        next_seq[flow_reset_flow[FLOW_W-1:0]] <= '0;
       end
 
       for (int flow = 0; flow < FLOWS; flow ++) begin
@@ -221,22 +224,22 @@ bind phk_admit phk_admit_checker #(
     .MESH_X(MESH_X),
     .MESH_Y(MESH_Y)
 ) u_admit_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .node_id     (node_id),
-    .inject_ready(inject.ready),
-    .stage_valid (stage_valid),
-    .link_valid  (to_router.valid),
-    .link_vc     (to_router.vc),
-    .link_flit   (to_router.flit),
-    .credit_valid(to_router.credit_valid),
-    .credit_vc   (to_router.credit_vc),
-    .ack_valid   (ack_in.valid),
-    .ack_ready   (ack_in.ready),
-    .ack_msg     (ack_in.msg),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .node_id        (node_id),
+    .inject_ready   (inject.ready),
+    .stage_valid    (stage_valid),
+    .link_valid     (to_router.valid),
+    .link_vc        (to_router.vc),
+    .link_flit      (to_router.flit),
+    .credit_valid   (to_router.credit_valid),
+    .credit_vc      (to_router.credit_vc),
+    .ack_valid      (ack_in.valid),
+    .ack_ready      (ack_in.ready),
+    .ack_msg        (ack_in.msg),
     .err_valid      (stat.err.valid),
     .err_kind       (stat.err.kind),
     .ack_fenced     (ack_fenced),
     .flow_reset_hit (reset_hit),
-    .flow_reset_flow(reset_flow)
+    .flow_reset_flow(8'(reset_flow))
 );

@@ -21,7 +21,6 @@ module phk_csr
   localparam logic [WORD_W-1:0] ID_VALUE = {ID_MAGIC, 8'(MESH_Y), 8'(MESH_X)};
 
   // decode
-  logic      [        WORD_W-1:0]                    merged_flow;
   logic                                              access;
   logic      [    APB_ADDR_W-1:0]                    word_address;
   logic                                              counter_space;
@@ -50,8 +49,14 @@ module phk_csr
   logic      [      DETAIL_W-1:0]                    log_detail;
   logic      [        WORD_W-1:0]                    log_count;
   logic                                              clear_counters;
-  flow_reset_t                                       flow_reset;
+
+  // flow reset command
+  logic                                              flow_reset_valid;
+  logic      [        NODE_W-1:0]                    flow_reset_src;
+  logic      [        NODE_W-1:0]                    flow_reset_dest;
+  logic      [       CLASS_W-1:0]                    flow_reset_cls;
   logic      [        WORD_W-1:0]                    flow_reset_word;
+  logic      [        WORD_W-1:0]                    merged_flow;
 
   // counter read
   logic      [         NODES-1:0]                    read_request;
@@ -199,12 +204,15 @@ module phk_csr
   // every write issues the command, with the fields as they read after the write
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flow_reset <= '0;
+      flow_reset_valid <= 1'b0;
+      flow_reset_src   <= '0;
+      flow_reset_dest  <= '0;
+      flow_reset_cls   <= '0;
     end else begin
-      flow_reset.valid <= write_enable && (word_address == REG_FLOW_RESET);
-      flow_reset.src <= merged_flow[FLOW_RESET_SRC+:NODE_W];
-      flow_reset.dest <= merged_flow[FLOW_RESET_DEST+:NODE_W];
-      flow_reset.cls <= merged_flow[FLOW_RESET_CLASS+:CLASS_W];
+      flow_reset_valid <= write_enable && (word_address == REG_FLOW_RESET);
+      flow_reset_src   <= merged_flow[FLOW_RESET_SRC+:NODE_W];
+      flow_reset_dest  <= merged_flow[FLOW_RESET_DEST+:NODE_W];
+      flow_reset_cls   <= merged_flow[FLOW_RESET_CLASS+:CLASS_W];
     end
   end
 
@@ -217,7 +225,12 @@ module phk_csr
     assign tiles[node].cfg.c0_burst = c0_burst;
     assign tiles[node].cfg.stall_limit = stall_limit;
     assign tiles[node].cfg.gap_limit = gap_limit;
-    assign tiles[node].cfg.flow_reset = flow_reset;
+    assign tiles[node].cfg.flow_reset = '{
+            valid: flow_reset_valid,
+            src: flow_reset_src,
+            dest: flow_reset_dest,
+            cls: flow_reset_cls
+        };
     assign tiles[node].counters_clear = clear_counters;
     assign tiles[node].rd_valid = read_request[node];
     assign tiles[node].rd_index = read_index;
