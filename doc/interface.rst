@@ -1214,7 +1214,8 @@ error report and a write of ``ERR_LOG0``                 the new report is captu
 reports from several tiles in one cycle                  lowest node captured, each counted in ``ERR_LOG1``
 counter increment and ``clear_counters``                 increment may be lost, free
 counter increment and a read of that counter             value before or after the increment, free
-``FLOW_RESET`` of a flow that has not drained            not specified for that flow and its source's reservation
+``FLOW_RESET`` before the flow has drained               not specified for that flow and its source's reservation
+lost word at an acknowledgement and a head of its flow   head sent as usual, the fence holds from the next cycle
 =======================================================  ==============================================================
 
 Known limitations
