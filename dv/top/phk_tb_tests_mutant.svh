@@ -32,6 +32,7 @@
     value.c0_burst = C0_BURST_RESET;
     value.stall_limit = STALL_LIMIT_RESET;
     value.gap_limit = GAP_LIMIT_RESET;
+    value.flow_reset = '0;
     return value;
   endfunction
 

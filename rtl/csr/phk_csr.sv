@@ -210,9 +210,11 @@ module phk_csr
       flow_reset_cls   <= '0;
     end else begin
       flow_reset_valid <= write_enable && (word_address == REG_FLOW_RESET);
-      flow_reset_src   <= merged_flow[FLOW_RESET_SRC+:NODE_W];
-      flow_reset_dest  <= merged_flow[FLOW_RESET_DEST+:NODE_W];
-      flow_reset_cls   <= merged_flow[FLOW_RESET_CLASS+:CLASS_W];
+      if (write_enable && (word_address == REG_FLOW_RESET)) begin
+        flow_reset_src  <= merged_flow[FLOW_RESET_SRC+:NODE_W];
+        flow_reset_dest <= merged_flow[FLOW_RESET_DEST+:NODE_W];
+        flow_reset_cls  <= merged_flow[FLOW_RESET_CLASS+:CLASS_W];
+      end
     end
   end
 
