@@ -171,7 +171,7 @@ module tb_gate_tile;
       5: return 16'(ack_in_ready);
       6: return 16'(ack_out_valid);
       7: return 16'(csr_rd_ack);
-      8: return csr_err_seen;
+      8: return 16'(|csr_err_seen);
       default: return 16'(csr_err_first[ERR_EVENT_W-1]);
     endcase
   endfunction

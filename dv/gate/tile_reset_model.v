@@ -35,14 +35,14 @@ module phk_node (
     output wire [  31:0] m_axis_tkeep,
     output wire          m_axis_tlast,
     output wire [  11:0] m_axis_tuser,
-    input  wire [ 144:0] csr_cfg,
+    input  wire [ 159:0] csr_cfg,
     input  wire          csr_counters_clear,
     input  wire          csr_rd_valid,
     input  wire [   3:0] csr_rd_index,
     output wire          csr_rd_ack,
     output wire [  31:0] csr_rd_data,
-    output wire [  15:0] csr_err_seen,
-    output wire [  20:0] csr_err_first
+    output wire [  16:0] csr_err_seen,
+    output wire [  21:0] csr_err_first
 );
 
   reg in_reset_seen;
@@ -59,8 +59,8 @@ module phk_node (
   assign m_axis_tvalid = in_reset_seen ? 1'b0 : 1'bx;
   assign m_axis_tlast = in_reset_seen ? 1'b0 : 1'bx;
   assign csr_rd_ack = in_reset_seen ? 1'b0 : 1'bx;
-  assign csr_err_seen = in_reset_seen ? 16'h0 : 16'hx;
-  assign csr_err_first = {in_reset_seen ? 1'b0 : 1'bx, 20'hx};
+  assign csr_err_seen = in_reset_seen ? 17'h0 : 17'hx;
+  assign csr_err_first = {in_reset_seen ? 1'b0 : 1'bx, 21'hx};
 
   // data lanes carry nothing the check reads
   assign link_in_credit_vc = 12'hx;
