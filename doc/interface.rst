@@ -829,8 +829,8 @@ flow decided after the decision that lost the word.
 * A reserved packet is retired at its decision without store space, with
   its sequenced acknowledgement and release in one message, whether or not
   its number is expected.
-* Its heads are not checked for sequence, so a fenced flow raises no
-  ``PROTOCOL`` event at the egress.
+* The heads of the flow are not checked for sequence, so a fenced flow
+  raises no ``PROTOCOL`` event at the egress.
 * Each retired packet counts in ``TX_DISCARDS`` and raises ``EGRESS_DROP``,
   or ``PORT_DISABLED`` at a disabled port.
 
@@ -841,9 +841,9 @@ reserved head of the same source, and the source holds one reservation at
 the port. The source's window therefore drains, since every packet it sends
 is acknowledged. The acknowledgements of a fenced flow can arrive out of
 sequence order across modes (a retired reserved packet ahead of its open
-predecessor), which the source accepts because it counts per mode. The delivered packets of the flow are a prefix of its
-sequence, and the retired ones follow it, each counted and reported, so the
-gap is never silent.
+predecessor), which the source accepts because it counts per mode. No packet
+of the flow is delivered once its fence has started, so any gap in what the
+flow delivers is made of packets that were counted and reported.
 
 The ``FLOW_FENCED`` detail names the flow.
 
