@@ -841,9 +841,10 @@ reserved head of the same source, and the source holds one reservation at
 the port. The source's window therefore drains, since every packet it sends
 is acknowledged. The acknowledgements of a fenced flow can arrive out of
 sequence order across modes (a retired reserved packet ahead of its open
-predecessor), which the source accepts because it counts per mode. No packet
-of the flow is delivered once its fence has started, so any gap in what the
-flow delivers is made of packets that were counted and reported.
+predecessor), which the source accepts because it counts per mode. A fenced
+flow delivers, in sequence, only packets that were sent before a fence at
+the source or appended before a fence at the destination, so any gap in what
+it delivers is made of packets that were counted and reported.
 
 The ``FLOW_FENCED`` detail names the flow.
 
