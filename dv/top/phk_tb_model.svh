@@ -41,12 +41,18 @@ class phk_tb_model;
   longint outstanding_flits[MAX_NODES];
   longint admitted_flits[MAX_NODES];
   longint stall_events;
+  longint top_age;
+  longint zero_age;
 
   function new(int unsigned mesh_x, int unsigned mesh_y);
     this.mesh_x = mesh_x;
     this.mesh_y = mesh_y;
     nodes = mesh_x * mesh_y;
     drain_interval = 1;
+    // Cycles after the first beat was presented at which a level can first read 2047 or the
+    // zero band. Both are taken one cycle early, as the specification does for the zero band.
+    top_age = 16 * 2046;
+    zero_age = 65008;
     reset();
   endfunction
 
@@ -202,21 +208,32 @@ class phk_tb_model;
     end
   endfunction
 
-  function int unsigned class_factor_x3(int unsigned cls);
-    int unsigned total;
+  // K of the progress bound as numerator over denominator
+  function void class_factor(int unsigned cls, output longint numerator, output longint denominator);
+    longint total;
     total = 0;
     foreach (weight[c]) total += weight[c];
-    // a class of weight 0 is served only when no other class requests, so it has no bound
-    if (weight[cls] == 0) return 32'hFFFF;
-    if (cls == 0) return (3 * total + weight[0] - 1) / weight[0];
-    return (3 * total * 256 + weight[cls] * (256 - c0_rate) - 1) / (weight[cls] * (256 - c0_rate));
+    // A class of weight 0 is served only when no other class requests, so it has no bound. A
+    // factor far above any other stands in for it, to keep the loss check.
+    if (weight[cls] == 0) begin
+      numerator = 32'hFFFF;
+      denominator = 3;
+    end else if (cls == 0) begin
+      numerator = total;
+      denominator = weight[0];
+    end else begin
+      numerator = total * 256;
+      denominator = longint'(weight[cls]) * (256 - c0_rate);
+    end
   endfunction
 
-  // progress bound of the specification, K rounded up in thirds
   function longint progress_bound(phk_tb_frame frame, longint ahead);
     longint work;
-    work = longint'(frame.flits) + ahead + STORE_FLITS + 128 + MAX_FLITS * (frame.hops + 2);
+    longint numerator;
+    longint denominator;
+    class_factor(frame.cls, numerator, denominator);
+    work = longint'(frame.flits) + ahead + STORE_FLITS + MAX_FLITS * (frame.hops + 2);
     return 8 * frame.hops + 256 + c0_burst
-         + (class_factor_x3(frame.cls) * drain_interval * work + 2) / 3;
+         + (numerator * drain_interval * work + denominator - 1) / denominator;
   endfunction
 endclass

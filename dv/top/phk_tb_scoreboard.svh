@@ -7,6 +7,12 @@ class phk_tb_scoreboard;
   phk_tb_frame unbounded[$];
   phk_tb_frame watched[$];
 
+  // packets in the fabric, those past the top age level and the watched ones in the zero band
+  phk_tb_frame live[$];
+  phk_tb_frame topped[$];
+  phk_tb_frame zero_band[$];
+  longint next_age_event;
+
   // destinations whose sinks drain, and those whose frames are all free
   bit draining[MAX_NODES];
   bit free_dest[MAX_NODES];
@@ -39,6 +45,12 @@ class phk_tb_scoreboard;
   // cycle from which a destination drains again after a planned stop
   longint resume_at[MAX_NODES];
 
+  // margin of the delivered packets against their bounds
+  longint bound_checked;
+  longint bound_longest;
+  real bound_worst;
+  phk_tb_frame bound_worst_frame;
+
   function new(phk_tb_model model);
     this.model = model;
     nodes = model.nodes;
@@ -55,6 +67,10 @@ class phk_tb_scoreboard;
     foreach (flows[k]) flows[k].delete();
     unbounded.delete();
     watched.delete();
+    live.delete();
+    topped.delete();
+    zero_band.delete();
+    next_age_event = 0;
     frames_in = 0;
     frames_dropped_ingress = 0;
     frames_delivered = 0;
@@ -69,6 +85,10 @@ class phk_tb_scoreboard;
     closing_beats = 0;
     marked.delete();
     foreach (resume_at[n]) resume_at[n] = 0;
+    bound_checked = 0;
+    bound_longest = 0;
+    bound_worst = 0.0;
+    bound_worst_frame = null;
   endfunction
 
   function int unsigned key(int unsigned src, int unsigned dest, int unsigned cls);
@@ -84,26 +104,102 @@ class phk_tb_scoreboard;
       return;
     end
     if (free_dest[frame.dest]) model.release_frame(frame);
-    frame.ahead = model.outstanding_flits[frame.dest];
-    frame.admitted_before = model.admitted_flits[frame.dest];
     frame.stalls_before = model.stall_events;
+    if (now - frame.t_present >= model.top_age) topped.push_back(frame);
+    for_later(frame);
+    if (frame.outcome == OUTCOME_GOOD) count_ahead(frame, now);
     model.outstanding_flits[frame.dest] += frame.flits;
     model.admitted_flits[frame.dest] += frame.flits;
     flows[key(frame.src, frame.dest, frame.cls)].push_back(frame);
-    if (frame.outcome == OUTCOME_GOOD) unbounded.push_back(frame);
+    live.push_back(frame);
+    if (frame.t_present + model.top_age < next_age_event) next_age_event = frame.t_present + model.top_age;
   endfunction
 
-  // the bound counts packets to the same port accepted up to an age window later
-  function void settle_bounds(longint now);
-    phk_tb_frame frame;
+  function bit listed_in(const ref phk_tb_frame list[$], input phk_tb_frame frame);
+    foreach (list[i]) if (list[i] == frame) return 1;
+    return 0;
+  endfunction
+
+  // presented within the age window of the watched packet
+  function bit in_window(phk_tb_frame watched_frame, phk_tb_frame other);
+    return other.t_present < watched_frame.t_present + model.age_window();
+  endfunction
+
+  function void add_ahead(phk_tb_frame frame, longint flits);
+    longint previous;
+    previous = model.progress_bound(frame, frame.ahead);
+    frame.ahead += flits;
+    frame.deadline += model.progress_bound(frame, frame.ahead) - previous;
+  endfunction
+
+  // Packets ahead of a newly accepted one, among those in the fabric. The flits resolved
+  // before it was accepted are kept in admitted_before for the zero band.
+  function void count_ahead(phk_tb_frame frame, longint now);
     longint start;
-    while (unbounded.size() != 0 && unbounded[0].t_first_in + model.age_window() <= now) begin
-      frame = unbounded.pop_front();
-      frame.ahead += model.admitted_flits[frame.dest] - frame.admitted_before - frame.flits;
-      start = frame.t_first_in > resume_at[frame.dest] ? frame.t_first_in : resume_at[frame.dest];
-      frame.deadline = start + model.progress_bound(frame, frame.ahead);
-      watched.push_back(frame);
+    frame.admitted_before = model.admitted_flits[frame.dest] - model.outstanding_flits[frame.dest];
+    frame.ahead = 0;
+    if (now - frame.t_present >= model.zero_age) begin
+      frame.ahead = model.outstanding_flits[frame.dest];
+      zero_band.push_back(frame);
+    end else begin
+      foreach (live[i])
+        if (!live[i].resolved && live[i].dest == frame.dest && (in_window(frame, live[i]) || listed_in(topped, live[i])))
+          frame.ahead += live[i].flits;
     end
+    start = frame.t_first_in > resume_at[frame.dest] ? frame.t_first_in : resume_at[frame.dest];
+    frame.deadline = start + model.progress_bound(frame, frame.ahead);
+    watched.push_back(frame);
+    if (frame.t_present + model.zero_age < next_age_event) next_age_event = frame.t_present + model.zero_age;
+  endfunction
+
+  // a newly accepted packet is ahead of the watched ones it can outrank
+  function void for_later(phk_tb_frame frame);
+    bit top;
+    top = listed_in(topped, frame);
+    foreach (watched[i]) begin
+      phk_tb_frame earlier = watched[i];
+      if (earlier.resolved || earlier.dest != frame.dest) continue;
+      if (top || in_window(earlier, frame) || listed_in(zero_band, earlier)) add_ahead(earlier, frame.flits);
+    end
+  endfunction
+
+  // A packet that reaches the top age level is ahead of every watched packet in the fabric
+  // with it. A watched packet that reaches the zero band has every packet to its port ahead of
+  // it that was not resolved when it was accepted.
+  function void update_ages(longint now);
+    longint next;
+    if (now < next_age_event) return;
+    next = now + model.top_age;
+    foreach (live[i]) begin
+      phk_tb_frame frame = live[i];
+      if (frame.resolved || listed_in(topped, frame)) continue;
+      if (now - frame.t_present < model.top_age) begin
+        if (frame.t_present + model.top_age < next) next = frame.t_present + model.top_age;
+        continue;
+      end
+      topped.push_back(frame);
+      foreach (watched[j]) begin
+        phk_tb_frame other = watched[j];
+        if (other.resolved || other == frame || other.dest != frame.dest) continue;
+        if (!in_window(other, frame) && !listed_in(zero_band, other)) add_ahead(other, frame.flits);
+      end
+    end
+    foreach (watched[i]) begin
+      phk_tb_frame frame = watched[i];
+      if (frame.resolved || listed_in(zero_band, frame)) continue;
+      if (now - frame.t_present < model.zero_age) begin
+        if (frame.t_present + model.zero_age < next) next = frame.t_present + model.zero_age;
+        continue;
+      end
+      zero_band.push_back(frame);
+      add_ahead(frame, model.admitted_flits[frame.dest] - frame.admitted_before - frame.flits - frame.ahead);
+    end
+    next_age_event = next;
+  endfunction
+
+  // age events are taken at the start of every edge, ahead of the transfers
+  function void settle_bounds(longint now);
+    update_ages(now);
   endfunction
 
   // The bound assumes the sink drained all along, so after a planned stop it restarts at the
@@ -191,6 +287,7 @@ class phk_tb_scoreboard;
         for (int j = 0; j <= i; j++) void'(flows[flow].pop_front());
         resolve(frame, 1);
         frame.t_first_out = seen.t_first;
+        check_delivery(frame, now);
         frames_delivered++;
         if (seen.error()) begin
           frames_error_delivered++;
@@ -237,6 +334,29 @@ class phk_tb_scoreboard;
                         dead_port, seen.keep[count-1], seen.error()));
   endfunction
 
+  function longint bound_limit(phk_tb_frame frame);
+    return frame.deadline + (model.stall_events - frame.stalls_before) * model.stall_limit;
+  endfunction
+
+  // A packet delivered between two watchdog scans is checked here, or one late by less than
+  // the scan interval would pass.
+  function void check_delivery(phk_tb_frame frame, longint now);
+    longint limit;
+    real share;
+    if (frame.outcome != OUTCOME_GOOD || !draining[frame.dest]) return;
+    limit = bound_limit(frame);
+    if (now > limit)
+      tb_fail($sformatf("%s delivered at cycle %0d, after its bound of %0d cycles from cycle %0d (%0d flits ahead)",
+                        frame.describe(), now, limit - frame.t_first_in, frame.t_first_in, frame.ahead));
+    bound_checked++;
+    if (now - frame.t_first_in > bound_longest) bound_longest = now - frame.t_first_in;
+    share = real'(now - frame.t_first_in) / real'(limit - frame.t_first_in);
+    if (share > bound_worst) begin
+      bound_worst = share;
+      bound_worst_frame = frame;
+    end
+  endfunction
+
   // progress of every packet whose destination drains
   function void check_progress(longint now);
     int unsigned kept;
@@ -245,13 +365,23 @@ class phk_tb_scoreboard;
     foreach (watched[i]) begin
       phk_tb_frame frame = watched[i];
       if (frame.resolved || frame.outcome != OUTCOME_GOOD) continue;
-      limit = frame.deadline + (model.stall_events - frame.stalls_before) * model.stall_limit;
+      limit = bound_limit(frame);
       if (draining[frame.dest] && now > limit)
         tb_fail($sformatf("%s not delivered within its bound of %0d cycles from cycle %0d (%0d flits ahead)",
                           frame.describe(), limit - frame.t_first_in, frame.t_first_in, frame.ahead));
       watched[kept++] = frame;
     end
     while (watched.size() > kept) void'(watched.pop_back());
+    prune(live);
+    prune(topped);
+    prune(zero_band);
+  endfunction
+
+  function void prune(ref phk_tb_frame list[$]);
+    int unsigned kept;
+    kept = 0;
+    foreach (list[i]) if (!list[i].resolved) list[kept++] = list[i];
+    while (list.size() > kept) void'(list.pop_back());
   endfunction
 
   function int unsigned pending_good();
