@@ -120,6 +120,7 @@ module tb_top #(
   `include "phk_tb_tests_mutant.svh"
   `include "phk_tb_tests_state.svh"
   `include "phk_tb_tests_overtake.svh"
+  `include "phk_tb_tests_bound.svh"
 
   initial begin
     string name;
@@ -178,6 +179,7 @@ module tb_top #(
       "reset_config": test_reset_config();
       "state_ecc": test_state_ecc();
       "reserved_overtake": test_reserved_overtake();
+      "bound_hotspot": test_bound_hotspot();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
