@@ -119,6 +119,24 @@ frame taken at the ingresses as dropped there, delivered or retired, for up to
 the progress bound of the slowest of them and one ``STALL_LIMIT``, before it
 treats the frames not seen as retired.
 
+The progress watchdog holds every good packet ``P`` whose destination drains
+to the progress bound of the interface specification, evaluated on the
+packets counted so far. When ``P`` is accepted, ``Y`` starts with the flits of
+the packets to its port that are still in the fabric and were presented
+within the age window of ``P`` or have reached the top age level. A packet
+accepted later is added when it was presented within that window, when it
+reaches the top level, or when ``P`` has reached the zero band, after which
+every packet to the port that was not delivered or retired when ``P`` was
+accepted is counted. A packet is taken to reach the top level 32,736 cycles
+after its first beat was presented and the zero band 65,008 cycles after it,
+one cycle ahead of the earliest cycle in which either can happen. It cannot see when a packet
+leaves admission for the mesh, so a packet counts as in the fabric from the
+transfer of its first beat. ``K`` is computed exactly from the weights and
+``C0_RATE``, ``R`` is the drain interval that the test sets for its sinks and
+sources, and ``S`` counts the stall events that the dead sink and trickle
+tests produce. The watchdog scans every 64 cycles and checks each packet again
+on its last beat, so a packet late by less than a scan interval also fails.
+
 Invariants
 ----------
 
@@ -313,6 +331,18 @@ the 4x4 build unless the row says otherwise.
      - top, 8x8
      - Every source sends to one port. The far sources receive within 15% of
        the mean share.
+   * - R6-1, R6-3
+     - ``bound_hotspot``, ``bound_hotspot_mixed``
+     - top, 8x8
+     - Every other source keeps 288-flit frames waiting for port 0, so fair
+       waits reach ``(NODES - 1) * 288`` cycles. Every packet is delivered
+       within the progress bound (see `Progress bound under a hot spot`_).
+   * - R6-4
+     - every top-level test
+     - top, 8x8
+     - The progress watchdog counts the packets ahead of ``P`` by the cycle
+       their first beat was presented, including one held at its source past
+       the age window.
 
 Performance and reset tests
 ---------------------------
@@ -550,6 +580,79 @@ discard, both tests fail because the reserved packet is retired after its
 predecessor is delivered (the open packet leaves the port at cycle 1,895 in
 ``reserved_overtake_slot``), which shows that the reserved packet reached the
 egress first.
+
+Progress bound under a hot spot
+-------------------------------
+
+The ``bound_hotspot`` test has every port except port 0 send 288-flit frames
+of full beats to port 0, with a frame always waiting at each driver. The sinks
+hold TREADY high and the sources present every beat at once, so ``R`` is 1.
+The warm-up lasts one fair round of ``(NODES - 1) * 288`` cycles (4,320 in the
+4x4 build, 18,144 in the 8x8 build) and the window three rounds. The sources
+then stop, the fabric drains and the counters are checked. The progress
+watchdog holds every packet to its bound throughout. Each source's delivered
+frames over the window are printed against their mean, with the longest wait
+from the first beat in to the last beat out and the packet that came closest
+to its bound.
+
+===========================  ==========  ====  ===========================================
+Test                         Bench       Seed  Classes
+===========================  ==========  ====  ===========================================
+``bound_hotspot``            top         31    class 1
+``bound_hotspot_mixed``      top         32    each frame's class drawn from the four
+``bound_hotspot8``           8x8         31    class 1
+``bound_hotspot_mixed8``     8x8         32    each frame's class drawn from the four
+===========================  ==========  ====  ===========================================
+
+The spread is printed and not judged, because the specification sets no
+share for a hot spot. The 4x4 tests run in ``make test`` and the 8x8 tests in
+``make test8``.
+
+Each test was run once with the arguments of its line, on the RTL with the
+9-bit birth epoch, the 4x4 tests through ``dv/run_tests.py`` and the 8x8 tests
+as in ``make test8``. Every packet met its bound. In both mixed runs and in
+the 8x8 class 1 run at least one source delivered no frame in the window,
+and the longest 8x8 waits reached about five fair rounds, which is the
+unordered service of design review row R6-1. The bound, at 5.33 times the
+flits ahead, still covers these waits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 9 8 53
+
+   * - Test
+     - Result
+     - Cycles
+     - Wall
+     - Figures
+   * - ``bound_hotspot``
+     - pass
+     - 23,900
+     - 28 s
+     - 75 packets, port 0 at 1.000 flit per cycle, every source 3.00 frames
+       in the window, longest wait 4,446 cycles, closest packet at 0.127 of
+       its bound of 34,974 cycles (4,320 flits ahead)
+   * - ``bound_hotspot_mixed``
+     - pass
+     - 23,800
+     - 26 s
+     - 73 packets, port 0 at 0.975, sources 0.000 to 2.281 of a mean of 2.92
+       frames, longest wait 15,087 cycles, closest packet at 0.431 of its
+       bound
+   * - ``bound_hotspot8``
+     - pass
+     - 98,600
+     - 979 s
+     - 312 packets, port 0 at 0.988, sources 0.000 to 3.435 of a mean of
+       2.97 frames, longest wait 91,018 cycles, closest packet at 0.475 of its
+       bound of 131,766 cycles (21,600 flits ahead)
+   * - ``bound_hotspot_mixed8``
+     - pass
+     - 98,700
+     - 955 s
+     - 309 packets, port 0 at 0.975, sources 0.000 to 3.419 of a mean of
+       2.92 frames, longest wait 88,743 cycles, closest packet at 0.429 of its
+       bound of 147,118 cycles (24,768 flits ahead)
 
 8x8 bench
 ---------
