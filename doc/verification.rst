@@ -654,6 +654,20 @@ flits ahead, still covers these waits.
        2.92 frames, longest wait 88,743 cycles, closest packet at 0.429 of its
        bound of 147,118 cycles (24,768 flits ahead)
 
+The same four lines were run on a build with the fix of design review row
+R6-1, a 12-bit birth epoch and an 11-bit level, and all passed. The 4x4 class
+1 run printed the same figures as above, and the 4x4 mixed run gave 0.341 to
+2.043 of the mean with a longest wait of 11,251 cycles. In the 8x8 build the
+class 1 run gave 0.670 to 1.340 of the mean (2 to 4 frames per source),
+a longest wait of 29,629 cycles and a closest packet at 0.227 of its bound.
+The mixed run gave 0.345 to 2.413, a longest wait of 40,930 cycles and a
+closest packet at 0.322. That wait, from the first beat in to the last beat out,
+is longer than the 32,752 cycles at which the level saturates. With four
+classes mixed, classes 1 to 3 each receive 0.1875 flit per cycle of the port,
+so their fair waits are longer than the 18,144 cycles of one class. The ports
+do not show how much of the wait was spent at admission, where the level is
+not used.
+
 8x8 bench
 ---------
 
