@@ -50,7 +50,7 @@ class phk_tb_model;
     nodes = mesh_x * mesh_y;
     drain_interval = 1;
     // Cycles after the first beat was presented at which a level can first read 2047 or the
-    // zero band. Both are taken one cycle early, as the specification does for the zero band.
+    // zero band. Both are taken one cycle early, so epoch rounding cannot put them late.
     top_age = 16 * 2046;
     zero_age = 65008;
     reset();
