@@ -111,6 +111,19 @@ an entry for the flow yet (a flow without one reads as zero). The reservation
 flags stay in flops, because a RAM of one bit per destination would need a
 valid flag per destination in flops as well.
 
+The wrapper also writes damaged words back. In the cycle a read returns, the
+unit marks it as used (``rd_check``) with the same condition that qualifies
+its error counts. A used read that finds an error in one or both copies, and
+is not lost in both, loads a write-back register with the address, the
+damaged copies and the decoded word. The register writes those copies in the
+first cycle without a functional write, which always takes the port. It is
+not loaded when the word was written in the read cycle or is written in the
+return cycle, and a functional write of its word while it waits clears it, so
+a stale value is never written. A read of the word while the write-back waits,
+or in the cycle it is done or cancelled, returns the old copies, and the
+wrapper masks their error flags so that the fault is counted once. The bound
+checker compares every write-back with the last functional write of its word.
+
 A flit from the ingress first enters a stage register, and a head's table
 words are read as it enters. The head is decided from the stage in the next
 cycle, so admission takes two cycles and still sends one flit every cycle.

@@ -209,6 +209,12 @@ module tb_prim;
         collect(u_ram_ecc_two.errors, u_ram_ecc_two.checks, u_ram_ecc_two.first_failure);
         collect(u_ram_ecc_one.errors, u_ram_ecc_one.checks, u_ram_ecc_one.first_failure);
       end
+      "ram_ecc_scrub": begin
+        u_ram_ecc_two.run_scrub();
+        u_ram_ecc_one.run_scrub();
+        collect(u_ram_ecc_two.errors, u_ram_ecc_two.checks, u_ram_ecc_two.first_failure);
+        collect(u_ram_ecc_one.errors, u_ram_ecc_one.checks, u_ram_ecc_one.first_failure);
+      end
       default: begin
         $display("TEST FAILED: unknown test '%s'", test_name);
         $fatal(1);

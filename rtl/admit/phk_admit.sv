@@ -104,6 +104,7 @@ module phk_admit
   counts_t                sent_ack_read;
   counts_t                acked_head_read;
   counts_t                acked_ack_read;
+  logic    [         3:0] read_checked;
   logic    [         3:0] read_corrected;
   logic    [         3:0] read_double;
   // verilator lint_off UNUSEDSIGNAL
@@ -124,12 +125,14 @@ module phk_admit
       .FLOP_MAX_BITS(0)
   ) u_sent_head (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (rst_n && send_valid),
       .wr_addr     (send_flow),
       .wr_data     (send_entry),
       .rd_en       (load && next_head),
       .rd_addr     (next_flow),
       .rd_data     (sent_head_read),
+      .rd_check    (read_checked[0]),
       .rd_corrected(read_corrected[0]),
       .rd_double   (read_double[0]),
       .rd_lost     (read_lost[0])
@@ -141,12 +144,14 @@ module phk_admit
       .FLOP_MAX_BITS(0)
   ) u_acked_head (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (rst_n && acked_write),
       .wr_addr     (acked_write_flow),
       .wr_data     (acked_write_entry),
       .rd_en       (load && next_head),
       .rd_addr     (next_flow),
       .rd_data     (acked_head_read),
+      .rd_check    (read_checked[1]),
       .rd_corrected(read_corrected[1]),
       .rd_double   (read_double[1]),
       .rd_lost     (read_lost[1])
@@ -159,12 +164,14 @@ module phk_admit
       .FLOP_MAX_BITS(0)
   ) u_sent_ack (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (rst_n && send_valid),
       .wr_addr     (send_flow),
       .wr_data     (send_entry.counts),
       .rd_en       (ack_read),
       .rd_addr     (ack_in_flow),
       .rd_data     (sent_ack_read),
+      .rd_check    (read_checked[2]),
       .rd_corrected(read_corrected[2]),
       .rd_double   (read_double[2]),
       .rd_lost     (read_lost[2])
@@ -176,12 +183,14 @@ module phk_admit
       .FLOP_MAX_BITS(0)
   ) u_acked_ack (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (rst_n && acked_write),
       .wr_addr     (acked_write_flow),
       .wr_data     (acked_write_entry),
       .rd_en       (ack_read),
       .rd_addr     (ack_in_flow),
       .rd_data     (acked_ack_read),
+      .rd_check    (read_checked[3]),
       .rd_corrected(read_corrected[3]),
       .rd_double   (read_double[3]),
       .rd_lost     (read_lost[3])
@@ -550,7 +559,6 @@ module phk_admit
   end
 
   // ecc reports of the words read last cycle that were used from RAM
-  logic [3:0] read_checked;
   logic [3:0] found_corrected;
   logic [3:0] found_double;
   logic       head_sent_forwarded;

@@ -528,6 +528,7 @@ module phk_egress_decide
   assign other_flow = {head[reserved_vc].hdr.src[SOURCE_W-1:0], head[reserved_vc].hdr.cls};
   assign select_flow = select_load ? other_flow : keep_flow;
 
+  logic [1:0] expected_checked;
   logic [1:0] expected_read_corrected;
   logic [1:0] expected_read_double;
   // verilator lint_off UNUSEDSIGNAL
@@ -541,12 +542,14 @@ module phk_egress_decide
       .FLOP_MAX_BITS(0)
   ) u_expected_select (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (write_last_q),
       .wr_addr     (write_last_flow_q),
       .wr_data     (write_last_seq_q),
       .rd_en       (1'b1),
       .rd_addr     (select_flow),
       .rd_data     (select_read),
+      .rd_check    (expected_checked[0]),
       .rd_corrected(expected_read_corrected[0]),
       .rd_double   (expected_read_double[0]),
       .rd_lost     (expected_read_lost[0])
@@ -558,12 +561,14 @@ module phk_egress_decide
       .FLOP_MAX_BITS(0)
   ) u_expected_check (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (write_last_q),
       .wr_addr     (write_last_flow_q),
       .wr_data     (write_last_seq_q),
       .rd_en       (take && !reserved),
       .rd_addr     (flow),
       .rd_data     (check_read),
+      .rd_check    (expected_checked[1]),
       .rd_corrected(expected_read_corrected[1]),
       .rd_double   (expected_read_double[1]),
       .rd_lost     (expected_read_lost[1])
@@ -576,7 +581,6 @@ module phk_egress_decide
 
   // Read errors count only for words taken from the RAM. The selection copy is read every
   // cycle, so its errors count only in a reserved decision.
-  logic [1:0] expected_checked;
 
   assign expected_checked = {
     check_q && check_known_q && !check_prev_hit,

@@ -64,6 +64,7 @@ module phk_egress_desc
   // The tables are read a cycle ahead for the entry that will head the ready queue, and a
   // write in that cycle is forwarded because the RAM returns the old word. The enables are
   // held low in reset, when the queue and the writer are not yet cleared.
+  logic [1:0] read_checked;
   logic [1:0] read_corrected;
   logic [1:0] read_double;
   // verilator lint_off UNUSEDSIGNAL
@@ -77,12 +78,14 @@ module phk_egress_desc
       .FLOP_MAX_BITS(0)
   ) u_static (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (rst_n && init_valid),
       .wr_addr     (init_desc),
       .wr_data     (init_word),
       .rd_en       (rst_n && lookup_next_valid),
       .rd_addr     (lookup_next_desc),
       .rd_data     (static_read),
+      .rd_check    (read_checked[0]),
       .rd_corrected(read_corrected[0]),
       .rd_double   (read_double[0]),
       .rd_lost     (read_lost[0])
@@ -94,12 +97,14 @@ module phk_egress_desc
       .FLOP_MAX_BITS(0)
   ) u_progress (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (rst_n && progress.valid),
       .wr_addr     (progress.desc),
       .wr_data     (progress_word),
       .rd_en       (rst_n && lookup_next_valid),
       .rd_addr     (lookup_next_desc),
       .rd_data     (progress_read),
+      .rd_check    (read_checked[1]),
       .rd_corrected(read_corrected[1]),
       .rd_double   (read_double[1]),
       .rd_lost     (read_lost[1])
@@ -161,7 +166,6 @@ module phk_egress_desc
 
   // The same words are read again while a head waits, so errors count only when the reader
   // takes the head, and only for words that came from the RAM.
-  logic [1:0] read_checked;
 
   assign read_checked = {
     lookup.used && written_q[lookup.desc] && !progress_hit, lookup.used && !init_hit
