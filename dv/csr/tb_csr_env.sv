@@ -515,6 +515,30 @@ module tb_csr_env
     if (data !== 32'd3) fail($sformatf("ERR_LOG1 %0d after three reports", data));
     read_register(REG_IRQ_STATUS, data);
     if (!irq) fail("irq low with status and mask set");
+
+    // two kinds from one tile in one cycle set both status bits and count twice
+    write_register(REG_ERR_LOG0, 32'h0);
+    write_register(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    fork
+      begin
+        @(negedge clk);
+        #1;
+        drive_first[NODES-2] = '{valid: 1'b1, kind: ERR_ECC_SINGLE, detail: 16'h0042};
+        drive_seen[NODES-2][ERR_ECC_SINGLE] = 1'b1;
+        drive_seen[NODES-2][ERR_HDR_COPY] = 1'b1;
+      end
+    join
+    repeat (3) @(negedge clk);
+    read_register(REG_ERR_LOG0, data);
+    if (data !== {1'b1, 3'b000, 4'(ERR_ECC_SINGLE), 2'b00, 6'(NODES - 2), 16'h0042}) begin
+      fail($sformatf("ERR_LOG0 %h after two kinds from one tile", data));
+    end
+    read_register(REG_ERR_LOG1, data);
+    if (data !== 32'd2) fail($sformatf("ERR_LOG1 %0d after two kinds from one tile", data));
+    read_register(REG_IRQ_STATUS, data);
+    if (data !== 32'((1 << ERR_ECC_SINGLE) | (1 << ERR_HDR_COPY))) begin
+      fail($sformatf("IRQ_STATUS %h after two kinds from one tile", data));
+    end
     write_register(REG_IRQ_MASK, 32'h0000_0000);
     @(negedge clk);
     if (irq) fail("irq high with mask clear");

@@ -27,10 +27,12 @@ module tb_csr_tile
 
   stat_inc_t [UNITS-1:0] drive_inc;
   err_evt_t  [UNITS-1:0] drive_err;
+  logic      [UNITS-1:0][NUM_ERR_KINDS-1:0] drive_seen;
 
   for (genvar unit = 0; unit < UNITS; unit++) begin : gen_unit
     assign stats[unit].inc = drive_inc[unit];
     assign stats[unit].err = drive_err[unit];
+    assign stats[unit].err_seen = drive_seen[unit];
   end
 
   // reference counters and the expected report one cycle behind
@@ -50,13 +52,14 @@ module tb_csr_tile
     $fatal(1, "%s", reason);
   endtask
 
-  // the lowest kind is reported, and between units of the same kind the first unit
+  // every kind of every unit is seen, the lowest kind is reported, and between units of the
+  // same kind the first unit
   function automatic void expect_reports();
     expected_seen  = '0;
     expected_first = '0;
     for (int unit = 0; unit < UNITS; unit++) begin
+      expected_seen |= drive_seen[unit];
       if (drive_err[unit].valid) begin
-        expected_seen[drive_err[unit].kind] = 1'b1;
         if (!expected_first.valid || drive_err[unit].kind < expected_first.kind) begin
           expected_first = drive_err[unit];
         end
@@ -98,6 +101,7 @@ module tb_csr_tile
   always @(negedge clk) begin
     drive_inc = '0;
     drive_err = '0;
+    drive_seen = '0;
     for (int unit = 0; unit < UNITS; unit++) begin
       if ($urandom_range(99, 0) < increment_percent) begin
         for (int index = 0; index < NUM_COUNTERS; index++) begin
@@ -108,6 +112,11 @@ module tb_csr_tile
         drive_err[unit].valid  = 1'b1;
         drive_err[unit].kind   = err_kind_e'($urandom_range(NUM_ERR_KINDS - 1, 0));
         drive_err[unit].detail = DETAIL_W'($urandom());
+        drive_seen[unit][drive_err[unit].kind] = 1'b1;
+        // a unit gives its lowest kind as the event, so extra kinds are higher
+        for (int kind = int'(drive_err[unit].kind) + 1; kind < NUM_ERR_KINDS; kind++) begin
+          if ($urandom_range(7, 0) == 0) drive_seen[unit][kind] = 1'b1;
+        end
       end
     end
   end

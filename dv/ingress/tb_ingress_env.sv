@@ -221,6 +221,8 @@ module tb_ingress_env
   // model state
   expected_flit_t expected[$];
   err_evt_t expected_errors[$];
+  logic [NUM_ERR_KINDS-1:0] expected_seen[$];
+  int unsigned multi_reports;
   bit model_in_frame;
   bit model_discard;
   bit model_presented;
@@ -301,17 +303,31 @@ module tb_ingress_env
     return ERR_PROTOCOL;
   endfunction
 
+  // every body check that fails on one beat
+  function automatic logic [NUM_ERR_KINDS-1:0] body_seen(int unsigned index, int unsigned declared,
+                                                         logic [KEEP_W-1:0] keep_last, logic tlast,
+                                                         logic [KEEP_W-1:0] tkeep);
+    logic [NUM_ERR_KINDS-1:0] seen;
+    seen = '0;
+    seen[ERR_SHORT_FRAME] = tlast && index < declared - 1;
+    seen[ERR_LONG_FRAME] = !tlast && index == declared - 1;
+    seen[ERR_KEEP_HOLE] = (index == declared - 1) ? (tkeep != keep_last) : (tkeep != '1);
+    return seen;
+  endfunction
+
   function automatic logic [KEEP_W-1:0] keep_for(logic [BYTE_LEN_W-1:0] length);
     int unsigned remainder = int'(length) % KEEP_W;
     return (remainder == 0) ? '1 : (KEEP_W'(1) << remainder) - 1'b1;
   endfunction
 
-  function automatic void push_error(err_kind_e kind, int unsigned detail);
+  function automatic void push_error(err_kind_e kind, int unsigned detail,
+                                     logic [NUM_ERR_KINDS-1:0] seen = '0);
     err_evt_t event_expected;
     event_expected.valid  = 1'b1;
     event_expected.kind   = kind;
     event_expected.detail = DETAIL_W'(detail);
     expected_errors.push_back(event_expected);
+    expected_seen.push_back((seen == '0) ? NUM_ERR_KINDS'(1) << kind : seen);
   endfunction
 
   function automatic void push_flit(bit optional, bit error_tail, flit_type_e ftype,
@@ -338,8 +354,9 @@ module tb_ingress_env
 
   // the frame ends in an error: a tail if its head was ever presented, otherwise a drop
   function automatic void close_with_error(err_kind_e kind, int unsigned detail, bit current_beat,
-                                           logic [DATA_W-1:0] data);
-    push_error(kind, detail);
+                                           logic [DATA_W-1:0] data,
+                                           logic [NUM_ERR_KINDS-1:0] seen = '0);
+    push_error(kind, detail, seen);
     if (model_head_seen) begin
       if (current_beat && model_index + 1 < model_declared) begin
         push_flit(1'b1, 1'b0, FLIT_BODY, data, '1);
@@ -375,16 +392,22 @@ module tb_ingress_env
       if (expected_errors.size() == 0) begin
         fail($sformatf("unexpected error report kind %0d detail %0d", stat.err.kind, stat.err.detail
              ));
-      end else if (stat.err != expected_errors[0]) begin
+      end else if (stat.err != expected_errors[0] || stat.err_seen != expected_seen[0]) begin
         fail($sformatf(
-             "error report kind %0d detail %0d, expected kind %0d detail %0d",
+             "error report kind %0d detail %0d kinds %04h, expected kind %0d detail %0d kinds %04h",
              stat.err.kind,
              stat.err.detail,
+             stat.err_seen,
              expected_errors[0].kind,
-             expected_errors[0].detail
+             expected_errors[0].detail,
+             expected_seen[0]
              ));
       end
+      if ($countones(stat.err_seen) > 1) multi_reports++;
       void'(expected_errors.pop_front());
+      void'(expected_seen.pop_front());
+    end else if (stat.err_seen != '0) begin
+      fail($sformatf("error kinds %04h without an error report", stat.err_seen));
     end
 
     beat_accepted = 1'b0;
@@ -449,36 +472,52 @@ module tb_ingress_env
           model_idle_run = 0;
           model_gap_limit = cfg.gap_limit;
 
-          // the lowest kind number wins, so a disabled own port comes last
-          kind = first_beat_kind(user.dest, user.cls, user.length, found);
-          if (found) begin
-            push_error(kind,
-                       (kind == ERR_LEN_RANGE) ? int'(user.length) : int'({user.cls, user.dest}));
-            drops_expected++;
-            model_discard = !axis.tlast;
-          end else begin
-            kind = body_kind(0, model_declared, model_keep_last, axis.tlast, axis.tkeep, found);
-            if (!found && !cfg.port_enable[NODE_ID]) begin
-              push_error(ERR_PORT_DISABLED, int'({user.cls, user.dest}));
+          // Every failing check sets its kind and the lowest kind is reported. A destination
+          // out of range has no enable bit, and a bad length leaves the body checks out.
+          begin
+            logic [NUM_ERR_KINDS-1:0] seen;
+            bit length_bad;
+            length_bad = (user.length == 0 || user.length > MAX_FRAME_BYTES);
+            seen = length_bad ? '0 : body_seen(0, model_declared, model_keep_last, axis.tlast,
+                                               axis.tkeep);
+            seen[ERR_DEST_RANGE] = (user.dest >= NODES);
+            seen[ERR_DEST_DISABLED] = (user.dest < NODES) && !cfg.port_enable[user.dest];
+            seen[ERR_CLASS_RANGE] = (user.cls > 3);
+            seen[ERR_LEN_RANGE] = length_bad;
+            seen[ERR_PORT_DISABLED] = !cfg.port_enable[NODE_ID];
+            kind = first_beat_kind(user.dest, user.cls, user.length, found);
+            if (found) begin
+              push_error(kind,
+                         (kind == ERR_LEN_RANGE) ? int'(user.length) : int'({user.cls, user.dest}),
+                         seen);
               drops_expected++;
-              model_discard = !axis.tlast;
-            end else if (found) begin
-              push_error(kind, 0);
-              drops_expected++;
-              outcome_seen[model_frame_kind][OUTCOME_FIRST_BEAT_DROP]++;
               model_discard = !axis.tlast;
             end else begin
-              push_flit(1'b0, 1'b0, axis.tlast ? FLIT_HEAD_TAIL : FLIT_HEAD, axis.tdata,
-                        axis.tkeep);
-              model_in_frame = !axis.tlast;
-              model_index = 1;
+              kind = body_kind(0, model_declared, model_keep_last, axis.tlast, axis.tkeep, found);
+              if (!found && !cfg.port_enable[NODE_ID]) begin
+                push_error(ERR_PORT_DISABLED, int'({user.cls, user.dest}), seen);
+                drops_expected++;
+                model_discard = !axis.tlast;
+              end else if (found) begin
+                push_error(kind, 0, seen);
+                drops_expected++;
+                outcome_seen[model_frame_kind][OUTCOME_FIRST_BEAT_DROP]++;
+                model_discard = !axis.tlast;
+              end else begin
+                push_flit(1'b0, 1'b0, axis.tlast ? FLIT_HEAD_TAIL : FLIT_HEAD, axis.tdata,
+                          axis.tkeep);
+                model_in_frame = !axis.tlast;
+                model_index = 1;
+              end
             end
           end
         end else begin
           kind = body_kind(model_index, model_declared, model_keep_last, axis.tlast, axis.tkeep,
                            found);
           if (found) begin
-            close_with_error(kind, model_index, 1'b1, axis.tdata);
+            close_with_error(kind, model_index, 1'b1, axis.tdata,
+                             body_seen(model_index, model_declared, model_keep_last, axis.tlast,
+                                       axis.tkeep));
             model_discard = !axis.tlast;
           end else begin
             push_flit(1'b0, 1'b0, axis.tlast ? FLIT_TAIL : FLIT_BODY, axis.tdata, axis.tkeep);
@@ -640,6 +679,25 @@ module tb_ingress_env
     end
   endtask
 
+  // A second check fails on the beat of the first: a hole in the short or long beat, a class
+  // or length out of range beside a bad head field, or a destination out of range at a
+  // disabled port.
+  task automatic add_second_checks();
+    foreach (frames[index]) begin
+      ingress_frame frame = frames[index];
+      if (frame.hide) continue;
+      case (frame.kind)
+        FRAME_SHORT: frame.keep[frame.error_beat] = {1'b0, {(KEEP_W - 1) {1'b1}}};
+        FRAME_LONG: frame.keep[frame.error_beat] = ~frame.keep[frame.error_beat];
+        FRAME_DEST_RANGE: frame.cls = 3'(4 + $urandom_range(3, 0));
+        FRAME_CLASS_RANGE: frame.length = '0;
+        FRAME_DEST_DISABLED: frame.length = BYTE_LEN_W'(MAX_FRAME_BYTES + 1);
+        FRAME_OWN_DISABLED: frame.dest = 8'(NODES + $urandom_range(7, 0));
+        default: ;
+      endcase
+    end
+  endtask
+
   initial begin
     bit reset_hit;
     done = 1'b0;
@@ -663,6 +721,7 @@ module tb_ingress_env
         error_percent  = 20;
         reset_interval = 1500;
       end
+      "two_checks": error_percent = 80;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     next_reset = reset_interval;
@@ -683,6 +742,8 @@ module tb_ingress_env
     previous_rst_n = 1'b0;
 
     build_frames();
+    multi_reports = 0;
+    if (test_name == "two_checks") add_second_checks();
 
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -776,14 +837,17 @@ module tb_ingress_env
         end
       end
     end
+    if (test_name == "two_checks" && multi_reports < 20) begin
+      fail($sformatf("only %0d reports with two kinds", multi_reports));
+    end
     if (test_name == "reset" && first_cycle_transfers == 0) begin
       fail("no transfer in the first cycle after reset");
     end
 
     $display(
-        "%0dx%0d: frames %0d, packets %0d, error tails %0d, drops %0d, flits %0d, resets with a beat %0d",
+        "%0dx%0d: frames %0d, packets %0d, error tails %0d, drops %0d, flits %0d, resets with a beat %0d, reports with several kinds %0d",
         MESH_X, MESH_Y, frames.size(), packets_taken, error_tails_taken, drops_expected,
-        flits_taken, first_cycle_transfers);
+        flits_taken, first_cycle_transfers, multi_reports);
     done = 1'b1;
   end
 

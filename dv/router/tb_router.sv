@@ -121,6 +121,7 @@ module tb_router;
         stat_total[counter] += int'(stat.inc[counter]);
       end
       if (stat.err.valid) events.push_back(stat.err);
+      check_seen();
 
       for (int port = 0; port < PORTS; port++) begin
         logic [VC_W-1:0] vc;
@@ -307,6 +308,23 @@ module tb_router;
     endcase
   endfunction
 
+  // The event carries the lowest kind of the cycle, and every kind found is in err_seen.
+  logic [NUM_ERR_KINDS-1:0] seen_multi[$];
+  logic [NUM_ERR_KINDS-1:0] expect_multi[$];
+
+  function automatic void check_seen();
+    logic [NUM_ERR_KINDS-1:0] lower;
+    if (!stat.err.valid) begin
+      if (stat.err_seen != '0) fail($sformatf("error kinds %04h without an event", stat.err_seen));
+      return;
+    end
+    lower = (NUM_ERR_KINDS'(1) << stat.err.kind) - 1'b1;
+    if (!stat.err_seen[stat.err.kind] || (stat.err_seen & lower) != '0) begin
+      fail($sformatf("event kind %s with kinds %04h", stat.err.kind.name(), stat.err_seen));
+    end
+    if ($countones(stat.err_seen) > 1) seen_multi.push_back(stat.err_seen);
+  endfunction
+
   // error event expected in the order the errored flits reach the router
   function automatic void expect_event(int port, tb_packet packet, int index);
     err_evt_t event_want;
@@ -468,6 +486,42 @@ module tb_router;
     end
     if (errored == 0) fail("no error injected");
     wait_delivered();
+  endtask
+
+  // A payload error and a control or header copy error on one flit arrive in one cycle, so the
+  // input reports both kinds at once and the event carries the payload kind.
+  task automatic run_two_kinds();
+    check_events = 1;
+    for (int port = 0; port < PORTS; port++) begin
+      senders[port].idle_percent = 30;
+      receivers[port].delay_min  = 0;
+      receivers[port].delay_max  = 10;
+    end
+    for (int round = 0; round < 48; round++) begin
+      tb_packet packet;
+      int index;
+      inject_e payload_kind;
+      inject_e copy_kind;
+      packet = make_packet(PORT_WEST, 4);
+      packet.build();
+      index = $urandom_range(0, int'(packet.len) - 1);
+      payload_kind = (round % 2 == 0) ? INJECT_PAYLOAD_SINGLE : INJECT_PAYLOAD_DOUBLE;
+      if (index == 0 && round % 4 < 2) begin
+        copy_kind = (round % 8 < 4) ? INJECT_HDR_A_DOUBLE : INJECT_HDR_B_DOUBLE;
+      end else begin
+        copy_kind = (round % 8 < 4) ? INJECT_CTRL_A_DOUBLE : INJECT_CTRL_B_DOUBLE;
+      end
+      expect_error(packet, index, copy_kind);
+      expect_error(packet, index, payload_kind);
+      expect_multi.push_back(NUM_ERR_KINDS'(1) << error_kind(copy_kind) |
+                             NUM_ERR_KINDS'(1) << error_kind(payload_kind));
+      scoreboard.add(packet);
+      senders[PORT_WEST].add(packet);
+    end
+    wait_delivered();
+    if (seen_multi != expect_multi) begin
+      fail($sformatf("reports with two kinds %p, expected %p", seen_multi, expect_multi));
+    end
   endtask
 
   // class shares on one output port under saturation
@@ -1359,6 +1413,7 @@ module tb_router;
         run_ecc(kinds, 0);
       end
       "latency": run_latency();
+      "ecc_two_kinds": run_two_kinds();
       "ecc_single": begin
         kinds = '{INJECT_PAYLOAD_SINGLE, INJECT_CTRL_SINGLE, INJECT_HDR_SINGLE};
         run_ecc(kinds, 0);

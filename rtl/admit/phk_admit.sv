@@ -589,6 +589,7 @@ module phk_admit
     if (!rst_n) begin
       stat.inc <= '0;
       stat.err <= '0;
+      stat.err_seen <= '0;
     end else begin
       stat.inc <= '0;
       stat.inc[CNT_ADMIT_WAITS] <= INC_W'(stage_valid && !in_packet && in_head && head_wait
@@ -601,7 +602,23 @@ module phk_admit
       stat.inc[CNT_ECC_UNCORRECTED] <= INC_W'($countones(found_double));
 
       stat.err <= '0;
-      if (count_underflow || (release_unheld != '0)) begin
+      stat.err_seen <= '0;
+      stat.err_seen[ERR_ECC_SINGLE] <= (found_corrected != '0);
+      stat.err_seen[ERR_ECC_DOUBLE] <= (found_double != '0);
+      stat.err_seen[ERR_PROTOCOL] <= count_underflow || (release_unheld != '0);
+      if (found_corrected != '0) begin
+        stat.err.valid <= 1'b1;
+        stat.err.kind <= ERR_ECC_SINGLE;
+        stat.err.detail <= DETAIL_W'({
+          ECC_PLACE_TABLE, (found_corrected[0] || found_corrected[2]) ? TABLE_SENT : TABLE_ACKED
+        });
+      end else if (found_double != '0) begin
+        stat.err.valid <= 1'b1;
+        stat.err.kind <= ERR_ECC_DOUBLE;
+        stat.err.detail <= DETAIL_W'({
+          ECC_PLACE_TABLE, (found_double[0] || found_double[2]) ? TABLE_SENT : TABLE_ACKED
+        });
+      end else if (count_underflow || (release_unheld != '0)) begin
         stat.err.valid <= 1'b1;
         stat.err.kind <= ERR_PROTOCOL;
         stat.err.detail <= DETAIL_W'({
@@ -610,18 +627,6 @@ module phk_admit
           ack_sequenced,
           ack_release,
           ack_mode
-        });
-      end else if (found_double != '0) begin
-        stat.err.valid <= 1'b1;
-        stat.err.kind <= ERR_ECC_DOUBLE;
-        stat.err.detail <= DETAIL_W'({
-          ECC_PLACE_TABLE, (found_double[0] || found_double[2]) ? TABLE_SENT : TABLE_ACKED
-        });
-      end else if (found_corrected != '0) begin
-        stat.err.valid <= 1'b1;
-        stat.err.kind <= ERR_ECC_SINGLE;
-        stat.err.detail <= DETAIL_W'({
-          ECC_PLACE_TABLE, (found_corrected[0] || found_corrected[2]) ? TABLE_SENT : TABLE_ACKED
         });
       end
     end

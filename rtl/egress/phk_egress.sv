@@ -141,6 +141,7 @@ module phk_egress
 
   // error reports
   logic [DETAIL_W-1:0] drop_detail;
+  logic any_dropped;
 
   // acknowledgements
   logic [2:0] ack_push;
@@ -441,6 +442,8 @@ module phk_egress
     return sum[INC_W] ? '1 : sum[INC_W-1:0];
   endfunction
 
+  assign any_dropped = decide_discarded || reader_dropped || (beat_dropped != '0);
+
   always_comb begin
     if (decide_discarded) begin
       drop_detail = decide_detail;
@@ -456,6 +459,7 @@ module phk_egress
     if (!rst_n) begin
       stat.inc <= '0;
       stat.err <= '0;
+      stat.err_seen <= '0;
     end else begin
       stat.inc <= '0;
       stat.inc[CNT_TX_PACKETS] <= INC_W'(tx_packet);
@@ -478,11 +482,28 @@ module phk_egress
       );
       stat.inc[CNT_HDR_REPAIRS] <= INC_W'(landing_repaired) + INC_W'(refill_repaired);
 
+      stat.err_seen <= '0;
+      stat.err_seen[ERR_ECC_SINGLE] <= landing_corrected || refill_corrected ||
+          payload_corrected || store_corrected || (table_corrected != '0);
+      stat.err_seen[ERR_ECC_DOUBLE] <= landing_uncorrected || refill_uncorrected ||
+          payload_uncorrected || store_uncorrected || (table_double != '0);
+      stat.err_seen[ERR_HDR_COPY] <= landing_repaired || refill_repaired;
+      stat.err_seen[ERR_ERROR_DELIVERY] <= tx_error_packet;
+      stat.err_seen[ERR_EGRESS_DROP] <= any_dropped && cfg.port_enable[node_id];
+      stat.err_seen[ERR_STALL] <= stall_event;
+      stat.err_seen[ERR_PORT_DISABLED] <= any_dropped && !cfg.port_enable[node_id];
+      stat.err_seen[ERR_PROTOCOL] <= protocol_error;
+
+      // the event carries the lowest kind found
       stat.err <= '0;
-      if (protocol_error) begin
-        stat.err <= '{valid: 1'b1, kind: ERR_PROTOCOL, detail: protocol_detail};
-      end else if (stall_event) begin
-        stat.err <= '{valid: 1'b1, kind: ERR_STALL, detail: output_detail};
+      if (landing_corrected || refill_corrected || payload_corrected || store_corrected) begin
+        stat.err <= '{
+            valid: 1'b1,
+            kind: ERR_ECC_SINGLE,
+            detail: ecc_detail(landing_corrected, refill_corrected, payload_corrected)
+        };
+      end else if (table_corrected != '0) begin
+        stat.err <= '{valid: 1'b1, kind: ERR_ECC_SINGLE, detail: table_detail(desc_corrected)};
       end else if (landing_uncorrected || refill_uncorrected || payload_uncorrected ||
                    store_uncorrected) begin
         stat.err <= '{
@@ -500,21 +521,14 @@ module phk_egress
         };
       end else if (tx_error_packet) begin
         stat.err <= '{valid: 1'b1, kind: ERR_ERROR_DELIVERY, detail: output_detail};
-      end else if (decide_discarded || reader_dropped || (beat_dropped != '0)) begin
-        stat.err <= '{
-            valid: 1'b1,
-            kind: cfg.port_enable[node_id] ? ERR_EGRESS_DROP : ERR_PORT_DISABLED,
-            detail: drop_detail
-        };
-      end else if (landing_corrected || refill_corrected || payload_corrected ||
-                   store_corrected) begin
-        stat.err <= '{
-            valid: 1'b1,
-            kind: ERR_ECC_SINGLE,
-            detail: ecc_detail(landing_corrected, refill_corrected, payload_corrected)
-        };
-      end else if (table_corrected != '0) begin
-        stat.err <= '{valid: 1'b1, kind: ERR_ECC_SINGLE, detail: table_detail(desc_corrected)};
+      end else if (any_dropped && cfg.port_enable[node_id]) begin
+        stat.err <= '{valid: 1'b1, kind: ERR_EGRESS_DROP, detail: drop_detail};
+      end else if (stall_event) begin
+        stat.err <= '{valid: 1'b1, kind: ERR_STALL, detail: output_detail};
+      end else if (any_dropped) begin
+        stat.err <= '{valid: 1'b1, kind: ERR_PORT_DISABLED, detail: drop_detail};
+      end else if (protocol_error) begin
+        stat.err <= '{valid: 1'b1, kind: ERR_PROTOCOL, detail: protocol_detail};
       end
     end
   end

@@ -59,6 +59,7 @@ module phk_ingress
   logic                              first_error;
   err_kind_e                         first_kind;
   logic          [     DETAIL_W-1:0] first_detail;
+  logic          [NUM_ERR_KINDS-1:0] first_seen;
 
   // per-beat checks
   logic          [      INDEX_W-1:0] index_now;
@@ -70,6 +71,7 @@ module phk_ingress
   logic                              keep_hole;
   logic                              body_error;
   err_kind_e                         body_kind;
+  logic          [NUM_ERR_KINDS-1:0] body_seen;
   logic                              gap_error;
 
   // queue side
@@ -93,6 +95,7 @@ module phk_ingress
   logic                              error_event;
   err_kind_e                         error_kind;
   logic          [     DETAIL_W-1:0] error_detail;
+  logic          [NUM_ERR_KINDS-1:0] error_seen;
   logic                              inject_fire;
 
   assign user = s_tuser_t'(s_axis.tuser);
@@ -131,6 +134,13 @@ module phk_ingress
     else body_kind = ERR_KEEP_HOLE;
   end
 
+  always_comb begin
+    body_seen = '0;
+    body_seen[ERR_SHORT_FRAME] = short_frame;
+    body_seen[ERR_LONG_FRAME] = long_frame;
+    body_seen[ERR_KEEP_HOLE] = keep_hole;
+  end
+
   // every check of the first beat competes, and the lowest kind number is reported, so a
   // disabled own port comes last
   assign first_error = head_error || body_error || own_disabled;
@@ -142,6 +152,17 @@ module phk_ingress
     else if (length_bad) first_kind = ERR_LEN_RANGE;
     else if (body_error) first_kind = body_kind;
     else first_kind = ERR_PORT_DISABLED;
+  end
+
+  // Every failing check of the first beat sets its kind. A destination out of range has no
+  // enable bit, and a length out of range gives no beat count for the body checks.
+  always_comb begin
+    first_seen = length_bad ? '0 : body_seen;
+    first_seen[ERR_DEST_RANGE] = dest_range_bad;
+    first_seen[ERR_DEST_DISABLED] = dest_disabled && !dest_range_bad;
+    first_seen[ERR_CLASS_RANGE] = class_bad;
+    first_seen[ERR_LEN_RANGE] = length_bad;
+    first_seen[ERR_PORT_DISABLED] = own_disabled;
   end
 
   always_comb begin
@@ -165,6 +186,7 @@ module phk_ingress
     error_event = 1'b0;
     error_kind = ERR_PROTOCOL;
     error_detail = '0;
+    error_seen = '0;
     push_flit = '0;
 
     if (beat && first) begin
@@ -173,6 +195,7 @@ module phk_ingress
         error_event = 1'b1;
         error_kind = first_kind;
         error_detail = first_detail;
+        error_seen = first_seen;
       end else begin
         queue_push = 1'b1;
         queue_push_head = 1'b1;
@@ -187,6 +210,7 @@ module phk_ingress
         error_event  = 1'b1;
         error_kind   = body_kind;
         error_detail = DETAIL_W'(beat_index);
+        error_seen   = body_seen;
       end
       if (body_error && queue_head_hidden) begin
         drop = 1'b1;
@@ -200,6 +224,7 @@ module phk_ingress
       error_event  = 1'b1;
       error_kind   = ERR_GAP;
       error_detail = DETAIL_W'(beat_index);
+      error_seen[ERR_GAP] = 1'b1;
       if (queue_head_hidden) begin
         drop = 1'b1;
         queue_rollback = 1'b1;
@@ -324,6 +349,7 @@ module phk_ingress
     if (!rst_n) begin
       stat.inc <= '0;
       stat.err <= '0;
+      stat.err_seen <= '0;
     end else begin
       stat.inc <= '0;
       stat.inc[CNT_RX_FLITS] <= INC_W'(inject_fire);
@@ -334,6 +360,7 @@ module phk_ingress
       stat.err.valid <= error_event;
       stat.err.kind <= error_kind;
       stat.err.detail <= error_detail;
+      stat.err_seen <= error_seen;
     end
   end
 

@@ -117,6 +117,8 @@ module phk_router
   stat_inc_t                                                   inc_next;
   stat_inc_t                                                   inc_q;
   err_evt_t                                                    err_next;
+  logic         [NUM_ERR_KINDS-1:0]                            err_seen_next;
+  logic         [NUM_ERR_KINDS-1:0]                            err_seen_q;
   logic                                                        unused_cfg;
   err_evt_t                                                    err_q;
 
@@ -319,8 +321,8 @@ module phk_router
     arrival_vc_q <= arrival_vc;
   end
 
-  // ecc statistics, the lowest port reported when several see errors, and within a
-  // port an arrival ahead of a side RAM word ahead of a buffer read
+  // ecc statistics, the lowest kind reported when several are found, then the lowest port,
+  // and within a port an arrival ahead of a side RAM word ahead of a buffer read
   always_comb begin
     logic [EVENT_SUM_W-1:0] corrected_sum;
     logic [EVENT_SUM_W-1:0] uncorrected_sum;
@@ -342,13 +344,13 @@ module phk_router
           EVENT_SUM_W'(side_repaired[port]) + EVENT_SUM_W'(read_repaired[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      err_next = report_event(err_next, read_corrected[port], ERR_ECC_SINGLE, read_source[port],
+      err_next = report_event(err_next, read_uncorrected[port], ERR_ECC_DOUBLE, read_source[port],
                               read_source_vc[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      err_next = report_event(err_next, side_corrected[port], ERR_ECC_SINGLE, PORT_W'(port),
+      err_next = report_event(err_next, side_uncorrected[port], ERR_ECC_DOUBLE, PORT_W'(port),
                               side_vc[port]);
-      err_next = report_event(err_next, arrival_corrected_q[port], ERR_ECC_SINGLE, PORT_W'(port),
+      err_next = report_event(err_next, arrival_uncorrected_q[port], ERR_ECC_DOUBLE, PORT_W'(port),
                               arrival_vc_q[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
@@ -362,15 +364,20 @@ module phk_router
                               arrival_vc_q[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      err_next = report_event(err_next, read_uncorrected[port], ERR_ECC_DOUBLE, read_source[port],
+      err_next = report_event(err_next, read_corrected[port], ERR_ECC_SINGLE, read_source[port],
                               read_source_vc[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      err_next = report_event(err_next, side_uncorrected[port], ERR_ECC_DOUBLE, PORT_W'(port),
+      err_next = report_event(err_next, side_corrected[port], ERR_ECC_SINGLE, PORT_W'(port),
                               side_vc[port]);
-      err_next = report_event(err_next, arrival_uncorrected_q[port], ERR_ECC_DOUBLE, PORT_W'(port),
+      err_next = report_event(err_next, arrival_corrected_q[port], ERR_ECC_SINGLE, PORT_W'(port),
                               arrival_vc_q[port]);
     end
+
+    err_seen_next = '0;
+    err_seen_next[ERR_ECC_SINGLE] = |{read_corrected, side_corrected, arrival_corrected_q};
+    err_seen_next[ERR_ECC_DOUBLE] = |{read_uncorrected, side_uncorrected, arrival_uncorrected_q};
+    err_seen_next[ERR_HDR_COPY] = |{read_repaired, side_repaired, arrival_repaired_q};
 
     corrected_total = (BACKLOG_W + 1)'(corrected_backlog_q) + (BACKLOG_W + 1)'(corrected_sum);
     uncorrected_total = (BACKLOG_W + 1)'(uncorrected_backlog_q) + (BACKLOG_W + 1)'(uncorrected_sum);
@@ -387,12 +394,14 @@ module phk_router
     if (!rst_n) begin
       inc_q <= '0;
       err_q <= '0;
+      err_seen_q <= '0;
       corrected_backlog_q <= '0;
       uncorrected_backlog_q <= '0;
       repaired_backlog_q <= '0;
     end else begin
       inc_q <= inc_next;
       err_q <= err_next;
+      err_seen_q <= err_seen_next;
       corrected_backlog_q <= corrected_backlog_next;
       uncorrected_backlog_q <= uncorrected_backlog_next;
       repaired_backlog_q <= repaired_backlog_next;
@@ -401,5 +410,6 @@ module phk_router
 
   assign stat.inc = inc_q;
   assign stat.err = err_q;
+  assign stat.err_seen = err_seen_q;
 
 endmodule

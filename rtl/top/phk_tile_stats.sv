@@ -70,7 +70,8 @@ module phk_tile_stats
     end
   end
 
-  // the lowest kind wins, and between equal kinds the order is ingress, admission, router, egress
+  // Every unit gives its lowest kind, so the lowest kind of the tile wins. Between equal kinds
+  // the order is ingress, admission, router, egress.
   always_comb begin
     first = egress_stat.err;
     if (router_stat.err.valid && (!first.valid || router_stat.err.kind <= first.kind)) begin
@@ -89,10 +90,8 @@ module phk_tile_stats
       csr.err_seen  <= '0;
       csr.err_first <= '0;
     end else begin
-      csr.err_seen <= (ingress_stat.err.valid ? NUM_ERR_KINDS'(1) << ingress_stat.err.kind : '0) |
-          (admit_stat.err.valid ? NUM_ERR_KINDS'(1) << admit_stat.err.kind : '0) |
-          (router_stat.err.valid ? NUM_ERR_KINDS'(1) << router_stat.err.kind : '0) |
-          (egress_stat.err.valid ? NUM_ERR_KINDS'(1) << egress_stat.err.kind : '0);
+      csr.err_seen <= ingress_stat.err_seen | admit_stat.err_seen | router_stat.err_seen |
+          egress_stat.err_seen;
       csr.err_first <= first;
     end
   end
