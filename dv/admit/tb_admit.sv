@@ -94,6 +94,7 @@ module tb_admit;
   int unsigned fault_interval;
   int unsigned fault_copy;
   int unsigned min_meets;
+  int unsigned window_percent;
 
   task automatic fail(string reason);
     $display("TEST FAILED: %s", reason);
@@ -117,6 +118,7 @@ module tb_admit;
     fault_interval = 0;
     fault_copy = 0;
     min_meets = 0;
+    window_percent = 0;
     for (int node = 0; node < NODES; node++) dest_choice.push_back(node);
     case (test_name)
       "random": ;
@@ -166,6 +168,15 @@ module tb_admit;
       "illegal_acks": begin
         num_packets = 10000;
         illegal_percent = 20;
+      end
+      "release_window": begin
+        num_packets = 6000;
+        dest_choice = {2, 9, 11};
+        max_len = 8;
+        ack_min = 5;
+        ack_max = 40;
+        illegal_percent = 10;
+        window_percent = 50;
       end
       "busy_flows": begin
         dest_choice = {9};
@@ -236,6 +247,10 @@ module tb_admit;
   int unsigned  illegal_sent;
   int unsigned  illegal_kinds     [      3];
   int unsigned  release_meets;
+  int           reserved_go_dest;
+  int           window_dest;
+  int unsigned  window_same;
+  int unsigned  window_next;
 
   // staged flit as the unit should hold it
   bit           model_stage_valid;
@@ -343,8 +358,8 @@ module tb_admit;
     return pkt;
   endfunction
 
-  // A head presented in the cycle of the acknowledgement meets it in the admission tables,
-  // so its flow and destination are never picked.
+  // A head presented in the cycle of a sequenced acknowledgement meets it in the admission
+  // tables, so its flow is never picked for the sequenced part.
   function automatic bit make_illegal_ack(output ack_msg_t msg);
     ack_kind_e kind;
     kind = ack_kind_e'($urandom_range(3, 1));
@@ -360,7 +375,7 @@ module tb_admit;
       mode = (kind == ACK_SEQUENCED) ? mode_e'($urandom_range(2)) : MODE_RESERVED;
       sequenced_bad = (model.outstanding(dest, cls, mode) == 0) &&
           !(presenting_head && presenting_dest == dest && presenting_cls == cls);
-      release_bad = !model.held[dest] && !(presenting_head && presenting_dest == dest);
+      release_bad = !model.held[dest];
       if ((kind == ACK_SEQUENCED && sequenced_bad) || (kind == ACK_RELEASE && release_bad)
           || (kind == ACK_BOTH && sequenced_bad && release_bad)) begin
         msg.dest  = NODE_W'(NODE_ID);
@@ -438,6 +453,10 @@ module tb_admit;
       illegal_sent = 0;
       foreach (illegal_kinds[kind]) illegal_kinds[kind] = 0;
       release_meets = 0;
+      reserved_go_dest = -1;
+      window_dest = -1;
+      window_same = 0;
+      window_next = 0;
       model_stage_valid = 1'b0;
       delayed_ack = 1'b0;
       last_go_flow = -1;
@@ -462,8 +481,8 @@ module tb_admit;
       seen_sent[2] += int'(stat.inc[CNT_RESERVED_SENT]);
       seen_corrected += int'(stat.inc[CNT_ECC_CORRECTED]);
       seen_uncorrected += int'(stat.inc[CNT_ECC_UNCORRECTED]);
-      if (stat.err.valid && (stat.err.kind == ERR_ECC_SINGLE || stat.err.kind == ERR_ECC_DOUBLE)
-          && !(reports.size() != 0 && reports[0].due == cycle)) begin
+      if (stat.err.valid && (stat.err.kind == ERR_ECC_SINGLE || stat.err.kind == ERR_ECC_DOUBLE))
+      begin
         int unsigned which_table;
         int unsigned kind;
         which_table = int'(stat.err.detail[2:0]);
@@ -473,22 +492,24 @@ module tb_admit;
                ));
         end
         events_seen[which_table][kind]++;
-        // a damaged word is found again on every read until it is written
         if (faults_applied[which_table][kind] == 0) begin
           fail($sformatf(
                "%s in table %0d before any fault of that kind", stat.err.kind.name(), which_table));
         end
-      end else if (stat.err.valid) begin
+      end else if (stat.err.valid && stat.err.kind != ERR_PROTOCOL) begin
+        fail($sformatf("error event %s detail %04h", stat.err.kind.name(), stat.err.detail));
+      end
+      if ((stat.err_seen & ~NUM_ERR_KINDS'((1 << ERR_ECC_SINGLE) | (1 << ERR_ECC_DOUBLE) |
+                                           (1 << ERR_PROTOCOL))) != '0) begin
+        fail($sformatf("error kinds %04h reported", stat.err_seen));
+      end
+      if (stat.err_seen[ERR_PROTOCOL]) begin
         if (reports.size() == 0 || reports[0].due != cycle) begin
-          fail($sformatf("error event %s detail %04h", stat.err.kind.name(), stat.err.detail));
+          fail("protocol error without an unexpected acknowledgement");
         end
-        if (stat.err.kind != ERR_PROTOCOL || stat.err.detail != reports[0].detail) begin
+        if (stat.err.kind == ERR_PROTOCOL && stat.err.detail != reports[0].detail) begin
           fail($sformatf(
-               "error event %s detail %04h, expected PROTOCOL detail %04h",
-               stat.err.kind.name(),
-               stat.err.detail,
-               reports[0].detail
-               ));
+               "PROTOCOL detail %04h, expected %04h", stat.err.detail, reports[0].detail));
         end
         void'(reports.pop_front());
       end
@@ -526,6 +547,7 @@ module tb_admit;
       if (expected_flit.size() != 0) fail("accepted flit did not reach the link in one cycle");
 
       // admission decision for the staged flit, then the ingress handshake
+      reserved_go_dest = -1;
       begin
         bit go;
         bit want_ready;
@@ -563,6 +585,11 @@ module tb_admit;
                 && int'(ack.msg.acker) != dest) begin
               release_meets++;
             end
+            if (decision == DECIDE_RESERVED && ack.valid && ack_illegal && ack.msg.kind[1]
+                && int'(ack.msg.acker) == dest) begin
+              window_same++;
+            end
+            if (decision == DECIDE_RESERVED) reserved_go_dest = int'(dest);
             if (decision == DECIDE_OPEN && model_waited) fail("model sent a waited packet open");
             flow = int'(dest * NUM_CLASSES + cls);
             if (flow == last_go_flow) back_to_back++;
@@ -694,7 +721,35 @@ module tb_admit;
             chosen = index;
           end
         end
-        if (chosen >= 0) begin
+        // An unexpected release aimed at the cycle of a reserved acceptance to its node, or at
+        // the cycle after, goes ahead of the due acknowledgements, which only wait longer.
+        window_dest = -1;
+        if (window_percent != 0 && $urandom_range(99) < window_percent) begin
+          if (reserved_go_dest >= 0) begin
+            window_dest = reserved_go_dest;
+            window_next++;
+          end else if (presenting_head && presenting_dest != NODE_ID
+                       && !model.held[presenting_dest]) begin
+            window_dest = int'(presenting_dest);
+          end
+        end
+        if (window_dest >= 0) begin
+          ack_msg_t msg;
+          msg = '0;
+          msg.dest = NODE_W'(NODE_ID);
+          msg.acker = NODE_W'(window_dest);
+          msg.cls = CLASS_W'($urandom_range(NUM_CLASSES - 1));
+          msg.mode = MODE_RESERVED;
+          msg.kind = ACK_RELEASE;
+          ack.valid <= 1'b1;
+          ack.msg <= msg;
+          ack_illegal = 1'b1;
+          illegal_sent++;
+          illegal_kinds[int'(msg.kind)-1]++;
+          reports.push_back(
+              '{due: cycle + REPORT_DELAY,
+              detail: {8'(msg.acker), 4'(msg.cls), msg.kind[0], msg.kind[1], 2'(msg.mode)}});
+        end else if (chosen >= 0) begin
           ack_msg_t msg;
           msg.dest  = NODE_W'(NODE_ID);
           msg.acker = NODE_W'(pending[chosen].acker);
@@ -795,6 +850,10 @@ module tb_admit;
                 0
             ) || seen_uncorrected < events_total(
                 1
+            ) || seen_corrected > applied_total(
+                0
+            ) || seen_uncorrected > applied_total(
+                1
             )) begin
           fail($sformatf(
                "ecc counters %0d corrected, %0d uncorrected for %0d and %0d faults",
@@ -825,6 +884,11 @@ module tb_admit;
         if (test_name == "two_destinations" && ack_switches < 100) begin
           fail("acknowledgements from the two destinations rarely met");
         end
+        if (window_percent != 0 && (window_same < 20 || window_next < 20)) begin
+          fail($sformatf(
+               "unexpected releases in the cycle of a reserved acceptance to their node %0d, in the cycle after %0d",
+               window_same, window_next));
+        end
         if (illegal_percent != 0 && (illegal_kinds[0] < 50 || illegal_kinds[1] < 50
                                      || illegal_kinds[2] < 50 || release_meets < 20)) begin
           fail($sformatf(
@@ -851,6 +915,8 @@ module tb_admit;
         $display(
             "unexpected acknowledgements %0d (sequenced %0d, release %0d, both %0d), %0d releases met a reserved head",
             illegal_sent, illegal_kinds[0], illegal_kinds[1], illegal_kinds[2], release_meets);
+        $display("unexpected releases in the cycle of a reserved acceptance %0d, in the cycle after %0d",
+                 window_same, window_next);
         $display("TEST PASSED");
         $finish;
       end

@@ -73,6 +73,7 @@ module phk_admit
   logic                   send_valid;
   logic    [  FLOW_W-1:0] send_flow;
   mode_e                  send_mode;
+  mode_e                  send_last_mode;
   sent_t                  send_entry;
   logic                   send_last;
   logic    [  FLOW_W-1:0] send_last_flow;
@@ -262,12 +263,14 @@ module phk_admit
   assign ordered_full = (sent_now.counts.ordered - acked_now.ordered == ORDERED_MAX);
   assign reserved_busy = (sent_now.counts.reserved != acked_now.reserved);
 
-  // A reserved send of the previous cycle wins over a release in the same cycle. The
-  // send was decided with the reservation free, so the release cannot be its own.
+  // only an expected release frees the reservation for this head
+  logic [NODES-1:0] release_unheld;
+  logic [NODES-1:0] reserving;
+
   assign held_now = (reservation_held[head_dest]
-                     && !(ack_valid && ack_release && (ack_flow[FLOW_W-1:CLASS_W] == head_dest)))
-      || (send_valid && (send_mode == MODE_RESERVED)
-          && (send_flow[FLOW_W-1:CLASS_W] == head_dest));
+                     && !(ack_valid && ack_release && (ack_flow[FLOW_W-1:CLASS_W] == head_dest)
+                          && !release_unheld[head_dest]))
+      || reserving[head_dest];
 
   // admission mode
   logic  head_wait;
@@ -511,12 +514,14 @@ module phk_admit
       acked_write <= 1'b0;
       acked_last  <= 1'b0;
       send_mode   <= MODE_OPEN;
+      send_last_mode <= MODE_OPEN;
     end else begin
       send_valid  <= head_go;
       send_last   <= send_valid;
       acked_write <= ack_valid && ack_sequenced && !count_underflow;
       acked_last  <= acked_write;
       send_mode   <= head_mode;
+      send_last_mode <= send_mode;
     end
   end
 
@@ -532,29 +537,35 @@ module phk_admit
   end
 
   // reservations
-  logic [NODES-1:0] release_unheld;
+  logic [NODES-1:0] reserved_last;
+
+  // A reserved head was decided with the reservation free and reaches its destination many
+  // cycles after it is sent, so a release that meets its table write, or comes in the cycle
+  // after, is not its own. Such a release is unexpected and leaves the new reservation held.
+  always_comb begin
+    for (int node = 0; node < NODES; node++) begin
+      reserving[node] = send_valid && (send_mode == MODE_RESERVED)
+          && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
+      reserved_last[node] = send_last && (send_last_mode == MODE_RESERVED)
+          && (send_last_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
+      release_unheld[node] = ack_valid && ack_release
+          && (ack_flow[FLOW_W-1:CLASS_W] == DEST_W'(node))
+          && (!reservation_held[node] || reserving[node] || reserved_last[node]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reservation_held <= '0;
     end else begin
       for (int node = 0; node < NODES; node++) begin
-        if (send_valid && (send_mode == MODE_RESERVED)
-            && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node))) begin
+        if (reserving[node]) begin
           reservation_held[node] <= 1'b1;
-        end else if (ack_valid && ack_release && (ack_flow[FLOW_W-1:CLASS_W] == DEST_W'(node))) begin
+        end else if (ack_valid && ack_release && (ack_flow[FLOW_W-1:CLASS_W] == DEST_W'(node))
+                     && !release_unheld[node]) begin
           reservation_held[node] <= 1'b0;
         end
       end
-    end
-  end
-
-  always_comb begin
-    for (int node = 0; node < NODES; node++) begin
-      release_unheld[node] = ack_valid && ack_release
-          && (ack_flow[FLOW_W-1:CLASS_W] == DEST_W'(node)) && !reservation_held[node]
-          && !(send_valid && (send_mode == MODE_RESERVED)
-               && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node)));
     end
   end
 

@@ -20,8 +20,7 @@ module phk_admit_checker
     input logic                   ack_valid,
     input logic                   ack_ready,
     input ack_msg_t               ack_msg,
-    input logic                   err_valid,
-    input err_kind_e              err_kind
+    input logic                   err_protocol
 );
 
   localparam int unsigned NODES = MESH_X * MESH_Y;
@@ -116,14 +115,13 @@ module phk_admit_checker
   assign ack_known_mode = (ack_msg.mode == MODE_OPEN) || (ack_msg.mode == MODE_ORDERED)
       || (ack_msg.mode == MODE_RESERVED);
 
-  // A head on the link in the cycle of the acknowledgement or the next one meets it in the
-  // admission tables, so that case is left out.
+  // A head on the link in the cycle of a sequenced acknowledgement or the next one meets it in
+  // the admission tables, so that case is left out. A release in those cycles is never the new
+  // reserved packet's own and is always reported.
   assign sequenced_unexpected = ack_valid && ack_msg.kind[0]
       && (!ack_known_mode || (outstanding[ack_flow][int'(ack_msg.mode)] == 0))
       && !(link_head && (link_flow == ack_flow) && (link_hdr.mode == ack_msg.mode));
-  assign release_unexpected = ack_valid && ack_msg.kind[1] && !held[ack_flow[FLOW_W-1:CLASS_W]]
-      && !(link_head && (link_hdr.mode == MODE_RESERVED)
-           && (link_flow[FLOW_W-1:CLASS_W] == ack_flow[FLOW_W-1:CLASS_W]));
+  assign release_unexpected = ack_valid && ack_msg.kind[1] && !held[ack_flow[FLOW_W-1:CLASS_W]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -139,9 +137,7 @@ module phk_admit_checker
 
   assign sequenced_report = sequenced_unexpected_q
       && !(link_head && (link_flow == ack_flow_q) && (link_hdr.mode == ack_mode_q));
-  assign release_report = release_unexpected_q
-      && !(link_head && (link_hdr.mode == MODE_RESERVED)
-           && (link_flow[FLOW_W-1:CLASS_W] == ack_flow_q[FLOW_W-1:CLASS_W]));
+  assign release_report = release_unexpected_q;
 
   // link credits
   assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> credit[link_vc] != 0)
@@ -181,11 +177,11 @@ module phk_admit_checker
   else $error("phk_admit: second reservation at one destination");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      sequenced_report || release_report |=> err_valid && err_kind == ERR_PROTOCOL)
+      sequenced_report || release_report |=> err_protocol)
   else $error("phk_admit: unexpected acknowledgement not reported");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid && err_kind == ERR_PROTOCOL |-> $past(
+      err_protocol |-> $past(
       sequenced_report || release_report
   ))
   else $error("phk_admit: protocol error reported for an expected acknowledgement");
@@ -227,6 +223,5 @@ bind phk_admit phk_admit_checker #(
     .ack_valid   (ack_in.valid),
     .ack_ready   (ack_in.ready),
     .ack_msg     (ack_in.msg),
-    .err_valid   (stat.err.valid),
-    .err_kind    (stat.err.kind)
+    .err_protocol(stat.err_seen[ERR_PROTOCOL])
 );
