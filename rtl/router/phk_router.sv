@@ -344,16 +344,6 @@ module phk_router
           EVENT_SUM_W'(side_repaired[port]) + EVENT_SUM_W'(read_repaired[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      err_next = report_event(err_next, read_uncorrected[port], ERR_ECC_DOUBLE, read_source[port],
-                              read_source_vc[port]);
-    end
-    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      err_next = report_event(err_next, side_uncorrected[port], ERR_ECC_DOUBLE, PORT_W'(port),
-                              side_vc[port]);
-      err_next = report_event(err_next, arrival_uncorrected_q[port], ERR_ECC_DOUBLE, PORT_W'(port),
-                              arrival_vc_q[port]);
-    end
-    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
       err_next = report_event(err_next, read_repaired[port], ERR_HDR_COPY, read_source[port],
                               read_source_vc[port]);
     end
@@ -361,6 +351,16 @@ module phk_router
       err_next =
           report_event(err_next, side_repaired[port], ERR_HDR_COPY, PORT_W'(port), side_vc[port]);
       err_next = report_event(err_next, arrival_repaired_q[port], ERR_HDR_COPY, PORT_W'(port),
+                              arrival_vc_q[port]);
+    end
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      err_next = report_event(err_next, read_uncorrected[port], ERR_ECC_DOUBLE, read_source[port],
+                              read_source_vc[port]);
+    end
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      err_next = report_event(err_next, side_uncorrected[port], ERR_ECC_DOUBLE, PORT_W'(port),
+                              side_vc[port]);
+      err_next = report_event(err_next, arrival_uncorrected_q[port], ERR_ECC_DOUBLE, PORT_W'(port),
                               arrival_vc_q[port]);
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
