@@ -134,6 +134,8 @@ module tb_egress_bench
   // longest wait of a presented beat, the drain interval R of the progress bound
   int unsigned sink_wait = 0;
   int unsigned drain_interval = 1;
+  int unsigned protocol_reports = 0;
+  logic [DETAIL_W-1:0] protocol_detail;
 
   // only the bench of the requested mesh size runs its clock
   initial begin
@@ -182,6 +184,8 @@ module tb_egress_bench
       last_activity = cycle;
     end
     for (int c = 0; c < NUM_COUNTERS; c++) counters[c] += stat.inc[c];
+    if (stat.err_seen[ERR_PROTOCOL]) protocol_reports++;
+    if (stat.err.valid && stat.err.kind == ERR_PROTOCOL) protocol_detail = stat.err.detail;
     check_report();
   endtask
 
@@ -849,6 +853,61 @@ module tb_egress_bench
     $display("= error tail on the link minus promotion, per round");
     for (int d = -1; d <= 1; d++) begin
       if (!hit.exists(d)) model.fail($sformatf("relative timing %0d never reached", d));
+    end
+  endtask
+
+  // An open or ordered head with a wrong number is reported once, delivered, and leaves the
+  // flow expecting its own number plus one. A reserved successor with that number must go
+  // straight out, and in the later rounds it waits in its slot and is promoted by the head.
+  task automatic test_wrong_number();
+    int skips[8] = '{1, 5, -1, -7, 2, 3, -3, 6};
+    cfg.stall_limit = '1;
+    ready_percent   = 100;
+    for (int round = 0; round < 8; round++) begin
+      tb_packet first;
+      tb_packet wrong;
+      tb_packet successor;
+      tb_packet last;
+      int unsigned reports;
+      int unsigned promotions;
+      bit promote_round;
+      promote_round = (round >= 4);
+      first = make(1, 0, 1 + round % 3);
+      first.force_mode = MODE_OPEN;
+      first.delay = 1;
+      wait_drained(40);
+      reports = protocol_reports;
+      promotions = promoted.size();
+
+      wrong = make(1, 0, 1 + round % 2);
+      wrong.force_mode = (round % 2 == 0) ? MODE_OPEN : MODE_ORDERED;
+      wrong.force_escape = 1;
+      wrong.seq_skip = skips[round];
+      wrong.delay = promote_round ? 60 : 1;
+      successor = make(1, 0, 2);
+      successor.force_mode = MODE_RESERVED;
+      successor.force_escape = 0;
+      successor.delay = promote_round ? 1 : 30;
+      last = make(1, 0, 1);
+      last.delay = 1;
+      wait_drained(60);
+
+      if (protocol_reports != reports + 1) begin
+        model.fail($sformatf("round %0d: %0d protocol reports for one wrong number", round,
+                             protocol_reports - reports));
+      end
+      if (protocol_detail != {8'(wrong.src), 4'(wrong.cls), 4'(wrong.seq)}) begin
+        model.fail($sformatf("round %0d: protocol detail %04h for %s", round, protocol_detail,
+                             wrong.name()));
+      end
+      if (promoted.size() != promotions + (promote_round ? 1 : 0)) begin
+        model.fail($sformatf("round %0d: %0d promotions", round, promoted.size() - promotions));
+      end
+      if (!successor.released || successor.outcome != OUT_DELIVERED) begin
+        model.fail($sformatf("round %0d: reserved successor %s not delivered and released", round,
+                             successor.name()));
+      end
+      $display("round %0d: %s, then %s", round, wrong.name(), successor.name());
     end
   endtask
 
@@ -1557,6 +1616,7 @@ module tb_egress_bench
         "reset": test_reset();
         "head_wait": test_head_wait();
         "ecc_double": test_ecc_double();
+        "wrong_number": test_wrong_number();
         default: model.fail($sformatf("unknown test %s", test));
       endcase
       finish_test();

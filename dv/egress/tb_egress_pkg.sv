@@ -14,6 +14,8 @@ package tb_egress_pkg;
     int unsigned src;
     int unsigned cls;
     int unsigned seq;
+    // a source fault that puts a wrong number on the head, as a distance from the right one
+    int seq_skip;
     mode_e mode;
     int unsigned len;
     int unsigned flits;
@@ -50,6 +52,7 @@ package tb_egress_pkg;
       this.len = len;
       this.flits = len;
       this.error_tail = 1'b0;
+      this.seq_skip = 0;
       this.force_mode = -1;
       this.force_escape = -1;
       this.earliest = 0;
@@ -161,8 +164,8 @@ package tb_egress_pkg;
     function void send(tb_packet p, mode_e mode, longint now);
       int unsigned k = key(p.src, p.cls);
       p.mode = mode;
-      p.seq = next_seq[k];
-      next_seq[k] = (next_seq[k] + 1) % (1 << SEQ_W);
+      p.seq = (next_seq[k] + p.seq_skip) % (1 << SEQ_W);
+      next_seq[k] = (p.seq + 1) % (1 << SEQ_W);
       p.sent_cycle = now;
       case (mode)
         MODE_OPEN: open_out[k]++;

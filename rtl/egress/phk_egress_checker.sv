@@ -186,9 +186,13 @@ module phk_egress_checker
   descriptor_never_double_used :
   assert property (@(posedge clk) disable iff (!rst_n) init_valid |-> !in_use_q[init_desc]);
 
-  // ordering
+  // ordering, unless a bench puts wrong numbers on purpose (+source_faults)
+  bit source_faults;
+
+  initial source_faults = $test$plusargs("source_faults");
+
   unreserved_head_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) !protocol_error);
+  assert property (@(posedge clk) disable iff (!rst_n || source_faults) !protocol_error);
 
   reserved_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
