@@ -519,6 +519,9 @@ module tb_router;
       senders[PORT_WEST].add(packet);
     end
     wait_delivered();
+    // packets of different classes interleave on the link, so only the sets are compared
+    seen_multi.sort();
+    expect_multi.sort();
     if (seen_multi != expect_multi) begin
       fail($sformatf("reports with two kinds %p, expected %p", seen_multi, expect_multi));
     end
