@@ -40,6 +40,7 @@ class phk_tb_frame;
   // model state
   outcome_e outcome;
   err_kind_e drop_kind;
+  logic [NUM_ERR_KINDS-1:0] ingress_kinds;
   longint t_present;
   longint t_first_in;
   longint t_last_in;
@@ -63,6 +64,7 @@ class phk_tb_frame;
     fault = FAULT_NONE;
     outcome = OUTCOME_GOOD;
     drop_kind = ERR_ECC_SINGLE;
+    ingress_kinds = '0;
     t_present = -1;
     t_first_in = -1;
     t_last_in = -1;

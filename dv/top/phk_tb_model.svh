@@ -123,27 +123,39 @@ class phk_tb_model;
     endcase
   endfunction
 
-  // ingress decision on the first beat: the lowest failing kind is reported
+  // Ingress decision on the first beat. Every failing check reports its kind, and the lowest
+  // decides the drop. A short beat with TKEEP not all ones is also a TKEEP hole.
   function void classify(phk_tb_frame frame);
     bit failing[NUM_ERR_KINDS];
+    bit short_hole;
     foreach (failing[k]) failing[k] = 0;
+    short_hole = frame.fault == FAULT_SHORT && frame.keep[frame.bad_beat] != '1;
     failing[ERR_DEST_RANGE] = frame.tuser.dest >= nodes;
     failing[ERR_DEST_DISABLED] = frame.tuser.dest < nodes && !port_enable[frame.tuser.dest];
     failing[ERR_CLASS_RANGE] = frame.tuser.cls >= NUM_CLASSES;
     failing[ERR_LEN_RANGE] = frame.length == 0 || frame.length > MAX_FRAME_BYTES;
-    if (frame.body_fault() && frame.fault != FAULT_GAP && frame.bad_beat == 0)
+    if (frame.body_fault() && frame.fault != FAULT_GAP && frame.bad_beat == 0 &&
+        !failing[ERR_LEN_RANGE]) begin
       failing[body_kind(frame.fault)] = 1;
+      if (short_hole) failing[ERR_KEEP_HOLE] = 1;
+    end
     failing[ERR_PORT_DISABLED] = !port_enable[frame.src];
 
     frame.hops = 0;
     frame.outcome = OUTCOME_GOOD;
-    if (frame.body_fault()) frame.outcome = OUTCOME_ERROR_FREE;
+    frame.ingress_kinds = '0;
+    if (frame.body_fault()) begin
+      frame.outcome = OUTCOME_ERROR_FREE;
+      frame.ingress_kinds[body_kind(frame.fault)] = 1'b1;
+      if (short_hole) frame.ingress_kinds[ERR_KEEP_HOLE] = 1'b1;
+    end
     for (int k = 0; k < NUM_ERR_KINDS; k++) begin
-      if (failing[k]) begin
+      if (failing[k] && frame.outcome != OUTCOME_DROP) begin
         frame.outcome = OUTCOME_DROP;
         frame.drop_kind = err_kind_e'(k);
-        break;
+        frame.ingress_kinds = '0;
       end
+      if (failing[k]) frame.ingress_kinds[k] = 1'b1;
     end
     if (frame.outcome != OUTCOME_DROP) frame.hops = hops(frame.src, frame.dest);
     if (frame.outcome == OUTCOME_GOOD && is_poisoned(frame)) begin
@@ -171,7 +183,7 @@ class phk_tb_model;
     case (frame.outcome)
       OUTCOME_DROP: begin
         drops_fixed[frame.src]++;
-        kind(frame.drop_kind, 1);
+        for (int k = 0; k < NUM_ERR_KINDS; k++) if (frame.ingress_kinds[k]) kind(err_kind_e'(k), 1);
       end
       OUTCOME_GOOD: begin
         good_packets_in[frame.src]++;
@@ -181,7 +193,7 @@ class phk_tb_model;
         body_faults[frame.src]++;
         free_flits_in[frame.src] += frame.flits;
         free_packets_to[frame.dest]++;
-        kind(body_kind(frame.fault), 1);
+        for (int k = 0; k < NUM_ERR_KINDS; k++) if (frame.ingress_kinds[k]) kind(err_kind_e'(k), 1);
         kind(ERR_EGRESS_DROP, 0);
       end
     endcase

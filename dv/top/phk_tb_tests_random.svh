@@ -135,8 +135,8 @@
   endfunction
 
   // The first error captured must come from a frame that started before every erroring frame
-  // had ended, allowing 64 cycles of report latency. ERR_LOG1 counts one report per ingress
-  // error and at most one more per error-tailed packet at its egress.
+  // had ended, allowing 64 cycles of report latency. ERR_LOG1 counts one report per kind of
+  // each ingress error and at most one more per error-tailed packet at its egress.
   task automatic check_random_log(string label);
     phk_tb_frame errors[$];
     phk_tb_frame frame;
@@ -144,16 +144,19 @@
     logic [31:0] first;
     logic [31:0] count;
     int unsigned tails;
+    int unsigned reports;
     bit found;
 
     first_end = -1;
     tails = 0;
+    reports = 0;
     for (int p = 0; p < env.nodes; p++) begin
       foreach (env.generators[p].made[i]) begin
         frame = env.generators[p].made[i];
         if (frame.t_first_in < 0) tb_fail($sformatf("%s was made but never sent", frame.describe()));
         if (frame.outcome != OUTCOME_DROP && !frame.body_fault()) continue;
         errors.push_back(frame);
+        reports += $countones(frame.ingress_kinds);
         if (frame.outcome != OUTCOME_DROP) tails++;
         if (first_end < 0 || frame.t_last_in < first_end) first_end = frame.t_last_in;
       end
@@ -161,9 +164,9 @@
 
     apb_read(REG_ERR_LOG0, first);
     apb_read(REG_ERR_LOG1, count);
-    if (count < errors.size() || count > errors.size() + tails)
-      tb_fail($sformatf("%s: ERR_LOG1 is %0d, expected %0d to %0d", label, count, errors.size(),
-                        errors.size() + tails));
+    if (count < reports || count > reports + tails)
+      tb_fail($sformatf("%s: ERR_LOG1 is %0d, expected %0d to %0d", label, count, reports,
+                        reports + tails));
     if (errors.size() == 0) begin
       if (first != 0) tb_fail($sformatf("%s: ERR_LOG0 %08h without any error", label, first));
       return;
