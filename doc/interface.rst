@@ -366,10 +366,15 @@ or the mode is not one of the three. A release is unexpected when the source
 holds no reservation at the acknowledging node. The admission unit leaves its
 tables unchanged for the unexpected part, applies any expected part, and
 reports ``PROTOCOL``. Other flows and destinations are not affected. The
-outcome is not specified when the head of a packet of the same flow and mode
-(for a release, of a reserved packet to the same destination) is sent to the
-router in the cycle in which the unexpected acknowledgement reaches the
-admission unit or in the next cycle, because the two meet in the tables.
+outcome of an unexpected sequenced part is not specified when the head of a
+packet of the same flow and mode is sent to the router in the cycle in which
+the acknowledgement reaches the admission unit or in the next cycle, because
+the two meet in the tables. A release that reaches the admission unit in the
+cycle in which the head of a reserved packet to the same destination is sent
+to the router, or in the cycle before, is always unexpected, because that
+reservation was free when the head was decided and its own release can only
+follow the packet's delivery. It is reported as ``PROTOCOL`` and the new
+reservation stays held.
 
 Reorder store
 ~~~~~~~~~~~~~
@@ -566,8 +571,9 @@ Errors
 
 Every error raises an event of one error kind (see `Error kinds`_) at the
 node where it is found, and the counters in the table below count it there.
-Only the first error found in a frame is reported. When several checks fail on the same beat, the one with the lowest
-kind number is reported.
+Only the first error found in a frame is reported. When several checks fail
+on the same beat, each of their kinds is reported in that cycle (see
+`Error log`_).
 
 Ingress checks
 ~~~~~~~~~~~~~~
@@ -671,13 +677,20 @@ those of the destination port at the egress node.
      - ``TX_DISCARDS`` per packet
      - ``PORT_DISABLED`` per packet
    * - unreserved head out of sequence
-     - must never occur, outcome not specified
+     - must never occur, handled as described below
      - none
      - ``PROTOCOL``
    * - unexpected acknowledgement at the source
      - must never occur, ignored as described under Acknowledgements
      - none
      - ``PROTOCOL``
+
+An open or ordered head whose sequence number differs from the one its egress
+expects is handled as if it were in sequence. It is delivered, or retired in
+discard, and acknowledged, ``PROTOCOL`` is reported once with its detail, and
+the flow then expects the head's own number plus one. A reserved packet of the
+flow that waits in its slot with that number is promoted as after any in-order
+head, and the expected number moves on past it.
 
 An ECC event is counted at the node that finds it, once per flit. An error in a
 control or header copy held in a router buffer is found when that router reads
@@ -739,16 +752,31 @@ Table  Unit        Word, per entry                     Read and checked
 =====  ==========  ==================================  ================================================
 
 An error is found when such a read takes the damaged copy from RAM, and it is
-counted at that node once per read: ``ECC_CORRECTED`` when a copy has a
-single-bit error and ``ECC_UNCORRECTED`` when a copy has a double-bit error,
-so a read can count one of each. The event is ``ECC_SINGLE`` or ``ECC_DOUBLE``
-with place 7 and the table number in the detail. A damaged word keeps its
-error until it is written again, so every read before that write finds it
-again. A read that is replaced by the value of a write to the same word, made
-in the cycle of the read or in the next cycle, finds nothing. In particular,
-an error written into a word is found by the next read when that read comes at
-least four cycles after the damaged write and the word is not written again
-before the read or in the cycle after it.
+counted at that node: ``ECC_CORRECTED`` when a copy has a single-bit error and
+``ECC_UNCORRECTED`` when a copy has a double-bit error, so a read can count one
+of each. The event is ``ECC_SINGLE`` or ``ECC_DOUBLE`` with place 7 and the
+table number in the detail. A read that is replaced by the value of a write to
+the same word, made in the cycle of the read or in the next cycle, finds
+nothing.
+
+A read that finds an error writes the good value back into each damaged copy,
+so one fault is counted once. Tables 0, 1 and 4 are kept in one RAM per reader
+(head and acknowledgement, selection and check), each with its own two copies
+and the same writes, and each RAM writes back its own words. The write-back
+waits for the first cycle in which the unit does not write that RAM, so it
+never delays a send, an acknowledgement or a decision. Until it is done, later
+reads of the word find nothing. A write of the same word while the write-back
+waits cancels it, because that write replaces both copies, and the word then
+holds the new value. A RAM holds one pending write-back. A read that finds an
+error in another word of the same RAM while one is pending counts it and leaves
+the word as it is, so its next read finds and counts the error again and writes
+it back if no other write-back is pending then. A word damaged in both copies
+has no good value, is not written back, and is found by every read until it is
+written again. In particular, an error written into a word is counted exactly
+once, by the next read, when that read comes at least four cycles after the
+damaged write, the word is not written again before the read or in the cycle
+after it, and no other word of the RAM is found damaged while its write-back
+waits.
 
 Stall and discard
 ~~~~~~~~~~~~~~~~~
@@ -919,13 +947,17 @@ Bits         Field   Meaning
 ``[15:0]``   detail  depends on the kind, see `Error kinds`_
 ===========  ======  ========================================================
 
-Each unit reports at most one error event per cycle. When one unit finds
-errors of several kinds in the same cycle, it reports one of them, and the
-others are counted but raise no event. The log captures the first error report
-after it was cleared and holds it until the next write. When several tiles report in the same cycle, the lowest
-node is captured. Within one tile, the lowest kind is captured. ``ERR_LOG1``
-counts one report for every node and kind reported in a cycle, so several
-events of one kind at one node in one cycle count once.
+In every cycle each unit reports every error kind it has found in that cycle,
+and every kind reported sets its bit in ``IRQ_STATUS``. The log captures the
+first error report after it was cleared and holds it until the next write.
+When several tiles report in the same cycle, the lowest node is captured, and
+within one tile the lowest kind, with the detail of that kind's event.
+``ERR_LOG1`` counts one report for every node and kind reported in a cycle, so
+several events of one kind at one node in one cycle count once.
+
+At the ingress, the destination enable is not checked for a destination out of
+range, and the body checks of a first beat are not made when its length is out
+of range, so neither adds a kind to such a frame.
 
 Error kinds
 ~~~~~~~~~~~
@@ -1059,6 +1091,9 @@ error report and a write of ``ERR_LOG0``                 the new report is captu
 reports from several tiles in one cycle                  lowest node captured, each counted in ``ERR_LOG1``
 counter increment and ``clear_counters``                 increment may be lost, free
 counter increment and a read of that counter             value before or after the increment, free
+error reports of several kinds at one node in one cycle  each kind set and counted in ``ERR_LOG1``, lowest kind captured
+state table write-back and a write of the same word      write kept, write-back dropped
+release and a reserved head sent to its node             unexpected when in the head's cycle or the cycle before
 =======================================================  ==============================================================
 
 Known limitations
@@ -1080,7 +1115,5 @@ Known limitations
   288-flit packets from 63 sources, whose fair waits reach 18,144 cycles, is
   not served oldest first, and the levels alone give no bound on the delay of
   one packet there.
-* A unit reports one error event per cycle, so an error that coincides with
-  another in the same unit is counted but sets no status bit.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
   the error counters.

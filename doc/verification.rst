@@ -36,32 +36,40 @@ a minute.
        buffer, RAM wrappers
      - every single-bit error corrected and every double-bit error detected
        for each width used, arbiter fairness and grant rules, FIFO order and
-       flags, read-during-write behaviour of the RAMs
+       flags, read-during-write behaviour of the RAMs, and the write-back of
+       the protected RAM: one count per fault over many reads, a write-back
+       meeting writes of its own word and of others, and a second fault while
+       one is pending
    * - ``router``
      - ``phk_router``, one node of a mesh, with link drivers and credit models
        on all five ports
      - flits neither lost, duplicated nor interleaved within a VC, routes
        minimal and legal for the mode, atomic adaptive VCs, escape reuse,
-       allocation tiers, SECDED repair and poison, credit conservation
+       allocation tiers, SECDED repair and poison, two error kinds reported
+       in one cycle (``ecc_two_kinds``), credit conservation
    * - ``egress``
      - ``phk_egress`` driven through its link with a model of the local router
      - in-sequence delivery per flow, reserved slot promotion, oldest-first
        admission, store rate, bypass, stall and discard rules,
-       acknowledgements
+       acknowledgements, and the expected number after an unreserved head with
+       a wrong number (``wrong_number``)
    * - ``admit``
      - ``phk_admit`` with an ingress driver and a modelled acknowledgement
        source
      - mode rules, sequence numbers, outstanding counts, reservation state,
        waits and acknowledgements from several nodes, and unexpected
-       acknowledgements reported as ``PROTOCOL`` without changing any flow
+       acknowledgements reported as ``PROTOCOL`` without changing any flow,
+       including releases in the cycle of a reserved head to their node and
+       in the cycle before (``release_window``)
    * - ``ack``
      - a mesh of ``phk_ack_router`` instances
      - every message delivered once to its destination on its XY path, with
        registered ready and round robin per output
    * - ``ingress``
      - ``phk_ingress`` with an AXI4-Stream driver and an inject monitor
-     - head and body checks, error kinds, drop or error tail within the
-       declared length, gap limit, flit building, birth stamp
+     - head and body checks, every error kind of a beat (``two_checks``),
+       drop or error tail within the declared length, gap limit, flit
+       building, birth stamp
    * - ``csr``
      - ``phk_csr`` with modelled tiles
      - register map, reset values, strobes, PSLVERR cases, PREADY on counter
@@ -1005,6 +1013,9 @@ counts every instance. The hits are those of the ``make test`` run of the last
    * - ``phk_stat_cover.protocol``
      - a tile reporting error kind ``PROTOCOL``
      - 49390
+   * - ``phk_stat_cover.several_kinds``
+     - one unit reporting two or more error kinds in one cycle
+     - added after the last run
    * - ``phk_stat_cover.short_frame``
      - a tile reporting error kind ``SHORT_FRAME``
      - 204
