@@ -46,8 +46,9 @@ module phk_ram_ecc #(
     $error("phk_ram_ecc needs at least one copy");
   end
 
-  // The functional write always takes the port, and a write-back waits for a free cycle.
-  assign scrub_write = scrub_pending && !wr_en;
+  // The functional write always takes the port, and a write-back waits for a free cycle. The
+  // write-back is held off in reset, when its register still holds its power-up value.
+  assign scrub_write = rst_n && scrub_pending && !wr_en;
   assign store_addr = wr_en ? wr_addr : scrub_addr;
   assign store_data = wr_en ? wr_data : scrub_data;
 
