@@ -80,6 +80,7 @@ module phk_admit
   logic                   send_valid;
   logic    [  FLOW_W-1:0] send_flow;
   mode_e                  send_mode;
+  mode_e                  send_last_mode;
   sent_t                  send_entry;
   logic                   send_last;
   logic    [  FLOW_W-1:0] send_last_flow;
@@ -111,6 +112,7 @@ module phk_admit
   counts_t                sent_ack_read;
   counts_t                acked_head_read;
   counts_t                acked_ack_read;
+  logic    [         3:0] read_checked;
   logic    [         3:0] read_corrected;
   logic    [         3:0] read_double;
   logic    [         3:0] read_lost;
@@ -132,12 +134,14 @@ module phk_admit
       .FLOP_MAX_BITS(0)
   ) u_sent_head (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (rst_n && send_valid),
       .wr_addr     (send_flow),
       .wr_data     (send_entry),
       .rd_en       (load && next_head),
       .rd_addr     (next_flow),
       .rd_data     (sent_head_read),
+      .rd_check    (read_checked[0]),
       .rd_corrected(read_corrected[0]),
       .rd_double   (read_double[0]),
       .rd_lost     (read_lost[0])
@@ -149,12 +153,14 @@ module phk_admit
       .FLOP_MAX_BITS(0)
   ) u_acked_head (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (rst_n && acked_write),
       .wr_addr     (acked_write_flow),
       .wr_data     (acked_write_entry),
       .rd_en       (load && next_head),
       .rd_addr     (next_flow),
       .rd_data     (acked_head_read),
+      .rd_check    (read_checked[1]),
       .rd_corrected(read_corrected[1]),
       .rd_double   (read_double[1]),
       .rd_lost     (read_lost[1])
@@ -167,12 +173,14 @@ module phk_admit
       .FLOP_MAX_BITS(0)
   ) u_sent_ack (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (rst_n && send_valid),
       .wr_addr     (send_flow),
       .wr_data     (send_entry.counts),
       .rd_en       (ack_read),
       .rd_addr     (ack_in_flow),
       .rd_data     (sent_ack_read),
+      .rd_check    (read_checked[2]),
       .rd_corrected(read_corrected[2]),
       .rd_double   (read_double[2]),
       .rd_lost     (read_lost[2])
@@ -184,12 +192,14 @@ module phk_admit
       .FLOP_MAX_BITS(0)
   ) u_acked_ack (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (rst_n && acked_write),
       .wr_addr     (acked_write_flow),
       .wr_data     (acked_write_entry),
       .rd_en       (ack_read),
       .rd_addr     (ack_in_flow),
       .rd_data     (acked_ack_read),
+      .rd_check    (read_checked[3]),
       .rd_corrected(read_corrected[3]),
       .rd_double   (read_double[3]),
       .rd_lost     (read_lost[3])
@@ -266,12 +276,14 @@ module phk_admit
   assign ordered_full = (sent_now.counts.ordered - acked_now.ordered == ORDERED_MAX);
   assign reserved_busy = (sent_now.counts.reserved != acked_now.reserved);
 
-  // A reserved send of the previous cycle wins over a release in the same cycle. The
-  // send was decided with the reservation free, so the release cannot be its own.
+  // only an expected release frees the reservation for this head
+  logic [NODES-1:0] release_unheld;
+  logic [NODES-1:0] reserving;
+
   assign held_now = (reservation_held[head_dest]
-                     && !(ack_valid && ack_release && (ack_flow[FLOW_W-1:CLASS_W] == head_dest)))
-      || (send_valid && (send_mode == MODE_RESERVED)
-          && (send_flow[FLOW_W-1:CLASS_W] == head_dest));
+                     && !(ack_valid && ack_release && (ack_flow[FLOW_W-1:CLASS_W] == head_dest)
+                          && !release_unheld[head_dest]))
+      || reserving[head_dest];
 
   // admission mode
   logic  head_wait;
@@ -535,12 +547,14 @@ module phk_admit
       acked_write <= 1'b0;
       acked_last  <= 1'b0;
       send_mode   <= MODE_OPEN;
+      send_last_mode <= MODE_OPEN;
     end else begin
       send_valid  <= head_go;
       send_last   <= send_valid;
       acked_write <= ack_valid && ack_sequenced && !count_underflow && !ack_fenced;
       acked_last  <= acked_write;
       send_mode   <= head_mode;
+      send_last_mode <= send_mode;
     end
   end
 
@@ -556,34 +570,39 @@ module phk_admit
   end
 
   // reservations
-  logic [NODES-1:0] release_unheld;
+  logic [NODES-1:0] reserved_last;
+
+  // A reserved head was decided with the reservation free and reaches its destination many
+  // cycles after it is sent, so a release that meets its table write, or comes in the cycle
+  // after, is not its own. Such a release is unexpected and leaves the new reservation held.
+  always_comb begin
+    for (int node = 0; node < NODES; node++) begin
+      reserving[node] = send_valid && (send_mode == MODE_RESERVED)
+          && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
+      reserved_last[node] = send_last && (send_last_mode == MODE_RESERVED)
+          && (send_last_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
+      release_unheld[node] = ack_valid && ack_release
+          && (ack_flow[FLOW_W-1:CLASS_W] == DEST_W'(node))
+          && (!reservation_held[node] || reserving[node] || reserved_last[node]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reservation_held <= '0;
     end else begin
       for (int node = 0; node < NODES; node++) begin
-        if (send_valid && (send_mode == MODE_RESERVED)
-            && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node))) begin
+        if (reserving[node]) begin
           reservation_held[node] <= 1'b1;
-        end else if (ack_valid && ack_release && (ack_flow[FLOW_W-1:CLASS_W] == DEST_W'(node))) begin
+        end else if (ack_valid && ack_release && (ack_flow[FLOW_W-1:CLASS_W] == DEST_W'(node))
+                     && !release_unheld[node]) begin
           reservation_held[node] <= 1'b0;
         end
       end
     end
   end
 
-  always_comb begin
-    for (int node = 0; node < NODES; node++) begin
-      release_unheld[node] = ack_valid && ack_release
-          && (ack_flow[FLOW_W-1:CLASS_W] == DEST_W'(node)) && !reservation_held[node]
-          && !(send_valid && (send_mode == MODE_RESERVED)
-               && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node)));
-    end
-  end
-
   // ecc reports of the words read last cycle that were used from RAM
-  logic [3:0] read_checked;
   logic [3:0] found_corrected;
   logic [3:0] found_double;
   logic [3:0] found_lost;
@@ -636,6 +655,7 @@ module phk_admit
     if (!rst_n) begin
       stat.inc <= '0;
       stat.err <= '0;
+      stat.err_seen <= '0;
     end else begin
       stat.inc <= '0;
       stat.inc[CNT_ADMIT_WAITS] <= INC_W'(stage_valid && !in_packet && in_head && head_wait
@@ -649,6 +669,14 @@ module phk_admit
       stat.inc[CNT_ECC_UNCORRECTED] <= INC_W'($countones(found_double));
 
       stat.err <= '0;
+      stat.err_seen <= '0;
+      stat.err_seen[ERR_ECC_SINGLE] <= (found_corrected != '0);
+      stat.err_seen[ERR_ECC_DOUBLE] <= (found_double != '0);
+      stat.err_seen[ERR_PROTOCOL] <= count_underflow || (release_unheld != '0);
+      stat.err_seen[ERR_FLOW_FENCED] <= fence_head || fence_ack || drop_go;
+
+      // The start of a fence goes ahead of the ecc kinds that caused it, so that the event
+      // names the flow.
       if (fence_head || fence_ack) begin
         stat.err.valid <= 1'b1;
         stat.err.kind  <= ERR_FLOW_FENCED;
@@ -664,6 +692,18 @@ module phk_admit
             found_lost[2] ? TABLE_SENT : TABLE_ACKED
           });
         end
+      end else if (found_corrected != '0) begin
+        stat.err.valid <= 1'b1;
+        stat.err.kind <= ERR_ECC_SINGLE;
+        stat.err.detail <= DETAIL_W'({
+          ECC_PLACE_TABLE, (found_corrected[0] || found_corrected[2]) ? TABLE_SENT : TABLE_ACKED
+        });
+      end else if (found_double != '0) begin
+        stat.err.valid <= 1'b1;
+        stat.err.kind <= ERR_ECC_DOUBLE;
+        stat.err.detail <= DETAIL_W'({
+          ECC_PLACE_TABLE, (found_double[0] || found_double[2]) ? TABLE_SENT : TABLE_ACKED
+        });
       end else if (count_underflow || (release_unheld != '0)) begin
         stat.err.valid <= 1'b1;
         stat.err.kind <= ERR_PROTOCOL;
@@ -678,18 +718,6 @@ module phk_admit
         stat.err.valid  <= 1'b1;
         stat.err.kind   <= ERR_FLOW_FENCED;
         stat.err.detail <= DETAIL_W'({8'(head_dest), 4'(in_flit.hdr.cls), 4'(0)});
-      end else if (found_double != '0) begin
-        stat.err.valid <= 1'b1;
-        stat.err.kind <= ERR_ECC_DOUBLE;
-        stat.err.detail <= DETAIL_W'({
-          ECC_PLACE_TABLE, (found_double[0] || found_double[2]) ? TABLE_SENT : TABLE_ACKED
-        });
-      end else if (found_corrected != '0) begin
-        stat.err.valid <= 1'b1;
-        stat.err.kind <= ERR_ECC_SINGLE;
-        stat.err.detail <= DETAIL_W'({
-          ECC_PLACE_TABLE, (found_corrected[0] || found_corrected[2]) ? TABLE_SENT : TABLE_ACKED
-        });
       end
     end
   end
