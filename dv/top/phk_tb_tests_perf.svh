@@ -24,6 +24,10 @@
   int unsigned perf_payload_seed;
   int unsigned perf_redirect_permille;
 
+  // open over each fairness window, for the arbitration probe of the 8x8 bench
+  bit probe_window = 0;
+  string probe_label;
+
   function automatic int unsigned perf_draw(int unsigned node, int unsigned range);
     longint unsigned x;
     x = perf_state[node];
@@ -362,7 +366,10 @@
       perf_start(1.0, seed);
       wait_cycles(warmup);
       first = env.now + 1;
+      probe_label = names[mode];
+      probe_window = 1;
       perf_window(0, window, flits[mode], accepted[mode]);
+      probe_window = 0;
       perf_sampling(first, first + window - 1, sample_low[mode], sample_high[mode], fewest[mode], most[mode]);
       perf_stop();
       perf_spread(flits[mode], low[mode], high[mode]);

@@ -5,3 +5,4 @@ dv/common/phk_fault_pkg.sv
 -GMESH_X=8
 -GMESH_Y=8
 dv/top/phk_tile_probe.sv
+dv/top8/phk_arb_probe.sv
