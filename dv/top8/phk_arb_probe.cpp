@@ -6,12 +6,12 @@
 
 #define PROBE_NODES 64
 #define PROBE_PORTS 5
-#define PROBE_COUNTERS 12
+#define PROBE_COUNTERS 15
 
 // counter order of phk_arb_probe.sv
 enum {
   WON_ALONE, WON_OLDER, WON_TIE, LOST_OLDER, LOST_TIE, LOST_YOUNGER, LOST_CLASS,
-  HEAD_WON, HEAD_LOST_OLDER, HEAD_LOST_TIE, ACCEPT_LOST, SENT
+  HEAD_WON, HEAD_LOST_OLDER, HEAD_LOST_TIE, ACCEPT_LOST, SENT, HEAD_WAIT, BODY_WAIT, HEAD_SENT
 };
 
 static uint64_t counts[PROBE_NODES][PROBE_PORTS][PROBE_COUNTERS];
@@ -42,6 +42,8 @@ static double win_share(const uint64_t *c) { return ratio(won(c), contested(c));
 static double tie_share(const uint64_t *c) {
   return ratio(c[LOST_TIE], c[LOST_OLDER] + c[LOST_TIE]);
 }
+static double head_wait(const uint64_t *c) { return ratio(c[HEAD_WAIT], c[HEAD_SENT]); }
+static double body_wait(const uint64_t *c) { return ratio(c[BODY_WAIT], c[SENT]); }
 static double head_loss_share(const uint64_t *c) {
   return ratio(c[HEAD_LOST_OLDER] + c[HEAD_LOST_TIE], c[LOST_OLDER] + c[LOST_TIE]);
 }
@@ -71,17 +73,20 @@ void phk_arb_probe_report(const char *label, int mesh_x, int mesh_y) {
 
   printf("arb probe, %s, switch grants per input port summed over the routers\n", label);
   printf("  port        sent   uncontested  won older    won tie  lost older   lost tie  lost younger"
-         "  lost class  head won  head lost older  head lost tie  accept lost\n");
+         "  lost class  head won  head lost older  head lost tie  accept lost   head wait   body wait"
+         "   head sent\n");
   for (int port = 0; port < PROBE_PORTS; port++) {
     const uint64_t *c = total[port];
     printf("  %-4s  %10llu  %12llu  %9llu  %9llu  %10llu  %9llu  %12llu  %10llu  %8llu  %15llu  %13llu"
-           "  %11llu\n",
+           "  %11llu  %10llu  %10llu  %10llu\n",
            port_names[port], (unsigned long long)c[SENT], (unsigned long long)c[WON_ALONE],
            (unsigned long long)c[WON_OLDER], (unsigned long long)c[WON_TIE],
            (unsigned long long)c[LOST_OLDER], (unsigned long long)c[LOST_TIE],
            (unsigned long long)c[LOST_YOUNGER], (unsigned long long)c[LOST_CLASS],
            (unsigned long long)c[HEAD_WON], (unsigned long long)c[HEAD_LOST_OLDER],
-           (unsigned long long)c[HEAD_LOST_TIE], (unsigned long long)c[ACCEPT_LOST]);
+           (unsigned long long)c[HEAD_LOST_TIE], (unsigned long long)c[ACCEPT_LOST],
+           (unsigned long long)c[HEAD_WAIT], (unsigned long long)c[BODY_WAIT],
+           (unsigned long long)c[HEAD_SENT]);
   }
 
   char title[160];
@@ -91,18 +96,23 @@ void phk_arb_probe_report(const char *label, int mesh_x, int mesh_y) {
   map(title, mesh_x, mesh_y, 0, tie_share);
   snprintf(title, sizeof(title), "%s, local input port, losses of a head over all losses", label);
   map(title, mesh_x, mesh_y, 0, head_loss_share);
+  snprintf(title, sizeof(title), "%s, local input port, cycles without a free output vc per head", label);
+  map(title, mesh_x, mesh_y, 0, head_wait);
+  snprintf(title, sizeof(title), "%s, local input port, cycles without credit per flit sent", label);
+  map(title, mesh_x, mesh_y, 0, body_wait);
 
   printf("arb probe, %s, per router and input port: sent, contests won/entered, lost older,"
-         " lost tie, head lost\n", label);
+         " lost tie, head lost, head wait, body wait\n", label);
   for (int node = 0; node < mesh_x * mesh_y; node++) {
     printf("  node %2d (%d,%d)", node, node % mesh_x, node / mesh_x);
     for (int port = 0; port < PROBE_PORTS; port++) {
       const uint64_t *c = counts[node][port];
-      printf("  %s %6llu %6llu/%-6llu %6llu %6llu %6llu", port_names[port],
+      printf("  %s %6llu %6llu/%-6llu %6llu %6llu %6llu %7llu %7llu", port_names[port],
              (unsigned long long)c[SENT], (unsigned long long)won(c),
              (unsigned long long)contested(c), (unsigned long long)c[LOST_OLDER],
              (unsigned long long)c[LOST_TIE],
-             (unsigned long long)(c[HEAD_LOST_OLDER] + c[HEAD_LOST_TIE]));
+             (unsigned long long)(c[HEAD_LOST_OLDER] + c[HEAD_LOST_TIE]),
+             (unsigned long long)c[HEAD_WAIT], (unsigned long long)c[BODY_WAIT]);
     }
     printf("\n");
   }

@@ -4,11 +4,13 @@ module phk_arb_probe
   import phk_pkg::*;
 #(
     parameter  int unsigned CLASSES = NUM_CLASSES,
-    localparam int unsigned VCS     = 2 * CLASSES
+    localparam int unsigned VCS     = 2 * CLASSES,
+    localparam int unsigned VC_INDEX_W = $clog2(VCS)
 ) (
     input logic                                                clk,
     input logic                                                rst_n,
     input logic [   NODE_W-1:0]                                node_id,
+    input logic [NUM_PORTS-1:0][      VCS-1:0]                 front_valid,
     input logic [NUM_PORTS-1:0][      VCS-1:0]                 front_head,
     input logic [NUM_PORTS-1:0][      VCS-1:0]                 active,
     input logic [NUM_PORTS-1:0][      VCS-1:0][    AGE_W-1:0]  level,
@@ -18,8 +20,10 @@ module phk_arb_probe
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][      VCS-1:0]  second_grant,
     input logic [NUM_PORTS-1:0]                                first_valid,
     input logic [NUM_PORTS-1:0][   PORT_W-1:0]                 first_port,
+    input logic [NUM_PORTS-1:0][VC_INDEX_W-1:0]                 first_vc,
     input logic [NUM_PORTS-1:0]                                second_valid,
-    input logic [NUM_PORTS-1:0][   PORT_W-1:0]                 second_port
+    input logic [NUM_PORTS-1:0][   PORT_W-1:0]                 second_port,
+    input logic [NUM_PORTS-1:0][VC_INDEX_W-1:0]                 second_vc
 );
 
   // counter order, kept in step with phk_arb_probe.cpp
@@ -35,7 +39,10 @@ module phk_arb_probe
   localparam int unsigned HEAD_LOST_TIE = 9;
   localparam int unsigned ACCEPT_LOST = 10;
   localparam int unsigned SENT = 11;
-  localparam int unsigned COUNTERS = 12;
+  localparam int unsigned HEAD_WAIT = 12;
+  localparam int unsigned BODY_WAIT = 13;
+  localparam int unsigned HEAD_SENT = 14;
+  localparam int unsigned COUNTERS = 15;
 
   typedef logic [NUM_PORTS-1:0][COUNTERS-1:0][7:0] counts_t;
 
@@ -109,12 +116,30 @@ module phk_arb_probe
     for (int port = 0; port < NUM_PORTS; port++) if (valid[port]) counts[port][SENT]++;
   endfunction
 
+  // flits at a vc front that request no output in the first iteration
+  function automatic void waiting(inout counts_t counts);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (!front_valid[port][vc] || first_request[port][vc] != '0) continue;
+        if (front_head[port][vc] && !active[port][vc]) counts[port][HEAD_WAIT]++;
+        else counts[port][BODY_WAIT]++;
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     counts_t counts;
     if (rst_n) begin
       counts = '0;
       contest(counts, first_request, first_grant, first_valid, first_port);
       contest(counts, second_request, second_grant, second_valid, second_port);
+      waiting(counts);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (first_valid[port] && front_head[port][first_vc[port]] && !active[port][first_vc[port]])
+          counts[port][HEAD_SENT]++;
+        if (second_valid[port] && front_head[port][second_vc[port]] && !active[port][second_vc[port]])
+          counts[port][HEAD_SENT]++;
+      end
       if (counts != '0) phk_arb_probe_add(32'(node_id), counts);
     end
   end
@@ -127,6 +152,7 @@ bind phk_router phk_arb_probe #(
     .clk           (clk),
     .rst_n         (rst_n),
     .node_id       (node_id),
+    .front_valid   (front_valid),
     .front_head    (front_head),
     .active        (active),
     .level         (front_level),
@@ -136,6 +162,8 @@ bind phk_router phk_arb_probe #(
     .second_grant  (u_switch_alloc.second_grant),
     .first_valid   (first_valid),
     .first_port    (first_port),
+    .first_vc      (first_vc),
     .second_valid  (second_valid),
-    .second_port   (second_port)
+    .second_port   (second_port),
+    .second_vc     (second_vc)
 );
