@@ -698,6 +698,39 @@ pair at about 3.5 minutes and the first pair of a test, with its counter
 reads, at about 5.5. The six tests therefore need about an hour on three
 cores, and each stays within the hour that ``make test8`` allows a test.
 
+Arbitration probe
+~~~~~~~~~~~~~~~~~
+
+The 8x8 tile library contains a probe (``dv/top8/phk_arb_probe.sv``) that is
+bound into every router. It watches both allocator iterations and reports
+each cycle through DPI to ``dv/top8/phk_arb_probe.cpp``, where the counts are
+kept per router and input port. The bench clears them when a ``fairness``
+window opens and prints them when it closes, as totals per input port, as
+maps of the local input port and as one line per router. A contest is an
+output port requested by more than one input port in one iteration. The loser
+is compared with the winner by the oldest flit of the winner's class that it
+held for that output, so one waiting flit can lose up to twice a cycle.
+
+==================  ============================================================
+Count               Meaning
+==================  ============================================================
+won alone           grant with no other input port requesting the output
+won older, tie      contested grant, against younger rivals only or against at
+                    least one rival of equal level
+lost older, tie     contest lost to an older flit or at equal level by round
+                    robin
+head won, lost      the same for head flits, which take the output VC when they
+                    win
+accept lost         grant given up by the input port for another grant
+head wait           VC-cycles with a head at the front requesting no output,
+                    because no candidate output VC is free
+body wait           VC-cycles with a body flit at the front requesting nothing,
+                    because its output VC has no credit
+==================  ============================================================
+
+The probe belongs to the testbench. Nothing in ``rtl/`` refers to it,
+and the 4x4 bench does not build it.
+
 Results of the 8x8 bench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

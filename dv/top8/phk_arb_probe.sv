@@ -1,29 +1,27 @@
-// Counts switch allocator contests in every router for the fairness test. The tile is a
-// compiled library, so the counts leave through DPI and the testbench prints them.
 module phk_arb_probe
   import phk_pkg::*;
 #(
-    parameter  int unsigned CLASSES = NUM_CLASSES,
-    localparam int unsigned VCS     = 2 * CLASSES,
+    parameter  int unsigned CLASSES    = NUM_CLASSES,
+    localparam int unsigned VCS        = 2 * CLASSES,
     localparam int unsigned VC_INDEX_W = $clog2(VCS)
 ) (
     input logic                                                clk,
     input logic                                                rst_n,
     input logic [   NODE_W-1:0]                                node_id,
-    input logic [NUM_PORTS-1:0][      VCS-1:0]                 front_valid,
-    input logic [NUM_PORTS-1:0][      VCS-1:0]                 front_head,
-    input logic [NUM_PORTS-1:0][      VCS-1:0]                 active,
-    input logic [NUM_PORTS-1:0][      VCS-1:0][    AGE_W-1:0]  level,
-    input logic [NUM_PORTS-1:0][      VCS-1:0][NUM_PORTS-1:0]  first_request,
-    input logic [NUM_PORTS-1:0][      VCS-1:0][NUM_PORTS-1:0]  second_request,
-    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][      VCS-1:0]  first_grant,
-    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][      VCS-1:0]  second_grant,
+    input logic [NUM_PORTS-1:0][       VCS-1:0]                front_valid,
+    input logic [NUM_PORTS-1:0][       VCS-1:0]                front_head,
+    input logic [NUM_PORTS-1:0][       VCS-1:0]                active,
+    input logic [NUM_PORTS-1:0][       VCS-1:0][    AGE_W-1:0] level,
+    input logic [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] first_request,
+    input logic [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] second_request,
+    input logic [NUM_PORTS-1:0][ NUM_PORTS-1:0][      VCS-1:0] first_grant,
+    input logic [NUM_PORTS-1:0][ NUM_PORTS-1:0][      VCS-1:0] second_grant,
     input logic [NUM_PORTS-1:0]                                first_valid,
-    input logic [NUM_PORTS-1:0][   PORT_W-1:0]                 first_port,
-    input logic [NUM_PORTS-1:0][VC_INDEX_W-1:0]                 first_vc,
+    input logic [NUM_PORTS-1:0][    PORT_W-1:0]                first_port,
+    input logic [NUM_PORTS-1:0][VC_INDEX_W-1:0]                first_vc,
     input logic [NUM_PORTS-1:0]                                second_valid,
-    input logic [NUM_PORTS-1:0][   PORT_W-1:0]                 second_port,
-    input logic [NUM_PORTS-1:0][VC_INDEX_W-1:0]                 second_vc
+    input logic [NUM_PORTS-1:0][    PORT_W-1:0]                second_port,
+    input logic [NUM_PORTS-1:0][VC_INDEX_W-1:0]                second_vc
 );
 
   // counter order, kept in step with phk_arb_probe.cpp
@@ -46,16 +44,17 @@ module phk_arb_probe
 
   typedef logic [NUM_PORTS-1:0][COUNTERS-1:0][7:0] counts_t;
 
+  // The tile is a compiled library that the testbench cannot reach by name, so the counts
+  // leave through DPI and the testbench prints them.
   import "DPI-C" function void phk_arb_probe_add(
     input int unsigned node,
     input bit [$bits(counts_t)-1:0] value
   );
 
-  function automatic void contest(inout counts_t counts,
-                                  input logic [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] request,
-                                  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][VCS-1:0] grant,
-                                  input logic [NUM_PORTS-1:0] valid,
-                                  input logic [NUM_PORTS-1:0][PORT_W-1:0] port_taken);
+  function automatic void contest(
+      inout counts_t counts, input logic [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] request,
+      input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][VCS-1:0] grant, input logic [NUM_PORTS-1:0] valid,
+      input logic [NUM_PORTS-1:0][PORT_W-1:0] port_taken);
     for (int out = 0; out < NUM_PORTS; out++) begin
       int winner;
       int winner_vc;
@@ -77,17 +76,18 @@ module phk_arb_probe
 
       // each other input port against the winner, by its oldest flit of the same class
       older_seen = 0;
-      tie_seen = 0;
+      tie_seen   = 0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         int best;
         bit any;
         if (port == winner) continue;
-        any = 0;
+        any  = 0;
         best = -1;
         for (int vc = 0; vc < VCS; vc++) begin
           if (!request[port][vc][out]) continue;
           any = 1;
-          if (vc / 2 == winner_vc / 2 && (best < 0 || level[port][vc] > level[port][best])) best = vc;
+          if (vc / 2 == winner_vc / 2 && (best < 0 || level[port][vc] > level[port][best]))
+            best = vc;
         end
         if (!any) continue;
         rivals++;
