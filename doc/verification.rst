@@ -644,7 +644,8 @@ and a window in which no flit is delivered fails.
      - Class 1, uniform, offered load 1.0, 2,000-cycle warm-up and
        40,000-cycle window, once adaptive and once with ``CTRL.xy_only`` set.
        Each source's share is printed as a map of the mesh, and the frames
-       per source and the length sampling spread beside each run.
+       per source and the length sampling spread beside each run. The
+       arbitration probe prints its counts after each window.
      - every source within 15% of the mean in the adaptive run
    * - ``hotspot_far8``
      - The 63 other sources send 20-flit class 1 frames to port 0 at offered
@@ -787,7 +788,9 @@ clock cycles, and wall times depend on the load of the machine.
      - adaptive 0.841 to 1.324 of the mean (accepted 0.332), dimension order
        0.877 to 1.178 (accepted 0.331). Length sampling alone gives 0.993 to
        1.007 and 0.993 to 1.006, with 558 to 879 and 579 to 781 frames per
-       source. Corner and edge sources take the most. The same seed with the
+       source. Corner and edge sources take the most (see `Fairness map`_).
+       The run with the arbitration probe bound printed the same figures.
+       The same seed with the
        earlier 1,500-cycle warm-up and 6,000-cycle window gave adaptive
        0.666 to 1.445 and dimension order 0.817 to 1.215, with 66 to 145
        frames per source and a length sampling spread of 0.944 to 1.051 and
@@ -864,6 +867,87 @@ clock cycles, and wall times depend on the load of the machine.
      - 9,800
      - 88 s
      -
+
+Fairness map
+~~~~~~~~~~~~
+
+``fairness8`` prints the share of each source over the 40,000-cycle window
+as a map, north row first, with the mean at 1.000. The RTL of the table
+above gives, with adaptive routing::
+
+  y=7  1.294 1.079 1.096 1.124 1.189 1.085 1.140 1.324
+  y=6  1.017 0.854 0.864 0.958 0.948 0.864 0.866 1.073
+  y=5  1.045 0.848 0.878 0.922 0.951 0.905 0.883 1.025
+  y=4  1.083 0.860 0.929 0.965 1.007 0.896 0.883 1.123
+  y=3  1.136 0.900 0.945 0.954 0.980 0.897 0.903 1.118
+  y=2  1.109 0.882 0.890 0.942 0.924 0.890 0.881 1.049
+  y=1  1.086 0.841 0.860 0.929 0.886 0.874 0.851 1.076
+  y=0  1.260 1.083 1.094 1.182 1.159 1.097 1.066 1.280
+
+and with ``CTRL.xy_only`` set::
+
+  y=7  1.108 0.929 0.960 1.041 1.011 1.041 1.006 1.127
+  y=6  1.098 0.933 0.910 0.930 0.900 0.936 0.940 1.091
+  y=5  1.115 0.948 0.940 0.965 0.965 0.918 0.951 1.118
+  y=4  1.148 0.989 0.892 0.996 0.994 0.964 0.923 1.108
+  y=3  1.178 0.957 0.960 1.003 1.025 0.972 0.937 1.135
+  y=2  1.131 0.969 0.929 0.981 0.950 0.957 0.999 1.122
+  y=1  1.074 0.877 0.907 0.970 0.961 0.939 0.934 1.106
+  y=0  1.114 1.010 0.960 0.970 0.995 0.946 1.022 1.115
+
+With adaptive routing every edge source is above the mean (1.017 to 1.324),
+and the lowest sources sit one step inside the edge (0.841 to 0.958). With
+dimension order only the two edge columns stand out (1.074 to 1.178). A
+through packet in dimension order never turns from Y back into X, so the
+link that leaves an edge column router into the mesh carries the packets of
+its own source only. Adaptive routing gives the edge rows a similar, smaller
+advantage.
+
+The arbitration probe shows where the difference arises. The wins are taken
+at the source router, when a local head acquires its first output VC:
+
+* In a 6,000-cycle window (plusarg ``window``), a local head waits 0.4 to
+  8.3 cycles for a free output VC in the edge columns, 7.3 to 14.8 in the
+  rest of the edge rows and 14 to 32 inside the edge. With dimension order
+  the figures are 0.8 to 7.5, 11.9 to 23.5 and 12 to 28.
+* Over 40,000 cycles, the local port of the edge column routers wins 0.70 to
+  0.80 of the contests it enters, and that of the central 16 routers 0.40 to
+  0.51.
+* The age already decides those contests. Of the contests lost by local
+  ports, 87% go to an older flit and 13% to round robin at an equal level,
+  and none to a younger flit of the class.
+* In the same window, a local body flit in the ring next to the edge waits
+  for credit 1.04 cycles per flit sent on average, against 0.78 in the
+  central 16 routers, because that ring merges into links that the edge
+  sources fill.
+
+Two changes of the switch decision were tried, each built on a copy of the
+tree and measured with the full ``fairness8`` run on seed 4. Neither is part
+of the design, because neither brings the adaptive spread inside 15% and both
+lower the weakest source.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Change
+     - Adaptive
+     - Dimension order
+   * - none (the design)
+     - 0.841 to 1.324
+     - 0.877 to 1.178
+   * - accept takes the oldest granted VC of its input port, round robin
+       among equal levels
+     - 0.831 to 1.316
+     - not finished
+   * - local heads ranked ``AGE_HOP`` epochs older in the output arbiters
+     - 0.811 to 1.265
+     - not finished
+
+The first change leaves the map nearly as it was, so the choice between the
+VCs of one input port is not where the shares are decided. The second lowers
+the edge columns between the corners to 0.970 to 1.071, but leaves the edge
+rows high (up to 1.265) and takes the ring next to the edge down to 0.811.
 
 Coverage
 --------

@@ -107,7 +107,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
 | Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | 3H + 7 at every distance (256 frames) | `make test8` (`top8/latency8`) |
 | Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | 0.323, 0.327 and 0.327 at offered 0.4, 0.5 and 1.0 (10,000-cycle window at 1.0); the four-class mix 0.381, 0.401 and 0.406 | `make test8` (`top8/throughput8`, known failing) |
-| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | over 40,000 cycles: adaptive 0.841 to 1.324 of the mean, dimension order beside it 0.877 to 1.178, length sampling alone 0.993 to 1.007 | `make test8` (`top8/fairness8`, known failing) |
+| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | over 40,000 cycles: adaptive 0.841 to 1.324 of the mean, dimension order beside it 0.877 to 1.178, length sampling alone 0.993 to 1.007, every edge source above the mean with adaptive routing | `make test8` (`top8/fairness8`, known failing) |
 | Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | adaptive 0.882 to 1.071, dimension order 0.882 to 1.134 (14 to 18 frames per source in the 20,000-cycle window, so one frame is 0.063 of the mean) | `make test8` (`top8/hotspot_far8`) |
 | Class shares at a port fed by every other source, 8x8 | as the 4x4 row | reset values: 4,147, 1,783, 1,736 and 1,734 flits; `C0_RATE` 96, weights 2, 8, 4, 2: 4,169, 2,967, 1,525 and 739, all within their bounds | `make test8` (`top8/hotspot_class0_8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
@@ -134,6 +134,7 @@ Every tile takes its node number on its `node_id` port, and no unit of the tile 
 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
 - Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
+- The fairness spread arises at the source router. With adaptive routing every edge source is above the mean (1.017 to 1.324) and the ring next to the edge is lowest (0.841 to 0.958). A local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decides 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design. An accept that takes the oldest granted VC gave 0.831 to 1.316, and local heads ranked `AGE_HOP` epochs older gave 0.811 to 1.265 (adaptive, the dimension-order halves not finished). The maps and probe counts are in the verification plan, section Fairness map.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
