@@ -710,7 +710,8 @@ window opens and prints them when it closes, as totals per input port, as
 maps of the local input port and as one line per router. A contest is an
 output port requested by more than one input port in one iteration. The loser
 is compared with the winner by the oldest flit of the winner's class that it
-held for that output, so one waiting flit can lose up to twice a cycle.
+held for that output. A head that requests two ports in both iterations can
+lose four times in one cycle.
 
 ==================  ============================================================
 Count               Meaning
@@ -729,8 +730,9 @@ body wait           VC-cycles with a body flit at the front requesting nothing,
                     because its output VC has no credit
 ==================  ============================================================
 
-The probe belongs to the testbench. Nothing in ``rtl/`` refers to it,
-and the 4x4 bench does not build it.
+Both waits also count the cycles in which the first iteration leaves the VC
+to the overlapping second iteration. The probe belongs to the testbench.
+Nothing in ``rtl/`` refers to it, and the 4x4 bench does not build it.
 
 Results of the 8x8 bench
 ~~~~~~~~~~~~~~~~~~~~~~~~
