@@ -925,31 +925,35 @@ at the source router, when a local head acquires its first output VC:
 
 Two changes of the switch decision were tried, each built on a copy of the
 tree and measured with the full ``fairness8`` run on seed 4. Neither is part
-of the design, because neither brings the adaptive spread inside 15% and both
-lower the weakest source.
+of the design, because neither brings the adaptive spread inside 15%, both
+lower the weakest source and both lower the accepted throughput. The router,
+4x4 and other 8x8 tests were not run on either change, and neither was
+synthesized.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 25 25
 
    * - Change
-     - Adaptive
-     - Dimension order
+     - Adaptive (accepted)
+     - Dimension order (accepted)
    * - none (the design)
-     - 0.841 to 1.324
-     - 0.877 to 1.178
+     - 0.841 to 1.324 (0.332)
+     - 0.877 to 1.178 (0.331)
    * - accept takes the oldest granted VC of its input port, round robin
        among equal levels
-     - 0.831 to 1.316
-     - not finished
+     - 0.831 to 1.316 (0.325)
+     - 0.866 to 1.160 (0.329)
    * - local heads ranked ``AGE_HOP`` epochs older in the output arbiters
-     - 0.811 to 1.265
-     - not finished
+     - 0.811 to 1.265 (0.326)
+     - 0.885 to 1.094 (0.329)
 
 The first change leaves the map nearly as it was, so the choice between the
 VCs of one input port is not where the shares are decided. The second lowers
 the edge columns between the corners to 0.970 to 1.071, but leaves the edge
 rows high (up to 1.265) and takes the ring next to the edge down to 0.811.
+With dimension order it brings every source within 15% (0.885 to 1.094),
+which the specification does not ask of that run.
 
 Coverage
 --------

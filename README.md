@@ -134,7 +134,7 @@ Every tile takes its node number on its `node_id` port, and no unit of the tile 
 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
 - Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
-- The fairness spread arises at the source router. With adaptive routing every edge source is above the mean (1.017 to 1.324) and the ring next to the edge is lowest (0.841 to 0.958). A local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decides 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design. An accept that takes the oldest granted VC gave 0.831 to 1.316, and local heads ranked `AGE_HOP` epochs older gave 0.811 to 1.265 (adaptive, the dimension-order halves not finished). The maps and probe counts are in the verification plan, section Fairness map.
+- The fairness spread arises at the source router. With adaptive routing every edge source is above the mean (1.017 to 1.324) and the ring next to the edge is lowest (0.841 to 0.958). A local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decides 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design. An accept that takes the oldest granted VC gave 0.831 to 1.316 with adaptive routing (dimension order 0.866 to 1.160), and local heads ranked `AGE_HOP` epochs older gave 0.811 to 1.265 (dimension order 0.885 to 1.094), both with lower accepted throughput. The maps and probe counts are in the verification plan, section Fairness map.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
