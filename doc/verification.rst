@@ -918,7 +918,7 @@ at the source router, when a local head acquires its first output VC:
 * The age already decides those contests. Of the contests lost by local
   ports, 87% go to an older flit and 13% to round robin at an equal level,
   and none to a younger flit of the class.
-* In the same window, a local body flit in the ring next to the edge waits
+* In the 6,000-cycle window, a local body flit in the ring next to the edge waits
   for credit 1.04 cycles per flit sent on average, against 0.78 in the
   central 16 routers, because that ring merges into links that the edge
   sources fill.
