@@ -993,6 +993,62 @@ module tb_router;
     if (late != 0) fail($sformatf("older head left second in %0d of 2 rounds", late));
   endtask
 
+  // A class 1 head arrives 64,700 cycles after its birth, at level 2047, and waits at
+  // the front behind class 0 traffic until its epoch count reads 0 (round 0) or has
+  // wrapped (round 1). It must still leave before a young head of the same class.
+  task automatic run_age_top_hold();
+    int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
+    int flood_packets[2] = '{15, 40};
+    int dest;
+    int late;
+    dest = HERE_Y * MESH_X + (MESH_X - 1);
+    cfg.c0_rate = RATE_W'(255);
+    cfg.c0_burst = BURST_W'(4095);
+    late = 0;
+    wait_cycles(3000);
+    for (int round = 0; round < 2; round++) begin
+      tb_packet old_packet;
+      tb_packet young_packet;
+      int start;
+      int old_wait;
+      start = cycle + 2;
+      foreach (flood_inputs[index]) begin
+        for (int count = 0; count < flood_packets[round]; count++) begin
+          tb_packet packet;
+          packet = fixed_packet(flood_inputs[index], dest, 0, MODE_OPEN, 20, 1);
+          packet.release_cycle = start;
+          send(packet);
+        end
+      end
+      old_packet = fixed_packet(round ? PORT_SOUTH : PORT_WEST, dest, 1, MODE_OPEN, 4, 0);
+      young_packet = fixed_packet(round ? PORT_WEST : PORT_SOUTH, dest, 1, MODE_OPEN, 4, 0);
+      old_packet.release_cycle = start + 20;
+      young_packet.release_cycle = start + 400;
+      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(64700);
+      young_packet.birth = now + TIME_W'(young_packet.release_cycle - cycle) - TIME_W'(200);
+      send(old_packet);
+      send(young_packet);
+      wait_delivered();
+
+      // epochs since birth when the old head left, before the 4096-epoch wrap
+      old_wait = 64700 + old_packet.head_out_cycle - old_packet.release_cycle;
+      $display("round %0d: old head left %0d epochs after birth, %0d cycles after the young one",
+               round, old_wait / 16, old_packet.head_out_cycle - young_packet.release_cycle);
+      if (round == 0 && (old_wait / 16 < 4064 || old_wait / 16 >= 4096)) begin
+        fail("round 0: the old head did not leave inside the zero band");
+      end
+      if (round == 1 && old_wait / 16 < 4096) begin
+        fail("round 1: the old head left before its epoch count wrapped");
+      end
+      if (young_packet.head_out_cycle < young_packet.release_cycle + 100) begin
+        fail($sformatf("round %0d: the young head was not held", round));
+      end
+      if (old_packet.head_out_cycle > young_packet.head_out_cycle) late++;
+      wait_cycles(30);
+    end
+    if (late != 0) fail($sformatf("head held at level 2047 left second in %0d of 2 rounds", late));
+  endtask
+
   // bit errors in the side RAM word of buffered one-flit packets, alone or after an
   // error in the flit itself, which is then the only one counted
   task automatic run_ecc_side_ram();
@@ -1400,6 +1456,7 @@ module tb_router;
       "tier_age_arrival": run_age_arrival();
       "tier_age_long_wait": run_age_long_wait();
       "tier_age_hot_spot": run_age_hot_spot();
+      "tier_age_top_hold": run_age_top_hold();
       "ecc_side_ram": run_ecc_side_ram();
       "ecc_buffer": run_ecc_buffer();
       "ecc_burst": run_ecc_burst();
