@@ -95,6 +95,40 @@ packet, because a source holds one reservation per destination, so it always
 reaches the egress, and its retirement, like its append, is followed by a slot
 check that appends the slot packet and leads to its release.
 
+Rows R7-1 to R7-6 come from a review of the change that answers rows R6-1 to
+R6-4. The change widens the birth epoch to 12 bits and the level to 11 bits,
+keeps the age of each VC front as an epoch count that stops at 2047, compares
+each pair of levels once in the switch allocator and restates the progress
+bound. The review worked from the statement of work, the interface
+specification and the design description, and read the age arithmetic of the
+ingress, the admission unit, the output unit, the input unit and its checker
+and the switch allocator. It worked the hot spot of R6-1 with one class, with
+four classes at the reset values and with ``C0_RATE`` 192, the lead of a
+charged birth over the clock, the wrap of the tile counter, a front held at
+level 2047 against a newer head, the restated bound on the cases of R6-3 and
+R6-4, and whether a testbench can check the bound at the ports. A birth leads
+the clock by at most 28 epochs at a router input even with no travel time (26
+at 3 cycles a hop) and by at most 30 on an ejection link, so the 32-epoch band
+holds both. The birth epoch is bits [15:4] of the 16-bit tile counter, so
+both wrap at 65,536 cycles, and the level an output unit computes with the
+charge taken off the clock equals the level of the charged birth modulo
+4,096. The admission unit takes bits [15:4] of the presentation cycle without
+a charge, and both senders give the level of the cycle in which the flit is
+on the link. A front whose count stopped at 2047 ties with a newer head once
+that head reaches 2047, and round robin decides, as the specification says.
+With one class a head of the hot spot of R6-1 waits at most 18,144 cycles,
+so its level stays at or below 1,134 and never saturates, reads 0 or wraps. In the
+case of R6-3, while ``P`` waits, the restated bound counts ``Q`` by condition
+2 from about cycle 34,800, when ``Q`` can first reach 2047, and by condition 3
+from cycle 65,008. In the case of R6-4 the late frame falls inside the
+464-cycle window of condition 1. The single comparison of the switch
+allocator gives the same order as the two it replaces, equal levels included. The review added router test ``tier_age_top_hold`` and ran it with
+``tier_age_long_wait``, ``tier_age_hot_spot`` and the rest of the router
+suite, and ran ``tier_age_top_hold`` on a copy of the RTL whose front count
+does not stop at 2047. It did not run synthesis, the formal tasks,
+``formal_sva``, the top-level suites or the gate-level check, and it did not
+check the synthesis figures given for the change.
+
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
 .. list-table::
@@ -841,3 +875,109 @@ The last column names the test or run that covers each row, and says where it ha
        carried about 0.9 flit per cycle, below the 0.95 that ``class_shares``
        checks, because the window starts so soon after the traffic. No
        committed test runs the class floor after a discard period
+   * - R7-1
+     - The fix of R6-1 sizes the level for a fair wait of 18,144 cycles, which
+       holds only while one class has the whole port. Levels are compared
+       within a class, and a class is served at its own share. When each of
+       the 63 sources keeps a 288-flit head of every class waiting for the
+       port, classes 1 to 3 receive 0.1875 flit per cycle each with the reset
+       values and wait up to 18,144 / 0.1875 = 96,768 cycles, and class 0
+       receives 0.4375 and waits up to 41,472. With ``C0_RATE`` 192 classes 1
+       to 3 receive 0.0625 and wait up to 290,304 cycles, four wraps of the
+       birth epoch. A head reaches 2047 after 32,752 cycles plus 32 for every
+       hop, so with the reset values about two thirds of the class 1 heads of
+       the hot spot tie at 2047. Only a front keeps 2047. A head that has
+       waited 65,009 cycles plus 32 for every hop reads 0 on the next link it
+       takes, stays at 0 for up to 32 epochs and then ranks as just arrived,
+       so wherever
+       the waiting heads reach back past one router the oldest are again
+       ranked last. The age limitation bullet of the interface specification
+       says this hot spot is covered.
+     - major
+     - A head that has reached 2047 must keep it at every later router, for
+       example with a top bit in the flit and the side word that the output
+       unit sets when the front level is 2047 and that forces level 2047 at
+       the next input. Wider fields alone cannot cover the case, because the
+       fair wait scales with ``K``, which is 1,024 for classes 1 to 3 with
+       ``C0_RATE`` 255 and equal weights. The age limitation bullet must say
+       that heads tie once they have waited 32,752 cycles whatever the share
+       of their class, give the wait of up to 96,768 cycles of classes 1 to 3
+       with the reset values, and drop the claim that the hot spot is
+       covered.
+     - no test yet. The case needs an 8x8 hot spot of 288-flit frames from 63
+       sources in all four classes at the reset values, which has not been
+       run
+   * - R7-2
+     - Condition 2 of the progress bound counts a packet that holds level 2047
+       at a router input or on a link. A testbench that sees only the ports
+       cannot observe this, although the specification offers the bound as a
+       watchdog. In the case of R6-3 with the four classes of R7-1, ``Q``
+       is in ``Y`` only if it reaches 2047 at a router before ``P`` leaves,
+       which the ports do not show.
+     - minor
+     - The condition must be given in port terms. A packet whose first beat
+       was presented at ``t_q`` can hold 2047 at cycle ``t`` only when
+       ``floor(t/16) - floor(t_q/16)`` is at least 2047, which first happens
+       at ``t_q + 32737``. Condition 2 can read "it is neither delivered nor
+       retired at some cycle ``t >= t_q + 32737`` in which ``P`` is neither
+       delivered nor retired", which counts every packet of the present
+       condition and possibly a few more.
+     - no test yet
+   * - R7-3
+     - Condition 3 of the progress bound applies when ``P`` is still in the
+       fabric at ``t_p + 65008``, and the specification does not say whether a
+       packet that has been presented but not transferred is in the fabric.
+       ``P`` is presented at ``t_p`` and its first beat is held by
+       back-pressure, because an earlier frame of its source waits at
+       admission, until ``t_in = t_p + 65100``. This needs a wait at
+       admission that the case of R7-1 with ``C0_RATE`` 192 can give. The
+       ingress stamps ``t_p``, so ``P`` enters on the local link with ``d``
+       at 4,068 epochs or more, reads level 0 for up to 28 epochs and then
+       ranks as just arrived. If condition 3 does not apply, ``Y`` leaves out
+       every packet presented after ``t_p + 464`` that goes ahead of ``P``.
+     - minor
+     - Condition 3 must read "``P`` is neither delivered nor retired at
+       ``t_p + 65008``", which also counts a ``P`` still held at its source.
+     - no test yet
+   * - R7-4
+     - In the proof of ``router.sby`` the local time jumps between two values
+       16,384 cycles apart whose low four bits are 0, so the input unit never
+       sees the last cycle of an epoch and never steps the count of a buffered
+       front. A front keeps the count it had on arrival while the time
+       changes, where before the change its level followed the time every
+       cycle. No property of the proof reads a level, so no result changes,
+       but the proof no longer explores a buffered front whose level changes
+       against the levels of arriving heads.
+     - minor
+     - The formal description must say that the level of a buffered front is
+       fixed in the proof, or the time must step by one cycle so that the
+       epoch advances.
+     - no test, ``tb_formal_sva`` drives a counting time and was not run
+   * - R7-5
+     - The gate-level bench of one 4x4 tile still declares its link flits as
+       401 bits, while the flit is now 407 bits. The bench packs the flits of
+       the four neighbours into one bus for the netlist port, so the flit
+       fields of all four neighbours are misplaced and the top 24 bits of the
+       port are undriven.
+     - minor
+     - The bench must take the flit width of the change (407 bits).
+     - no test, the gate-level check was not run with the change
+   * - R7-6
+     - No router test keeps a head at a buffered front at level 2047.
+       ``tier_age_long_wait`` sends heads at most 18,000 cycles old and
+       ``tier_age_hot_spot`` holds them for about 7,000 cycles, so the stop of
+       the front count at 2047, the hold of 2047 through the zero band and
+       past the wrap, and the count of a band front stepping from 4,095 to 0
+       were not exercised.
+     - minor
+     - Router test ``tier_age_top_hold`` is added. A class 1 head arrives 64,700
+       cycles after its birth at level 2047 and waits at the front behind
+       class 0 traffic until ``d`` is in the zero band (round 0) or has
+       wrapped (round 1), and must leave before a class 1 head born 200
+       cycles before it arrived, with the two heads on swapped inputs in the
+       two rounds.
+     - router ``tier_age_top_hold``, passing (the old head leaves at 4,080
+       and 4,142 epochs after its birth). On a copy of the RTL whose front
+       count does not stop at 2047 it fails on the input unit checker
+       assertion ``side_front_level``, while ``tier_age_long_wait`` and
+       ``tier_age_hot_spot`` pass there
