@@ -9,7 +9,7 @@ module tb_gate_tile;
   localparam int NODE = 5;
   localparam int NEIGHBOURS = 4;
   localparam int VC_W = 3;
-  localparam int FLIT_W = 401;
+  localparam int FLIT_W = 407;
   localparam int ACK_W = 18;
   localparam int DATA_W = 256;
   localparam int KEEP_W = 32;
