@@ -904,9 +904,10 @@ The last column names the test or run that covers each row, and says where it ha
        of their class, give the wait of up to 96,768 cycles of classes 1 to 3
        with the reset values, and drop the claim that the hot spot is
        covered.
-     - no test yet. The case needs an 8x8 hot spot of 288-flit frames from 63
-       sources in all four classes at the reset values, which has not been
-       run
+     - not applied in the RTL. The age limitation bullet is restated as
+       asked. ``top8/bound_hotspot_mixed8`` runs this hot spot in all four
+       classes and checks the progress bound only (longest wait 40,930
+       cycles, within the bound), not the order of the heads
    * - R7-2
      - Condition 2 of the progress bound counts a packet that holds level 2047
        at a router input or on a link. A testbench that sees only the ports
@@ -922,7 +923,9 @@ The last column names the test or run that covers each row, and says where it ha
        retired at some cycle ``t >= t_q + 32737`` in which ``P`` is neither
        delivered nor retired", which counts every packet of the present
        condition and possibly a few more.
-     - no test yet
+     - applied, the top-level progress check counts ``Y`` this way in every
+       top-level test (``top/bound_hotspot`` and ``top/bound_hotspot_mixed``
+       among them)
    * - R7-3
      - Condition 3 of the progress bound applies when ``P`` is still in the
        fabric at ``t_p + 65008``, and the specification does not say whether a
@@ -938,7 +941,7 @@ The last column names the test or run that covers each row, and says where it ha
      - minor
      - Condition 3 must read "``P`` is neither delivered nor retired at
        ``t_p + 65008``", which also counts a ``P`` still held at its source.
-     - no test yet
+     - applied in the specification, no test yet
    * - R7-4
      - In the proof of ``router.sby`` the local time jumps between two values
        16,384 cycles apart whose low four bits are 0, so the input unit never
@@ -961,7 +964,7 @@ The last column names the test or run that covers each row, and says where it ha
        port are undriven.
      - minor
      - The bench must take the flit width of the change (407 bits).
-     - no test, the gate-level check was not run with the change
+     - applied, ``make gate`` not yet run with the change
    * - R7-6
      - No router test keeps a head at a buffered front at level 2047.
        ``tier_age_long_wait`` sends heads at most 18,000 cycles old and

@@ -523,10 +523,12 @@ conditions:
 
 1. Its first beat was presented before ``t_p + 16 + 32*D``, where ``D`` is the
    mesh diameter in hops (14 in the 8x8 build, 6 in the 4x4 build).
-2. It holds the top age level (2047) at a router input or on a link in some
-   cycle in which ``P`` is in the fabric.
-3. ``P`` is still in the fabric at ``t_p + 65008`` and the packet's first beat
-   was presented before ``P`` is delivered or retired.
+2. It is neither delivered nor retired at some cycle ``t`` at least 32,737
+   cycles after its first beat was presented, in which ``P`` is neither
+   delivered nor retired. Only such a packet can hold the top age level
+   (2047).
+3. ``P`` is neither delivered nor retired at ``t_p + 65008``, and the
+   packet's first beat was presented before ``P`` is delivered or retired.
 
 Condition 1 covers every packet that can rank above or level with ``P`` while
 both levels are below the top. A packet presented ``16 + 32*D`` cycles after
@@ -1289,14 +1291,15 @@ Known limitations
   from that source to other destinations wait behind it.
 * Age levels count 16-cycle epochs and saturate at 2047 (32,752 cycles), and
   the 12-bit birth epoch wraps every 65,536 cycles. Heads that have waited
-  32,752 cycles or more tie at level 2047 and are served by round robin. A
-  head that has waited 65,008 cycles or more can read level 0, and
-  after the wrap it ranks as if it had just arrived. Oldest-first order is
-  kept for waits below 32,752 cycles, which covers the fair wait of 18,144
-  cycles of a hot spot of 288-flit packets from 63 sources with its hop
-  charges, when the hot spot is in one class. With every class backlogged at
-  the reset weights a class receives 0.1875 of the port, so its fair wait
-  in that hot spot reaches about 97,000 cycles. Longer waits are covered by
-  conditions 2 and 3 of the progress bound.
+  32,752 cycles or more tie at level 2047 and are served by round robin,
+  whatever the share of their class. A head that waits at a VC front keeps
+  2047, but a head that has waited 65,008 cycles or more reads level 0 on the
+  next link it takes, and after the wrap it ranks as if it had just arrived.
+  Oldest-first order is therefore kept for waits below 32,752 cycles. This
+  covers the fair wait of 18,144 cycles of a hot spot of 288-flit packets
+  from 63 sources in one class, but not the same hot spot in every class,
+  where classes 1 to 3 receive 0.1875 of the port with the reset values and
+  wait up to 96,768 cycles (290,304 with ``C0_RATE`` 192). Such waits are
+  bounded only by conditions 2 and 3 of the progress bound.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
   the error counters.
