@@ -179,6 +179,7 @@ module tb_admit;
         min_meets = 200;
       end
       "fence": ;
+      "fence_pair": ;
       "ecc_tables": begin
         num_packets = 8000;
         max_len = 8;
@@ -404,8 +405,8 @@ module tb_admit;
   endtask
 
   always @(posedge clk) begin
-    if (test_name == "fence") begin
-      // the fence test drives the unit from its own process
+    if (test_name == "fence" || test_name == "fence_pair") begin
+      // the fence tests drive the unit from its own process
     end else if (!rst_n) begin
       model = new(NODES, NODE_ID, ORDERED_MAX);
       inject.valid <= 1'b0;
@@ -873,6 +874,7 @@ module tb_admit;
   end
 
   `include "tb_admit_fence.svh"
+  `include "tb_admit_fence_pair.svh"
 
   // cycle counter for the age level
   always @(posedge clk) begin

@@ -15,7 +15,7 @@
 
   // link and counter monitor, credits returned one per cycle
   always @(posedge clk) begin
-    if (test_name == "fence" && rst_n) begin
+    if ((test_name == "fence" || test_name == "fence_pair") && rst_n) begin
       if (link.valid) begin
         fence_credits.push_back(int'(link.vc));
         if (link_ctrl.ftype[0]) begin
@@ -30,7 +30,7 @@
   end
 
   always @(negedge clk) begin
-    if (test_name == "fence") begin
+    if (test_name == "fence" || test_name == "fence_pair") begin
       link.credit_valid = 1'b0;
       if (rst_n && fence_credits.size() != 0) begin
         link.credit_valid = 1'b1;

@@ -941,6 +941,7 @@ module tb_egress_bench
   endtask
 
   `include "tb_egress_fence.svh"
+  `include "tb_egress_fence_cases.svh"
 
   // discard entered by port disable, or by a sink that stops behind a packet of source 3
   task automatic enter_discard(bit by_stall);
@@ -1570,6 +1571,7 @@ module tb_egress_bench
         "head_wait": test_head_wait();
         "ecc_double": test_ecc_double();
         "fence": test_fence();
+        "fence_cases": test_fence_cases();
         default: model.fail($sformatf("unknown test %s", test));
       endcase
       finish_test();

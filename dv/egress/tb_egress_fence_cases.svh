@@ -1,0 +1,125 @@
+  // Flow 2/1 loses its selection word while its open packet waits in the ready queue behind a
+  // stopped sink, and flow 4/2 loses it while the port is disabled. Both flows are reset at
+  // the end and must deliver again from number 0.
+  task automatic test_fence_cases();
+    int unsigned queued_key;
+    int unsigned disabled_key;
+    tb_packet p;
+    tb_packet ahead;
+    tb_packet queued;
+    tb_packet reserved;
+    tb_packet retired[$];
+    tb_packet later[$];
+    longint discards_before;
+    int unsigned reports_before;
+    queued_key = tb_model::key(2, 1);
+    disabled_key = tb_model::key(4, 2);
+
+    // both flows write their expected numbers once
+    void'(make(2, 1, 3));
+    void'(make(4, 2, 3));
+    wait_drained(60);
+
+    // open packet of the flow held in the ready queue behind a packet of flow 3/1
+    sink_block = 1'b1;
+    ahead = make(3, 1, 20);
+    queued = make(2, 1, 12);
+    queued.force_mode = MODE_OPEN;
+    wait_drained(40);
+    if (queued.head_cycle < 0) model.fail("open packet of 2/1 did not land");
+
+    damage_expected(1'b0, queued_key);
+    model.loose_acks[queued_key] = 1'b1;
+    discards_before = counters[CNT_TX_DISCARDS];
+    reports_before = fence_reports.size();
+    reserved = make(2, 1, 2);
+    reserved.force_mode = MODE_RESERVED;
+    reserved.droppable = 1'b1;
+    wait_drained(40);
+    if (reserved.acks != "B")
+      model.fail($sformatf("%s acknowledged %s before the sink returned", reserved.name(),
+                           reserved.acks));
+    sink_block = 1'b0;
+    wait_drained(100);
+
+    if (ahead.outcome != OUT_DELIVERED || queued.outcome != OUT_DELIVERED)
+      model.fail($sformatf("%s ended as %s and %s as %s", ahead.name(), ahead.outcome.name(),
+                           queued.name(), queued.outcome.name()));
+    if (reserved.first_beat_cycle >= 0) model.fail("fenced reserved packet reached the port");
+    if (counters[CNT_TX_DISCARDS] - discards_before != 1)
+      model.fail($sformatf("TX_DISCARDS rose by %0d for one fenced packet",
+                           counters[CNT_TX_DISCARDS] - discards_before));
+    if (fence_reports.size() != reports_before + 1 ||
+        fence_reports[reports_before] != {8'd2, 4'd1, 1'b1, 3'd4})
+      model.fail($sformatf("%0d FLOW_FENCED reports for 2/1", fence_reports.size() -
+                           reports_before));
+
+    // reserved head of 4/2 decided while the port is disabled
+    cfg.port_enable[NODE_ID] = 1'b0;
+    while (!u_dut.discard) @(posedge clk);
+    damage_expected(1'b0, disabled_key);
+    model.loose_acks[disabled_key] = 1'b1;
+    discards_before = counters[CNT_TX_DISCARDS];
+    reports_before = fence_reports.size();
+    p = make(4, 2, 3);
+    p.force_mode = MODE_RESERVED;
+    p.droppable = 1'b1;
+    retired.push_back(p);
+    wait_drained(40);
+    if (fence_reports.size() != reports_before + 1 ||
+        fence_reports[reports_before] != {8'd4, 4'd2, 1'b1, 3'd4})
+      model.fail($sformatf("%0d FLOW_FENCED reports for 4/2 in discard", fence_reports.size() -
+                           reports_before));
+    p = make(4, 2, 5);
+    p.force_mode = MODE_OPEN;
+    p.droppable = 1'b1;
+    retired.push_back(p);
+    wait_drained(40);
+    cfg.port_enable[NODE_ID] = 1'b1;
+    while (u_dut.discard) @(posedge clk);
+
+    // the fence outlives the discard period
+    for (int n = 0; n < 6; n++) begin
+      p = make(4, 2, random_len(8));
+      if (n % 3 == 2) p.force_mode = MODE_RESERVED;
+      p.droppable = 1'b1;
+      retired.push_back(p);
+      void'(make(3, 1, random_len(12)));
+      wait_drained(40);
+    end
+    foreach (retired[i]) begin
+      if (retired[i].first_beat_cycle >= 0)
+        model.fail($sformatf("fenced %s reached the port", retired[i].name()));
+      if (retired[i].acks != ((retired[i].mode == MODE_RESERVED) ? "B" : "S"))
+        model.fail($sformatf("fenced %s acknowledged %s", retired[i].name(), retired[i].acks));
+    end
+    if (counters[CNT_TX_DISCARDS] - discards_before != retired.size())
+      model.fail($sformatf("TX_DISCARDS rose by %0d for %0d fenced packets",
+                           counters[CNT_TX_DISCARDS] - discards_before, retired.size()));
+    if (fence_reports.size() != reports_before + 1) model.fail("4/2 fence reported again");
+
+    // both flows restart at number 0 in every mode
+    model.loose_acks[queued_key] = 1'b0;
+    model.loose_acks[disabled_key] = 1'b0;
+    flow_reset(2, 1);
+    flow_reset(4, 2);
+    for (int n = 0; n < 4; n++) begin
+      p = make(2, 1, 2);
+      p.force_mode = (n == 0) ? MODE_RESERVED : ((n == 1) ? MODE_ORDERED : MODE_OPEN);
+      later.push_back(p);
+      p = make(4, 2, 2);
+      p.force_mode = (n == 0) ? MODE_OPEN : ((n == 2) ? MODE_RESERVED : MODE_ORDERED);
+      later.push_back(p);
+      wait_drained(40);
+    end
+    foreach (later[i]) begin
+      if (later[i].outcome != OUT_DELIVERED)
+        model.fail($sformatf("%s ended as %s after the reset", later[i].name(),
+                             later[i].outcome.name()));
+      if (later[i].seq != i / 2)
+        model.fail($sformatf("%s numbered %0d after the reset", later[i].name(), later[i].seq));
+    end
+    if (protocol_reports != 0) model.fail("PROTOCOL reported");
+    $display("fence_cases: %0d packets retired by the fences, %0d delivered after the resets",
+             retired.size() + 1, later.size());
+  endtask
