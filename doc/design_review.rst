@@ -89,6 +89,40 @@ packet, because a source holds one reservation per destination, so it always
 reaches the egress, and its retirement, like its append, is followed by a slot
 check that appends the slot packet and leads to its release.
 
+Rows F-1 to F-7 come from a review of the change that gives an outcome to a
+state table word lost in both copies, with the flow fence, the
+``FLOW_FENCED`` kind and the ``FLOW_RESET`` register. The review worked from
+the statement of work and the interface specification and design description
+of the change. It read the RTL of the admission unit, the egress decision
+stage, the egress error reports and the register block where a case needed
+it, and the state table wrapper with its write-back on the branch that adds
+it. It worked these cases by hand: table 0 lost at a head while open, ordered
+or reserved packets of the flow are outstanding and are acknowledged after
+the fence, table 1 lost at a sequenced acknowledgement that meets a head of
+its flow, table 4 lost at a reserved head in discard, beside an in-order
+packet of the flow in the ready queue and beside a slot held by another class
+of the same source, the reservation across a fence and a reset, the state of
+both ends after ``FLOW_RESET`` for each mode of the next packet, tables 2 and
+3, the counter identities and the write-back. Outside the rows these showed no
+fault. A slot cannot be held by another class of the same source when a
+reserved head of that source is decided, because a source holds one
+reservation per destination, and the release part of an absorbed
+acknowledgement is still applied, so the reservation stays consistent across
+a fence and the reset of a drained flow. Two probes were added and pass.
+Admission test ``fence_pair`` presents a fresh head one cycle before, in the
+same cycle as and one cycle after an acknowledgement that finds its
+acknowledged word lost. The head is sent as reserved packet 2 in the first two
+cases and dropped in the third, as the concurrency table of the change states.
+Egress test ``fence_cases`` (4x4 and 8x8 builds) fences flow 2/1 while its
+open packet waits in the ready queue behind a stopped sink and flow 4/2 while
+the port is disabled, then resets both. The queued packet is delivered, the 9
+fenced packets are retired with matching ``TX_DISCARDS`` and acknowledgements,
+and 8 packets in all three modes are delivered from number 0 after the resets.
+The existing ``fence`` tests of both benches were run again and pass. No
+top-level, gate-level or formal run was made, the write-back branch was read
+but neither merged nor simulated, and the register block path of
+``FLOW_RESET`` was read but not run.
+
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
 .. list-table::
@@ -822,3 +856,132 @@ The last column names the test or run that covers each row, and says where it ha
        carried about 0.9 flit per cycle, below the 0.95 that ``class_shares``
        checks, because the window starts so soon after the traffic. No
        committed test runs the class floor after a discard period
+   * - F-1
+     - Port 9 of the 4x4 build holds a 12-flit in-order packet of flow 4/2 in
+       descriptor 7 with 3 pages, and both copies of its table 2 word are lost
+       when the reader takes it. The reader goes on with the first copy, which
+       has two bits flipped. With the declared pages read as 35 it returns 35
+       pages to the in-order region for the 3 it held, so the region admits
+       heads into pages that other flows still hold. With the source read as 6
+       the frame leaves with TUSER source 6, and for a slot packet the release
+       message goes to source 6, which reports ``PROTOCOL``, while source 4
+       keeps its reservation at port 9 until reset. A lost table 3 word gives
+       a wrong first page or written count, so another packet's data can leave
+       under this header with good check bits. The change leaves these
+       outcomes not specified, which does not meet the issue, because they
+       reach other flows.
+     - major
+     - A lost word of table 2 or 3 must retire its packet without reading its
+       pages, counted in ``TX_DISCARDS`` and reported with the descriptor's
+       table number. Its sequence number was acknowledged at the append, so
+       the flow needs no fence. The slot descriptor of a source follows from
+       its index, so only in-order descriptors need more. Their declared page
+       count can be kept in the ready FIFO entry, or the port can be held in
+       discard until the ready queue is empty, when no page of the in-order
+       region is in use, and the region and descriptor pool then restored to
+       their reset state.
+     - no test yet
+   * - F-2
+     - Flow 3 to 9, class 1, of the 8x8 build is fenced at node 3 after
+       sequence number 40 was sent, while every other flow keeps running.
+       The drain condition asks that every packet of the flow that took a
+       number has been delivered or retired and acknowledged. Software cannot
+       tell that the last number was 40, because the lost word was the only
+       record, and a retired packet of the flow counts only in
+       ``TX_DISCARDS`` of node 9, shared by every flow to that port. The only
+       condition given in terms of the ports is that the whole fabric has been
+       idle for 64 cycles, which never holds while other flows run, and no
+       register shows it. Resetting one flow therefore needs every line card
+       stopped.
+     - major
+     - The specification must give a condition that software can check for
+       one flow while the others run. One that needs no new hardware is a
+       wait after the flow is stopped at its source, taken from the progress
+       bound, if a worst case can be given for the packets ahead of the last
+       one (``Y``) and the stall events are read from ``STALL_EVENTS``.
+       Otherwise each end needs a status bit per flow that shows no packet of
+       the flow in flight. If stopping the whole fabric is meant, the procedure must say
+       so and name the counter values that show the fabric has drained.
+     - no test yet
+   * - F-3
+     - Port 9 decides a reserved head of flow 2/1 whose expected number is
+       lost in the cycle in which it enters discard, or in which a landing,
+       payload or store double-bit error is found. The egress reports
+       ``PROTOCOL``, ``STALL`` and ``ECC_DOUBLE`` ahead of ``FLOW_FENCED``, so
+       the start of the fence raises no event, and every later packet of 2/1
+       raises ``EGRESS_DROP`` like any discard. Software sees no
+       ``FLOW_FENCED`` at all and has no reason to reset the flow, which stays
+       fenced. At the source a lost start is made good by the next dropped
+       frame, which raises ``FLOW_FENCED`` without the start bit.
+     - major
+     - A packet retired at the egress because its flow is fenced must raise
+       ``FLOW_FENCED`` without the start bit, as a dropped frame does at the
+       source, so a lost start is repaired by the next packet. With the
+       reporting of every kind per cycle on the write-back branch the start
+       is reported as well, and ``FLOW_FENCED`` must be added to that set
+       when the branches are merged.
+     - no test yet
+   * - F-4
+     - At node 5 a head of flow 9/3 finds its sent word lost in the same cycle
+       as an acknowledgement of flow 12/3 finds its acknowledged word lost.
+       Both flows are fenced, and the frame of 9/3 is dropped, but the unit
+       raises one ``FLOW_FENCED`` event with the detail of the head, so 12/3
+       is fenced without a start report or its table number. It is named only
+       when its next frame is dropped. The general rule of one event per unit
+       and cycle allows this, but the interface specification promises a start
+       report for every fence.
+     - minor
+     - Either say in the section on words lost in both copies that a start
+       can be lost when two flows are fenced in one cycle, or hold the second
+       start for a cycle and report it then.
+     - admission ``fence_pair`` seed 1 reports 1 start for the two flows and
+       then a drop report for 12/3. It prints the count and does not fail on
+       it, because the specification allows one event per cycle
+   * - F-5
+     - Tables 0, 1 and 4 are kept in one RAM per reader, each with two
+       copies and the same writes. The expected number of flow 2/1 lost in
+       both copies of the selection RAM is still held in the check RAM, and
+       the acknowledged counts lost in the acknowledgement RAM are still held
+       in the head RAM, yet the flow is fenced and every later packet is
+       dropped or retired until software resets it. The specification also
+       describes each word as stored in two copies, so the condition for a
+       fence is not stated in its own terms.
+     - minor
+     - State that a word is lost when both copies in the RAM of the reader
+       are damaged. To keep the flow, a lost read can be taken again from the
+       other reader's RAM, holding the head or acknowledgement for a cycle,
+       and fence the flow only when that copy is lost as well. The sequence
+       number is held only in the head RAM, so a lost table 0 word at a head
+       still fences.
+     - egress ``fence`` damages only the selection RAM of 2/1 and expects the
+       fence
+   * - F-6
+     - Node 3 takes 100 frames, drops 2 at the ingress for ``DEST_RANGE`` and
+       drops 5 at admission for a fenced flow. ``RX_PACKETS`` is 98,
+       ``RX_DROPS`` 7 and counters 13 to 15 sum to 93, so the fenced drops
+       are found only as the difference of ``RX_PACKETS`` and counters 13 to
+       15, and ``RX_DROPS`` mixes frames that count in ``RX_PACKETS`` with
+       frames that do not. The counter table still defines ``RX_PACKETS`` as
+       packets that entered the mesh, which the 5 fenced frames never did.
+     - minor
+     - Define ``RX_PACKETS`` and ``RX_FLITS`` as packets and flits handed to
+       admission, and state the fenced drops as ``RX_PACKETS`` less counters
+       13 to 15 in both identities. A counter of its own for fenced drops is
+       the alternative.
+     - no test yet
+   * - F-7
+     - With the write-back branch merged, copy 0 of the acknowledged word of
+       flow 12/2 has a double-bit error and its write-back waits for a free
+       write cycle. Copy 1 is then damaged too. The next read sees both copies
+       with double errors and reports the word lost, because the lost flag of
+       the wrapper ignores a copy whose write-back is pending, and the flow is
+       fenced although the pending write-back holds the good value. The two
+       texts also disagree on counting. The write-back branch counts one fault
+       once, but the change counts every read of a fenced flow's lost word
+       (the admission ``fence`` test expects 4 counts for 2 lost words).
+     - minor
+     - A read of the word whose write-back is pending must take the held
+       value, and report the word lost only when no good value exists. The
+       merged text must say that a lost word counts at every read, or the
+       reads of a fenced flow must be left unchecked.
+     - no test yet
