@@ -108,7 +108,8 @@ fault. A slot cannot be held by another class of the same source when a
 reserved head of that source is decided, because a source holds one
 reservation per destination, and the release part of an absorbed
 acknowledgement is still applied, so the reservation stays consistent across
-a fence and the reset of a drained flow. Two probes were added and pass.
+a fence and the reset of a drained flow. Three probes were added and pass,
+and the one for F-3 is described in its row.
 Admission test ``fence_pair`` presents a fresh head one cycle before, in the
 same cycle as and one cycle after an acknowledgement that finds its
 acknowledged word lost. The head is sent as reserved packet 2 in the first two
@@ -920,7 +921,12 @@ The last column names the test or run that covers each row, and says where it ha
        reporting of every kind per cycle on the write-back branch the start
        is reported as well, and ``FLOW_FENCED`` must be added to that set
        when the branches are merged.
-     - no test yet
+     - egress ``fence_stall`` seed 1 decides the reserved head at 13 offsets
+       around a stall event with ``STALL_LIMIT`` 40. In the one round where
+       the fence start and the stall event fall in one cycle, no
+       ``FLOW_FENCED`` event is raised and the later packet raises
+       ``EGRESS_DROP``. The test prints the count and does not fail on it,
+       because the specification allows one event per cycle
    * - F-4
      - At node 5 a head of flow 9/3 finds its sent word lost in the same cycle
        as an acknowledgement of flow 12/3 finds its acknowledged word lost.

@@ -1572,6 +1572,7 @@ module tb_egress_bench
         "ecc_double": test_ecc_double();
         "fence": test_fence();
         "fence_cases": test_fence_cases();
+        "fence_stall": test_fence_stall();
         default: model.fail($sformatf("unknown test %s", test));
       endcase
       finish_test();

@@ -123,3 +123,72 @@
     $display("fence_cases: %0d packets retired by the fences, %0d delivered after the resets",
              retired.size() + 1, later.size());
   endtask
+
+  // A reserved head of 2/1 that finds its expected number lost is decided at offsets around
+  // the stall event of a sink stopped behind flow 3/1. Where both fall in one cycle the fence
+  // start is counted as a figure, because the egress raises one event per cycle.
+  int unsigned fence_beside_stall = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_decide.fence_start && u_dut.stall_event) fence_beside_stall++;
+  end
+
+  task automatic test_fence_stall();
+    int unsigned fenced_key;
+    int unsigned silent_rounds = 0;
+    int unsigned met_rounds = 0;
+    tb_packet p;
+    fenced_key = tb_model::key(2, 1);
+    cfg.stall_limit = 40;
+
+    for (int offset = -6; offset <= 6; offset++) begin
+      tb_packet blocker;
+      tb_packet reserved;
+      int unsigned met_before;
+      int unsigned reports_before;
+      int unsigned drops_before;
+
+      // the flow writes its expected number before the damage
+      void'(make(2, 1, 2));
+      wait_drained(40);
+      damage_expected(1'b0, fenced_key);
+      model.loose_acks[fenced_key] = 1'b1;
+      met_before = fence_beside_stall;
+      reports_before = fence_reports.size();
+
+      sink_block = 1'b1;
+      blocker = make(3, 1, 4);
+      blocker.delay = 1;
+      blocker.droppable = 1'b1;
+      reserved = make(2, 1, 2);
+      reserved.force_mode = MODE_RESERVED;
+      reserved.delay = 40 + offset;
+      reserved.droppable = 1'b1;
+      while (!u_dut.discard) @(posedge clk);
+      wait_drained(40);
+      sink_block = 1'b0;
+      while (u_dut.discard) @(posedge clk);
+
+      // a later packet of the flow is retired by the fence
+      drops_before = drop_reports;
+      p = make(2, 1, 2);
+      p.droppable = 1'b1;
+      wait_drained(60);
+      if (reserved.first_beat_cycle >= 0 || p.first_beat_cycle >= 0)
+        model.fail($sformatf("offset %0d: a fenced packet reached the port", offset));
+      if (drop_reports == drops_before)
+        model.fail($sformatf("offset %0d: later packet retired without a report", offset));
+      if (fence_beside_stall != met_before) begin
+        met_rounds++;
+        if (fence_reports.size() == reports_before) silent_rounds++;
+      end else if (fence_reports.size() != reports_before + 1) begin
+        model.fail($sformatf("offset %0d: %0d FLOW_FENCED reports", offset,
+                             fence_reports.size() - reports_before));
+      end
+
+      model.loose_acks[fenced_key] = 1'b0;
+      flow_reset(2, 1);
+    end
+    $display("fence_stall: fence start beside the stall event in %0d rounds, %0d silent",
+             met_rounds, silent_rounds);
+  endtask
