@@ -862,8 +862,9 @@ The last column names the test or run that covers each row, and says where it ha
        descriptor 7 with 3 pages, and both copies of its table 2 word are lost
        when the reader takes it. The reader goes on with the first copy, which
        has two bits flipped. With the declared pages read as 35 it returns 35
-       pages to the in-order region for the 3 it held, so the region admits
-       heads into pages that other flows still hold. With the source read as 6
+       pages to the in-order region for the 3 it held, so the region count
+       falls 32 pages below the pages in use and heads of other flows are
+       taken for space that is not free. With the source read as 6
        the frame leaves with TUSER source 6, and for a slot packet the release
        message goes to source 6, which reports ``PROTOCOL``, while source 4
        keeps its reservation at port 9 until reset. A lost table 3 word gives
