@@ -999,6 +999,7 @@ module tb_egress_bench
   endtask
 
   `include "tb_egress_fence.svh"
+  `include "tb_egress_fence_cases.svh"
 
   // discard entered by port disable, or by a sink that stops behind a packet of source 3
   task automatic enter_discard(bit by_stall);
@@ -1629,6 +1630,8 @@ module tb_egress_bench
         "ecc_double": test_ecc_double();
         "fence": test_fence();
         "wrong_number": test_wrong_number();
+        "fence_cases": test_fence_cases();
+        "fence_stall": test_fence_stall();
         default: model.fail($sformatf("unknown test %s", test));
       endcase
       finish_test();
