@@ -1089,8 +1089,12 @@ The last column names the test or run that covers each row, and says where it ha
        around a stall event with ``STALL_LIMIT`` 40. In the one round where
        the fence start and the stall event fall in one cycle, no
        ``FLOW_FENCED`` event is raised and the later packet raises
-       ``EGRESS_DROP``. The test prints the count and does not fail on it,
-       because the specification allows one event per cycle
+       ``EGRESS_DROP``. Applied in part: every kind found in a cycle now sets
+       its status bit, and the start of a fence is reported and captured
+       ahead of every other kind of its cycle at its tile, so
+       ``fence_stall`` now fails unless every round raises exactly one
+       ``FLOW_FENCED`` start. A packet retired because its flow is fenced
+       still raises ``EGRESS_DROP``, not ``FLOW_FENCED``
    * - F-4
      - At node 5 a head of flow 9/3 finds its sent word lost in the same cycle
        as an acknowledgement of flow 12/3 finds its acknowledged word lost.

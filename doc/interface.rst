@@ -1127,8 +1127,8 @@ first error report after it was cleared and holds it until the next write.
 When several tiles report in the same cycle, the lowest node is captured, and
 within one tile the lowest kind, with the detail of that kind's event. The
 start of a fence is the exception: a ``FLOW_FENCED`` event with the start bit
-is reported and captured ahead of the state table ECC kinds found in the same
-cycle at its unit, so that the log names the fenced flow.
+is reported and captured ahead of every other kind found in the same cycle at
+its tile, so that the log names the fenced flow.
 ``ERR_LOG1`` counts one report for every node and kind reported in a cycle, so
 several events of one kind at one node in one cycle count once.
 

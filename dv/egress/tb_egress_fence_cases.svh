@@ -135,7 +135,6 @@
 
   task automatic test_fence_stall();
     int unsigned fenced_key;
-    int unsigned silent_rounds = 0;
     int unsigned met_rounds = 0;
     tb_packet p;
     fenced_key = tb_model::key(2, 1);
@@ -178,10 +177,8 @@
         model.fail($sformatf("offset %0d: a fenced packet reached the port", offset));
       if (drop_reports == drops_before)
         model.fail($sformatf("offset %0d: later packet retired without a report", offset));
-      if (fence_beside_stall != met_before) begin
-        met_rounds++;
-        if (fence_reports.size() == reports_before) silent_rounds++;
-      end else if (fence_reports.size() != reports_before + 1) begin
+      if (fence_beside_stall != met_before) met_rounds++;
+      if (fence_reports.size() != reports_before + 1) begin
         model.fail($sformatf("offset %0d: %0d FLOW_FENCED reports", offset,
                              fence_reports.size() - reports_before));
       end
@@ -189,6 +186,5 @@
       model.loose_acks[fenced_key] = 1'b0;
       flow_reset(2, 1);
     end
-    $display("fence_stall: fence start beside the stall event in %0d rounds, %0d silent",
-             met_rounds, silent_rounds);
+    $display("fence_stall: fence start beside the stall event in %0d rounds", met_rounds);
   endtask

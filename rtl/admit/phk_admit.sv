@@ -675,8 +675,7 @@ module phk_admit
       stat.err_seen[ERR_PROTOCOL] <= count_underflow || (release_unheld != '0);
       stat.err_seen[ERR_FLOW_FENCED] <= fence_head || fence_ack || drop_go;
 
-      // The start of a fence goes ahead of the ecc kinds that caused it, so that the event
-      // names the flow.
+      // The start of a fence goes first, so that the event names the flow.
       if (fence_head || fence_ack) begin
         stat.err.valid <= 1'b1;
         stat.err.kind  <= ERR_FLOW_FENCED;

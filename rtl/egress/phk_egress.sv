@@ -507,19 +507,19 @@ module phk_egress
       stat.err_seen[ERR_FLOW_FENCED] <= fence_start;
 
       // The event carries the lowest kind found, except that the start of a fence goes
-      // ahead of the table errors of its cycle, so that the captured event names the flow.
+      // first, so that the captured event names the flow.
       stat.err <= '0;
-      if (landing_corrected || refill_corrected || payload_corrected || store_corrected) begin
-        stat.err <= '{
-            valid: 1'b1,
-            kind: ERR_ECC_SINGLE,
-            detail: ecc_detail(landing_corrected, refill_corrected, payload_corrected)
-        };
-      end else if (fence_start) begin
+      if (fence_start) begin
         stat.err <= '{
             valid: 1'b1,
             kind: ERR_FLOW_FENCED,
             detail: {decide_detail[15:4], 1'b1, TABLE_EXPECTED}
+        };
+      end else if (landing_corrected || refill_corrected || payload_corrected || store_corrected) begin
+        stat.err <= '{
+            valid: 1'b1,
+            kind: ERR_ECC_SINGLE,
+            detail: ecc_detail(landing_corrected, refill_corrected, payload_corrected)
         };
       end else if (table_corrected != '0) begin
         stat.err <= '{valid: 1'b1, kind: ERR_ECC_SINGLE, detail: table_detail(desc_corrected)};

@@ -70,17 +70,22 @@ module phk_tile_stats
     end
   end
 
-  // Every unit gives its lowest kind, so the lowest kind of the tile wins. Between equal kinds
-  // the order is ingress, admission, router, egress.
+  // Every unit gives its lowest kind, so the lowest kind of the tile wins, except that the
+  // start of a fence goes first so that the log names the flow. Between equal ranks the order
+  // is ingress, admission, router, egress.
+  function automatic int unsigned rank(err_evt_t report);
+    return (report.kind == ERR_FLOW_FENCED && report.detail[3]) ? 0 : int'(report.kind) + 1;
+  endfunction
+
   always_comb begin
     first = egress_stat.err;
-    if (router_stat.err.valid && (!first.valid || router_stat.err.kind <= first.kind)) begin
+    if (router_stat.err.valid && (!first.valid || rank(router_stat.err) <= rank(first))) begin
       first = router_stat.err;
     end
-    if (admit_stat.err.valid && (!first.valid || admit_stat.err.kind <= first.kind)) begin
+    if (admit_stat.err.valid && (!first.valid || rank(admit_stat.err) <= rank(first))) begin
       first = admit_stat.err;
     end
-    if (ingress_stat.err.valid && (!first.valid || ingress_stat.err.kind <= first.kind)) begin
+    if (ingress_stat.err.valid && (!first.valid || rank(ingress_stat.err) <= rank(first))) begin
       first = ingress_stat.err;
     end
   end

@@ -22,15 +22,9 @@ module phk_tile_stats_checker
   first_matches_seen :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid == (|err_seen));
 
-  // the start of a fence may go ahead of the ecc kinds of its cycle
+  // the start of a fence may go ahead of every kind of its cycle
   function automatic logic [NUM_ERR_KINDS-1:0] below(err_kind_e kind);
-    logic [NUM_ERR_KINDS-1:0] mask;
-    mask = (NUM_ERR_KINDS'(1) << kind) - 1'b1;
-    if (kind == ERR_FLOW_FENCED) begin
-      mask[ERR_ECC_SINGLE] = 1'b0;
-      mask[ERR_ECC_DOUBLE] = 1'b0;
-    end
-    return mask;
+    return (kind == ERR_FLOW_FENCED) ? '0 : (NUM_ERR_KINDS'(1) << kind) - 1'b1;
   endfunction
 
   first_is_lowest_kind :
