@@ -1,8 +1,51 @@
   // reserved overtake across discard
 
   bit overtake_flooding;
+  bit overtake_tracking;
+  longint landing_cycle[$];
 
-  initial overtake_flooding = 0;
+  initial begin
+    overtake_flooding = 0;
+    overtake_tracking = 0;
+  end
+
+`ifdef PHK_UNIT_PROBES
+  import "DPI-C" function void phk_landing_clear();
+  import "DPI-C" function int phk_landing_count(input int unsigned node);
+  import "DPI-C" function int phk_landing_find(input int unsigned node, input int unsigned src,
+                                               input int unsigned cls, input int unsigned mode,
+                                               output int seq);
+`endif
+
+  // place of the frame's head among the heads landed at its port since the clear, or -1
+  function automatic int landing_place(phk_tb_frame frame, mode_e mode, output int seq);
+    seq = -1;
+`ifdef PHK_UNIT_PROBES
+    return phk_landing_find(frame.dest, frame.src, frame.cls, mode, seq);
+`else
+    tb_fail("this bench is built without the landing probe");
+    return -1;
+`endif
+  endfunction
+
+  // The probe calls at the same edge may come before or after this process, so a cycle can
+  // be one late.
+  task automatic track_landings(int unsigned port);
+`ifdef PHK_UNIT_PROBES
+    phk_landing_clear();
+    landing_cycle.delete();
+    while (overtake_tracking) begin
+      @(posedge clk);
+      while (landing_cycle.size() < phk_landing_count(port)) landing_cycle.push_back(env.now);
+    end
+`endif
+  endtask
+
+  function automatic string landing_text(int place, int seq);
+    if (place < 0) return "not landed";
+    return $sformatf("seq %0d landed %0d at about cycle %0d", seq, place,
+                     place < landing_cycle.size() ? landing_cycle[place] : -1);
+  endfunction
 
   // Short class 1 packets from two sources in one column keep the north output of the middle
   // router requested every cycle. With class 3 at weight 0 a class 3 head waiting there is not
@@ -36,6 +79,10 @@
     int unsigned stall_source;
     int unsigned limit;
     int unsigned land_margin;
+    int open_place;
+    int reserved_place;
+    int open_seq;
+    int reserved_seq;
     bit slot_at_entry;
     longint stall_start;
     longint entry;
@@ -69,6 +116,11 @@
     env.model.kind(ERR_STALL, 1);
     env.model.kind(ERR_EGRESS_DROP, 0);
     env.model.kind(ERR_ERROR_DELIVERY, 0);
+
+    overtake_tracking = 1;
+    fork
+      track_landings(port);
+    join_none
 
     // hold class 3 behind the flood
     env.scoreboard.draining[port] = 0;
@@ -131,6 +183,18 @@
     end
     wait_cycles(300);
     env.dead_port = -1;
+
+    // the reserved head must be at the port while the open one is still held
+    open_place = landing_place(open_frame, MODE_OPEN, open_seq);
+    reserved_place = landing_place(reserved_frame, MODE_RESERVED, reserved_seq);
+    $display("port %0d before the release: reserved head %s, open head %s", port,
+             landing_text(reserved_place, reserved_seq), landing_text(open_place, open_seq));
+    if (open_place >= 0)
+      tb_fail($sformatf("%s landed at port %0d before its release, so nothing overtook it",
+                        open_frame.describe(), port));
+    if (reserved_place < 0)
+      tb_fail($sformatf("%s had not landed at port %0d when its predecessor was released",
+                        reserved_frame.describe(), port));
     if (open_frame.resolved)
       tb_fail($sformatf("%s left the flood before it was released, so nothing overtook it",
                         open_frame.describe()));
@@ -178,6 +242,23 @@
                         reserved_frame.describe(), slot_at_entry ? "in its slot" : "in the mesh"));
     if (reserved_frame.t_first_out <= open_frame.t_first_out)
       tb_fail($sformatf("%s was delivered ahead of its predecessor", reserved_frame.describe()));
+
+    // landing order at the port
+    open_place = landing_place(open_frame, MODE_OPEN, open_seq);
+    reserved_place = landing_place(reserved_frame, MODE_RESERVED, reserved_seq);
+    $display("port %0d heads: reserved %s, open %s, %0d heads in all", port,
+             landing_text(reserved_place, reserved_seq), landing_text(open_place, open_seq),
+             landing_cycle.size());
+    if (open_place < 0) tb_fail($sformatf("no open head of %s landed at port %0d", open_frame.describe(), port));
+    if (open_place < reserved_place)
+      tb_fail($sformatf("%s landed at port %0d ahead of the reserved packet", open_frame.describe(), port));
+    if (reserved_seq != (open_seq + 1) % (1 << SEQ_W))
+      tb_fail($sformatf("the reserved head carries sequence number %0d after the open head's %0d",
+                        reserved_seq, open_seq));
+    overtake_tracking = 0;
+    wait_cycles(2);
+    if (landing_cycle.size() != 3)
+      tb_fail($sformatf("%0d heads landed at port %0d, where three packets were sent", landing_cycle.size(), port));
 
     wait_traffic();
     drain();

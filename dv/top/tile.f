@@ -5,3 +5,5 @@
 dv/common/phk_fault_pkg.sv
 -f rtl/phk.f
 dv/top/phk_tile_probe.sv
+dv/top/phk_landing_probe.sv
+dv/top/phk_state_probe.sv

@@ -1,0 +1,32 @@
+// The tile is a compiled library, so heads landing at each egress are passed out through DPI.
+module phk_landing_probe
+  import phk_pkg::*;
+  import phk_egress_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input logic           arrival_head,
+    input landing_entry_t arrival
+);
+
+  import "DPI-C" function void phk_landing_seen(
+    input int unsigned node,
+    input int unsigned src,
+    input int unsigned cls,
+    input int unsigned seq,
+    input int unsigned mode
+  );
+
+  always @(posedge clk)
+    if (rst_n && arrival_head)
+      phk_landing_seen(32'(arrival.hdr.dest), 32'(arrival.hdr.src), 32'(arrival.hdr.cls),
+                       32'(arrival.hdr.seq), 32'(arrival.hdr.mode));
+
+endmodule
+
+bind phk_egress_landing phk_landing_probe u_landing_probe (
+    .clk(clk),
+    .rst_n(rst_n),
+    .arrival_head(arrival_head),
+    .arrival(arrival)
+);
