@@ -32,6 +32,12 @@ class phk_tb_model;
   longint hdr_repairs_at[MAX_NODES];
   phk_tb_frame poisoned[$];
 
+  // Flows fenced at their source after a lost admission word. Their frames are dropped at
+  // admission and still count in RX_PACKETS and RX_FLITS.
+  bit fenced[MAX_NODES * MAX_NODES * NUM_CLASSES];
+  longint fenced_drops[MAX_NODES];
+  longint fenced_flits[MAX_NODES];
+
   // sticky error kinds that must and may be seen
   bit kind_must[NUM_ERR_KINDS];
   bit kind_may[NUM_ERR_KINDS];
@@ -66,6 +72,15 @@ class phk_tb_model;
     end
     stall_events = 0;
     poisoned.delete();
+    foreach (fenced[f]) fenced[f] = 0;
+  endfunction
+
+  function int unsigned flow_index(int unsigned src, int unsigned dest, int unsigned cls);
+    return (src * MAX_NODES + dest) * NUM_CLASSES + cls;
+  endfunction
+
+  function void fence(int unsigned src, int unsigned dest, int unsigned cls, bit on);
+    fenced[flow_index(src, dest, cls)] = on;
   endfunction
 
   function void clear_tallies();
@@ -84,6 +99,8 @@ class phk_tb_model;
       ecc_single_at[n] = 0;
       ecc_double_at[n] = 0;
       hdr_repairs_at[n] = 0;
+      fenced_drops[n] = 0;
+      fenced_flits[n] = 0;
     end
     discard_seen = 0;
   endfunction
@@ -144,6 +161,14 @@ class phk_tb_model;
         frame.drop_kind = err_kind_e'(k);
         break;
       end
+    end
+    if (frame.outcome == OUTCOME_GOOD && fenced[flow_index(frame.src, frame.dest, frame.cls)]) begin
+      frame.outcome = OUTCOME_DROP;
+      frames_taken[frame.src]++;
+      drops_fixed[frame.src]++;
+      fenced_drops[frame.src]++;
+      fenced_flits[frame.src] += frame.flits;
+      return;
     end
     if (frame.outcome != OUTCOME_DROP) frame.hops = hops(frame.src, frame.dest);
     if (frame.outcome == OUTCOME_GOOD && is_poisoned(frame)) begin

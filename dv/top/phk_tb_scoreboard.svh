@@ -36,6 +36,9 @@ class phk_tb_scoreboard;
   // frames matched by an error-marked delivery
   phk_tb_frame marked[$];
 
+  // frames of a flow fenced at their destination, which retires them
+  phk_tb_frame retire_only[$];
+
   // cycle from which a destination drains again after a planned stop
   longint resume_at[MAX_NODES];
 
@@ -68,6 +71,7 @@ class phk_tb_scoreboard;
     dead_rule_armed = 0;
     closing_beats = 0;
     marked.delete();
+    retire_only.delete();
     foreach (resume_at[n]) resume_at[n] = 0;
   endfunction
 
@@ -184,6 +188,9 @@ class phk_tb_scoreboard;
       frame = flows[flow][i];
       reason = seen.error() ? error_mismatch(frame, seen) : mismatch(frame, seen);
       if (reason == "") begin
+        foreach (retire_only[r])
+          if (retire_only[r] == frame)
+            tb_fail($sformatf("port %0d delivered %s, whose flow is fenced there", seen.port, frame.describe()));
         for (int j = 0; j < i; j++) begin
           frames_free_lost++;
           resolve(flows[flow][j], 0);
