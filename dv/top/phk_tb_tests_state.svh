@@ -12,6 +12,11 @@
   } state_ram_e;
 
   localparam int unsigned STATE_PLACE = 7;
+
+  // flow of the last case
+  int unsigned state_src;
+  int unsigned state_dest;
+  int unsigned state_cls;
   localparam int unsigned STATE_FILL_FLITS = 100;
 
   function automatic int unsigned state_table(state_ram_e ram);
@@ -33,19 +38,25 @@
     endcase
   endfunction
 
-  function automatic string state_ram_path(state_ram_e ram, int unsigned node, int unsigned copy);
-    string unit;
+  function automatic string state_unit(state_ram_e ram);
     case (ram)
-      STATE_SENT_HEAD: unit = "u_admit.u_sent_head";
-      STATE_SENT_ACK: unit = "u_admit.u_sent_ack";
-      STATE_ACKED_HEAD: unit = "u_admit.u_acked_head";
-      STATE_ACKED_ACK: unit = "u_admit.u_acked_ack";
-      STATE_STATIC: unit = "u_egress.u_desc.u_static";
-      STATE_PROGRESS: unit = "u_egress.u_desc.u_progress";
-      STATE_EXPECTED_SELECT: unit = "u_egress.u_decide.u_expected_select";
-      default: unit = "u_egress.u_decide.u_expected_check";
+      STATE_SENT_HEAD: return "u_admit.u_sent_head";
+      STATE_SENT_ACK: return "u_admit.u_sent_ack";
+      STATE_ACKED_HEAD: return "u_admit.u_acked_head";
+      STATE_ACKED_ACK: return "u_admit.u_acked_ack";
+      STATE_STATIC: return "u_egress.u_desc.u_static";
+      STATE_PROGRESS: return "u_egress.u_desc.u_progress";
+      STATE_EXPECTED_SELECT: return "u_egress.u_decide.u_expected_select";
+      default: return "u_egress.u_decide.u_expected_check";
     endcase
-    return $sformatf("gen_node[%0d].u_node.%s.gen_copy[%0d].u_ram", node, unit, copy);
+  endfunction
+
+  function automatic string state_unit_path(state_ram_e ram, int unsigned node);
+    return $sformatf("gen_node[%0d].u_node.%s", node, state_unit(ram));
+  endfunction
+
+  function automatic string state_ram_path(state_ram_e ram, int unsigned node, int unsigned copy);
+    return $sformatf("%s.gen_copy[%0d].u_ram", state_unit_path(ram, node), copy);
   endfunction
 
   function automatic int unsigned other_node(int unsigned avoid[$]);
@@ -117,6 +128,7 @@
     other = other_node(avoid);
     cls = $urandom_range(NUM_CLASSES - 1);
     node = src;
+    {state_src, state_dest, state_cls} = {src, dest, cls};
     where = state_ram_path(ram, src, copy);
     read_modes(src, modes);
 
@@ -159,6 +171,7 @@
     lead = other_node(avoid);
     cls = $urandom_range(NUM_CLASSES - 1);
     node = dest;
+    {state_src, state_dest, state_cls} = {src, dest, cls};
     where = state_ram_path(ram, dest, copy);
     read_modes(src, modes);
     read_modes(lead, lead_modes);
@@ -211,6 +224,7 @@
     avoid.push_back(src);
     cls = $urandom_range(NUM_CLASSES - 1);
     node = dest;
+    {state_src, state_dest, state_cls} = {src, dest, cls};
     where = state_ram_path(ram, dest, copy);
     room = inorder_pages(NODES) * PAGE_FLITS;
     while (room > 0) begin
@@ -312,4 +326,252 @@
         state_case(ram, 1);
       end
     report_traffic("state_ecc");
+  endtask
+
+  // state table scrub
+
+`ifdef PHK_UNIT_PROBES
+  import "DPI-C" function void phk_state_ram_clear();
+  import "DPI-C" function int phk_state_ram_counts(input string where, output longint writes, output longint reads,
+                                                   output longint corrected, output longint doubles,
+                                                   output longint lost);
+`endif
+
+  // reads of the RAM and reads that found an error, since the last clear
+  task automatic scrub_reads(state_ram_e ram, int unsigned node, output longint reads, output longint flagged);
+    longint writes;
+    longint corrected;
+    longint doubles;
+    longint lost;
+    string where;
+    where = {state_unit_path(ram, node), "."};
+`ifdef PHK_UNIT_PROBES
+    if (phk_state_ram_counts(where, writes, reads, corrected, doubles, lost) == 0)
+      tb_fail($sformatf("no state probe under %s", where));
+`else
+    tb_fail("this bench is built without the state probe");
+`endif
+    flagged = corrected + doubles;
+  endtask
+
+  task automatic scrub_clear();
+`ifdef PHK_UNIT_PROBES
+    phk_state_ram_clear();
+`endif
+  endtask
+
+  // the in-order region of the node taken whole by fillers at its stopped sink
+  task automatic scrub_block(int unsigned dest, int unsigned cls, int unsigned avoid[$]);
+    int unsigned room;
+    int unsigned flits;
+    int unsigned filler;
+    env.sinks[dest].mode = SINK_DEAD;
+    room = inorder_pages(NODES) * PAGE_FLITS;
+    while (room > 0) begin
+      flits = room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS;
+      room -= flits;
+      filler = other_node(avoid);
+      avoid.push_back(filler);
+      env.send(env.generators[filler].make_directed(filler, dest, (cls + 1) % NUM_CLASSES, flits, KEEP_W));
+    end
+    wait_cycles(400);
+  endtask
+
+  // Tables 0 and 1 at the source, with reads of the damaged word that no write follows. The
+  // second packet of the flow is held at the egress behind the fillers, so its sequenced
+  // acknowledgement waits, and the third is sent reserved beside it. For the head copy of
+  // table 1 the damaged write is the acknowledgement of the first packet and both later
+  // heads read it. For the acknowledgement copy of table 0 it is the head of the third
+  // packet, and both acknowledgements read it once the sink runs again.
+  task automatic scrub_admission(state_ram_e ram, int unsigned copy, int flip_a, int flip_b, output int unsigned node,
+                                 output longint reads, output longint flagged);
+    int unsigned src;
+    int unsigned dest;
+    int unsigned cls;
+    int slot;
+    string where;
+    logic [31:0] modes[4];
+    int unsigned avoid[$];
+    phk_tb_frame second;
+
+    src = $urandom_range(env.nodes - 1);
+    avoid = '{src};
+    dest = other_node(avoid);
+    avoid.push_back(dest);
+    cls = $urandom_range(NUM_CLASSES - 1);
+    node = src;
+    {state_src, state_dest, state_cls} = {src, dest, cls};
+    where = state_ram_path(ram, src, copy);
+    read_modes(src, modes);
+
+    if (ram == STATE_ACKED_HEAD) begin
+      slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
+      if (slot < 0) tb_fail("no free fault slot");
+    end
+    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
+    drain(20000);
+    if (ram == STATE_ACKED_HEAD) begin
+      wait_applied(slot, where, 0);
+      scrub_clear();
+    end
+
+    scrub_block(dest, cls, avoid);
+    second = env.generators[src].make_directed(src, dest, cls, VC_DEPTH, KEEP_W);
+    env.send(second);
+    wait_accepted(second, "the held packet");
+    wait_cycles(60);
+    if (ram == STATE_SENT_ACK) begin
+      slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
+      if (slot < 0) tb_fail("no free fault slot");
+    end
+    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(res_pages(NODES) * PAGE_FLITS, 1),
+                                               $urandom_range(KEEP_W, 1)));
+    if (ram == STATE_SENT_ACK) begin
+      wait_applied(slot, where, 300);
+      scrub_clear();
+    end
+    $display("%s: bits %0d %0d, flow %0d -> %0d class %0d", where, flip_a, flip_b, src, dest, cls);
+    wait_cycles(100);
+
+    // reads between the damaged write and the next write of the word
+    if (ram == STATE_ACKED_HEAD) scrub_reads(ram, node, reads, flagged);
+    env.sinks[dest].mode = SINK_ALWAYS;
+    drain(20000);
+    if (ram == STATE_SENT_ACK) scrub_reads(ram, node, reads, flagged);
+    check_modes(src, modes, 2, 1);
+  endtask
+
+  // One error in one copy of one word, then more traffic on the flow that owns it. Only the
+  // first read that finds the error may count it.
+  task automatic scrub_case(state_ram_e ram, bit double_bit);
+    int unsigned copy;
+    int unsigned node;
+    int unsigned width;
+    int unsigned src;
+    int unsigned dest;
+    int flip_a;
+    int flip_b;
+    longint reads;
+    longint flagged;
+    longint window_reads;
+    longint window_flagged;
+    logic [31:0] count;
+    logic [31:0] modes[4];
+    err_kind_e kind;
+
+    copy = $urandom_range(1);
+    width = state_code_width(ram);
+    flip_a = $urandom_range(width - 1);
+    flip_b = -1;
+    if (double_bit) do flip_b = $urandom_range(width - 1); while (flip_b == flip_a);
+    kind = double_bit ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE;
+    clear_errors();
+    scrub_clear();
+
+    window_reads = -1;
+    window_flagged = -1;
+    case (ram)
+      STATE_SENT_ACK, STATE_ACKED_HEAD: scrub_admission(ram, copy, flip_a, flip_b, node, window_reads, window_flagged);
+      STATE_SENT_HEAD, STATE_ACKED_ACK: state_admission(ram, copy, flip_a, flip_b, node);
+      STATE_STATIC, STATE_PROGRESS: state_descriptor(ram, copy, flip_a, flip_b, node);
+      default: state_expected(ram, copy, flip_a, flip_b, node);
+    endcase
+
+    // later packets of the flows at the node read the words again
+    src = state_src;
+    dest = state_dest;
+    read_modes(src, modes);
+    for (int i = 0; i < 4; i++) begin
+      env.send(env.generators[src].make_directed(src, dest, state_cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
+      drain(20000);
+    end
+    check_modes(src, modes, 4, 0);
+
+    scrub_reads(ram, node, reads, flagged);
+    $display("%s %s at node %0d: %0d reads of the RAM flagged an error, %0d reads and %0d flagged before the word was written again",
+             ram.name(), double_bit ? "double" : "single", node, flagged, window_reads, window_flagged);
+    if (ram inside {STATE_SENT_ACK, STATE_ACKED_HEAD} && window_reads < 2)
+      tb_fail($sformatf("the damaged word in %s was read %0d times before its next write, so the case was not exercised",
+                        ram.name(), window_reads));
+
+    if (double_bit) env.model.ecc_double_at[node]++;
+    else env.model.ecc_single_at[node]++;
+    env.model.kind(kind, 1);
+    check_counters();
+    check_kinds();
+    expect_read(REG_ERR_LOG0, log_word(kind, node, ecc_detail(STATE_PLACE, state_table(ram))),
+                $sformatf("%s in %s", kind.name(), ram.name()));
+    apb_read(REG_ERR_LOG1, count);
+    if (count != 1) tb_fail($sformatf("ERR_LOG1 counted %0d reports for one error in %s", count, ram.name()));
+  endtask
+
+  task automatic test_state_scrub();
+    env.model.drain_interval = 963;
+    apb_write(REG_STALL_LIMIT, 1088 * 963);
+    for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
+    wait_cycles(1000);
+    for (int r = 0; r <= int'(STATE_EXPECTED_CHECK); r++) begin
+      scrub_case(state_ram_e'(r), 0);
+      scrub_case(state_ram_e'(r), 1);
+    end
+    report_traffic("state_scrub");
+  endtask
+
+  // two error kinds in one read
+
+  // One read finds a single-bit error in one copy and a double-bit error in the other, so
+  // one unit reports ECC_SINGLE and ECC_DOUBLE in the same cycle. The single-bit fault is
+  // armed before the setup picks the node, so it names the copy at every node. Only the flow
+  // under test writes the RAM while it is armed.
+  task automatic two_kinds_case(state_ram_e ram);
+    int unsigned single_copy;
+    int unsigned width;
+    int unsigned node;
+    int flip;
+    int flip_a;
+    int flip_b;
+    int slot;
+    string where;
+    logic [31:0] count;
+
+    single_copy = $urandom_range(1);
+    width = state_code_width(ram);
+    flip = $urandom_range(width - 1);
+    flip_a = $urandom_range(width - 1);
+    do flip_b = $urandom_range(width - 1); while (flip_b == flip_a);
+    clear_errors();
+
+    where = $sformatf("u_node.%s.gen_copy[%0d].u_ram", state_unit(ram), single_copy);
+    slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip, -1);
+    if (slot < 0) tb_fail("no free fault slot");
+    case (ram)
+      STATE_SENT_HEAD, STATE_SENT_ACK, STATE_ACKED_HEAD, STATE_ACKED_ACK:
+        state_admission(ram, 1 - single_copy, flip_a, flip_b, node);
+      default: state_expected(ram, 1 - single_copy, flip_a, flip_b, node);
+    endcase
+    if (phk_fault_pkg::phk_fault_was_applied(slot) == 0) tb_fail($sformatf("no write reached %s", where));
+    $display("%s: bit %0d in copy %0d, bits %0d %0d in copy %0d at node %0d", ram.name(), flip, single_copy, flip_a,
+             flip_b, 1 - single_copy, node);
+
+    env.model.ecc_single_at[node]++;
+    env.model.ecc_double_at[node]++;
+    env.model.kind(ERR_ECC_SINGLE, 1);
+    env.model.kind(ERR_ECC_DOUBLE, 1);
+    check_counters();
+    check_kinds();
+    expect_read(REG_ERR_LOG0, log_word(ERR_ECC_SINGLE, node, ecc_detail(STATE_PLACE, state_table(ram))),
+                $sformatf("ERR_LOG0 after two kinds in %s", ram.name()));
+    apb_read(REG_ERR_LOG1, count);
+    if (count != 2) tb_fail($sformatf("ERR_LOG1 counted %0d reports for two kinds in one read of %s", count, ram.name()));
+  endtask
+
+  task automatic test_state_two_kinds();
+    env.model.drain_interval = 963;
+    apb_write(REG_STALL_LIMIT, 1088 * 963);
+    for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
+    wait_cycles(1000);
+    two_kinds_case(STATE_SENT_HEAD);
+    two_kinds_case(STATE_ACKED_HEAD);
+    two_kinds_case(STATE_EXPECTED_SELECT);
+    report_traffic("state_two_kinds");
   endtask
