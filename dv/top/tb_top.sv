@@ -120,6 +120,7 @@ module tb_top #(
   `include "phk_tb_tests_mutant.svh"
   `include "phk_tb_tests_state.svh"
   `include "phk_tb_tests_overtake.svh"
+  `include "phk_tb_tests_lost.svh"
 
   initial begin
     string name;
@@ -177,6 +178,9 @@ module tb_top #(
       "dead_flows": test_dead_flows();
       "reset_config": test_reset_config();
       "state_ecc": test_state_ecc();
+      "state_scrub": test_state_scrub();
+      "state_two_kinds": test_state_two_kinds();
+      "state_lost": test_state_lost();
       "reserved_overtake": test_reserved_overtake();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase

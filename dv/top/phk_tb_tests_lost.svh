@@ -1,0 +1,433 @@
+  // state table words lost in both copies
+
+  localparam int unsigned LOST_FENCED_KIND = 16;
+  localparam logic [APB_ADDR_W-1:0] LOST_FLOW_RESET = 16'h0034;
+  localparam int unsigned LOST_LATER = 4;
+  localparam int unsigned LOST_STREAM = 24;
+  localparam int unsigned LOST_STREAM_FLITS = 20;
+
+  int unsigned lost_src;
+  int unsigned lost_dest;
+  int unsigned lost_cls;
+  int unsigned lost_peer;
+  bit lost_peer_is_dest;
+  phk_tb_frame lost_flow[$];
+  phk_tb_frame lost_stream[$];
+
+  function automatic bit lost_at_source(state_ram_e ram);
+    return ram inside {STATE_SENT_HEAD, STATE_SENT_ACK, STATE_ACKED_HEAD, STATE_ACKED_ACK};
+  endfunction
+
+  function automatic bit lost_fences(state_ram_e ram);
+    return lost_at_source(ram) || ram == STATE_EXPECTED_SELECT;
+  endfunction
+
+  function automatic logic [31:0] lost_log(int unsigned kind, int unsigned node, logic [15:0] detail);
+    logic [31:0] word;
+    word = '0;
+    word[31] = 1;
+    word[28:24] = 5'(kind);
+    word[21:16] = 6'(node);
+    word[15:0] = detail;
+    return word;
+  endfunction
+
+  function automatic logic [15:0] fence_detail(int unsigned node, int unsigned cls, bit start, int unsigned table_number);
+    return {8'(node), 4'(cls), start, start ? 3'(table_number) : 3'd0};
+  endfunction
+
+  function automatic phk_tb_frame lost_frame(int unsigned flits);
+    phk_tb_frame frame;
+    frame = env.generators[lost_src].make_directed(lost_src, lost_dest, lost_cls, flits, $urandom_range(KEEP_W, 1));
+    lost_flow.push_back(frame);
+    return frame;
+  endfunction
+
+  // a destination fence retires the packet, so it must never appear at the port
+  function automatic void lost_retire(phk_tb_frame frame);
+    env.model.release_frame(frame);
+    env.scoreboard.retire_only.push_back(frame);
+  endfunction
+
+  task automatic lost_arm(state_ram_e ram, int unsigned node, int flip_a, int flip_b, output int slots[2]);
+    for (int copy = 0; copy < 2; copy++) begin
+      slots[copy] = phk_fault_pkg::phk_fault_add(state_ram_path(ram, node, copy), 0, 0, 0, flip_a, flip_b);
+      if (slots[copy] < 0) tb_fail("no free fault slot");
+    end
+  endtask
+
+  task automatic lost_applied(state_ram_e ram, int unsigned node, int slots[2], int unsigned limit);
+    for (int copy = 0; copy < 2; copy++) wait_applied(slots[copy], state_ram_path(ram, node, copy), limit);
+  endtask
+
+  // IRQ_STATUS against the model, with the fence kind checked apart because the bench
+  // may be built with a kind list that ends before it
+  task automatic lost_kinds(bit fenced_must, bit fenced_may);
+    logic [31:0] status;
+    apb_read(REG_IRQ_STATUS, status);
+    for (int k = 0; k < 16; k++) begin
+      if (env.model.kind_must[k] && !status[k])
+        tb_fail($sformatf("IRQ_STATUS %05h lacks kind %s", status[16:0], err_kind_e'(k)));
+      if (status[k] && !env.model.kind_may[k])
+        tb_fail($sformatf("IRQ_STATUS %05h has unexpected kind %s", status[16:0], err_kind_e'(k)));
+    end
+    if (fenced_must && !status[LOST_FENCED_KIND]) tb_fail($sformatf("IRQ_STATUS %05h lacks FLOW_FENCED", status[16:0]));
+    if (!fenced_may && status[LOST_FENCED_KIND]) tb_fail($sformatf("IRQ_STATUS %05h has FLOW_FENCED", status[16:0]));
+    if (status[31:17] != 0) tb_fail("IRQ_STATUS reserved bits set");
+  endtask
+
+  // Counters of every node. Frames dropped at a fenced source count in RX_PACKETS, RX_FLITS
+  // and RX_DROPS but in no mode counter.
+  task automatic lost_counters(bit discards_free = 0);
+    logic [31:0] value[NUM_COUNTERS];
+    longint rx_total;
+    longint finished_total;
+    phk_tb_model model;
+    model = env.model;
+    rx_total = 0;
+    finished_total = 0;
+    wait_cycles(80);
+    for (int n = 0; n < env.nodes; n++) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) read_counter(n, i, value[i]);
+      rx_total += value[CNT_RX_PACKETS];
+      finished_total += value[CNT_TX_PACKETS] + value[CNT_TX_DISCARDS] + model.fenced_drops[n];
+      if (value[CNT_RX_PACKETS] != value[CNT_RESERVED_SENT] + value[CNT_ORDERED_SENT] + value[CNT_OPEN_SENT]
+                                   + model.fenced_drops[n])
+        tb_fail($sformatf("node %0d: RX_PACKETS %0d is not the sum of the mode counters and %0d fenced drops", n,
+                          value[CNT_RX_PACKETS], model.fenced_drops[n]));
+      if (value[CNT_RX_PACKETS] + value[CNT_RX_DROPS] != model.frames_taken[n] + model.fenced_drops[n])
+        tb_fail($sformatf("node %0d: RX_PACKETS %0d + RX_DROPS %0d, %0d frames taken of which %0d fenced", n,
+                          value[CNT_RX_PACKETS], value[CNT_RX_DROPS], model.frames_taken[n], model.fenced_drops[n]));
+      if (value[CNT_RX_DROPS] != model.drops_fixed[n] || value[CNT_RX_ERROR_TAILS] != 0)
+        tb_fail($sformatf("node %0d: RX_DROPS %0d RX_ERROR_TAILS %0d, expected %0d drops", n, value[CNT_RX_DROPS],
+                          value[CNT_RX_ERROR_TAILS], model.drops_fixed[n]));
+      if (value[CNT_RX_FLITS] != model.good_flits_in[n] + model.free_flits_in[n] + model.fenced_flits[n])
+        tb_fail($sformatf("node %0d: RX_FLITS %0d, expected %0d", n, value[CNT_RX_FLITS],
+                          model.good_flits_in[n] + model.free_flits_in[n] + model.fenced_flits[n]));
+      if (value[CNT_ECC_CORRECTED] != model.ecc_single_at[n] || value[CNT_ECC_UNCORRECTED] != model.ecc_double_at[n]
+          || value[CNT_HDR_REPAIRS] != 0)
+        tb_fail($sformatf("node %0d: ECC_CORRECTED %0d ECC_UNCORRECTED %0d HDR_REPAIRS %0d, expected %0d %0d 0", n,
+                          value[CNT_ECC_CORRECTED], value[CNT_ECC_UNCORRECTED], value[CNT_HDR_REPAIRS],
+                          model.ecc_single_at[n], model.ecc_double_at[n]));
+      if (value[CNT_TX_PACKETS] != model.seen_frames[n] || value[CNT_TX_FLITS] != model.seen_beats[n]
+          || value[CNT_TX_ERROR_PACKETS] != model.seen_error_frames[n] || value[CNT_STALL_EVENTS] != 0)
+        tb_fail($sformatf("node %0d: TX_PACKETS %0d TX_FLITS %0d TX_ERROR_PACKETS %0d STALL_EVENTS %0d, seen %0d frames %0d beats %0d error frames",
+                          n, value[CNT_TX_PACKETS], value[CNT_TX_FLITS], value[CNT_TX_ERROR_PACKETS],
+                          value[CNT_STALL_EVENTS], model.seen_frames[n], model.seen_beats[n],
+                          model.seen_error_frames[n]));
+      if (discards_free ? value[CNT_TX_DISCARDS] > model.lost_to[n] : value[CNT_TX_DISCARDS] != model.lost_to[n])
+        tb_fail($sformatf("node %0d: TX_DISCARDS %0d, %0d packets retired", n, value[CNT_TX_DISCARDS],
+                          model.lost_to[n]));
+    end
+    if (rx_total != finished_total)
+      tb_fail($sformatf("RX_PACKETS total %0d, delivered, retired and fenced %0d", rx_total, finished_total));
+  endtask
+
+  // The delivered packets of the flow must be a prefix of its sequence.
+  task automatic lost_prefix(output int unsigned delivered, output int unsigned retired);
+    delivered = 0;
+    retired = 0;
+    foreach (lost_flow[i]) begin
+      if (lost_flow[i].outcome == OUTCOME_DROP) continue;
+      if (lost_flow[i].delivered) begin
+        if (retired != 0)
+          tb_fail($sformatf("%s was delivered after %0d earlier packets of its flow were retired",
+                            lost_flow[i].describe(), retired));
+        delivered++;
+      end else begin
+        retired++;
+      end
+    end
+  endtask
+
+  // Frames of another flow beside the flow under test, which sends its later frames among
+  // them. Returns the cycles from the first frame accepted to the last beat delivered.
+  task automatic lost_traffic(bit retire, output longint span);
+    phk_tb_frame frame;
+    longint first;
+    longint last;
+    int unsigned later;
+    lost_stream.delete();
+    later = 0;
+    for (int i = 0; i < LOST_STREAM; i++) begin
+      if (i % 6 == 1 && later < LOST_LATER) begin
+        frame = lost_frame($urandom_range(12, 1));
+        if (retire) lost_retire(frame);
+        env.send(frame);
+        later++;
+      end
+      if (lost_peer_is_dest)
+        frame = env.generators[lost_src].make_directed(lost_src, lost_peer, lost_cls, LOST_STREAM_FLITS, KEEP_W);
+      else
+        frame = env.generators[lost_peer].make_directed(lost_peer, lost_dest, lost_cls, LOST_STREAM_FLITS, KEEP_W);
+      lost_stream.push_back(frame);
+      env.send(frame);
+    end
+    drain(40000);
+    first = lost_stream[0].t_first_in;
+    last = 0;
+    foreach (lost_stream[i]) begin
+      if (!lost_stream[i].delivered) tb_fail($sformatf("%s of the other flow was not delivered", lost_stream[i].describe()));
+      if (lost_stream[i].t_first_out + LOST_STREAM_FLITS > last) last = lost_stream[i].t_first_out + LOST_STREAM_FLITS;
+    end
+    span = last - first;
+  endtask
+
+  // Tables 0 and 1 at the source. The damaged write is the head of the first packet for
+  // table 0 and its acknowledgement for table 1. The next read of the RAM loses the word: the
+  // head of the second packet, or the acknowledgement of the first (table 0) or of the second
+  // (table 1). Frames of the flow from then on are dropped at admission.
+  task automatic lost_source(state_ram_e ram, bit with_fault, int flip_a, int flip_b, output longint span);
+    int slots[2];
+    if (with_fault) lost_arm(ram, lost_src, flip_a, flip_b, slots);
+    env.send(lost_frame($urandom_range(8, 1)));
+    drain(20000);
+    if (with_fault) lost_applied(ram, lost_src, slots, 0);
+
+    if (with_fault && ram != STATE_ACKED_ACK) env.model.fence(lost_src, lost_dest, lost_cls, 1);
+    env.send(lost_frame($urandom_range(8, 1)));
+    drain(20000);
+    if (with_fault) env.model.fence(lost_src, lost_dest, lost_cls, 1);
+    lost_traffic(0, span);
+  endtask
+
+  // Table 4 at the destination, as in the state_ecc case. The damaged write is the advance
+  // made by the first packet. The second packet is held for region space at the stopped
+  // sink, the third is sent reserved and its decision reads the select copy. The check copy
+  // is read at the decision of the held packet once the sink runs again.
+  task automatic lost_expected(state_ram_e ram, bit with_fault, int flip_a, int flip_b, output longint span);
+    int unsigned room;
+    int unsigned filler[$];
+    int unsigned filler_flits[$];
+    int unsigned avoid[$];
+    int slots[2];
+    logic [31:0] earlier;
+    logic [31:0] held;
+    phk_tb_frame second;
+    phk_tb_frame third;
+
+    avoid = '{lost_src, lost_dest, lost_peer};
+    room = inorder_pages(NODES) * PAGE_FLITS;
+    while (room > 0) begin
+      filler_flits.push_back(room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS);
+      room -= filler_flits[$];
+      filler.push_back(other_node(avoid));
+      avoid.push_back(filler[$]);
+    end
+
+    if (with_fault) lost_arm(ram, lost_dest, flip_a, flip_b, slots);
+    env.send(lost_frame($urandom_range(8, 1)));
+    drain(20000);
+    if (with_fault) lost_applied(ram, lost_dest, slots, 0);
+    read_counter(lost_dest, CNT_ECC_UNCORRECTED, earlier);
+
+    env.sinks[lost_dest].mode = SINK_DEAD;
+    foreach (filler[i])
+      env.send(env.generators[filler[i]].make_directed(filler[i], lost_dest, (lost_cls + 1) % NUM_CLASSES,
+                                                       filler_flits[i], KEEP_W));
+    wait_cycles(400);
+    second = lost_frame(VC_DEPTH);
+    env.send(second);
+    wait_cycles(60);
+    third = lost_frame($urandom_range(res_pages(NODES) * PAGE_FLITS, 1));
+    if (with_fault && ram == STATE_EXPECTED_SELECT) begin
+      env.model.release_frame(second);
+      lost_retire(third);
+    end
+    env.send(third);
+    if (ram == STATE_EXPECTED_SELECT) begin
+      if (with_fault) wait_state_count(lost_dest, 1, earlier, 400);
+      else wait_cycles(150);
+      env.sinks[lost_dest].mode = SINK_ALWAYS;
+    end else begin
+      wait_cycles(400);
+      read_counter(lost_dest, CNT_ECC_UNCORRECTED, held);
+      if (held != earlier) tb_fail($sformatf("node %0d counted an error before the held packet was decided", lost_dest));
+      env.sinks[lost_dest].mode = SINK_ALWAYS;
+      if (with_fault) wait_state_count(lost_dest, 1, earlier, 2000);
+    end
+    drain(20000);
+    lost_traffic(with_fault && ram == STATE_EXPECTED_SELECT, span);
+  endtask
+
+  // Tables 2 and 3 at the destination, as in the state_ecc case, with the target behind two
+  // packets of another source at the stopped sink. The target's outcome is free.
+  task automatic lost_descriptor(state_ram_e ram, bit with_fault, int flip_a, int flip_b, output longint span);
+    int unsigned lead;
+    int unsigned avoid[$];
+    int slots[2];
+    phk_tb_frame target;
+
+    avoid = '{lost_src, lost_dest};
+    lead = other_node(avoid);
+    env.sinks[lost_dest].mode = SINK_DEAD;
+    env.send(env.generators[lead].make_directed(lead, lost_dest, lost_cls, VC_DEPTH, KEEP_W));
+    env.send(env.generators[lead].make_directed(lead, lost_dest, (lost_cls + 1) % NUM_CLASSES, 2, KEEP_W));
+    wait_cycles(150);
+
+    target = lost_frame(8);
+    if (with_fault) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        if (ram == STATE_STATIC)
+          slots[copy] = phk_fault_pkg::phk_fault_add(state_ram_path(ram, lost_dest, copy), 0, 8,
+                                                     (lost_src << 2) | lost_cls, flip_a, flip_b);
+        else slots[copy] = phk_fault_pkg::phk_fault_add(state_ram_path(ram, lost_dest, copy), 2, 1, 1, flip_a, flip_b);
+        if (slots[copy] < 0) tb_fail("no free fault slot");
+      end
+      env.model.release_frame(target);
+    end
+    env.send(target);
+    if (with_fault) lost_applied(ram, lost_dest, slots, 300);
+    else wait_cycles(30);
+    wait_cycles(20);
+    env.sinks[lost_dest].mode = SINK_ALWAYS;
+    drain(20000);
+    $display("descriptor target %s %s", target.describe(), target.delivered ? "delivered" : "not delivered");
+    lost_traffic(0, span);
+  endtask
+
+  task automatic lost_phase(state_ram_e ram, bit with_fault, int flip_a, int flip_b, output longint span);
+    int unsigned node;
+    int unsigned delivered;
+    int unsigned retired;
+    int unsigned table_number;
+    longint reports;
+    logic [31:0] value;
+
+    clear_all_counters();
+    clear_errors();
+    lost_flow.delete();
+    env.scoreboard.retire_only.delete();
+    table_number = state_table(ram);
+    node = lost_at_source(ram) ? lost_src : lost_dest;
+    case (ram)
+      STATE_SENT_HEAD, STATE_SENT_ACK, STATE_ACKED_HEAD, STATE_ACKED_ACK:
+        lost_source(ram, with_fault, flip_a, flip_b, span);
+      STATE_STATIC, STATE_PROGRESS: lost_descriptor(ram, with_fault, flip_a, flip_b, span);
+      default: lost_expected(ram, with_fault, flip_a, flip_b, span);
+    endcase
+
+    lost_prefix(delivered, retired);
+    $display("%s %s: flow %0d -> %0d class %0d, %0d delivered, %0d retired, %0d dropped at admission, other flow %0d cycles",
+             ram.name(), with_fault ? "lost in both copies" : "without a fault", lost_src, lost_dest, lost_cls,
+             delivered, retired, env.model.fenced_drops[lost_src], span);
+    if (with_fault) env.model.ecc_double_at[node]++;
+    if (with_fault && ram inside {STATE_STATIC, STATE_PROGRESS}) begin
+      env.model.kind(ERR_EGRESS_DROP, 0);
+      env.model.kind(ERR_ERROR_DELIVERY, 0);
+    end
+    if (with_fault && ram == STATE_EXPECTED_SELECT && retired > 1) env.model.kind(ERR_EGRESS_DROP, 1);
+    if (with_fault && !lost_fences(ram)) env.model.kind(ERR_ECC_DOUBLE, 1);
+    lost_counters(with_fault && ram inside {STATE_STATIC, STATE_PROGRESS});
+    lost_kinds(with_fault && lost_fences(ram), with_fault && lost_fences(ram));
+    if (!with_fault) begin
+      if (retired != 0) tb_fail($sformatf("%0d packets of the flow were lost without a fault", retired));
+      return;
+    end
+
+    // first error and the reports behind it
+    apb_read(REG_ERR_LOG0, value);
+    apb_read(REG_ERR_LOG1, reports);
+    if (lost_at_source(ram)) begin
+      if (value !== lost_log(LOST_FENCED_KIND, node, fence_detail(lost_dest, lost_cls, 1, table_number)))
+        tb_fail($sformatf("ERR_LOG0 %08h, expected the fence start %08h", value,
+                          lost_log(LOST_FENCED_KIND, node, fence_detail(lost_dest, lost_cls, 1, table_number))));
+      if (retired != 0) tb_fail($sformatf("%0d packets of a flow fenced at its source were retired", retired));
+      if (reports != env.model.fenced_drops[lost_src] + (ram inside {STATE_SENT_ACK, STATE_ACKED_ACK}))
+        tb_fail($sformatf("ERR_LOG1 counted %0d reports for %0d frames dropped at admission", reports,
+                          env.model.fenced_drops[lost_src]));
+    end else if (ram == STATE_EXPECTED_SELECT) begin
+      if (value !== lost_log(LOST_FENCED_KIND, node, fence_detail(lost_src, lost_cls, 1, table_number)))
+        tb_fail($sformatf("ERR_LOG0 %08h, expected the fence start %08h", value,
+                          lost_log(LOST_FENCED_KIND, node, fence_detail(lost_src, lost_cls, 1, table_number))));
+      if (retired < LOST_LATER + 1)
+        tb_fail($sformatf("only %0d packets of the fenced flow were retired", retired));
+      if (reports != retired)
+        tb_fail($sformatf("ERR_LOG1 counted %0d reports for %0d retired packets", reports, retired));
+    end else begin
+      if (value !== lost_log(ERR_ECC_DOUBLE, node, ecc_detail(STATE_PLACE, table_number)))
+        tb_fail($sformatf("ERR_LOG0 %08h, expected %08h", value,
+                          lost_log(ERR_ECC_DOUBLE, node, ecc_detail(STATE_PLACE, table_number))));
+      if (ram == STATE_EXPECTED_CHECK && (retired != 0 || reports != 1))
+        tb_fail($sformatf("%0d packets retired and %0d reports after a lost check read", retired, reports));
+      if (ram != STATE_EXPECTED_CHECK && (reports < 1 || reports > 2))
+        tb_fail($sformatf("ERR_LOG1 counted %0d reports after a lost descriptor word", reports));
+    end
+  endtask
+
+  // FLOW_RESET once the flow has drained, then the flow starts again from sequence number 0
+  task automatic lost_recover(bit discards_free);
+    logic [31:0] command;
+    logic [31:0] reports;
+    logic [31:0] modes[4];
+    phk_tb_frame frame;
+
+    wait_cycles(100);
+    command = '0;
+    command[5:0] = 6'(lost_src);
+    command[13:8] = 6'(lost_dest);
+    command[17:16] = 2'(lost_cls);
+    apb_write(LOST_FLOW_RESET, command);
+    expect_read(LOST_FLOW_RESET, command, "FLOW_RESET");
+    wait_cycles(16);
+    env.model.fence(lost_src, lost_dest, lost_cls, 0);
+    apb_read(REG_ERR_LOG1, reports);
+    read_modes(lost_src, modes);
+
+    lost_flow.delete();
+    for (int i = 0; i < 3; i++) begin
+      frame = lost_frame($urandom_range(24, 1));
+      env.send(frame);
+      drain(20000);
+      if (!frame.delivered) tb_fail($sformatf("%s after FLOW_RESET was not delivered", frame.describe()));
+    end
+    check_modes(lost_src, modes, 3, 0);
+    expect_read(REG_ERR_LOG1, reports, "ERR_LOG1 after FLOW_RESET");
+    lost_counters(discards_free);
+    $display("flow %0d -> %0d class %0d delivers again after FLOW_RESET %08h", lost_src, lost_dest, lost_cls,
+             command);
+  endtask
+
+  task automatic test_state_lost();
+    int unsigned ram_index;
+    int unsigned width;
+    int unsigned avoid[$];
+    int flip_a;
+    int flip_b;
+    longint plain_span;
+    longint fault_span;
+    state_ram_e ram;
+
+    if (!$value$plusargs("ram=%d", ram_index)) ram_index = 0;
+    if (ram_index > int'(STATE_EXPECTED_CHECK)) tb_fail($sformatf("no state table RAM %0d", ram_index));
+    ram = state_ram_e'(ram_index);
+    env.model.drain_interval = 963;
+    apb_write(REG_STALL_LIMIT, 1088 * 963);
+    for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
+    wait_cycles(1000);
+
+    lost_src = $urandom_range(env.nodes - 1);
+    avoid = '{lost_src};
+    lost_dest = other_node(avoid);
+    avoid.push_back(lost_dest);
+    lost_peer = other_node(avoid);
+    lost_cls = $urandom_range(NUM_CLASSES - 1);
+    lost_peer_is_dest = lost_at_source(ram);
+    width = state_code_width(ram);
+    flip_a = $urandom_range(width - 1);
+    do flip_b = $urandom_range(width - 1); while (flip_b == flip_a);
+    $display("%s: flow %0d -> %0d class %0d, other flow %0d %s %0d, bits %0d %0d in both copies", ram.name(), lost_src,
+             lost_dest, lost_cls, lost_peer_is_dest ? lost_src : lost_peer, "->",
+             lost_peer_is_dest ? lost_peer : lost_dest, flip_a, flip_b);
+
+    lost_phase(ram, 0, flip_a, flip_b, plain_span);
+    lost_phase(ram, 1, flip_a, flip_b, fault_span);
+    $display("other flow: %0d cycles without the fault, %0d with it", plain_span, fault_span);
+    if (ram inside {STATE_STATIC, STATE_PROGRESS})
+      $display("the store space of a packet whose descriptor word is lost is not specified, so the rate is not checked");
+    else if (fault_span > plain_span + plain_span / 20 + 16)
+      tb_fail($sformatf("the other flow took %0d cycles beside the lost word against %0d without it", fault_span,
+                        plain_span));
+    lost_recover(ram inside {STATE_STATIC, STATE_PROGRESS});
+    report_traffic("state_lost");
+  endtask
