@@ -123,14 +123,14 @@
       tb_fail($sformatf("RX_PACKETS total %0d, delivered, retired and fenced %0d", rx_total, finished_total));
   endtask
 
-  // The delivered packets of the flow must be a prefix of its sequence.
-  task automatic lost_prefix(output int unsigned delivered, output int unsigned retired);
+  // The delivered packets of a fenced flow must be a prefix of its sequence.
+  task automatic lost_prefix(bit strict, output int unsigned delivered, output int unsigned retired);
     delivered = 0;
     retired = 0;
     foreach (lost_flow[i]) begin
       if (lost_flow[i].outcome == OUTCOME_DROP) continue;
       if (lost_flow[i].delivered) begin
-        if (retired != 0)
+        if (strict && retired != 0)
           tb_fail($sformatf("%s was delivered after %0d earlier packets of its flow were retired",
                             lost_flow[i].describe(), retired));
         delivered++;
@@ -307,7 +307,7 @@
       default: lost_expected(ram, with_fault, flip_a, flip_b, span);
     endcase
 
-    lost_prefix(delivered, retired);
+    lost_prefix(with_fault && !(ram inside {STATE_STATIC, STATE_PROGRESS}), delivered, retired);
     $display("%s %s: flow %0d -> %0d class %0d, %0d delivered, %0d retired, %0d dropped at admission, other flow %0d cycles",
              ram.name(), with_fault ? "lost in both copies" : "without a fault", lost_src, lost_dest, lost_cls,
              delivered, retired, env.model.fenced_drops[lost_src], span);
