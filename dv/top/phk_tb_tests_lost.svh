@@ -43,6 +43,19 @@
     return frame;
   endfunction
 
+  // drain, naming the good frames still pending when it does not
+  task automatic lost_drain(longint limit, string what);
+    longint start;
+    start = env.now;
+    while (!env.quiet() && env.now - start < limit) @(posedge clk);
+    if (!env.quiet())
+      foreach (env.scoreboard.flows[k])
+        foreach (env.scoreboard.flows[k][i])
+          if (env.scoreboard.flows[k][i].outcome == OUTCOME_GOOD && !env.scoreboard.flows[k][i].resolved)
+            $display("%s: %s still pending at cycle %0d", what, env.scoreboard.flows[k][i].describe(), env.now);
+    drain(limit);
+  endtask
+
   // a destination fence retires the packet, so it must never appear at the port
   function automatic void lost_retire(phk_tb_frame frame);
     env.model.release_frame(frame);
@@ -163,7 +176,7 @@
       lost_stream.push_back(frame);
       env.send(frame);
     end
-    drain(40000);
+    lost_drain(40000, "other flow");
     first = lost_stream[0].t_first_in;
     last = 0;
     foreach (lost_stream[i]) begin
@@ -181,12 +194,12 @@
     int slots[2];
     if (with_fault) lost_arm(ram, lost_src, flip_a, flip_b, slots);
     env.send(lost_frame($urandom_range(8, 1)));
-    drain(20000);
+    lost_drain(20000, "first packet");
     if (with_fault) lost_applied(ram, lost_src, slots, 0);
 
     if (with_fault && ram != STATE_ACKED_ACK) env.model.fence(lost_src, lost_dest, lost_cls, 1);
     env.send(lost_frame($urandom_range(8, 1)));
-    drain(20000);
+    lost_drain(20000, "second packet");
     if (with_fault) env.model.fence(lost_src, lost_dest, lost_cls, 1);
     lost_traffic(0, span);
   endtask
@@ -217,7 +230,7 @@
 
     if (with_fault) lost_arm(ram, lost_dest, flip_a, flip_b, slots);
     env.send(lost_frame($urandom_range(8, 1)));
-    drain(20000);
+    lost_drain(20000, "first packet");
     if (with_fault) lost_applied(ram, lost_dest, slots, 0);
     read_counter(lost_dest, CNT_ECC_UNCORRECTED, earlier);
 
@@ -246,7 +259,7 @@
       env.sinks[lost_dest].mode = SINK_ALWAYS;
       if (with_fault) wait_state_count(lost_dest, 1, earlier, 2000);
     end
-    drain(20000);
+    lost_drain(20000, "held packets");
     lost_traffic(with_fault && ram == STATE_EXPECTED_SELECT, span);
   endtask
 
@@ -281,7 +294,7 @@
     else wait_cycles(30);
     wait_cycles(20);
     env.sinks[lost_dest].mode = SINK_ALWAYS;
-    drain(20000);
+    lost_drain(20000, "descriptor target");
     $display("descriptor target %s %s", target.describe(), target.delivered ? "delivered" : "not delivered");
     lost_traffic(0, span);
   endtask
@@ -311,7 +324,11 @@
     $display("%s %s: flow %0d -> %0d class %0d, %0d delivered, %0d retired, %0d dropped at admission, other flow %0d cycles",
              ram.name(), with_fault ? "lost in both copies" : "without a fault", lost_src, lost_dest, lost_cls,
              delivered, retired, env.model.fenced_drops[lost_src], span);
-    if (with_fault) env.model.ecc_double_at[node]++;
+    // Every head of a flow fenced at its source is still decided against the lost word, which
+    // is never written again, so each frame dropped there counts once more.
+    if (with_fault && ram inside {STATE_SENT_HEAD, STATE_ACKED_HEAD})
+      env.model.ecc_double_at[node] += env.model.fenced_drops[lost_src];
+    else if (with_fault) env.model.ecc_double_at[node]++;
     if (with_fault && ram inside {STATE_STATIC, STATE_PROGRESS}) begin
       env.model.kind(ERR_EGRESS_DROP, 0);
       env.model.kind(ERR_ERROR_DELIVERY, 0);
@@ -378,7 +395,7 @@
     for (int i = 0; i < 3; i++) begin
       frame = lost_frame($urandom_range(24, 1));
       env.send(frame);
-      drain(20000);
+      lost_drain(20000, "after FLOW_RESET");
       if (!frame.delivered) tb_fail($sformatf("%s after FLOW_RESET was not delivered", frame.describe()));
     end
     check_modes(lost_src, modes, 3, 0);
