@@ -36,8 +36,10 @@ class phk_tb_scoreboard;
   // frames matched by an error-marked delivery
   phk_tb_frame marked[$];
 
-  // frames of a flow fenced at their destination, which retires them
+  // frames of a flow fenced at their destination, which retires them, and frames whose
+  // delivery is free, both named before they are accepted
   phk_tb_frame retire_only[$];
+  phk_tb_frame free_early[$];
 
   // cycle from which a destination drains again after a planned stop
   longint resume_at[MAX_NODES];
@@ -72,6 +74,7 @@ class phk_tb_scoreboard;
     closing_beats = 0;
     marked.delete();
     retire_only.delete();
+    free_early.delete();
     foreach (resume_at[n]) resume_at[n] = 0;
   endfunction
 
@@ -88,6 +91,8 @@ class phk_tb_scoreboard;
       return;
     end
     if (free_dest[frame.dest]) model.release_frame(frame);
+    foreach (retire_only[r]) if (retire_only[r] == frame) model.release_frame(frame);
+    foreach (free_early[r]) if (free_early[r] == frame) model.release_frame(frame);
     frame.ahead = model.outstanding_flits[frame.dest];
     frame.admitted_before = model.admitted_flits[frame.dest];
     frame.stalls_before = model.stall_events;

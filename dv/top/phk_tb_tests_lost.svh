@@ -56,10 +56,14 @@
     drain(limit);
   endtask
 
-  // a destination fence retires the packet, so it must never appear at the port
+  // A destination fence retires the packet, so it must never appear at the port. The model
+  // classifies a frame again when it is accepted, so both lists are read then.
   function automatic void lost_retire(phk_tb_frame frame);
-    env.model.release_frame(frame);
     env.scoreboard.retire_only.push_back(frame);
+  endfunction
+
+  function automatic void lost_free(phk_tb_frame frame);
+    env.scoreboard.free_early.push_back(frame);
   endfunction
 
   task automatic lost_arm(state_ram_e ram, int unsigned node, int flip_a, int flip_b, output int slots[2]);
@@ -244,7 +248,7 @@
     wait_cycles(60);
     third = lost_frame($urandom_range(res_pages(NODES) * PAGE_FLITS, 1));
     if (with_fault && ram == STATE_EXPECTED_SELECT) begin
-      env.model.release_frame(second);
+      lost_free(second);
       lost_retire(third);
     end
     env.send(third);
@@ -287,7 +291,7 @@
         else slots[copy] = phk_fault_pkg::phk_fault_add(state_ram_path(ram, lost_dest, copy), 2, 1, 1, flip_a, flip_b);
         if (slots[copy] < 0) tb_fail("no free fault slot");
       end
-      env.model.release_frame(target);
+      lost_free(target);
     end
     env.send(target);
     if (with_fault) lost_applied(ram, lost_dest, slots, 300);
@@ -311,6 +315,7 @@
     clear_errors();
     lost_flow.delete();
     env.scoreboard.retire_only.delete();
+    env.scoreboard.free_early.delete();
     table_number = state_table(ram);
     node = lost_at_source(ram) ? lost_src : lost_dest;
     case (ram)
