@@ -57,13 +57,15 @@
   endtask
 
   // A destination fence retires the packet, so it must never appear at the port. The model
-  // classifies a frame again when it is accepted, so both lists are read then.
-  function automatic void lost_retire(phk_tb_frame frame);
-    env.scoreboard.retire_only.push_back(frame);
+  // classifies a frame again when it is accepted, so a frame not yet accepted is freed then.
+  function automatic void lost_free(phk_tb_frame frame);
+    if (frame.t_first_in >= 0) env.model.release_frame(frame);
+    else env.scoreboard.free_early.push_back(frame);
   endfunction
 
-  function automatic void lost_free(phk_tb_frame frame);
-    env.scoreboard.free_early.push_back(frame);
+  function automatic void lost_retire(phk_tb_frame frame);
+    if (frame.t_first_in >= 0) env.model.release_frame(frame);
+    env.scoreboard.retire_only.push_back(frame);
   endfunction
 
   task automatic lost_arm(state_ram_e ram, int unsigned node, int flip_a, int flip_b, output int slots[2]);
