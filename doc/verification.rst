@@ -499,6 +499,174 @@ both ahead of the stopped sink and the reader takes the target in the cycle
 after its descriptor is written. That read gets the forwarded word and, as the
 interface specification states, finds nothing.
 
+State table scrub and two kinds in one read
+-------------------------------------------
+
+A read that finds an error in a copy writes the good word back, so one fault
+is counted once however often its word is read. The ``state_scrub`` test
+damages one copy of one word in each of the eight RAMs, once with one flipped
+bit and once with two, as ``state_ecc`` does. In two RAMs the word can be read
+again before it is written, and there the case is arranged so that it is read
+twice before its next write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - RAM
+     - Damaged write
+     - Reads before the next write
+   * - table 0, acknowledgement
+     - head of the third packet, sent reserved while the second (16 flits,
+       open) is held for region space behind fillers at the stopped sink
+     - sequenced acknowledgements of the second and third packets once the
+       sink runs again
+   * - table 1, head
+     - acknowledgement of the first packet
+     - heads of the second packet (held as above) and of the third (reserved)
+
+In the other six RAMs every read of the word either rewrites it or is the only
+one before the next write, so they use the setups of ``state_ecc``. Four more
+packets of the flow follow every case. The node must count the fault once in
+``ECC_CORRECTED`` or ``ECC_UNCORRECTED``, and ``ERR_LOG0``, ``ERR_LOG1`` and
+``IRQ_STATUS`` are checked as in ``state_ecc``. A probe bound to every
+``phk_ram_ecc`` (``dv/top/phk_state_probe.sv``) counts the cycles in which each
+RAM is read, and the two cases above fail when the RAM is read fewer than two
+times between the damaged write and the next write of the word. Only the flow
+under test uses the RAM in that window, so these reads are reads of the
+damaged word. The probe also prints the cycles in which the error flags of the
+RAM are high. They are high in many cycles without a read, so that figure
+does not count reads.
+
+=====================  ===========================  ===============================
+Test                   Result on main               Result with the write-back
+=====================  ===========================  ===============================
+``state_scrub``        fails, the table 0           passes, two reads of the
+                       acknowledgement RAM counts   damaged word before its next
+                       ``ECC_CORRECTED`` twice      write in both two-read cases
+``state_two_kinds``    fails, ``IRQ_STATUS`` holds  passes
+                       ``ECC_DOUBLE`` only
+=====================  ===========================  ===============================
+
+The ``state_two_kinds`` test arms a single-bit fault for one copy and a
+double-bit fault for the other copy of the same write, in the head RAMs of
+tables 0 and 1 and the select RAM of table 4, with the setups of
+``state_ecc``. The read that finds them reports ``ECC_SINGLE`` and
+``ECC_DOUBLE`` in one cycle at one unit. Both ``IRQ_STATUS`` bits must be set,
+``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` must count one each, ``ERR_LOG0``
+must hold ``ECC_SINGLE`` with place 7 and the table number, and ``ERR_LOG1``
+must count two reports.
+
+State table words lost in both copies
+-------------------------------------
+
+The ``state_lost`` tests flip the same two bits of one write into both copies
+of one RAM, one test per RAM (plusarg ``ram``, 0 to 7 in the order of the
+``state_ecc`` table). Each test runs the same traffic twice, without the fault
+and then with it, and then resets the flow with ``FLOW_RESET``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 26 28
+
+   * - Test
+     - Damaged write
+     - Read that loses the word
+     - Outcome checked
+   * - ``state_lost_sent_head``
+     - head of the first packet
+     - head of the second packet
+     - second and later frames dropped at admission, fence start for table 0
+   * - ``state_lost_sent_ack``
+     - head of the first packet
+     - acknowledgement of the first packet
+     - acknowledgement absorbed, later frames dropped, fence start for table 0
+   * - ``state_lost_acked_head``
+     - acknowledgement of the first packet
+     - head of the second packet
+     - as ``state_lost_sent_head``, table 1
+   * - ``state_lost_acked_ack``
+     - acknowledgement of the first packet
+     - acknowledgement of the second packet
+     - as ``state_lost_sent_ack``, table 1
+   * - ``state_lost_static``, ``state_lost_progress``
+     - as in ``state_ecc``
+     - as in ``state_ecc``
+     - ``ECC_DOUBLE`` with table 2 or 3, outcome of the target free
+   * - ``state_lost_select``
+     - advance by the first packet
+     - decision of the third packet, sent reserved
+     - third and later packets retired, fence start for table 4
+   * - ``state_lost_check``
+     - advance by the first packet
+     - check after the decision of the held second packet
+     - every packet delivered, ``ECC_DOUBLE`` with table 4
+
+After the read that loses the word, 24 frames of 20 flits of another flow of
+the same class are sent, with four more frames of the flow under test among
+them. The other flow runs from the source to a third node for tables 0 and 1
+and from a third node to the destination for tables 2 to 4. Its time from the
+first beat accepted to the last beat delivered must not exceed the time
+without the fault by more than 5% and 16 cycles. For tables 2 and 3 the time
+is printed only, because the store space of the target is not specified.
+
+The node that reads the word must count ``ECC_UNCORRECTED`` once for the read
+that loses it. In the head RAMs of tables 0 and 1 every later head of the
+fenced flow is decided against the lost word, which is never written again, so
+each frame dropped at admission counts once more. A frame
+dropped at a fenced source must count in ``RX_PACKETS``, ``RX_FLITS`` and
+``RX_DROPS`` and in no mode counter, and a packet retired by a destination
+fence in ``TX_DISCARDS``. The delivered packets of the flow must be a prefix of
+the frames sent, no packet may be delivered twice, and a packet that the
+destination fence must retire must never reach the port. ``IRQ_STATUS`` must
+hold ``FLOW_FENCED`` (and ``EGRESS_DROP`` for the packets retired after the
+start) and nothing else, ``ERR_LOG0`` must hold the fence start with the
+flow, the start bit and the table number, and ``ERR_LOG1`` must count one
+report for the start and one for every later frame dropped or packet retired.
+``FLOW_RESET`` is written 100 cycles after the flow has drained and must read
+back. Three more frames of the flow must then be delivered, each sent open,
+without a new report.
+
+The table gives the results on main and on the fence branch, each with these
+tests added. The other flow's time is given without and with the fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Test
+     - Main
+     - Fence branch
+   * - ``state_lost_sent_head``
+     - fails, a frame the fence must drop is delivered
+     - passes, 1 packet delivered and 5 frames dropped, 537 and 552 cycles
+   * - ``state_lost_sent_ack``
+     - fails as above
+     - passes, 1 delivered and 5 dropped, 531 and 522 cycles
+   * - ``state_lost_acked_head``
+     - fails as above
+     - passes, 1 delivered and 5 dropped, 544 and 544 cycles
+   * - ``state_lost_acked_ack``
+     - fails as above
+     - passes, 2 delivered and 4 dropped, 542 and 534 cycles
+   * - ``state_lost_static``
+     - fails, egress checker ``reader_takes_written_fields``
+     - fails as on main
+   * - ``state_lost_progress``
+     - fails, egress checker ``page_released_by_owner``
+     - fails as on main
+   * - ``state_lost_select``
+     - fails, a packet the fence must retire is delivered
+     - passes, 1 delivered and 6 retired, 519 and 523 cycles
+   * - ``state_lost_check``
+     - fails, egress checker ``unreserved_head_expected``
+     - passes, every packet delivered, 535 and 519 cycles
+
+In ``state_lost_static`` and ``state_lost_progress`` the egress checker stops
+the simulation at the first read of the lost descriptor word, so the count and
+log that the interface specification gives for that case cannot be checked at
+the top level. Both tests are listed as known failures.
+
 Discard runs within a flow
 --------------------------
 
@@ -544,7 +712,20 @@ packet, or when the port counts other than one stall event. The 400 cycles
 are many times the zero-load latency of the reserved packet's two hops, on a
 path without other traffic.
 
-The ports do not show which way the reserved packet went. Built with the
+The ports do not show which way the reserved packet went, so a probe bound
+to every egress landing unit (``dv/top/phk_landing_probe.sv``) records the
+source, class, sequence number and mode of each head that lands there. When
+the flood stops, the reserved head must have landed at the port and the open
+head must not. At the end the open head must have landed after the reserved
+one, carrying the sequence number before it, and exactly three heads must
+have landed at the port. With the flood left out of a scratch copy of the
+test, the open packet lands at cycle 552, its acknowledgement returns before
+the second packet is sent, and both tests fail at the first of these checks.
+On main the reserved head lands at cycle 1,088 and the open head at cycle
+1,794 in ``reserved_overtake_discard``, and at cycles 777 and 1,894 in
+``reserved_overtake_slot``.
+
+Built with the
 egress rule that retired a slot packet held at discard entry or written in
 discard, both tests fail because the reserved packet is retired after its
 predecessor is delivered (the open packet leaves the port at cycle 1,895 in
