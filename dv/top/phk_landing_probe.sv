@@ -6,7 +6,10 @@ module phk_landing_probe
     input logic           clk,
     input logic           rst_n,
     input logic           arrival_head,
+    // verilator lint_off UNUSEDSIGNAL
+    // the control word and page count are not reported
     input landing_entry_t arrival
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   import "DPI-C" function void phk_landing_seen(
