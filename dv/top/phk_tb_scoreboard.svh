@@ -42,6 +42,11 @@ class phk_tb_scoreboard;
   // frames matched by an error-marked delivery
   phk_tb_frame marked[$];
 
+  // frames of a flow fenced at their destination, which retires them, and frames whose
+  // delivery is free, both named before they are accepted
+  phk_tb_frame retire_only[$];
+  phk_tb_frame free_early[$];
+
   // cycle from which a destination drains again after a planned stop
   longint resume_at[MAX_NODES];
 
@@ -84,6 +89,8 @@ class phk_tb_scoreboard;
     dead_rule_armed = 0;
     closing_beats = 0;
     marked.delete();
+    retire_only.delete();
+    free_early.delete();
     foreach (resume_at[n]) resume_at[n] = 0;
     bound_checked = 0;
     bound_longest = 0;
@@ -104,6 +111,8 @@ class phk_tb_scoreboard;
       return;
     end
     if (free_dest[frame.dest]) model.release_frame(frame);
+    foreach (retire_only[r]) if (retire_only[r] == frame) model.release_frame(frame);
+    foreach (free_early[r]) if (free_early[r] == frame) model.release_frame(frame);
     frame.stalls_before = model.stall_events;
     if (now - frame.t_present >= model.top_age) topped.push_back(frame);
     for_later(frame);
@@ -280,6 +289,9 @@ class phk_tb_scoreboard;
       frame = flows[flow][i];
       reason = seen.error() ? error_mismatch(frame, seen) : mismatch(frame, seen);
       if (reason == "") begin
+        foreach (retire_only[r])
+          if (retire_only[r] == frame)
+            tb_fail($sformatf("port %0d delivered %s, whose flow is fenced there", seen.port, frame.describe()));
         for (int j = 0; j < i; j++) begin
           frames_free_lost++;
           resolve(flows[flow][j], 0);
