@@ -73,21 +73,21 @@ module phk_tile_stats
   // Every unit gives its lowest kind, so the lowest kind of the tile wins, except that the
   // start of a fence goes first so that the log names the flow. Between equal ranks the order
   // is ingress, admission, router, egress.
-  function automatic int unsigned rank(err_evt_t report);
-    return (report.kind == ERR_FLOW_FENCED && report.detail[3]) ? 0 : int'(report.kind) + 1;
+  function automatic int unsigned rank(err_kind_e kind, logic start);
+    return (kind == ERR_FLOW_FENCED && start) ? 0 : int'(kind) + 1;
   endfunction
 
   always_comb begin
     first = egress_stat.err;
-    if (router_stat.err.valid && (!first.valid || rank(router_stat.err) <= rank(first))) begin
+    if (router_stat.err.valid && (!first.valid ||
+        rank(router_stat.err.kind, router_stat.err.detail[3]) <= rank(first.kind, first.detail[3])))
       first = router_stat.err;
-    end
-    if (admit_stat.err.valid && (!first.valid || rank(admit_stat.err) <= rank(first))) begin
+    if (admit_stat.err.valid && (!first.valid ||
+        rank(admit_stat.err.kind, admit_stat.err.detail[3]) <= rank(first.kind, first.detail[3])))
       first = admit_stat.err;
-    end
-    if (ingress_stat.err.valid && (!first.valid || rank(ingress_stat.err) <= rank(first))) begin
+    if (ingress_stat.err.valid && (!first.valid ||
+        rank(ingress_stat.err.kind, ingress_stat.err.detail[3]) <= rank(first.kind, first.detail[3])))
       first = ingress_stat.err;
-    end
   end
 
   always_ff @(posedge clk) begin
