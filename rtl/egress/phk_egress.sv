@@ -69,12 +69,8 @@ module phk_egress
   logic [PAGE_W-1:0] init_pages;
   logic [NODE_W-1:0] init_src;
   logic [CLASS_W-1:0] init_cls;
-  logic [1:0] ready_push;
-  ready_entry_t [1:0] ready_push_data;
   logic bypass_valid;
   beat_t bypass_beat;
-  logic [1:0] decide_ack_push;
-  ack_msg_t [1:0] decide_ack_data;
   logic head_wait;
   logic protocol_error;
   logic decide_discarded;
@@ -143,11 +139,8 @@ module phk_egress
   logic [DETAIL_W-1:0] drop_detail;
 
   // acknowledgements
-  logic [2:0] ack_push;
-  ack_msg_t [2:0] ack_push_data;
-  logic [$bits(ack_msg_t)-1:0] ack_head;
-  logic ack_next_valid_unused;
-  logic [$bits(ack_msg_t)-1:0] ack_next_unused;
+  ack_msg_t ack_head;
+  logic ack_pop;
   logic ack_empty;
   logic [ACK_COUNT_W-1:0] ack_count;
   logic ack_room;
@@ -196,7 +189,6 @@ module phk_egress
       .arrival           (arrival),
       .arrival_payload   (arrival_payload),
       .discard           (discard),
-      .ack_room          (ack_room),
       .output_idle       (output_idle),
       .port_flit         (tx_flit),
       .class_weight      (cfg.class_weight),
@@ -215,12 +207,21 @@ module phk_egress
       .init_pages        (init_pages),
       .init_src          (init_src),
       .init_cls          (init_cls),
-      .ready_push        (ready_push),
-      .ready_data        (ready_push_data),
+      .ready_pop         (ready_pop),
+      .ready_head        (ready_head),
+      .ready_empty       (ready_empty),
+      .ready_next_valid  (ready_next_valid),
+      .ready_next        (ready_next),
+      .ready_count       (ready_count),
       .bypass_valid      (bypass_valid),
       .bypass_beat       (bypass_beat),
-      .ack_push          (decide_ack_push),
-      .ack_data          (decide_ack_data),
+      .release_ack_valid (reader_ack_valid),
+      .release_ack       (reader_ack_msg),
+      .ack_pop           (ack_pop),
+      .ack_head          (ack_head),
+      .ack_empty         (ack_empty),
+      .ack_count         (ack_count),
+      .ack_room          (ack_room),
       .head_wait         (head_wait),
       .protocol_error    (protocol_error),
       .discarded         (decide_discarded),
@@ -308,23 +309,6 @@ module phk_egress
       .rd_data(read.data)
   );
 
-  phk_egress_queue #(
-      .WIDTH ($bits(ready_entry_t)),
-      .DEPTH (READY_DEPTH),
-      .PUSHES(2)
-  ) u_ready (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (ready_push),
-      .push_data (ready_push_data),
-      .pop       (ready_pop),
-      .pop_data  (ready_head),
-      .next_valid(ready_next_valid),
-      .next_data (ready_next),
-      .empty     (ready_empty),
-      .count     (ready_count)
-  );
-
   phk_egress_reader u_reader (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -385,29 +369,7 @@ module phk_egress
   assign read.store_idle = ready_empty && !reader_busy;
   assign discard = read.discard;
 
-  // the ack mesh always drains, so a full acknowledgement queue stalls decisions only
-  // briefly
-  assign ack_push = {reader_ack_valid, decide_ack_push};
-  assign ack_push_data = {reader_ack_msg, decide_ack_data};
-
-  phk_egress_queue #(
-      .WIDTH ($bits(ack_msg_t)),
-      .DEPTH (ACK_DEPTH),
-      .PUSHES(3)
-  ) u_acks (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (ack_push),
-      .push_data (ack_push_data),
-      .pop       (ack_out.valid && ack_out.ready),
-      .pop_data  (ack_head),
-      .next_valid(ack_next_valid_unused),
-      .next_data (ack_next_unused),
-      .empty     (ack_empty),
-      .count     (ack_count)
-  );
-
-  assign ack_room = (ack_count <= ACK_COUNT_W'(ACK_DEPTH - 3));
+  assign ack_pop = ack_out.valid && ack_out.ready;
   assign ack_out.valid = !ack_empty;
   assign ack_out.msg = ack_head;
 

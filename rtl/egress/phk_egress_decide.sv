@@ -6,7 +6,9 @@ module phk_egress_decide
     localparam int unsigned SOURCE_W = $clog2(NODES),
     localparam int unsigned FLOWS = NODES * NUM_CLASSES,
     localparam int unsigned FLOW_W = $clog2(FLOWS),
-    localparam int unsigned INORDER_PAGES = inorder_pages(NODES)
+    localparam int unsigned INORDER_PAGES = inorder_pages(NODES),
+    localparam int unsigned READY_COUNT_W = $clog2(READY_DEPTH + 1),
+    localparam int unsigned ACK_COUNT_W = $clog2(ACK_DEPTH + 1)
 ) (
     input  logic                                           clk,
     input  logic                                           rst_n,
@@ -25,7 +27,6 @@ module phk_egress_decide
     input  payload_code_t                                  arrival_payload,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                           discard,
-    input  logic                                           ack_room,
     input  logic                                           output_idle,
     input  logic                                           port_flit,
     input  logic           [NUM_CLASSES-1:0][WEIGHT_W-1:0] class_weight,
@@ -47,12 +48,21 @@ module phk_egress_decide
     output logic           [     PAGE_W-1:0]               init_pages,
     output logic           [     NODE_W-1:0]               init_src,
     output logic           [    CLASS_W-1:0]               init_cls,
-    output logic           [            1:0]               ready_push,
-    output ready_entry_t   [            1:0]               ready_data,
+    input  logic                                           ready_pop,
+    output ready_entry_t                                   ready_head,
+    output logic                                           ready_empty,
+    output logic                                           ready_next_valid,
+    output ready_entry_t                                   ready_next,
+    output logic           [READY_COUNT_W-1:0]             ready_count,
     output logic                                           bypass_valid,
     output beat_t                                          bypass_beat,
-    output logic           [            1:0]               ack_push,
-    output ack_msg_t       [            1:0]               ack_data,
+    input  logic                                           release_ack_valid,
+    input  ack_msg_t                                       release_ack,
+    input  logic                                           ack_pop,
+    output ack_msg_t                                       ack_head,
+    output logic                                           ack_empty,
+    output logic           [  ACK_COUNT_W-1:0]             ack_count,
+    output logic                                           ack_room,
     output logic                                           head_wait,
     output logic                                           protocol_error,
     output logic                                           discarded,
@@ -201,6 +211,12 @@ module phk_egress_decide
   logic [DESC_W-1:0] pool_desc;
   ack_msg_t head_ack;
   ack_msg_t slot_ack;
+
+  // queue pushes
+  logic [1:0] ready_push;
+  ready_entry_t [1:0] ready_data;
+  logic [1:0] ack_push;
+  ack_msg_t [1:0] ack_data;
 
   // waiting heads, either at the front or right behind the tail being written
   always_comb begin
@@ -779,5 +795,53 @@ module phk_egress_decide
       end
     end
   end
+
+  // The ready and acknowledgement queues belong to this unit because the decision pushes
+  // into both in the cycle it is made. Kept outside, the path from a landing or writer
+  // register through the decision would cross two unit boundaries, and a unit layout
+  // charges it both port budgets.
+  phk_egress_queue #(
+      .WIDTH ($bits(ready_entry_t)),
+      .DEPTH (READY_DEPTH),
+      .PUSHES(2)
+  ) u_ready (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (ready_push),
+      .push_data (ready_data),
+      .pop       (ready_pop),
+      .pop_data  (ready_head),
+      .next_valid(ready_next_valid),
+      .next_data (ready_next),
+      .empty     (ready_empty),
+      .count     (ready_count)
+  );
+
+  // verilator lint_off UNUSEDSIGNAL
+  // acknowledgements are never read ahead
+  logic ack_next_valid;
+  ack_msg_t ack_next;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // the ack mesh always drains, so a full acknowledgement queue stalls decisions only
+  // briefly
+  phk_egress_queue #(
+      .WIDTH ($bits(ack_msg_t)),
+      .DEPTH (ACK_DEPTH),
+      .PUSHES(3)
+  ) u_acks (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      ({release_ack_valid, ack_push}),
+      .push_data ({release_ack, ack_data}),
+      .pop       (ack_pop),
+      .pop_data  (ack_head),
+      .next_valid(ack_next_valid),
+      .next_data (ack_next),
+      .empty     (ack_empty),
+      .count     (ack_count)
+  );
+
+  assign ack_room = (ack_count <= ACK_COUNT_W'(ACK_DEPTH - 3));
 
 endmodule

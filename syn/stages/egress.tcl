@@ -1,6 +1,6 @@
 # Register inputs of the egress grouped by the unit that holds them. Flops that yosys
 # built from small arrays have no name, so they land in "unnamed".
-set egress_units { landing decide writer pages desc store ready reader output acks }
+set egress_units { landing decide writer pages desc store reader output }
 
 proc stage_endpoints { } {
   global egress_units
