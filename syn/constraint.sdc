@@ -9,6 +9,17 @@ set input_min 25
 set output_max 250
 set output_min -25
 
+# the clock trees of two blocks are balanced only when the blocks are joined, so every
+# port also carries 20 ps for the skew between a neighbour's register and the reference
+# register below, about the skew that clock tree synthesis leaves inside one block.
+# it widens the maximum and the minimum delays on both sides of a boundary, because
+# either side can hold the logic of a path that crosses it.
+set skew_allowance 20
+set input_max [expr {$input_max + $skew_allowance}]
+set input_min [expr {$input_min - $skew_allowance}]
+set output_max [expr {$output_max + $skew_allowance}]
+set output_min [expr {$output_min - $skew_allowance}]
+
 # the ideal clock stands in for a tree of about four buffers until clock tree synthesis
 set tree_latency 100
 
