@@ -41,8 +41,15 @@ PARAMS_egress_decide = NODES 64
 TOP_egress_pages = phk_egress_pages
 PARAMS_egress_desc = DESCS 128
 
+# The router is laid out unit by unit, the allocators together because the switch
+# allocator feeds its exclusions straight back into the vc allocator. The input and
+# output units are one port of five, the output unit that of the east port.
+ROUTER_UNITS = input alloc crossbar output
+$(foreach unit,$(ROUTER_UNITS),$(eval LISTS_router_$(unit) = rtl/router/router.f))
+TOP_router_crossbar = phk_crossbar
+
 LAYOUT_BLOCKS = ingress csr admit ack_router tile_stats router egress node fabric \
-         $(addprefix egress_,$(EGRESS_UNITS))
+         $(addprefix egress_,$(EGRESS_UNITS)) $(addprefix router_,$(ROUTER_UNITS))
 ifeq ($(filter $(BLOCK),$(LAYOUT_BLOCKS)),)
   $(error BLOCK must be one of $(LAYOUT_BLOCKS))
 endif
@@ -130,6 +137,19 @@ export MACRO_PLACE_HALO = 2 2
 # 4,786 pins, so its core is sized for the pins rather than the cells. At 20 % the
 # die edge holds only 3,896 pin positions.
 UTILIZATION_csr = 12
-export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(BLOCK)),40)
+
+# The crossbar has five 393-bit flit inputs and five outputs, 3,952 pins over 1,257 um2
+# of muxes at synthesis. Its pins go on M4 to M7, which holds them on a die at about
+# 22 % utilization. With pins on M4 and M5 alone the die would need about three times
+# the area, and an earlier crossbar at 4 % ran out of memory in detailed routing.
+ifeq ($(BLOCK),router_crossbar)
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 80 80
+  export CORE_AREA = 2 2 78 78
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
+else
+  export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(BLOCK)),40)
+endif
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
