@@ -163,6 +163,9 @@ module phk_egress_decide
   logic take;
   logic take_front;
   logic [VC_W-1:0] take_vc;
+  landing_entry_t chosen_head;
+  landing_entry_t front_head;
+  landing_entry_t other_head;
   landing_entry_t candidate;
   // verilator lint_off UNUSEDSIGNAL
   // the destination and route of a landed head are not needed past the router
@@ -399,7 +402,8 @@ module phk_egress_decide
 
   assign pool_available = |pool_free_q;
   assign region_free = PAGE_W'(INORDER_PAGES) - region_used_q;
-  assign chosen_fits = pool_available && (head[chosen_vc].pages <= region_free);
+  assign chosen_head = head[chosen_vc];
+  assign chosen_fits = pool_available && (chosen_head.pages <= region_free);
   assign arrival_reserved = (arrival.hdr.mode == MODE_RESERVED);
   assign arrival_fits = pool_available && (arrival.pages <= region_free);
 
@@ -446,7 +450,13 @@ module phk_egress_decide
 
   assign head_wait = chosen_valid && !chosen_fits && !discard;
 
-  assign candidate = take_front ? head[take_vc] : arrival;
+  // The taken head is selected from the three it can be before the take is known, so
+  // only the last choice waits for the room check. A head from the selection register is
+  // taken whenever one is ready and the decision takes neither the chosen nor a discarded
+  // head, so that choice needs no take.
+  assign front_head = discard ? head[pending_vc] : chosen_head;
+  assign other_head = (ack_room && reserved_ready) ? head[select_vc_q] : arrival;
+  assign candidate = (take_front && !take_reserved) ? front_head : other_head;
   assign hdr = candidate.hdr;
   assign source = hdr.src[SOURCE_W-1:0];
   assign reserved = (hdr.mode == MODE_RESERVED);
@@ -528,10 +538,11 @@ module phk_egress_decide
     bypass_valid = take && !take_front && !discard && !reserved && output_idle;
     bypass_beat.data = arrival_payload[DATA_W-1:0];
     bypass_beat.bytes = arrival_payload[DATA_W+:BYTES_W];
-    bypass_beat.last = candidate.ctrl.ftype[1];
-    bypass_beat.error = candidate.ctrl.error || candidate.ctrl.poison;
-    bypass_beat.src = hdr.src;
-    bypass_beat.cls = hdr.cls;
+    // a bypassed head is always the arrival, so its fields skip the candidate choice
+    bypass_beat.last = arrival.ctrl.ftype[1];
+    bypass_beat.error = arrival.ctrl.error || arrival.ctrl.poison;
+    bypass_beat.src = arrival.hdr.src;
+    bypass_beat.cls = arrival.hdr.cls;
   end
 
   assign detail = {8'(hdr.src), 4'(hdr.cls), hdr.seq[3:0]};
