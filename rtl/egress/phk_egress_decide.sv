@@ -166,7 +166,10 @@ module phk_egress_decide
   landing_entry_t chosen_head;
   landing_entry_t front_head;
   landing_entry_t other_head;
+  // verilator lint_off UNUSEDSIGNAL
+  // the bypass takes the control fields from the arrival, so those of the candidate go unused
   landing_entry_t candidate;
+  // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
   // the destination and route of a landed head are not needed past the router
   header_t hdr;
