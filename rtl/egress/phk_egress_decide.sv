@@ -6,7 +6,9 @@ module phk_egress_decide
     localparam int unsigned SOURCE_W = $clog2(NODES),
     localparam int unsigned FLOWS = NODES * NUM_CLASSES,
     localparam int unsigned FLOW_W = $clog2(FLOWS),
-    localparam int unsigned INORDER_PAGES = inorder_pages(NODES)
+    localparam int unsigned INORDER_PAGES = inorder_pages(NODES),
+    localparam int unsigned READY_COUNT_W = $clog2(READY_DEPTH + 1),
+    localparam int unsigned ACK_COUNT_W = $clog2(ACK_DEPTH + 1)
 ) (
     input  logic                                           clk,
     input  logic                                           rst_n,
@@ -25,7 +27,6 @@ module phk_egress_decide
     input  payload_code_t                                  arrival_payload,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                           discard,
-    input  logic                                           ack_room,
     input  logic                                           output_idle,
     input  logic                                           port_flit,
     input  logic           [NUM_CLASSES-1:0][WEIGHT_W-1:0] class_weight,
@@ -49,12 +50,21 @@ module phk_egress_decide
     output logic           [     PAGE_W-1:0]               init_pages,
     output logic           [     NODE_W-1:0]               init_src,
     output logic           [    CLASS_W-1:0]               init_cls,
-    output logic           [            1:0]               ready_push,
-    output ready_entry_t   [            1:0]               ready_data,
+    input  logic                                           ready_pop,
+    output ready_entry_t                                   ready_head,
+    output logic                                           ready_empty,
+    output logic                                           ready_next_valid,
+    output ready_entry_t                                   ready_next,
+    output logic           [READY_COUNT_W-1:0]             ready_count,
     output logic                                           bypass_valid,
     output beat_t                                          bypass_beat,
-    output logic           [            1:0]               ack_push,
-    output ack_msg_t       [            1:0]               ack_data,
+    input  logic                                           release_ack_valid,
+    input  ack_msg_t                                       release_ack,
+    input  logic                                           ack_pop,
+    output ack_msg_t                                       ack_head,
+    output logic                                           ack_empty,
+    output logic           [  ACK_COUNT_W-1:0]             ack_count,
+    output logic                                           ack_room,
     output logic                                           head_wait,
     output logic                                           protocol_error,
     output logic                                           discarded,
@@ -80,6 +90,8 @@ module phk_egress_decide
   logic [NUM_VCS-1:0] head_fenced;
   logic arrival_fenced;
   logic candidate_fenced;
+  logic front_fenced;
+  logic other_fenced;
   logic select_lost;
   logic select_void;
   logic fence_retire;
@@ -168,7 +180,13 @@ module phk_egress_decide
   logic take;
   logic take_front;
   logic [VC_W-1:0] take_vc;
+  landing_entry_t chosen_head;
+  landing_entry_t front_head;
+  landing_entry_t other_head;
+  // verilator lint_off UNUSEDSIGNAL
+  // the bypass takes the control fields from the arrival, so those of the candidate go unused
   landing_entry_t candidate;
+  // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
   // the destination and route of a landed head are not needed past the router
   header_t hdr;
@@ -217,6 +235,12 @@ module phk_egress_decide
   logic [DESC_W-1:0] pool_desc;
   ack_msg_t head_ack;
   ack_msg_t slot_ack;
+
+  // queue pushes
+  logic [1:0] ready_push;
+  ready_entry_t [1:0] ready_data;
+  logic [1:0] ack_push;
+  ack_msg_t [1:0] ack_data;
 
   // waiting heads, either at the front or right behind the tail being written
   always_comb begin
@@ -400,7 +424,8 @@ module phk_egress_decide
 
   assign pool_available = |pool_free_q;
   assign region_free = PAGE_W'(INORDER_PAGES) - region_used_q;
-  assign chosen_fits = pool_available && (head[chosen_vc].pages <= region_free);
+  assign chosen_head = head[chosen_vc];
+  assign chosen_fits = pool_available && (chosen_head.pages <= region_free);
   assign arrival_reserved = (arrival.hdr.mode == MODE_RESERVED);
   assign arrival_fits = pool_available && (arrival.pages <= region_free);
 
@@ -447,9 +472,17 @@ module phk_egress_decide
 
   assign head_wait = chosen_valid && !chosen_fits && !discard;
 
-  assign candidate = take_front ? head[take_vc] : arrival;
+  // The taken head is selected from the three it can be before the take is known, so
+  // only the last choice waits for the room check. A head from the selection register is
+  // taken whenever one is ready and the decision takes neither the chosen nor a discarded
+  // head, so that choice needs no take.
+  assign front_head = discard ? head[pending_vc] : chosen_head;
+  assign other_head = (ack_room && reserved_ready) ? head[select_vc_q] : arrival;
+  assign candidate = (take_front && !take_reserved) ? front_head : other_head;
   assign arrival_fenced = fenced_q[{arrival.hdr.src[SOURCE_W-1:0], arrival.hdr.cls}];
-  assign candidate_fenced = take_front ? head_fenced[take_vc] : arrival_fenced;
+  assign front_fenced = discard ? head_fenced[pending_vc] : head_fenced[chosen_vc];
+  assign other_fenced = (ack_room && reserved_ready) ? head_fenced[select_vc_q] : arrival_fenced;
+  assign candidate_fenced = (take_front && !take_reserved) ? front_fenced : other_fenced;
   assign hdr = candidate.hdr;
   assign source = hdr.src[SOURCE_W-1:0];
   assign reserved = (hdr.mode == MODE_RESERVED);
@@ -541,10 +574,11 @@ module phk_egress_decide
     bypass_valid = take && !take_front && !discard && !reserved && output_idle && !arrival_fenced;
     bypass_beat.data = arrival_payload[DATA_W-1:0];
     bypass_beat.bytes = arrival_payload[DATA_W+:BYTES_W];
-    bypass_beat.last = candidate.ctrl.ftype[1];
-    bypass_beat.error = candidate.ctrl.error || candidate.ctrl.poison;
-    bypass_beat.src = hdr.src;
-    bypass_beat.cls = hdr.cls;
+    // a bypassed head is always the arrival, so its fields skip the candidate choice
+    bypass_beat.last = arrival.ctrl.ftype[1];
+    bypass_beat.error = arrival.ctrl.error || arrival.ctrl.poison;
+    bypass_beat.src = arrival.hdr.src;
+    bypass_beat.cls = arrival.hdr.cls;
   end
 
   assign detail = {8'(hdr.src), 4'(hdr.cls), hdr.seq[3:0]};
@@ -821,5 +855,53 @@ module phk_egress_decide
       end
     end
   end
+
+  // The ready and acknowledgement queues belong to this unit because the decision pushes
+  // into both in the cycle it is made. Kept outside, the path from a landing or writer
+  // register through the decision would cross two unit boundaries, and a unit layout
+  // charges it both port budgets.
+  phk_egress_queue #(
+      .WIDTH ($bits(ready_entry_t)),
+      .DEPTH (READY_DEPTH),
+      .PUSHES(2)
+  ) u_ready (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (ready_push),
+      .push_data (ready_data),
+      .pop       (ready_pop),
+      .pop_data  (ready_head),
+      .next_valid(ready_next_valid),
+      .next_data (ready_next),
+      .empty     (ready_empty),
+      .count     (ready_count)
+  );
+
+  // verilator lint_off UNUSEDSIGNAL
+  // acknowledgements are never read ahead
+  logic ack_next_valid;
+  ack_msg_t ack_next;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // the ack mesh always drains, so a full acknowledgement queue stalls decisions only
+  // briefly
+  phk_egress_queue #(
+      .WIDTH ($bits(ack_msg_t)),
+      .DEPTH (ACK_DEPTH),
+      .PUSHES(3)
+  ) u_acks (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      ({release_ack_valid, ack_push}),
+      .push_data ({release_ack, ack_data}),
+      .pop       (ack_pop),
+      .pop_data  (ack_head),
+      .next_valid(ack_next_valid),
+      .next_data (ack_next),
+      .empty     (ack_empty),
+      .count     (ack_count)
+  );
+
+  assign ack_room = (ack_count <= ACK_COUNT_W'(ACK_DEPTH - 3));
 
 endmodule
