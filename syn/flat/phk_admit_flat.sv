@@ -21,7 +21,8 @@ module phk_admit_flat
     output logic                      ack_ready,
     input  ack_msg_t                  ack_msg,
     output stat_inc_t                 stat_inc,
-    output err_evt_t                  stat_err
+    output err_evt_t                  stat_err,
+    output logic [NUM_ERR_KINDS-1:0]  stat_err_seen
 );
 
   phk_inject_if inject ();
@@ -45,6 +46,7 @@ module phk_admit_flat
 
   assign stat_inc = stat.inc;
   assign stat_err = stat.err;
+  assign stat_err_seen = stat.err_seen;
 
   phk_admit #(
       .MESH_X(MESH_X),

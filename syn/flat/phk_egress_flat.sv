@@ -23,7 +23,8 @@ module phk_egress_flat
     input  logic                      ack_ready,
     output ack_msg_t                  ack_msg,
     output stat_inc_t                 stat_inc,
-    output err_evt_t                  stat_err
+    output err_evt_t                  stat_err,
+    output logic [NUM_ERR_KINDS-1:0]  stat_err_seen
 );
 
   phk_link_if from_router ();
@@ -50,6 +51,7 @@ module phk_egress_flat
 
   assign stat_inc = stat.inc;
   assign stat_err = stat.err;
+  assign stat_err_seen = stat.err_seen;
 
   phk_egress #(
       .MESH_X(MESH_X),

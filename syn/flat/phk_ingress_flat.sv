@@ -19,7 +19,8 @@ module phk_ingress_flat
     input  logic                         inject_ready,
     output inject_flit_t                 inject_flit,
     output stat_inc_t                    stat_inc,
-    output err_evt_t                     stat_err
+    output err_evt_t                     stat_err,
+    output logic [NUM_ERR_KINDS-1:0]     stat_err_seen
 );
 
   phk_axis_if #(.USER_W(S_TUSER_W)) s_axis ();
@@ -39,6 +40,7 @@ module phk_ingress_flat
 
   assign stat_inc = stat.inc;
   assign stat_err = stat.err;
+  assign stat_err_seen = stat.err_seen;
 
   phk_ingress #(
       .MESH_X(MESH_X),

@@ -21,7 +21,8 @@ module phk_router_flat
     input  logic      [NUM_PORTS-1:0]           out_credit_valid,
     input  logic      [NUM_PORTS-1:0][VC_W-1:0] out_credit_vc,
     output stat_inc_t                           stat_inc,
-    output err_evt_t                            stat_err
+    output err_evt_t                            stat_err,
+    output logic [NUM_ERR_KINDS-1:0]            stat_err_seen
 );
 
   phk_link_if in_link[NUM_PORTS] ();
@@ -44,6 +45,7 @@ module phk_router_flat
 
   assign stat_inc = stat.inc;
   assign stat_err = stat.err;
+  assign stat_err_seen = stat.err_seen;
 
   phk_router #(
       .MESH_X (MESH_X),

@@ -7,6 +7,7 @@ module phk_tile_stats_flat
     input  logic                          rst_n,
     input  stat_inc_t [        UNITS-1:0] unit_inc,
     input  err_evt_t  [        UNITS-1:0] unit_err,
+    input  logic      [        UNITS-1:0][NUM_ERR_KINDS-1:0] unit_err_seen,
     input  cfg_t                          csr_cfg,
     input  logic                          csr_counters_clear,
     input  logic                          csr_rd_valid,
@@ -26,12 +27,16 @@ module phk_tile_stats_flat
   // unit order as in the tile: ingress, admission, router, egress
   assign ingress_stat.inc = unit_inc[0];
   assign ingress_stat.err = unit_err[0];
+  assign ingress_stat.err_seen = unit_err_seen[0];
   assign admit_stat.inc = unit_inc[1];
   assign admit_stat.err = unit_err[1];
+  assign admit_stat.err_seen = unit_err_seen[1];
   assign router_stat.inc = unit_inc[2];
   assign router_stat.err = unit_err[2];
+  assign router_stat.err_seen = unit_err_seen[2];
   assign egress_stat.inc = unit_inc[3];
   assign egress_stat.err = unit_err[3];
+  assign egress_stat.err_seen = unit_err_seen[3];
 
   assign csr.cfg = csr_cfg;
   assign csr.counters_clear = csr_counters_clear;
