@@ -1142,7 +1142,8 @@ The last column names the test or run that covers each row, and says where it ha
        admission, and state the fenced drops as ``RX_PACKETS`` less counters
        13 to 15 in both identities. A counter of its own for fenced drops is
        the alternative.
-     - no test yet
+     - applied in the specification, ``top/state_lost_sent_head`` checks the
+       counters of the fenced drops
    * - F-7
      - With the write-back branch merged, copy 0 of the acknowledged word of
        flow 12/2 has a double-bit error and its write-back waits for a free

@@ -1202,7 +1202,7 @@ Counters
 =====  ======================  ============================================================
 Index  Name                    Counts at its node
 =====  ======================  ============================================================
-0      ``RX_PACKETS``          packets that entered the mesh, error-tailed ones included
+0      ``RX_PACKETS``          packets handed by the ingress to admission, error-tailed ones included
 1      ``RX_FLITS``            flits of those packets, error tails included
 2      ``RX_DROPS``            frames dropped whole at the ingress or at admission for a fenced flow
 3      ``RX_ERROR_TAILS``      packets closed with an error tail
@@ -1220,10 +1220,10 @@ Index  Name                    Counts at its node
 15     ``OPEN_SENT``           packets sent open
 =====  ======================  ============================================================
 
-At every node ``RX_PACKETS`` equals the sum of counters 13 to 15 plus the
-frames dropped at admission for a fenced flow, and once traffic has drained,
-the sum of ``RX_PACKETS`` over all nodes equals the sum of ``TX_PACKETS``,
-``TX_DISCARDS`` and those frames. The mode of a packet and whether it
+At every node the frames dropped at admission for a fenced flow are
+``RX_PACKETS`` less the sum of counters 13 to 15, and they are also counted in
+``RX_DROPS``. Once traffic has drained, the sum over all nodes of counters 13
+to 15 equals the sum of ``TX_PACKETS`` and ``TX_DISCARDS``. The mode of a packet and whether it
 waits depend on acknowledgement timing, so of counters 12 to 15 only the sum
 of 13 to 15 follows from what is seen at the ports. A counter reflects an
 event within 16 cycles of it, and every counter is exact after the fabric has

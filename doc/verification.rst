@@ -797,8 +797,8 @@ The spread is printed and not judged, because the specification sets no
 share for a hot spot. The 4x4 tests run in ``make test`` and the 8x8 tests in
 ``make test8``.
 
-Each test was run once with the arguments of its line, on the RTL with the
-9-bit birth epoch, the 4x4 tests through ``dv/run_tests.py`` and the 8x8 tests
+Each test was run once with the arguments of its line, on the previous RTL
+with the 9-bit birth epoch, the 4x4 tests through ``dv/run_tests.py`` and the 8x8 tests
 as in ``make test8``. Every packet met its bound. In both mixed runs and in
 the 8x8 class 1 run at least one source delivered no frame in the window,
 and the longest 8x8 waits reached about five fair rounds, which is the
@@ -843,8 +843,9 @@ flits ahead, still covers these waits.
        2.92 frames, longest wait 88,743 cycles, closest packet at 0.429 of its
        bound of 147,118 cycles (24,768 flits ahead)
 
-The same four lines were run on a build with the fix of design review row
-R6-1, a 12-bit birth epoch and an 11-bit level, and all passed. The 4x4 class
+The same four lines were run on the RTL with the fix of design review row
+R6-1 (the 12-bit birth epoch and the 11-bit level), before the router
+interfaces and the state table changes were added, and all passed. The 4x4 class
 1 run printed the same figures as above, and the 4x4 mixed run gave 0.341 to
 2.043 of the mean with a longest wait of 11,251 cycles. In the 8x8 build the
 class 1 run gave 0.670 to 1.340 of the mean (2 to 4 frames per source),

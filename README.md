@@ -24,7 +24,7 @@ Pherkad-NoC is an on-die direct-network switching fabric in SystemVerilog. The 8
 - 256-bit flits, frames up to 9,216 bytes (288 flits), four traffic classes.
 - Eight VCs per router port: per class an adaptive VC and a dimension-order escape VC, 16 flits each, with SECDED on every stored flit and the routing, ordering and flit-type fields kept as two independently checked copies.
 - Minimal adaptive routing with lookahead route computation, choice between productive ports by free credits, an escape-channel rule that keeps the mesh deadlock-free, and a register mode that forces dimension order.
-- A VC allocator that offers every free candidate output VC, and a separable request-grant-accept switch allocator with two iterations per slot, class 0 priority under a token bucket, weighted round robin for the other classes, and oldest-first selection by an age level that each sender puts on the link from a 9-bit birth epoch stamped at the ingress.
+- A VC allocator that offers every free candidate output VC, and a separable request-grant-accept switch allocator with two iterations per slot, class 0 priority under a token bucket, weighted round robin for the other classes, and oldest-first selection by an age level that each sender puts on the link from a 12-bit birth epoch stamped at the ingress.
 - Input buffers that keep the side fields of only the three oldest unsent flits of each VC in registers, read ahead from a protected side RAM, so one VC can send a one-flit packet every cycle.
 - In-order delivery per flow through three admission modes (open, ordered on the escape network, reserved) and an egress reorder store of 32 KiB per port with end-to-end reservations, which writes and reads one flit every cycle.
 - Per-flow admission tables and the egress descriptor and expected-number tables held in RAM as SECDED words in two copies, with single errors corrected, double errors in one copy logged with their table, and the damaged copy written back so that a fault is counted once.
@@ -103,7 +103,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Class 1 to 3 floor with `C0_BURST` 1000 | floor of the interface specification with the burst and reserved terms | 1,862, 1,865 and 1,878 flits against 1,521 | `make test` (`egress/class_shares_burst`) |
 | Constrained-random runs, 4x4, 3,400 frames offered per seed over four phases | every packet delivered once and in order within the progress bound, counters and error log as the model | 4 of 4 seeds pass (two with 1% malformed frames), 31,913 to 36,018 cycles and 3,099 to 3,196 frames delivered per seed | `make test` (`top/random_long_*`) |
 | Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | passes, 88 of 175 packets retired | `make test` (`top/dead_flows`) |
-| Reserved packet overtaking its held open predecessor across one discard period, 4x4 | delivered after its predecessor | passes with the reserved packet landing during discard and with it in its slot at entry | `make test` (`top/reserved_overtake_discard`, `top/reserved_overtake_slot`) |
+| Reserved packet overtaking its held open predecessor across one discard period, 4x4 | delivered after its predecessor | passes with the reserved packet landing during discard and with it in its slot at entry, and a probe of the egress landing unit shows the reserved head landing first (cycles 1,088 and 777) and the open head after it (1,794 and 1,894) | `make test` (`top/reserved_overtake_discard`, `top/reserved_overtake_slot`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
 | Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | 3H + 7 at every distance (256 frames) | `make test8` (`top8/latency8`) |
 | Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | 0.323, 0.327 and 0.327 at offered 0.4, 0.5 and 1.0 (10,000-cycle window at 1.0); the four-class mix 0.381, 0.401 and 0.406 | `make test8` (`top8/throughput8`, known failing) |
@@ -139,7 +139,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
 - The fairness spread arises at the source router. With adaptive routing every edge source is above the mean (1.017 to 1.324) and the ring next to the edge is lowest (0.841 to 0.958). A local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decides 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design. An accept that takes the oldest granted VC gave 0.831 to 1.316 with adaptive routing (dimension order 0.866 to 1.160), and local heads ranked `AGE_HOP` epochs older gave 0.811 to 1.265 (dimension order 0.885 to 1.094), both with lower accepted throughput. The maps and probe counts are in the verification plan, section Fairness map.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
-- Age levels count 16-cycle epochs up to 2047 (32,752 cycles) and the 12-bit birth epoch wraps every 65,536 cycles, so heads that wait longer than 32,752 cycles tie at the top level and a head that waits 65,008 cycles or more can read level 0. The progress bound of the specification counts those cases. The 8x8 hot spot with 288-flit frames has not been run, so the age order is tested only in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`).
+- Age levels count 16-cycle epochs up to 2047 (32,752 cycles) and the 12-bit birth epoch wraps every 65,536 cycles, so heads that wait longer than 32,752 cycles tie at the top level and a head that has waited 65,008 cycles or more reads level 0 on the next link it takes. This covers the 18,144-cycle fair wait of a hot spot of 288-flit packets from 63 sources in one class, but not the same hot spot in every class, where classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles (design review row R7-1, major, not applied: a head that reached the top level would need to keep it at every later router). Such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` check every packet of that hot spot against the bound and pass (longest waits 29,629 and 40,930 cycles), on the RTL of the age change before the router interfaces and the state table changes were merged, and they print the per-source spread (0.670 to 1.340 and 0.345 to 2.413 of the mean) without judging it. The age order itself is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`).
 - The router is 104,495 cells at synthesis, above its 90,000 (its flops, 6,942, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the output credit counters and the class pointers) have 186 and 198 ps of slack before placement against the 250 ps target. Hold before placement is -125 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps in the previous run, and the cause has not been traced.
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
 - Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress output, landing, reader, descriptor and writer units, all on the port delays before the 20 ps skew allowance (the reader, descriptor and writer also on the RTL before the egress interfaces). The egress decide unit failed its first run with -9 ps of WC setup slack on a path from the writer through the head decision into the ready queue. The queues have since moved into the unit, and its second and last attempt, on the constraints with the skew allowance, has -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry, whose 128 entries now load the push. That run had not reached sign-off at the end of this round. The egress pages unit has no result, because its first run was stopped by the kernel in detailed routing when the shared machine ran out of memory (7,871 violations after the first pass, 4,384 at 60 % of the first repair iteration). The admission unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, and the tile statistics block passed only on the earlier constraints. The router units have layout entries (`router_input`, `router_alloc`, `router_crossbar`, `router_output`) and were synthesized, but none has been laid out.
@@ -148,8 +148,8 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
 - Reset from X is checked in Icarus on one tile netlist, with the bench driving its neighbours and the register block, and on the fabric netlist around a model of the tile, not on the 16-tile netlist fabric: Icarus needs 1.64 GB per tile netlist to compile it, about 26.6 GB for the fabric, and about 11 GB to run it. The smoke test runs in Verilator over the tile netlist built once as a library, not in Icarus, for the same reason (16 tile instances in one Verilator model passed 10 GB).
 - Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The write-back adds a path from the egress decision into the write-back register of the expected-number RAMs, and neither the egress decide nor the tile has been synthesized again since. The layout wrappers in `syn/flat` do not carry the new `err_seen` field of the statistics interface, so a block layout of the tile statistics from them would leave it undriven. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops.
-- A word lost in both copies fences its flow at the source (tables 0 and 1) or at the destination (table 4, read for a reserved head) until software writes `FLOW_RESET`, and the reset is safe only once the flow is stopped and drained, which software can see only at the ports. A lost word of table 2 or 3 is still only counted, and the outcome of its packet and of the store space it holds is not specified, because the declared pages and first page of a stored packet are held nowhere else. The fence is tested in the admission and egress benches only, and no top-level test of it has been written.
-- `top/state_lost_static` and `top/state_lost_progress` fail on main and on the fence branch. A descriptor word (table 2 or 3) lost in both copies fires the egress checker assertion `reader_takes_written_fields` or `page_released_by_owner` when the word is first read, so the simulation stops before the `ECC_UNCORRECTED` count and the `ECC_DOUBLE` report that the specification still gives for that case can be checked. The outcome of the packet itself is not specified.
+- A word lost in both copies fences its flow at the source (tables 0 and 1) or at the destination (table 4, read for a reserved head) until software writes `FLOW_RESET`. The reset is safe only once the flow is stopped and drained, and software cannot check that for one flow while others run (design review row F-2, major, open): a per-flow drain condition or status is still missing. A word of table 2 or 3 lost in both copies has no specified outcome (row F-1, major, open), because the declared pages and first page of a stored packet are held nowhere else, and its damage can reach other flows. The admission and egress fence a flow when both copies in the RAM of one reader are lost, although the other reader's RAM may still hold the word (row F-5), and a read whose write-back is pending can still report a word lost (row F-7).
+- `top/state_lost_static` and `top/state_lost_progress` fail. A descriptor word (table 2 or 3) lost in both copies fires the egress checker assertion `reader_takes_written_fields` or `page_released_by_owner` when the word is first read, so the simulation stops before the `ECC_UNCORRECTED` count and the `ECC_DOUBLE` report that the specification gives for that case can be checked.
 - The cycle-level Murphi model lets its sources see the egress decision of the same cycle. The admission unit sees acknowledgements a cycle later through its stage register, and that a later view can only remove sends is argued in the ordering model document, not checked by a model.
 - The egress class tiers act per packet. The class 0 floor of the interface specification holds only while `C0_BURST` is at least L + C0_RATE/256 (L + 4) and no reserved packet is sent, and it is not proven for a head chosen in the cycle after a class 0 charge. The floor of classes 1 to 3 carries a term R_c for reserved packets charged before they are sent, up to 720 flits in the 4x4 build and 504 in the 8x8 build. Egress `large_head_class0_priority` and `large_head` check each 288-flit head against the progress bound only, because the specification gives class 3 0.0625 of the port at `C0_RATE` 192 with classes 0 to 2 backlogged, and the 2,475-cycle bound the test used before came from the oldest-first admission of review row DR-2. Their worst waits are 3,851 and 1,934 cycles.
 - Most formal tasks keep two-flit buffers, and CI runs `packets` at depth 10 and `order` at depth 11, one step below their earlier depths. With four-flit buffers the same-address fault of review row R3-4, planted in a copy (`dv/formal/side_fault.sh`), still passes at depth 11 and needs depth 12, which does not fit the 2,400 s limit per task. Only the router tests `side_ram_same_address` and `escape_stream_deep` and the input unit checker catch it. Every proof is bounded and none converged under induction.
@@ -158,7 +158,6 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - `phk_fabric` has no line or branch counted as hit, and `phk_egress` has its protocol-error report uncovered. Both are inside the overall figures.
 - A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog. The egress ECC counter increments saturate at 7 per cycle.
 - A second double-bit payload error in a flit that is already poisoned is not counted, because routers pass a poisoned payload on with its check bits unchanged and cannot tell a new error from the first.
-- The ports do not show which way a packet went through the mesh, so `top/reserved_overtake_*` depend on the route the router picks for the reserved packet. With the egress rule before this change both fail on the current router, which shows that the reserved packet reached the egress ahead of its predecessor, but a change of the adaptive choice could let them pass without the overtake.
 - While a port stops draining, traffic between other ports that shares its escape VCs can be delayed for up to about the stall limit before discard starts.
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
