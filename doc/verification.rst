@@ -668,6 +668,67 @@ so their fair waits are longer than the 18,144 cycles of one class. The ports
 do not show how much of the wait was spent at admission, where the level is
 not used.
 
+Planted faults against the progress bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The progress watchdog was run against deliberate faults to show that it can
+fail. ``dv/top/bound_fault.sh`` copies the tracked sources to a folder under
+``build``, changes one RTL line in the copy, builds the 4x4 bench from it and
+runs ``bound_hotspot`` and ``bound_hotspot_mixed``. The script passes only if
+both tests fail with the bound message. These faults are test bugs applied to
+copies and are never present in the product RTL. Port 0 of the 4x4 build is at
+the mesh corner, and frames from nodes 1 to 3 can reach it only through the
+east input of its router.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 26 26
+
+   * - Fault
+     - Change in the copy
+     - ``bound_hotspot``
+     - ``bound_hotspot_mixed``
+   * - ``starve_east``
+     - the switch allocator drops every request of the east input for the
+       local output
+     - fails near cycle 33,500, frame 1 of node 1 (bound 33,438 cycles,
+       4,032 flits ahead)
+     - fails near cycle 26,400, frame 1 of node 2 in class 0 (bound 26,320
+       cycles)
+   * - ``skip_source_egress``
+     - the egress never takes an in-order head from node 1
+     - fails near cycle 35,300, frame 2 of node 1 (bound 34,974 cycles)
+     - fails near cycle 26,800, frame 2 of node 1 in class 0 (bound 26,312
+       cycles)
+   * - ``starve_east_while_busy``
+     - the switch allocator drops the east requests for the local output
+       only while another input requests it
+     - passes, no frame from node 1 in the window, longest wait 21,404
+       cycles at 0.605 of its bound
+     - passes, sources at 0.350 to 3.151 of the mean, longest wait 15,401
+       cycles at 0.439 of its bound
+
+Every caught fault failed in the watchdog scan with the message "not delivered
+within its bound", before the idle watchdog (20,000 cycles without a transfer)
+or the global watchdog could stop the run. The late-delivery message was not
+reached by these faults.
+
+The conditional starvation escapes because the hot spot ends before the bound
+does. The sources stop 17,280 cycles into the test, after a warm-up of one fair
+round and a window of three, and the starved frame of node 1 is then delivered
+in the drain, 21,404 cycles after its first beat. Its bound of 33,438 cycles is
+5.33 times the 4,032 flits ahead plus the constant terms, which is about 7.7
+fair rounds, while a fair port serves those flits in 4,032 cycles. The checker
+follows the specification, so a packet held back for less than its own bound
+cannot fail any test. The same binaries were run with the window raised to nine
+rounds (``+window=38880``). The fault copy then failed on the bound in both
+tests (class 1 with frame 1 of node 1 near cycle 33,500, mixed with frame 3 of
+node 3 in class 2, bound 38,062 cycles from cycle 7,992), and the product
+passed both, with longest waits of 4,721 and 13,655 cycles and closest packets
+at 0.127 and 0.389 of their bounds. The lines in ``dv/top/tests.txt`` keep the
+three-round window, so ``make test`` does not catch a starvation that lasts
+only while the hot spot is loaded.
+
 8x8 bench
 ---------
 
