@@ -915,9 +915,10 @@ rounds (``+window=38880``). The fault copy then failed on the bound in both
 tests (class 1 with frame 1 of node 1 near cycle 33,500, mixed with frame 3 of
 node 3 in class 2, bound 38,062 cycles from cycle 7,992), and the product
 passed both, with longest waits of 4,721 and 13,655 cycles and closest packets
-at 0.127 and 0.389 of their bounds. The lines in ``dv/top/tests.txt`` keep the
-three-round window, so ``make test`` does not catch a starvation that lasts
-only while the hot spot is loaded.
+at 0.127 and 0.389 of their bounds. ``bound_hotspot_long`` runs the class 1
+line with the nine-round window in ``make test``, so that a starvation that
+lasts only while the hot spot is loaded fails there. The fault script was not
+run against that line.
 
 8x8 bench
 ---------
