@@ -125,6 +125,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the egress reader, descriptor tables and writer, 8x8 sizes, unit by unit | as above | RTL before the egress interfaces: reader 1,274 cells, desc 2,772 cells (4 macros), writer 2,899 cells, every net routed, 0 violations, worst WC +936 ps setup and 0 ps hold, worst BC +1,527 ps and 0 ps (an input wired straight to an output) | `make pnr BLOCK=egress_reader`, `egress_desc`, `egress_writer` |
 | Place and route of the tile statistics block, 8x8 sizes | as above | on the earlier constraints, whose port clock latency the flow dropped at clock tree synthesis: 5,937 cells, 752 um2, 5,808 of 5,808 nets, 0 violations, WC +1,524 and +17 ps, BC +1,943 and +14 ps | `make pnr BLOCK=tile_stats` |
 | Place and route of the egress decide unit with the ready and acknowledgement queues, 8x8 sizes, on the port delays with the 20 ps skew allowance | as above | fails (second attempt): 25,500 cells at synthesis, -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` into a ready queue entry, 713 hold buffers, then stopped in detailed routing when the machine ran out of memory (peak 10.1 GB), so no sign-off result (first attempt: -9 ps WC setup at sign-off) | `make pnr BLOCK=egress_decide` |
+| Place and route of the egress reader, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | 1,193 cells, 127 um2, 1,191 of 1,191 nets, 0 violations, WC +1,074 and +22 ps, BC +1,567 and +3 ps | `make pnr BLOCK=egress_reader` |
 | Place and route of the egress pages unit, 8x8 sizes | as above | no result: 19,172 cells at synthesis, stopped in detailed routing when the machine ran out of memory (peak 6.5 GB, 4,384 violations at 60 % of the first repair iteration), on the RTL and constraints before this round | `make pnr BLOCK=egress_pages` |
 | Place and route of the router units, 8x8 sizes | as above | not laid out. Synthesis gives 8,070 cells for one input unit (8 macros), 29,491 for the allocators, 13,396 for the crossbar and 3,110 for one output unit | `make pnr BLOCK=router_input`, `router_alloc`, `router_crossbar`, `router_output` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (236 s), `routes` 12 (195 s), `progress` 12 (31 s), `order` 11 (374 s), `packets` 10 (149 s), `framing` 10 (297 s) and `cover` 10 (91 s), and with four-deep buffers `deep_links` (341 s), `deep_packets` (771 s) and `deep_cover` (786 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
@@ -141,7 +142,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Age arbitration keeps oldest-first order only for waits below 4,080 cycles. With 16-cycle epochs and the 9-bit birth epoch, levels saturate at 4,080 cycles, read 0 from 7,168 and wrap at 8,192, so a hot spot of 288-flit packets is not served oldest first, and the progress bound holds only while no level saturates (review rows R6-1 to R6-4, router test `tier_age_long_wait` failing). The 8x8 hot spot with 288-flit frames has not been run.
 - The router is 101,662 cells at synthesis, above its 90,000 (its flops, 6,897, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and output credit counters) have 138 and 142 ps of slack before placement against the 250 ps target.
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
-- Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress output, landing, reader, descriptor and writer units, all on the port delays before the 20 ps skew allowance (the reader, descriptor and writer also on the RTL before the egress interfaces). The egress decide unit failed its first run with -9 ps of WC setup slack on a path from the writer through the head decision into the ready queue. The queues have since moved into the unit, and its second and last attempt, on the constraints with the skew allowance, has -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry, whose 128 entries now load the push. That run was then stopped in detailed routing when the machine ran out of memory (peak 10.1 GB), so the block has no sign-off result and -30 ps is its best figure. The egress pages unit has no result, because its first run was stopped by the kernel in detailed routing when the shared machine ran out of memory (7,871 violations after the first pass, 4,384 at 60 % of the first repair iteration). The admission unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, and the tile statistics block passed only on the earlier constraints. The router units have layout entries (`router_input`, `router_alloc`, `router_crossbar`, `router_output`) and were synthesized, but none has been laid out.
+- Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress output, landing, reader, descriptor and writer units. Only the egress reader has been rerun on the present RTL and the port delays with the 20 ps skew allowance, and the others passed on the port delays before it (the descriptor and writer also on the RTL before the egress interfaces). The egress decide unit failed its first run with -9 ps of WC setup slack on a path from the writer through the head decision into the ready queue. The queues have since moved into the unit, and its second and last attempt, on the constraints with the skew allowance, has -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry, whose 128 entries now load the push. That run was then stopped in detailed routing when the machine ran out of memory (peak 10.1 GB), so the block has no sign-off result and -30 ps is its best figure. The egress pages unit has no result, because its first run was stopped by the kernel in detailed routing when the shared machine ran out of memory (7,871 violations after the first pass, 4,384 at 60 % of the first repair iteration). The admission unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, and the tile statistics block passed only on the earlier constraints. The router units have layout entries (`router_input`, `router_alloc`, `router_crossbar`, `router_output`) and were synthesized, but none has been laid out.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
 - The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 190,000 cells (188,835 in the tile netlist), about 3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
