@@ -1126,9 +1126,10 @@ and every kind reported sets its bit in ``IRQ_STATUS``. The log captures the
 first error report after it was cleared and holds it until the next write.
 When several tiles report in the same cycle, the lowest node is captured, and
 within one tile the lowest kind, with the detail of that kind's event. The
-start of a fence is the exception: a ``FLOW_FENCED`` event with the start bit
-is reported and captured ahead of every other kind found in the same cycle at
-its tile, so that the log names the fenced flow.
+fence kind is the exception. A unit reports ``FLOW_FENCED`` ahead of the other
+kinds it finds in the same cycle, and the tile captures a ``FLOW_FENCED``
+event with the start bit ahead of every other kind, so that the log names the
+fenced flow.
 ``ERR_LOG1`` counts one report for every node and kind reported in a cycle, so
 several events of one kind at one node in one cycle count once.
 

@@ -53,14 +53,18 @@ module tb_csr_tile
   endtask
 
   // every kind of every unit is seen, the lowest kind is reported, and between units of the
-  // same kind the first unit
+  // same kind the first unit; the start of a fence goes ahead of every kind
+  function automatic int unsigned rank(err_evt_t report);
+    return (report.kind == ERR_FLOW_FENCED && report.detail[3]) ? 0 : int'(report.kind) + 1;
+  endfunction
+
   function automatic void expect_reports();
     expected_seen  = '0;
     expected_first = '0;
     for (int unit = 0; unit < UNITS; unit++) begin
       expected_seen |= drive_seen[unit];
       if (drive_err[unit].valid) begin
-        if (!expected_first.valid || drive_err[unit].kind < expected_first.kind) begin
+        if (!expected_first.valid || rank(drive_err[unit]) < rank(expected_first)) begin
           expected_first = drive_err[unit];
         end
       end

@@ -431,7 +431,6 @@ module tb_egress_bench
       ERR_ERROR_DELIVERY, ERR_EGRESS_DROP, ERR_STALL, ERR_PORT_DISABLED, ERR_PROTOCOL: begin
         if (report.detail[15:8] >= NODES || report.detail[7:4] >= NUM_CLASSES)
           model.fail($sformatf("%s report with detail %h", report.kind.name(), report.detail));
-        if (report.kind == ERR_PROTOCOL) protocol_reports++;
         if (report.kind == ERR_EGRESS_DROP) drop_reports++;
       end
       ERR_FLOW_FENCED: fence_reports.push_back(report.detail);

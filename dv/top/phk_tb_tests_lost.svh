@@ -341,7 +341,8 @@
       env.model.kind(ERR_ERROR_DELIVERY, 0);
     end
     if (with_fault && ram == STATE_EXPECTED_SELECT && retired > 1) env.model.kind(ERR_EGRESS_DROP, 1);
-    if (with_fault && !lost_fences(ram)) env.model.kind(ERR_ECC_DOUBLE, 1);
+    // every kind found in a cycle sets its bit, so the lost read shows as a double error too
+    if (with_fault) env.model.kind(ERR_ECC_DOUBLE, 1);
     lost_counters(with_fault && ram inside {STATE_STATIC, STATE_PROGRESS});
     lost_kinds(with_fault && lost_fences(ram), with_fault && lost_fences(ram));
     if (!with_fault) begin
@@ -357,7 +358,10 @@
         tb_fail($sformatf("ERR_LOG0 %08h, expected the fence start %08h", value,
                           lost_log(LOST_FENCED_KIND, node, fence_detail(lost_dest, lost_cls, 1, table_number))));
       if (retired != 0) tb_fail($sformatf("%0d packets of a flow fenced at its source were retired", retired));
-      if (reports != env.model.fenced_drops[lost_src] + (ram inside {STATE_SENT_ACK, STATE_ACKED_ACK}))
+      // A dropped frame whose head reads the lost word reports the double error beside the
+      // fence, and the acknowledgement read that loses its word reports both once.
+      if (reports != (ram inside {STATE_SENT_HEAD, STATE_ACKED_HEAD} ? 2 * env.model.fenced_drops[lost_src]
+                                                                       : env.model.fenced_drops[lost_src] + 2))
         tb_fail($sformatf("ERR_LOG1 counted %0d reports for %0d frames dropped at admission", reports,
                           env.model.fenced_drops[lost_src]));
     end else if (ram == STATE_EXPECTED_SELECT) begin
@@ -366,7 +370,8 @@
                           lost_log(LOST_FENCED_KIND, node, fence_detail(lost_src, lost_cls, 1, table_number))));
       if (retired < LOST_LATER + 1)
         tb_fail($sformatf("only %0d packets of the fenced flow were retired", retired));
-      if (reports != retired)
+      // the fence start reports the double error of its read beside it
+      if (reports != retired + 1)
         tb_fail($sformatf("ERR_LOG1 counted %0d reports for %0d retired packets", reports, retired));
     end else begin
       if (value !== lost_log(ERR_ECC_DOUBLE, node, ecc_detail(STATE_PLACE, table_number)))

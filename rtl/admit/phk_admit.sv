@@ -675,7 +675,8 @@ module phk_admit
       stat.err_seen[ERR_PROTOCOL] <= count_underflow || (release_unheld != '0);
       stat.err_seen[ERR_FLOW_FENCED] <= fence_head || fence_ack || drop_go;
 
-      // The start of a fence goes first, so that the event names the flow.
+      // A fence event goes ahead of the ecc kinds of its cycle, so that the event names the
+      // flow.
       if (fence_head || fence_ack) begin
         stat.err.valid <= 1'b1;
         stat.err.kind  <= ERR_FLOW_FENCED;
@@ -691,6 +692,10 @@ module phk_admit
             found_lost[2] ? TABLE_SENT : TABLE_ACKED
           });
         end
+      end else if (drop_go) begin
+        stat.err.valid  <= 1'b1;
+        stat.err.kind   <= ERR_FLOW_FENCED;
+        stat.err.detail <= DETAIL_W'({8'(head_dest), 4'(in_flit.hdr.cls), 4'(0)});
       end else if (found_corrected != '0) begin
         stat.err.valid <= 1'b1;
         stat.err.kind <= ERR_ECC_SINGLE;
@@ -713,10 +718,6 @@ module phk_admit
           ack_release,
           ack_mode
         });
-      end else if (drop_go) begin
-        stat.err.valid  <= 1'b1;
-        stat.err.kind   <= ERR_FLOW_FENCED;
-        stat.err.detail <= DETAIL_W'({8'(head_dest), 4'(in_flit.hdr.cls), 4'(0)});
       end
     end
   end
