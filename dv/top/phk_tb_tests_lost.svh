@@ -370,8 +370,9 @@
                           lost_log(LOST_FENCED_KIND, node, fence_detail(lost_src, lost_cls, 1, table_number))));
       if (retired < LOST_LATER + 1)
         tb_fail($sformatf("only %0d packets of the fenced flow were retired", retired));
-      // the fence start reports the double error of its read beside it
-      if (reports != retired + 1)
+      // Every retired packet reports its drop, and the cycle of the fence start also reports
+      // the fence and the double error of its read.
+      if (reports != retired + 2)
         tb_fail($sformatf("ERR_LOG1 counted %0d reports for %0d retired packets", reports, retired));
     end else begin
       if (value !== lost_log(ERR_ECC_DOUBLE, node, ecc_detail(STATE_PLACE, table_number)))
