@@ -71,19 +71,19 @@ make lint elab test coverage formal mutants
 
 Both top-level benches build the tile once as a Verilator library (`--lib-create`, file list `tile.f` in the bench folder) and the fabric and testbench over the wrapper that Verilator writes for it, which `dv/top8/tile_wrapper.py` reworks as described in `doc/verification.rst`. The 4x4 library is built with coverage. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here. A mutant in a tile unit rebuilds only the tile library on its copy and relinks the fabric objects of the product bench.
 
-The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, while a layout shared the machine at a lower priority.
+The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, with no layout beside it.
 
 | Step | Wall time | Result |
 | --- | --- | --- |
-| `make lint` (beside `make test`) | 249 s | pass |
-| `make elab` (beside `make test`) | 305 s | pass |
-| `make test` | 715 s | 190 passed, 0 failed (4x4 bench built in 305 s, 8x8 bench in 328 s) |
-| `make coverage` | 2 s | 98.4% of lines, 96.9% of branches, all 61 cover points hit |
-| `make mutants` | 608 s | 28 killed, each by a test the product passes in the test step, 2 waived |
-| `make formal` (three cores, beside the rest) | 1,115 s | 10 tasks pass |
-| whole run | 1,326 s (22 minutes) | 293 passed, 0 failed |
+| `make lint` (beside `make test`) | 252 s | pass |
+| `make elab` (beside `make test`) | 334 s | pass |
+| `make test` | 1,149 s | 224 passed, 0 failed (4x4 bench built in 558 s, 8x8 bench in 551 s) |
+| `make coverage` | 4 s | 98.7% of lines, 97.1% of branches, all 75 cover points hit |
+| `make mutants` | 763 s | 28 killed, each by a test the product passes in the test step, 2 waived |
+| `make formal` (three cores, beside the rest) | 1,471 s | 10 tasks pass |
+| whole run | about 1,920 s (32 minutes) | 341 passed, 0 failed |
 
-The slowest tests of that run were `top/dead_flows` (171 s), `top/dead_sink` (152 s) and the four `top/random_long_*` runs (up to 130 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
+The slowest tests of that run were `top/dead_sink` (212 s), `top/dead_flows` (205 s) and the `top/random_long_*` runs (up to 175 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
 
 ## Measured results
 
@@ -115,7 +115,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Class shares at a port fed by every other source, 8x8 | as the 4x4 row | reset values: 4,147, 1,783, 1,736 and 1,734 flits; `C0_RATE` 96, weights 2, 8, 4, 2: 4,169, 2,967, 1,525 and 739, all within their bounds | `make test8` (`top8/hotspot_class0_8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
-| Line and branch coverage of `rtl/` over `make test` | 90% each | 98.4% of lines and 96.9% of branches, all 61 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 90% each | 98.7% of lines and 97.1% of branches, all 75 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 104,495 cells (40 macros), 6,942 flops, +186 ps (previous RTL with the 9-bit birth epoch: 101,662 cells, 6,897 flops, +138 ps) | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 72,729 cells (59 macros), 8,574 registers, +409 ps (worst group, landing front count into the head decision) | `make synth BLOCK=egress` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the egress read-address change: 199,493 cells (115 macros), 19,461 registers; router 100,462 cells at +142 ps, egress 72,607 at +178 ps, admission 10,202 at +846 ps, ingress 8,600 at +729 ps, the rest above +1,600 ps | `make synth BLOCK=node` |
@@ -131,8 +131,8 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the egress reader, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | 1,193 cells, 127 um2, 1,191 of 1,191 nets, 0 violations, WC +1,074 and +22 ps, BC +1,567 and +3 ps | `make pnr BLOCK=egress_reader` |
 | Place and route of the egress pages unit, 8x8 sizes | as above | no result: 19,172 cells at synthesis, stopped in detailed routing when the machine ran out of memory (peak 6.5 GB, 4,384 violations at 60 % of the first repair iteration), on the RTL and constraints before this round | `make pnr BLOCK=egress_pages` |
 | Place and route of the router units, 8x8 sizes | as above | not laid out. Synthesis gives 8,070 cells for one input unit (8 macros), 29,491 for the allocators, 13,396 for the crossbar and 3,110 for one output unit | `make pnr BLOCK=router_input`, `router_alloc`, `router_crossbar`, `router_output` |
-| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (236 s), `routes` 12 (195 s), `progress` 12 (31 s), `order` 11 (374 s), `packets` 10 (149 s), `framing` 10 (297 s) and `cover` 10 (91 s), and with four-deep buffers `deep_links` (341 s), `deep_packets` (771 s) and `deep_cover` (786 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
-| Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed (M13 by `router/ecc_buffer_seed1` rather than its named test, M19 and M32 by `top/reset_config`, M33 by `top/hotspot_far`), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), in the last `.ci/run` | `make mutants` |
+| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (360 s), `routes` 12 (249 s), `progress` 12 (31 s), `order` 11 (138 s), `packets` 10 (304 s), `framing` 10 (192 s) and `cover` 10 (104 s), and with four-deep buffers `deep_links` (304 s), `deep_packets` (1,334 s) and `deep_cover` (1,220 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
+| Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed (M19 and M32 by `top/reset_config`, M33 by `top/hotspot_far`, M25 replaced by M38 because its line is gone), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), in the last `.ci/run` | `make mutants` |
 | Ordering protocol models | no error or deadlock, and the packets of a flow retired in one discard period consecutive | message model 2,471,120 states, pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
 
 Every tile takes its node number on its `node_id` port, and no unit of the tile has the node number or its coordinates as a parameter, so one layout of each block stands for all 64 nodes of the 8x8 build. The blocks that use the node number (the ingress, the acknowledgement router, the egress decide and reader units and the router output units) are laid out with `node_id` as a port. Synthesis detail per unit and per pipeline stage and the layout of each block are in `syn/results.rst`.
