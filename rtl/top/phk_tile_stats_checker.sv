@@ -22,7 +22,7 @@ module phk_tile_stats_checker
   first_matches_seen :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid == (|err_seen));
 
-  // the start of a fence may go ahead of every kind of its cycle
+  // a fence event may go ahead of every kind of its cycle
   function automatic logic [NUM_ERR_KINDS-1:0] below(err_kind_e kind);
     return (kind == ERR_FLOW_FENCED) ? '0 : (NUM_ERR_KINDS'(1) << kind) - 1'b1;
   endfunction
