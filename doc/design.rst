@@ -122,8 +122,12 @@ first cycle without a functional write, which always takes the port. It is
 not loaded when the word was written in the read cycle or is written in the
 return cycle, and a functional write of its word while it waits clears it, so
 a stale value is never written. A read of the word while the write-back waits,
-or in the cycle it is done or cancelled, returns the old copies, and the
-wrapper masks their error flags so that the fault is counted once. The bound
+or in the cycle it is done, returns the value held for the write-back, and the
+wrapper masks the error flags of the copies being written back so that the
+fault is counted once. A read registers that value with its address, because a
+write-back done in the read cycle can be followed at once by another. A copy
+found damaged while its word waits is added to the waiting write-back, and the
+word is reported lost only when no write-back of it is pending. The bound
 checker compares every write-back with the last functional write of its word.
 
 A flit from the ingress first enters a stage register, and a head's table
@@ -605,6 +609,39 @@ payload RAM. The
 output sets TUSER from the header and the error flag from the control word
 of any flit of the packet (error tail or poison).
 
+Lost descriptor words
+~~~~~~~~~~~~~~~~~~~~~
+
+Beside its two RAMs the descriptor unit keeps a record in flops that has no
+check bits and is used only when a word is lost in both copies. It holds the
+declared page count of every in-order descriptor, written when the head is
+admitted, and the first and last page of every descriptor, written with every
+progress word. The RAM wrappers flag the lost read in the cycle the reader
+takes the packet, and the reader then retires the packet without reading it.
+
+==================  ============================================================
+Word lost           Retirement
+==================  ============================================================
+static only         abandoned as a dropped entry, with the chain taken from the
+                    progress word and the region share from the record, one cycle
+progress            writer stopped in the first cycle, then the chain walked from
+                    the first page of the record to its last, one page returned
+                    per cycle, region share and descriptor with the last page
+==================  ============================================================
+
+The walk uses the page lookup of the reader, which is idle because nothing is
+read, and takes at most 72 cycles for an in-order packet. A progress word that
+arrives in the take cycle gives the whole word, and the packet is then
+abandoned in one cycle as for a lost static word. One that arrives in the
+first cycle of the walk moves its last page, so a page linked in the cycle
+before the writer stopped is still returned. A
+reserved packet takes its source from its slot index and, when the static word
+is lost, its class from the slot table of the decision stage, which the
+release message needs. The retirement counts in ``TX_DISCARDS`` and raises no
+event of its own. The checker holds every page returned by a walk to its
+owner and asserts that the last page of the walk is the only page the
+descriptor still held.
+
 Discard
 ~~~~~~~
 
@@ -668,7 +705,11 @@ through the discard path (no store, both acknowledgements in one message).
 An open or ordered head of a fenced flow takes the normal in-order path, but
 its ready FIFO entry is marked for dropping and it is kept off the bypass,
 so the reader retires it as it does a promoted slot in discard and returns
-its pages, region share and descriptor. The fence flag of each landing VC head
+its pages, region share and descriptor. Only a fenced flow marks an in-order
+entry for dropping (a promoted slot has a slot descriptor), so the reader
+reports such a retirement as ``FLOW_FENCED`` without the start bit. The
+decision stage does the same for a head of a fenced flow that it retires,
+and only the head that starts the fence also raises ``EGRESS_DROP``. The fence flag of each landing VC head
 is looked up in parallel with the head selection, which adds a 256-to-1
 multiplexer per VC in the 8x8 build beside the decision path.
 
@@ -679,10 +720,8 @@ expected-number flag and its fence, so both ends read the flow as after reset
 and a damaged word stays hidden until the flow writes it again. No RAM port is
 taken for the reset.
 
-A lost descriptor word (tables 2 and 3) is still only counted. The declared
-page count and the first page of a stored packet are held nowhere else, so
-the design cannot rebuild them, and the packet is handled with the first
-copy's data.
+A lost descriptor word (tables 2 and 3) fences nothing. The reader retires
+its packet as described under Lost descriptor words.
 
 Register block
 --------------

@@ -697,14 +697,14 @@ those of the destination port at the egress node.
    * - expected number (table 4) lost in both copies in a reserved decision
      - flow fenced at the destination, see `Words lost in both copies`_
      - ``ECC_UNCORRECTED``, then ``TX_DISCARDS`` per packet retired
-     - ``FLOW_FENCED``, then ``EGRESS_DROP`` per later packet
+     - ``FLOW_FENCED`` and ``EGRESS_DROP``, then ``FLOW_FENCED`` per later packet
    * - expected number lost in both copies in the check after an open or ordered head
      - no other effect
      - ``ECC_UNCORRECTED``
      - ``ECC_DOUBLE``
    * - descriptor word (table 2 or 3) lost in both copies
-     - not specified
-     - ``ECC_UNCORRECTED``
+     - packet retired without reading its pages, see `Words lost in both copies`_
+     - ``ECC_UNCORRECTED`` and ``TX_DISCARDS``
      - ``ECC_DOUBLE``
    * - sink stalled, or in-order head waiting past the stall limit
      - port enters discard
@@ -808,24 +808,34 @@ waits cancels it, because that write replaces both copies, and the word then
 holds the new value. A RAM holds one pending write-back. A read that finds an
 error in another word of the same RAM while one is pending counts it and leaves
 the word as it is, so its next read finds and counts the error again and writes
-it back if no other write-back is pending then. A word damaged in both copies
-has no good value, is not written back, and is found by every read until it is
-written again. In particular, an error written into a word is counted exactly
-once, by the next read, when that read comes at least four cycles after the
-damaged write, the word is not written again before the read or in the cycle
-after it, and no other word of the RAM is found damaged while its write-back
-waits.
+it back if no other write-back is pending then. A read of a word whose
+write-back is still pending takes the good value held for the write-back, so
+the word is not lost when a copy is damaged again before the write-back is
+done. Such a new error counts as any other and is added to the pending
+write-back. A word damaged in both copies with no write-back pending has no
+good value, is not written back, and is found by every read until it is written
+again. In particular, an error written into a word is counted exactly once, by
+the next read, when that read comes at least four cycles after the damaged
+write, the word is not written again before the read or in the cycle after it,
+and no other word of the RAM is found damaged while its write-back waits.
 
 Words lost in both copies
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A read that finds a double-bit error in both copies of a word has lost the
-word. It counts in ``ECC_UNCORRECTED`` once, as any read with a double-bit
-error does. Where the lost word belongs to one flow, that flow is fenced at
-the unit that read it, and every other flow keeps its delivery exactly as
-without the error. A fence stays until the flow is reset by software (see
-`Flow reset`_). A fenced flow never delivers a packet twice or out of order,
-and every packet of it that is not delivered is counted and reported.
+A read that finds a double-bit error in both copies of a word, in the RAM of
+that reader and with no write-back of the word pending, has lost the word.
+Tables 0, 1 and 4 are kept in one RAM per reader, and a good copy in the RAM
+of the other reader is not consulted, so a word can be lost at one reader
+while the other still holds it. Every read that takes a lost word from RAM
+counts in ``ECC_UNCORRECTED`` and raises ``ECC_DOUBLE``, as any read with a
+double-bit error does, until the word is written again or its flow is reset.
+This includes the reads made for a flow that is already fenced, so a lost word
+counts once at every read and not once per fault. Where the lost word belongs
+to one flow, that flow is fenced at the unit that read it, and every other
+flow keeps its delivery exactly as without the error. A fence stays until the
+flow is reset by software (see `Flow reset`_). A fenced flow never delivers a
+packet twice or out of order, and every packet of it that is not delivered is
+counted and reported.
 
 .. list-table::
    :header-rows: 1
@@ -845,14 +855,16 @@ and every packet of it that is not delivered is counted and reported.
      - flow (source, class) fenced at the destination, the head retired at
        its decision with a sequenced acknowledgement and a release in one
        message
-     - ``TX_DISCARDS``, ``FLOW_FENCED`` with the start bit
+     - ``TX_DISCARDS``, ``FLOW_FENCED`` with the start bit, and
+       ``EGRESS_DROP`` (``PORT_DISABLED`` at a disabled port) for the head
    * - 4, read after an open or ordered head
      - no other effect, because that head writes the word again with its own
        sequence number plus one, and the head is not checked for sequence
      - ``ECC_DOUBLE``
-   * - 2 or 3
-     - not specified (see below)
-     - ``ECC_DOUBLE``
+   * - 2 or 3, read when the packet is taken from the ready FIFO
+     - no flow fenced, the packet retired without reading its pages and its
+       store space, descriptor and reservation returned (see below)
+     - ``TX_DISCARDS``, ``ECC_DOUBLE``
 
 A flow fenced at the source behaves as follows from the cycle after the read
 that lost the word.
@@ -881,8 +893,10 @@ flow decided after the decision that lost the word.
   its number is expected.
 * The heads of the flow are not checked for sequence, so a fenced flow
   raises no ``PROTOCOL`` event at the egress.
-* Each retired packet counts in ``TX_DISCARDS`` and raises ``EGRESS_DROP``,
-  or ``PORT_DISABLED`` at a disabled port.
+* Each retired packet counts in ``TX_DISCARDS`` and raises ``FLOW_FENCED``
+  without the start bit, in place of ``EGRESS_DROP`` or ``PORT_DISABLED``.
+  A start report that was not captured is therefore made good by the next
+  packet of the flow, as at the source.
 
 Packets of the flow appended before the fence started are delivered or
 retired as without it. No reserved packet of the flow can be waiting in its
@@ -908,11 +922,21 @@ Bits         Content
 ``[2:0]``    table number of the lost word when the start bit is set, otherwise 0
 ===========  ======================================================================
 
-A word of table 2 or 3 lost in both copies is counted and raises
-``ECC_DOUBLE`` with its table number, and the outcome of its packet and of
-the store space that packet holds is not specified. The declared length and
-the first page of a stored packet are held only in these words, so neither
-can be rebuilt after the loss.
+A word of table 2 or 3 is read when the reader takes its packet from the
+ready FIFO. If the word is lost in both copies, the packet is retired at once,
+whatever the state of the port, and none of its flits reaches the master port.
+Its sequence number was acknowledged when it was appended, so its flow is not
+fenced and keeps its delivery. Every page of the store that the packet holds
+is freed, an in-order packet returns its share of the in-order region and its
+descriptor, and a reserved packet frees its slot and sends its release to its
+source, which follows from the slot. Flits of the packet that have not landed
+yet are dropped as they land. The packet counts in ``TX_DISCARDS``, and the
+``ECC_DOUBLE`` event of the read, with place 7 and the table number, is its
+only report. It raises no ``EGRESS_DROP``, because its source and class may be
+what was lost. Other packets, including later packets of the same flow, are
+delivered exactly as without the error. The port is busy with the retired
+packet for at most one cycle per page it holds, so a lost word can delay the
+packets behind it by up to 72 cycles.
 
 Flow reset
 ~~~~~~~~~~
@@ -1168,8 +1192,8 @@ Kind  Name                    Event                                Detail
                               the egress, or unexpected            the source
                               acknowledgement at the source
 16    ``FLOW_FENCED``         flow fenced after a lost state       see `Words lost in both copies`_
-                              table word, or frame dropped at a
-                              fenced source
+                              table word, or frame dropped or
+                              packet retired for a fenced flow
 ====  ======================  ===================================  ==========================================
 
 The head-check details repeat TUSER bits of the frame's first beat. The beat
@@ -1187,7 +1211,11 @@ bits are zero.
 
 ``EGRESS_DROP`` is raised for every packet retired without delivery at an
 enabled port, whether it ended with an error tail or was discarded.
-``PORT_DISABLED`` takes its place at a disabled port.
+``PORT_DISABLED`` takes its place at a disabled port. Two retirements are
+reported otherwise (see `Words lost in both copies`_): a packet of a flow
+fenced at the destination before its decision raises ``FLOW_FENCED`` without
+the start bit, and a packet retired because a descriptor word was lost raises
+only the ``ECC_DOUBLE`` event of that read.
 
 Interrupt
 ~~~~~~~~~
