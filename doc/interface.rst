@@ -908,6 +908,20 @@ Bits         Content
 ``[2:0]``    table number of the lost word when the start bit is set, otherwise 0
 ===========  ======================================================================
 
+At the source a word of table 0 or 1 is lost when both copies in the RAM of
+its reader are damaged, the head RAM for a head and the acknowledgement RAM
+for a sequenced acknowledgement. The copies in the other reader's RAM are not
+read in its place, so the flow is fenced even when they still hold the word.
+
+The admission unit reports one fence start per cycle. When a head and a
+sequenced acknowledgement each start a fence in one cycle, the start of the
+head is reported in that cycle and the start of the acknowledgement in the
+next cycle, ahead of every other event of the unit in that cycle. A start
+found in that next cycle is then reported a cycle late in the same way. At
+most one start waits, so when a head and an acknowledgement both start a
+fence in the cycle in which a start waits, the start of the acknowledgement
+is not reported. Its flow is named when its next frame is dropped.
+
 A word of table 2 or 3 lost in both copies is counted and raises
 ``ECC_DOUBLE`` with its table number, and the outcome of its packet and of
 the store space that packet holds is not specified. The declared length and
@@ -921,30 +935,60 @@ A write of ``FLOW_RESET`` names a flow by source, destination and class. It
 returns the admission words of the flow at the source and the expected
 number of the flow at the destination to the values after reset (sequence
 number 0, every count 0, expected number 0) and clears both fences of the
-flow. The write takes effect at both tiles no later than 8 cycles after the
-end of its access phase, and a damaged word of the flow is ignored from then
-on until it is written again. A write that names a source or a
-destination not below ``NODES`` changes nothing. The reservation of the source
-at the destination is not changed, because it is shared by the four classes,
-and a drained flow holds none.
+flow. The write takes effect at both tiles in the same cycle, no later than 8
+cycles after the end of its access phase, and a damaged word of the flow is
+ignored from then on until it is written again. A write that names a source
+or a destination not below ``NODES`` changes nothing. The reservation of the
+source at the destination is not changed, because it is shared by the four
+classes. A release that is still on its way when the flow is reset is applied
+as usual.
 
-Software must issue the reset only when the flow has drained. The flow has
-drained when both of these hold:
+A write of ``FLOW_FENCE`` names a flow in the same way and fences it at its
+source, with the outcome given above for a flow fenced at the source. It
+raises no event, and every later frame of the flow is dropped at admission
+and raises ``FLOW_FENCED`` without the start bit. Packets of the flow already
+sent are not affected. The fence takes effect no later than 8 cycles after
+the end of the access phase. A write to a flow that is already fenced changes
+nothing, and a write that names a source or a destination not below
+``NODES`` changes nothing.
 
-* no frame of the flow is in the source ingress or admission unit, and none
-  is presented at the source until 8 cycles after the write
-* every packet of the flow that took a sequence number has been delivered or
-  retired at the destination, and its acknowledgements have reached the
-  source
+Bit ``d`` of ``DRAINED`` of node ``n`` is 1 when the sequenced
+acknowledgement of every packet that source ``n`` has sent to destination
+``d``, in any class, has reached the admission unit of ``n``. A packet counts
+as sent when its head enters the local router. The bit does not depend on the
+admission words of the flows, so it holds for a flow whose words are lost. It
+follows a send or an acknowledgement within 8 cycles, and a read of
+``DRAINED`` reflects every ``FLOW_FENCE`` write that completed before its
+setup phase, so no packet of a flow fenced by such a write is sent after the
+value was taken. Once bit ``d`` has read 1 after a flow from ``n`` to ``d``
+was fenced at its source, every packet of that flow has been appended to the
+ready queue of ``d`` or retired there, so its outcome is fixed and a reset
+cannot change it.
 
-Seen at the ports, the second condition holds once every such packet has
-left the destination master port or has been counted as retired and the
-fabric has been idle for 64 cycles. The usual procedure after a
-``FLOW_FENCED`` event is therefore to stop the flow at the source line card,
-wait for its packets to leave the fabric, issue ``FLOW_RESET`` and restart
-the flow. A reset issued before the flow has drained leaves the outcome of
-that flow, and of its source's reservation at the destination, not
-specified. Other flows are not affected.
+Software resets a flow ``(s, d, c)`` after a ``FLOW_FENCED`` event with the
+start bit, whichever end reported it, by these steps:
+
+1. Stop the frames from port ``s`` to port ``d`` in every class at the source
+   line card. The other classes are stopped only so that the status can drain,
+   and they need no reset.
+2. Write ``FLOW_FENCE`` with ``(s, d, c)``. This stops a flow fenced only at
+   the destination, and frames of class ``c`` that were already accepted at
+   port ``s`` are dropped at admission and counted in ``RX_DROPS``.
+3. Read ``DRAINED`` of node ``s`` until bit ``d`` is 1.
+4. Write ``FLOW_RESET`` with ``(s, d, c)``.
+5. Restart the frames from ``s`` to ``d`` at the line card, no earlier than
+   8 cycles after the end of the ``FLOW_RESET`` access phase.
+
+Every other flow of the fabric keeps running throughout. The first packet of
+the flow after the reset takes sequence number 0, including a frame of class
+``c`` that was accepted at port ``s`` before step 2 and reaches admission
+after the reset has taken effect. Packets of the flow that were
+appended at the destination before the reset are delivered or retired as
+before it, ahead of the packets sent after it.
+
+A reset issued before bit ``d`` has read 1 after step 2, or without the fence
+of step 2, leaves the outcome of that flow, and of its source's reservation
+at the destination, not specified. Other flows are not affected.
 
 Stall and discard
 ~~~~~~~~~~~~~~~~~
@@ -1091,8 +1135,14 @@ Address     Name                    Access  Reset                             Co
 0x0030      ``ERR_LOG1``            RO      0x00000000                        error reports since the log was cleared
 0x0034      ``FLOW_RESET``          RW      0x00000000                        ``[5:0]`` source, ``[13:8]`` destination,
                                                                               ``[17:16]`` class, every write resets that flow
+0x0038      ``FLOW_FENCE``          RW      0x00000000                        fields as ``FLOW_RESET``, every write fences that
+                                                                              flow at its source
 0x1000      ``COUNTER``             RO      0x00000000                        counter ``i`` of node ``n`` at
                                                                               ``0x1000 + 64*n + 4*i``
+0x2000      ``DRAINED``             RO      0x0000FFFF or 0xFFFFFFFF          drain status of source ``n`` at ``0x2000 + 8*n``
+                                                                              for destinations 0 to 31 and ``0x2004 + 8*n``
+                                                                              for destinations 32 to 63, one bit per
+                                                                              destination
 ==========  ======================  ======  ================================  ====================================================
 
 Where two reset values are given, the first is for the 4x4 build and the
@@ -1105,9 +1155,11 @@ write, whatever the data and strobes, which also re-arms the capture.
 ``ERR_LOG1`` counts error reports and saturates at 0xFFFFFFFF. Counters are
 32 bits and wrap.
 
-``FLOW_RESET`` reads back the value last written. Every write to it, whatever
-its strobes, resets the flow that the register names after the write (see
-`Flow reset`_).
+``FLOW_RESET`` and ``FLOW_FENCE`` read back the value last written. Every
+write to either, whatever its strobes, acts on the flow that the register
+names after the write (see `Flow reset`_). After reset every bit of
+``DRAINED`` of an existing destination reads 1. Bits of destinations not below
+``NODES`` read 0, so in the 4x4 build the second word of a node reads 0.
 
 Error log
 ~~~~~~~~~
@@ -1240,11 +1292,11 @@ APB behaviour
      - Response
    * - read or write of a writable register, read of ``ID`` or ``ERR_LOG1``
      - no wait states
-   * - read of a counter of an existing node
+   * - read of a counter or of ``DRAINED`` of an existing node
      - up to 16 wait states, then the value
-   * - write to ``ID``, ``ERR_LOG1`` or a counter
+   * - write to ``ID``, ``ERR_LOG1``, a counter or ``DRAINED``
      - ``pslverr``, no wait states, no effect
-   * - any address not in the map, including counters of nodes not below ``NODES`` and unaligned addresses
+   * - any address not in the map, including counters and ``DRAINED`` of nodes not below ``NODES`` and unaligned addresses
      - ``pslverr``, no wait states, no effect, ``prdata`` zero
 
 ``prdata`` is valid in the access phase in which ``pready`` is high and is zero
