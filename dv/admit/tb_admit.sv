@@ -191,6 +191,7 @@ module tb_admit;
       end
       "fence": ;
       "fence_pair": ;
+      "reset_edge": ;
       "ecc_tables": begin
         num_packets = 8000;
         max_len = 8;
@@ -420,7 +421,7 @@ module tb_admit;
   endtask
 
   always @(posedge clk) begin
-    if (test_name == "fence" || test_name == "fence_pair") begin
+    if (test_name == "fence" || test_name == "fence_pair" || test_name == "reset_edge") begin
       // the fence tests drive the unit from its own process
     end else if (!rst_n) begin
       model = new(NODES, NODE_ID, ORDERED_MAX);
@@ -941,6 +942,7 @@ module tb_admit;
 
   `include "tb_admit_fence.svh"
   `include "tb_admit_fence_pair.svh"
+  `include "tb_admit_reset_edge.svh"
 
   // cycle counter for the age level
   always @(posedge clk) begin
