@@ -18,7 +18,9 @@
 #define PHK_REG_ERR_LOG0        0x002Cu
 #define PHK_REG_ERR_LOG1        0x0030u
 #define PHK_REG_FLOW_RESET      0x0034u
+#define PHK_REG_FLOW_FENCE      0x0038u
 #define PHK_REG_COUNTER_BASE    0x1000u
+#define PHK_REG_DRAINED_BASE    0x2000u
 
 /* counters */
 #define PHK_COUNTER_NODE_STRIDE 64u
@@ -26,6 +28,13 @@
 #define PHK_COUNTER_ADDR(node, index) \
     (PHK_REG_COUNTER_BASE + PHK_COUNTER_NODE_STRIDE * (uint32_t)(node) + \
      PHK_COUNTER_STRIDE * (uint32_t)(index))
+
+/* DRAINED, bit d of word d / 32 is set when the node has no packet to d unacknowledged */
+#define PHK_DRAINED_NODE_STRIDE 8u
+#define PHK_DRAINED_ADDR(node, dest) \
+    (PHK_REG_DRAINED_BASE + PHK_DRAINED_NODE_STRIDE * (uint32_t)(node) + \
+     4u * ((uint32_t)(dest) / 32u))
+#define PHK_DRAINED_BIT(dest)   (1u << ((uint32_t)(dest) % 32u))
 
 /* ID */
 #define PHK_ID_MAGIC            0x504Bu
@@ -94,7 +103,7 @@
 #define PHK_DETAIL_FENCE_TABLE_SHIFT  0u
 #define PHK_DETAIL_FENCE_TABLE_MASK   0x0007u
 
-/* FLOW_RESET, every write resets the flow it names */
+/* FLOW_RESET and FLOW_FENCE, every write resets or fences the flow it names */
 #define PHK_FLOW_RESET_SRC_SHIFT      0u
 #define PHK_FLOW_RESET_SRC_MASK       0x0000003Fu
 #define PHK_FLOW_RESET_DEST_SHIFT     8u

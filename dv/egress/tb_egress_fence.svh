@@ -26,7 +26,7 @@
   task automatic flow_reset(int unsigned src, int unsigned cls);
     @(posedge clk);
     cfg.flow_reset <= '{valid: 1'b1, src: NODE_W'(src), dest: NODE_W'(NODE_ID),
-                        cls: CLASS_W'(cls)};
+                        cls: CLASS_W'(cls), fence: 1'b0};
     @(posedge clk);
     cfg.flow_reset <= '0;
     model.next_seq[tb_model::key(src, cls)] = 0;

@@ -15,7 +15,8 @@ module phk_admit
           phk_inject_if.rx              inject,
           phk_link_if.tx                to_router,
           phk_ack_if.rx                 ack_in,
-          phk_stat_if.unit              stat
+          phk_stat_if.unit              stat,
+    output logic           [MAX_NODES-1:0] drained
 );
 
   localparam int unsigned NODES = MESH_X * MESH_Y;
@@ -32,6 +33,10 @@ module phk_admit
   localparam logic [2:0] TABLE_SENT = 3'd0;
   localparam logic [2:0] TABLE_ACKED = 3'd1;
   localparam int unsigned NODE_LIMIT = NODES;
+  // four classes of 255 ordered packets, and the one reserved packet of the destination
+  localparam int unsigned IN_FLIGHT_W = $clog2(NUM_CLASSES * 255 + 2);
+  localparam logic [MAX_NODES-1:0] PORTS_PRESENT = (NODES >= MAX_NODES) ? '1 :
+      (MAX_NODES'(1) << NODES) - 1'b1;
 
   typedef struct packed {
     logic [SINGLE_W-1:0]  open;
@@ -74,6 +79,7 @@ module phk_admit
   logic    [   FLOWS-1:0] fenced_q;
   logic                   dropping;
   logic                   reset_hit;
+  logic                   fence_hit;
   logic    [  FLOW_W-1:0] reset_flow;
 
   // table writes, each applied a cycle after it is decided
@@ -125,6 +131,8 @@ module phk_admit
   assign ack_in_flow = {ack_in.msg.acker[DEST_W-1:0], ack_in.msg.cls};
 
   assign reset_hit = cfg.flow_reset.valid && (cfg.flow_reset.src == node_id) &&
+      (32'(cfg.flow_reset.dest) < NODE_LIMIT);
+  assign fence_hit = cfg.flow_reset.fence && (cfg.flow_reset.src == node_id) &&
       (32'(cfg.flow_reset.dest) < NODE_LIMIT);
   assign reset_flow = {cfg.flow_reset.dest[DEST_W-1:0], cfg.flow_reset.cls};
 
@@ -221,11 +229,18 @@ module phk_admit
     end
   end
 
+  // a read in the cycle of a flow reset already sees the flow as reset
+  logic head_reset;
+  logic ack_reset;
+
+  assign head_reset = reset_hit && (reset_flow == next_flow);
+  assign ack_reset  = reset_hit && (reset_flow == ack_in_flow);
+
   always_ff @(posedge clk) begin
-    head_sent_known_q  <= sent_known[next_flow];
-    head_acked_known_q <= acked_known[next_flow];
-    ack_sent_known_q   <= sent_known[ack_in_flow];
-    ack_acked_known_q  <= acked_known[ack_in_flow];
+    head_sent_known_q  <= sent_known[next_flow] && !head_reset;
+    head_acked_known_q <= acked_known[next_flow] && !head_reset;
+    ack_sent_known_q   <= sent_known[ack_in_flow] && !ack_reset;
+    ack_acked_known_q  <= acked_known[ack_in_flow] && !ack_reset;
   end
 
   // staged head entry
@@ -646,7 +661,80 @@ module phk_admit
     end else begin
       if (head_lost) fenced_q[head_flow] <= 1'b1;
       if (ack_lost) fenced_q[ack_flow] <= 1'b1;
+      if (fence_hit) fenced_q[reset_flow] <= 1'b1;
       if (reset_hit) fenced_q[reset_flow] <= 1'b0;
+    end
+  end
+
+  // One start is reported per cycle. The start of an acknowledgement that meets the start of
+  // a head waits a cycle, and a start that meets a waiting one takes its place.
+  logic                start_waiting;
+  logic [DETAIL_W-1:0] start_waiting_detail;
+  logic [DETAIL_W-1:0] head_start_detail;
+  logic [DETAIL_W-1:0] ack_start_detail;
+
+  assign head_start_detail = DETAIL_W'({
+    8'(head_dest), 4'(in_flit.hdr.cls), 1'b1, found_lost[0] ? TABLE_SENT : TABLE_ACKED
+  });
+  assign ack_start_detail = DETAIL_W'({
+    8'(ack_flow[FLOW_W-1:CLASS_W]),
+    4'(ack_flow[CLASS_W-1:0]),
+    1'b1,
+    found_lost[2] ? TABLE_SENT : TABLE_ACKED
+  });
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_waiting <= 1'b0;
+      start_waiting_detail <= '0;
+    end else begin
+      start_waiting <= start_waiting ? (fence_head || fence_ack) : (fence_head && fence_ack);
+      if (start_waiting && fence_head) begin
+        start_waiting_detail <= head_start_detail;
+      end else if (fence_ack) begin
+        start_waiting_detail <= ack_start_detail;
+      end
+    end
+  end
+
+  // packets sent to each destination and not yet acknowledged
+  logic [NODES-1:0][IN_FLIGHT_W-1:0] in_flight;
+  logic [NODES-1:0]                  in_flight_rise;
+  logic [NODES-1:0]                  in_flight_fall;
+  logic                              settle_valid;
+  logic [DEST_W-1:0]                 settle_dest;
+
+  // an acknowledgement counts once it has been checked, so an unexpected one is left out
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_valid <= 1'b0;
+    end else begin
+      settle_valid <= ack_valid && ack_sequenced && !count_underflow;
+    end
+    settle_dest <= ack_flow[FLOW_W-1:CLASS_W];
+  end
+
+  always_comb begin
+    for (int node = 0; node < NODES; node++) begin
+      in_flight_rise[node] = send_valid && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
+      in_flight_fall[node] = settle_valid && (settle_dest == DEST_W'(node))
+          && (in_flight[node] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+      drained <= PORTS_PRESENT;
+    end else begin
+      for (int node = 0; node < NODES; node++) begin
+        if (in_flight_rise[node] && !in_flight_fall[node]) begin
+          in_flight[node] <= in_flight[node] + 1'b1;
+        end else if (in_flight_fall[node] && !in_flight_rise[node]) begin
+          in_flight[node] <= in_flight[node] - 1'b1;
+        end
+        drained[node] <= (in_flight[node] == '0);
+      end
     end
   end
 
@@ -673,24 +761,19 @@ module phk_admit
       stat.err_seen[ERR_ECC_SINGLE] <= (found_corrected != '0);
       stat.err_seen[ERR_ECC_DOUBLE] <= (found_double != '0);
       stat.err_seen[ERR_PROTOCOL] <= count_underflow || (release_unheld != '0);
-      stat.err_seen[ERR_FLOW_FENCED] <= fence_head || fence_ack || drop_go;
+      stat.err_seen[ERR_FLOW_FENCED] <= start_waiting || fence_head || fence_ack || drop_go;
 
       // A fence event goes ahead of the ecc kinds of its cycle, so that the event names the
       // flow.
-      if (fence_head || fence_ack) begin
+      if (start_waiting || fence_head || fence_ack) begin
         stat.err.valid <= 1'b1;
         stat.err.kind  <= ERR_FLOW_FENCED;
-        if (fence_head) begin
-          stat.err.detail <= DETAIL_W'({
-            8'(head_dest), 4'(in_flit.hdr.cls), 1'b1, found_lost[0] ? TABLE_SENT : TABLE_ACKED
-          });
+        if (start_waiting) begin
+          stat.err.detail <= start_waiting_detail;
+        end else if (fence_head) begin
+          stat.err.detail <= head_start_detail;
         end else begin
-          stat.err.detail <= DETAIL_W'({
-            8'(ack_flow[FLOW_W-1:CLASS_W]),
-            4'(ack_flow[CLASS_W-1:0]),
-            1'b1,
-            found_lost[2] ? TABLE_SENT : TABLE_ACKED
-          });
+          stat.err.detail <= ack_start_detail;
         end
       end else if (drop_go) begin
         stat.err.valid  <= 1'b1;

@@ -2,7 +2,8 @@ module phk_admit_checker
   import phk_pkg::*;
 #(
     parameter int unsigned MESH_X = 4,
-    parameter int unsigned MESH_Y = 4
+    parameter int unsigned MESH_Y = 4,
+    localparam int unsigned IN_FLIGHT_W = $clog2(phk_pkg::NUM_CLASSES * 255 + 2)
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -23,6 +24,8 @@ module phk_admit_checker
     input logic                   err_protocol,
     input logic                   ack_fenced,
     input logic                   flow_reset_hit,
+    input logic [MESH_X*MESH_Y-1:0] in_flight_rise,
+    input logic [MESH_X*MESH_Y-1:0][IN_FLIGHT_W-1:0] in_flight,
     // verilator lint_off UNUSEDSIGNAL
     // the flow number of the smaller mesh leaves the top bits zero
     input logic      [       7:0] flow_reset_flow
@@ -214,6 +217,15 @@ module phk_admit_checker
   assert property (@(posedge clk) disable iff (!rst_n) !stage_valid |-> inject_ready)
   else $error("phk_admit: empty stage refuses a flit");
 
+  logic [NODES-1:0] in_flight_full;
+
+  always_comb begin
+    for (int node = 0; node < NODES; node++) in_flight_full[node] = (in_flight[node] == '1);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (in_flight_rise & in_flight_full) == '0)
+  else $error("phk_admit: packets in flight to a destination overflow their count");
+
 endmodule
 
 bind phk_admit phk_admit_checker #(
@@ -236,5 +248,7 @@ bind phk_admit phk_admit_checker #(
     .err_protocol   (stat.err_seen[ERR_PROTOCOL]),
     .ack_fenced     (ack_fenced),
     .flow_reset_hit (reset_hit),
+    .in_flight_rise (in_flight_rise),
+    .in_flight      (in_flight),
     .flow_reset_flow(8'(reset_flow))
 );

@@ -19,13 +19,20 @@ module phk_csr
   localparam logic [MAX_NODES-1:0] PORTS_PRESENT = (NODES >= MAX_NODES) ? '1 :
       (MAX_NODES'(1) << NODES) - 1'b1;
   localparam logic [WORD_W-1:0] ID_VALUE = {ID_MAGIC, 8'(MESH_Y), 8'(MESH_X)};
+  localparam int unsigned FENCE_SETTLE = 8;
+  localparam int unsigned FENCE_WAIT_W = $clog2(FENCE_SETTLE + 1);
 
   // decode
   logic                                              access;
   logic      [    APB_ADDR_W-1:0]                    word_address;
   logic                                              counter_space;
+  logic                                              drained_space;
+  logic                                              tile_space;
   logic      [        NODE_W-1:0]                    counter_node;
+  logic      [        NODE_W-1:0]                    drained_node;
+  logic      [        NODE_W-1:0]                    tile_node;
   logic      [ COUNTER_IDX_W-1:0]                    counter_index;
+  logic      [ COUNTER_IDX_W-1:0]                    tile_index;
   logic                                              register_hit;
   logic                                              read_only;
   logic                                              access_error;
@@ -55,10 +62,16 @@ module phk_csr
   logic      [        NODE_W-1:0]                    flow_reset_src;
   logic      [        NODE_W-1:0]                    flow_reset_dest;
   logic      [       CLASS_W-1:0]                    flow_reset_cls;
+  logic                                              flow_fence_valid;
   logic      [        WORD_W-1:0]                    flow_reset_word;
+  logic      [        WORD_W-1:0]                    flow_fence_word;
   logic      [        WORD_W-1:0]                    merged_flow;
+  logic      [        WORD_W-1:0]                    merged_fence;
+  logic                                              fence_write;
+  logic      [   FENCE_WAIT_W-1:0]                    fence_wait;
 
   // counter read
+  logic                                              read_start;
   logic      [         NODES-1:0]                    read_request;
   logic      [ COUNTER_IDX_W-1:0]                    read_index;
   logic                                              read_busy;
@@ -97,11 +110,21 @@ module phk_csr
 
   assign access = apb.psel && apb.penable;
   assign merged_flow = merge(flow_reset_word, apb.pwdata, apb.pstrb) & FLOW_RESET_MASK;
+  assign merged_fence = merge(flow_fence_word, apb.pwdata, apb.pstrb) & FLOW_RESET_MASK;
   assign word_address = {apb.paddr[APB_ADDR_W-1:2], 2'b00};
   assign counter_space = (apb.paddr[APB_ADDR_W-1:12] == REG_COUNTER_BASE[APB_ADDR_W-1:12]) &&
       (32'(apb.paddr[11:6]) < NODES);
   assign counter_node = apb.paddr[11:6];
-  assign counter_index = apb.paddr[5:2];
+  assign counter_index = COUNTER_IDX_W'(apb.paddr[5:2]);
+
+  // drain status, two words per node after the counters
+  assign drained_space = (apb.paddr[APB_ADDR_W-1:9] == REG_DRAINED_BASE[APB_ADDR_W-1:9]) &&
+      (32'(apb.paddr[8:3]) < NODES);
+  assign drained_node = apb.paddr[8:3];
+  assign tile_space = counter_space || drained_space;
+  assign tile_node = drained_space ? drained_node : counter_node;
+  assign tile_index = drained_space ? (apb.paddr[2] ? READ_DRAINED_HI : READ_DRAINED_LO) :
+      counter_index;
 
   // register map
   always_comb begin
@@ -134,22 +157,23 @@ module phk_csr
         read_only = 1'b1;
       end
       REG_FLOW_RESET: register_data = flow_reset_word;
+      REG_FLOW_FENCE: register_data = flow_fence_word;
       default: register_hit = 1'b0;
     endcase
-    if (counter_space) begin
+    if (tile_space) begin
       read_only = 1'b1;
     end
   end
 
-  assign access_error = (apb.paddr[1:0] != 2'b00) || !(register_hit || counter_space) ||
+  assign access_error = (apb.paddr[1:0] != 2'b00) || !(register_hit || tile_space) ||
       (apb.pwrite && read_only);
-  assign counter_read = counter_space && !apb.pwrite && !access_error;
+  assign counter_read = tile_space && !apb.pwrite && !access_error;
   assign write_enable = access && apb.pwrite && !access_error;
 
   // reset gates the ready term directly, so an access in the first cycle after reset completes
   assign apb.pready = rst_n && access && (!counter_read || read_done);
   assign apb.pslverr = apb.pready && access_error;
-  assign apb.prdata = (apb.pwrite || access_error) ? '0 : counter_space ? read_data : register_data;
+  assign apb.prdata = (apb.pwrite || access_error) ? '0 : tile_space ? read_data : register_data;
 
   // configuration registers
   always_ff @(posedge clk) begin
@@ -164,6 +188,7 @@ module phk_csr
       irq_mask <= '0;
       clear_counters <= 1'b0;
       flow_reset_word <= '0;
+      flow_fence_word <= '0;
     end else begin
       clear_counters <= 1'b0;
       if (write_enable) begin
@@ -195,6 +220,9 @@ module phk_csr
           REG_FLOW_RESET: begin
             flow_reset_word <= merged_flow;
           end
+          REG_FLOW_FENCE: begin
+            flow_fence_word <= merged_fence;
+          end
           default: ;
         endcase
       end
@@ -202,19 +230,39 @@ module phk_csr
   end
 
   // every write issues the command, with the fields as they read after the write
+  assign fence_write = write_enable && (word_address == REG_FLOW_FENCE);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flow_reset_valid <= 1'b0;
+      flow_fence_valid <= 1'b0;
       flow_reset_src   <= '0;
       flow_reset_dest  <= '0;
       flow_reset_cls   <= '0;
     end else begin
       flow_reset_valid <= write_enable && (word_address == REG_FLOW_RESET);
+      flow_fence_valid <= fence_write;
       if (write_enable && (word_address == REG_FLOW_RESET)) begin
         flow_reset_src  <= merged_flow[FLOW_RESET_SRC+:NODE_W];
         flow_reset_dest <= merged_flow[FLOW_RESET_DEST+:NODE_W];
         flow_reset_cls  <= merged_flow[FLOW_RESET_CLASS+:CLASS_W];
+      end else if (fence_write) begin
+        flow_reset_src  <= merged_fence[FLOW_RESET_SRC+:NODE_W];
+        flow_reset_dest <= merged_fence[FLOW_RESET_DEST+:NODE_W];
+        flow_reset_cls  <= merged_fence[FLOW_RESET_CLASS+:CLASS_W];
       end
+    end
+  end
+
+  // A drain status read waits until a fence written before it has reached the source and
+  // every head sent before the fence has been counted, so the status never misses a send.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fence_wait <= '0;
+    end else if (fence_write) begin
+      fence_wait <= FENCE_WAIT_W'(FENCE_SETTLE);
+    end else if (fence_wait != '0) begin
+      fence_wait <= fence_wait - 1'b1;
     end
   end
 
@@ -231,7 +279,8 @@ module phk_csr
             valid: flow_reset_valid,
             src: flow_reset_src,
             dest: flow_reset_dest,
-            cls: flow_reset_cls
+            cls: flow_reset_cls,
+            fence: flow_fence_valid
         };
     assign tiles[node].counters_clear = clear_counters;
     assign tiles[node].rd_valid = read_request[node];
@@ -242,7 +291,10 @@ module phk_csr
     assign first_in[node] = tiles[node].err_first;
   end
 
-  // counter read, one request in flight
+  // tile read, one request in flight
+  assign read_start = access && counter_read && !read_busy && !read_done &&
+      !(drained_space && (fence_wait != '0));
+
   always_comb begin
     ack_data = '0;
     for (int node = 0; node < NODES; node++) begin
@@ -259,11 +311,11 @@ module phk_csr
       read_data <= '0;
     end else begin
       read_request <= '0;
-      if (access && counter_read && !read_busy && !read_done) begin
+      if (read_start) begin
         for (int node = 0; node < NODES; node++) begin
-          read_request[node] <= (counter_node == NODE_W'(node));
+          read_request[node] <= (tile_node == NODE_W'(node));
         end
-        read_index <= counter_index;
+        read_index <= tile_index;
         read_busy  <= 1'b1;
       end
       if (read_busy && (|tile_ack)) begin

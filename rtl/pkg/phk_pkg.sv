@@ -60,7 +60,7 @@ package phk_pkg;
   localparam int unsigned STALL_W = 20;
   localparam int unsigned GAP_W = 8;
   localparam int unsigned NUM_COUNTERS = 16;
-  localparam int unsigned COUNTER_IDX_W = 4;
+  localparam int unsigned COUNTER_IDX_W = 5;
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned INC_W = 3;
   localparam int unsigned DETAIL_W = 16;
@@ -243,12 +243,14 @@ package phk_pkg;
     ack_kind_e          kind;
   } ack_msg_t;
 
-  // flow named by a FLOW_RESET write, valid for one cycle
+  // Flow named by a FLOW_RESET write (valid) or a FLOW_FENCE write (fence), for one cycle.
+  // The fence command keeps valid low, so units that only reset flows never see it.
   typedef struct packed {
     logic               valid;
     logic [NODE_W-1:0]  src;
     logic [NODE_W-1:0]  dest;
     logic [CLASS_W-1:0] cls;
+    logic               fence;
   } flow_reset_t;
 
   // configuration fanned out from the register block
@@ -271,22 +273,22 @@ package phk_pkg;
 
   // per-port counters
   typedef enum logic [COUNTER_IDX_W-1:0] {
-    CNT_RX_PACKETS       = 4'd0,
-    CNT_RX_FLITS         = 4'd1,
-    CNT_RX_DROPS         = 4'd2,
-    CNT_RX_ERROR_TAILS   = 4'd3,
-    CNT_TX_PACKETS       = 4'd4,
-    CNT_TX_FLITS         = 4'd5,
-    CNT_TX_ERROR_PACKETS = 4'd6,
-    CNT_TX_DISCARDS      = 4'd7,
-    CNT_ECC_CORRECTED    = 4'd8,
-    CNT_ECC_UNCORRECTED  = 4'd9,
-    CNT_HDR_REPAIRS      = 4'd10,
-    CNT_STALL_EVENTS     = 4'd11,
-    CNT_ADMIT_WAITS      = 4'd12,
-    CNT_RESERVED_SENT    = 4'd13,
-    CNT_ORDERED_SENT     = 4'd14,
-    CNT_OPEN_SENT        = 4'd15
+    CNT_RX_PACKETS       = 5'd0,
+    CNT_RX_FLITS         = 5'd1,
+    CNT_RX_DROPS         = 5'd2,
+    CNT_RX_ERROR_TAILS   = 5'd3,
+    CNT_TX_PACKETS       = 5'd4,
+    CNT_TX_FLITS         = 5'd5,
+    CNT_TX_ERROR_PACKETS = 5'd6,
+    CNT_TX_DISCARDS      = 5'd7,
+    CNT_ECC_CORRECTED    = 5'd8,
+    CNT_ECC_UNCORRECTED  = 5'd9,
+    CNT_HDR_REPAIRS      = 5'd10,
+    CNT_STALL_EVENTS     = 5'd11,
+    CNT_ADMIT_WAITS      = 5'd12,
+    CNT_RESERVED_SENT    = 5'd13,
+    CNT_ORDERED_SENT     = 5'd14,
+    CNT_OPEN_SENT        = 5'd15
   } counter_e;
 
   // increments for every counter of one tile in one cycle
@@ -338,8 +340,15 @@ package phk_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_LOG0 = 16'h002C;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_LOG1 = 16'h0030;
   localparam logic [APB_ADDR_W-1:0] REG_FLOW_RESET = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] REG_FLOW_FENCE = 16'h0038;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 16'h1000;
   localparam int unsigned COUNTER_NODE_STRIDE = 64;
+  localparam logic [APB_ADDR_W-1:0] REG_DRAINED_BASE = 16'h2000;
+  localparam int unsigned DRAINED_NODE_STRIDE = 8;
+
+  // tile read indexes past the counters
+  localparam logic [COUNTER_IDX_W-1:0] READ_DRAINED_LO = 5'd16;
+  localparam logic [COUNTER_IDX_W-1:0] READ_DRAINED_HI = 5'd17;
 
   localparam logic [15:0] ID_MAGIC = 16'h504B;
 

@@ -50,8 +50,9 @@ module phk_node
   localparam logic [MAX_NODES-1:0] PORTS_PRESENT = (NODES >= MAX_NODES) ? '1 :
       (MAX_NODES'(1) << NODES) - 1'b1;
 
-  cfg_t              cfg;
-  logic [TIME_W-1:0] now;
+  cfg_t                 cfg;
+  logic [TIME_W-1:0]    now;
+  logic [MAX_NODES-1:0] drained;
 
   phk_axis_if #(.USER_W(S_TUSER_W)) s_axis ();
   phk_axis_if #(.USER_W(M_TUSER_W)) m_axis ();
@@ -165,7 +166,8 @@ module phk_node
       .inject   (inject),
       .to_router(router_in[PORT_LOCAL]),
       .ack_in   (ack_router_out[PORT_LOCAL]),
-      .stat     (admit_stat)
+      .stat     (admit_stat),
+      .drained  (drained)
   );
 
   phk_router #(
@@ -213,6 +215,7 @@ module phk_node
       .admit_stat  (admit_stat),
       .router_stat (router_stat),
       .egress_stat (egress_stat),
+      .admit_drained(drained),
       .csr         (csr)
   );
 

@@ -7,6 +7,7 @@ module phk_tile_stats
           phk_stat_if.node admit_stat,
           phk_stat_if.node router_stat,
           phk_stat_if.node egress_stat,
+    input logic            [MAX_NODES-1:0] admit_drained,
           phk_csr_if.node  csr
 );
 
@@ -59,14 +60,24 @@ module phk_tile_stats
     end
   end
 
-  // counter read
+  // counter and drain status read
+  logic [COUNTER_W-1:0] read_value;
+
+  always_comb begin
+    unique case (read_index)
+      READ_DRAINED_LO: read_value = admit_drained[31:0];
+      READ_DRAINED_HI: read_value = admit_drained[63:32];
+      default: read_value = counters[read_index[$clog2(NUM_COUNTERS)-1:0]];
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.rd_ack  <= 1'b0;
       csr.rd_data <= '0;
     end else begin
       csr.rd_ack  <= read_valid;
-      csr.rd_data <= read_valid ? counters[read_index] : '0;
+      csr.rd_data <= read_valid ? read_value : '0;
     end
   end
 

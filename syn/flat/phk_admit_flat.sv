@@ -22,7 +22,8 @@ module phk_admit_flat
     input  ack_msg_t                  ack_msg,
     output stat_inc_t                 stat_inc,
     output err_evt_t                  stat_err,
-    output logic [NUM_ERR_KINDS-1:0]  stat_err_seen
+    output logic [NUM_ERR_KINDS-1:0]  stat_err_seen,
+    output logic [MAX_NODES-1:0]      drained
 );
 
   phk_inject_if inject ();
@@ -60,7 +61,8 @@ module phk_admit_flat
       .inject   (inject),
       .to_router(to_router),
       .ack_in   (ack_in),
-      .stat     (stat)
+      .stat     (stat),
+      .drained  (drained)
   );
 
 endmodule

@@ -8,6 +8,7 @@ module phk_tile_stats_flat
     input  stat_inc_t [        UNITS-1:0] unit_inc,
     input  err_evt_t  [        UNITS-1:0] unit_err,
     input  logic      [        UNITS-1:0][NUM_ERR_KINDS-1:0] unit_err_seen,
+    input  logic      [    MAX_NODES-1:0] admit_drained,
     input  cfg_t                          csr_cfg,
     input  logic                          csr_counters_clear,
     input  logic                          csr_rd_valid,
@@ -54,6 +55,7 @@ module phk_tile_stats_flat
       .admit_stat  (admit_stat),
       .router_stat (router_stat),
       .egress_stat (egress_stat),
+      .admit_drained(admit_drained),
       .csr         (csr)
   );
 
