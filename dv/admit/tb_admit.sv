@@ -16,11 +16,14 @@ module tb_admit;
   localparam int unsigned COUNTS_W = 12;
   localparam int unsigned SENT_CODE_W = SEQ_W + COUNTS_W + secded_check_w(SEQ_W + COUNTS_W);
   localparam int unsigned COUNTS_CODE_W = COUNTS_W + secded_check_w(COUNTS_W);
+  // the drain status follows a send or an acknowledgement within this many cycles
+  localparam int unsigned DRAIN_SETTLE = 8;
 
   logic clk = 1'b0;
   logic rst_n;
   cfg_t cfg;
   logic [TIME_W-1:0] now;
+  logic [MAX_NODES-1:0] drained;
 
   always #5 clk = ~clk;
 
@@ -41,7 +44,8 @@ module tb_admit;
       .inject   (inject),
       .to_router(link),
       .ack_in   (ack),
-      .stat     (stat)
+      .stat     (stat),
+      .drained  (drained)
   );
 
   // both copies decoded by the shared decoder
@@ -191,6 +195,7 @@ module tb_admit;
       end
       "fence": ;
       "fence_pair": ;
+      "drain": ;
       "ecc_tables": begin
         num_packets = 8000;
         max_len = 8;
@@ -256,6 +261,12 @@ module tb_admit;
   int           window_dest;
   int unsigned  window_same;
   int unsigned  window_next;
+
+  // drain status per destination, as the model last changed it
+  bit           drain_model     [MAX_NODES];
+  int unsigned  drain_since     [MAX_NODES];
+  int unsigned  drain_checks;
+  int unsigned  drain_busy;
 
   // staged flit as the unit should hold it
   bit           model_stage_valid;
@@ -420,7 +431,7 @@ module tb_admit;
   endtask
 
   always @(posedge clk) begin
-    if (test_name == "fence" || test_name == "fence_pair") begin
+    if (test_name == "fence" || test_name == "fence_pair" || test_name == "drain") begin
       // the fence tests drive the unit from its own process
     end else if (!rst_n) begin
       model = new(NODES, NODE_ID, ORDERED_MAX);
@@ -477,9 +488,33 @@ module tb_admit;
       back_to_back = 0;
       meets_same = 0;
       meets_other = 0;
+      foreach (drain_model[dest]) begin
+        drain_model[dest] = (dest < NODES);
+        drain_since[dest] = 0;
+      end
+      drain_checks = 0;
+      drain_busy = 0;
       if (inject.ready) fail("inject ready during reset");
     end else begin
       cycle++;
+
+      // drain status against the model once a destination has been settled for a while
+      foreach (drain_model[dest]) begin
+        bit idle_now;
+        idle_now = (dest < NODES) && (model.dest_outstanding(dest) == 0);
+        if (idle_now != drain_model[dest]) begin
+          drain_model[dest] = idle_now;
+          drain_since[dest] = cycle;
+        end
+        if (cycle - drain_since[dest] >= DRAIN_SETTLE) begin
+          if (drained[dest] !== idle_now) begin
+            fail($sformatf("drain status of destination %0d is %b with %0d packets outstanding",
+                           dest, drained[dest], (dest < NODES) ? model.dest_outstanding(dest) : 0));
+          end
+          drain_checks++;
+          if (!idle_now) drain_busy++;
+        end
+      end
 
       // statistics
       seen_waits += int'(stat.inc[CNT_ADMIT_WAITS]);
@@ -896,6 +931,7 @@ module tb_admit;
                "unexpected releases in the cycle of a reserved acceptance to their node %0d, in the cycle after %0d",
                window_same, window_next));
         end
+        if (drain_busy == 0) fail("drain status never checked with packets outstanding");
         if (illegal_percent != 0 && (illegal_kinds[0] < 50 || illegal_kinds[1] < 50
                                      || illegal_kinds[2] < 50 || release_meets < 20)) begin
           fail($sformatf(
@@ -924,6 +960,8 @@ module tb_admit;
             illegal_sent, illegal_kinds[0], illegal_kinds[1], illegal_kinds[2], release_meets);
         $display("unexpected releases in the cycle of a reserved acceptance %0d, in the cycle after %0d",
                  window_same, window_next);
+        $display("drain status checked %0d times, %0d with packets outstanding", drain_checks,
+                 drain_busy);
         $display("TEST PASSED");
         $finish;
       end
@@ -941,6 +979,7 @@ module tb_admit;
 
   `include "tb_admit_fence.svh"
   `include "tb_admit_fence_pair.svh"
+  `include "tb_admit_drain.svh"
 
   // cycle counter for the age level
   always @(posedge clk) begin

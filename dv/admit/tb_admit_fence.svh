@@ -9,13 +9,14 @@
 
   sent_head_t  fence_sent    [$];
   err_evt_t    fence_events  [$];
+  int unsigned fence_event_times [$];
   int unsigned fence_credits [$];
   int unsigned fence_drops;
   int unsigned fence_uncorrected;
 
   // link and counter monitor, credits returned one per cycle
   always @(posedge clk) begin
-    if ((test_name == "fence" || test_name == "fence_pair") && rst_n) begin
+    if ((test_name == "fence" || test_name == "fence_pair" || test_name == "drain") && rst_n) begin
       if (link.valid) begin
         fence_credits.push_back(int'(link.vc));
         if (link_ctrl.ftype[0]) begin
@@ -23,14 +24,17 @@
                                  link_hdr.mode});
         end
       end
-      if (stat.err.valid) fence_events.push_back(stat.err);
+      if (stat.err.valid) begin
+        fence_events.push_back(stat.err);
+        fence_event_times.push_back(int'(now));
+      end
       fence_drops += int'(stat.inc[CNT_RX_DROPS]);
       fence_uncorrected += int'(stat.inc[CNT_ECC_UNCORRECTED]);
     end
   end
 
   always @(negedge clk) begin
-    if (test_name == "fence" || test_name == "fence_pair") begin
+    if (test_name == "fence" || test_name == "fence_pair" || test_name == "drain") begin
       link.credit_valid = 1'b0;
       if (rst_n && fence_credits.size() != 0) begin
         link.credit_valid = 1'b1;
@@ -91,7 +95,16 @@
 
   task automatic fence_reset(int unsigned dest, int unsigned cls);
     flow_reset_drive = '{valid: 1'b1, src: NODE_W'(NODE_ID), dest: NODE_W'(dest),
-                         cls: CLASS_W'(cls)};
+                         cls: CLASS_W'(cls), fence: 1'b0};
+    @(negedge clk);
+    flow_reset_drive = '0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // the fence command of a FLOW_FENCE write keeps the reset bit low
+  task automatic fence_stop(int unsigned src, int unsigned dest, int unsigned cls);
+    flow_reset_drive = '{valid: 1'b0, src: NODE_W'(src), dest: NODE_W'(dest),
+                         cls: CLASS_W'(cls), fence: 1'b1};
     @(negedge clk);
     flow_reset_drive = '0;
     repeat (4) @(negedge clk);
@@ -114,6 +127,7 @@
     repeat (8) @(negedge clk);
     if (fence_events.size() == 0) fail($sformatf("no %s event", kind.name()));
     event_seen = fence_events.pop_front();
+    void'(fence_event_times.pop_front());
     if (event_seen.kind != kind || event_seen.detail != detail) begin
       fail($sformatf("%s event with detail %h, expected %s with %h", event_seen.kind.name(),
                      event_seen.detail, kind.name(), detail));

@@ -9,6 +9,28 @@
     return count;
   endfunction
 
+  // the start reports of one burst, one per cycle in the order given and nothing else
+  task automatic expect_starts(string step, logic [DETAIL_W-1:0] details[]);
+    if (fence_events.size() != details.size()) begin
+      fail($sformatf("%s: %0d events, expected %0d start reports", step, fence_events.size(),
+                     details.size()));
+    end
+    foreach (details[index]) begin
+      if (fence_events[index].kind != ERR_FLOW_FENCED || fence_events[index].detail != details[index])
+      begin
+        fail($sformatf("%s: event %0d is %s with detail %h, expected FLOW_FENCED with %h", step,
+                       index, fence_events[index].kind.name(), fence_events[index].detail,
+                       details[index]));
+      end
+      if (fence_event_times[index] != fence_event_times[0] + index) begin
+        fail($sformatf("%s: start %0d reported %0d cycles after the first", step, index,
+                       fence_event_times[index] - fence_event_times[0]));
+      end
+    end
+    fence_events.delete();
+    fence_event_times.delete();
+  endtask
+
   task automatic meet_ack(int unsigned dest, int unsigned cls, int offset);
     fork
       begin
@@ -26,7 +48,7 @@
   initial begin
     if (test_name == "fence_pair") begin
       int unsigned drops_before;
-      int unsigned starts;
+      int unsigned quad_dests[4] = '{2, 10, 6, 14};
       inject.valid = 1'b0;
       inject.flit = '0;
       ack.valid = 1'b0;
@@ -74,6 +96,7 @@
           $display("offset %0d: head dropped", offset);
         end
         fence_events.delete();
+        fence_event_times.delete();
 
         // the flow stays fenced and the reservation at 12 is free again
         fence_frame(12, cls, 1);
@@ -106,16 +129,58 @@
         fence_ack(12, 3, MODE_OPEN, ACK_SEQUENCED);
       join
       repeat (10) @(negedge clk);
-      starts = count_events({8'd9, 4'd3, 4'b1000}) + count_events({8'd12, 4'd3, 4'b1001});
-      if (count_events({8'd9, 4'd3, 4'b1000}) != 1) fail("no start report for 9/3");
       if (fence_drops != drops_before + 1) fail("frame of 9/3 not dropped");
-      fence_events.delete();
+
+      // the head's start is reported first and the acknowledgement's start in the next cycle
+      expect_starts("pair", '{{8'd9, 4'd3, 4'b1000}, {8'd12, 4'd3, 4'b1001}});
       fence_frame(12, 3, 1);
       expect_event(ERR_FLOW_FENCED, {8'd12, 4'd3, 4'd0});
       expect_quiet("12/3 after the pair");
 
-      // one event per cycle is allowed, so the count is a figure for the review, not a check
-      $display("fence_pair: %0d start reports for two flows fenced in one cycle", starts);
+      // Two more starts meet the waiting one: heads of 2/0 and 10/0 in consecutive cycles, each
+      // beside an acknowledgement of 6/0 and then 14/0, all four words lost.
+      foreach (quad_dests[index]) begin
+        fence_frame(quad_dests[index], 0, 1);
+        expect_head(quad_dests[index], 0, 0, MODE_OPEN);
+        if (index < 2) begin
+          fence_ack(quad_dests[index], 0, MODE_OPEN, ACK_SEQUENCED);
+          fence_damage("u_sent_head");
+        end else begin
+          fence_damage("u_acked_ack");
+          fence_ack(quad_dests[index], 0, MODE_OPEN, ACK_SEQUENCED);
+        end
+        fence_frame(quad_dests[index], 0, 1);
+        expect_head(quad_dests[index], 0, 1, MODE_OPEN);
+      end
+      expect_quiet("set-up of the quad");
+      drops_before = fence_drops;
+      fork
+        begin
+          fence_frame(2, 0, 1);
+          fence_frame(10, 0, 1);
+        end
+        begin
+          ack.valid = 1'b1;
+          ack.msg = '{dest: NODE_W'(NODE_ID), acker: NODE_W'(6), cls: '0, mode: MODE_OPEN,
+                      kind: ACK_SEQUENCED};
+          @(negedge clk);
+          ack.msg.acker = NODE_W'(14);
+          @(negedge clk);
+          ack.valid = 1'b0;
+          ack.msg = '0;
+        end
+      join
+      repeat (10) @(negedge clk);
+      if (fence_drops != drops_before + 2) fail("frames of 2/0 and 10/0 not both dropped");
+
+      // 6/0 waits a cycle and 10/0 another, while the start of 14/0 is lost as specified
+      expect_starts("quad", '{{8'd2, 4'd0, 4'b1000}, {8'd6, 4'd0, 4'b1001},
+                             {8'd10, 4'd0, 4'b1000}});
+      fence_frame(14, 0, 1);
+      expect_event(ERR_FLOW_FENCED, {8'd14, 4'd0, 4'd0});
+      expect_quiet("14/0 after the quad");
+
+      $display("fence_pair: start reports in consecutive cycles for the pair and three of four");
       $display("fence_pair: %0d frames dropped, %0d lost reads counted", fence_drops,
                fence_uncorrected);
       $display("TEST PASSED");

@@ -113,6 +113,14 @@ package tb_admit_pkg;
       return "";
     endfunction
 
+    function int unsigned dest_outstanding(int dest);
+      int unsigned total = 0;
+      foreach (open_count[dest][cls]) begin
+        total += open_count[dest][cls] + ordered_count[dest][cls] + reserved_count[dest][cls];
+      end
+      return total;
+    endfunction
+
     function bit idle();
       foreach (open_count[dest]) begin
         if (held[dest]) return 1'b0;

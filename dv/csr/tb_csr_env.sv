@@ -12,6 +12,9 @@ module tb_csr_env
 );
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  // a counter or drain status read waits at most this long, and a fence holds drain reads
+  localparam int unsigned MAX_WAITS = 16;
+  localparam int unsigned FENCE_SETTLE = 8;
   localparam logic [MAX_NODES-1:0] PORTS_PRESENT = (NODES >= MAX_NODES) ? '1 :
       (MAX_NODES'(1) << NODES) - 1'b1;
 
@@ -48,6 +51,9 @@ module tb_csr_env
   bit                                                                    model_clear_due;
   logic            [             31:0]                                   model_flow_reset;
   bit                                                                    model_flow_due;
+  logic            [             31:0]                                   model_flow_fence;
+  bit                                                                    model_fence_due;
+  longint unsigned                                                       fence_seen_cycle;
 
   // reports on their way to the status register, two stages
   logic            [NUM_ERR_KINDS-1:0]                                   pending_seen;
@@ -64,6 +70,7 @@ module tb_csr_env
   logic            [        NODES-1:0][NUM_ERR_KINDS-1:0]                drive_seen;
   err_evt_t        [        NODES-1:0]                                   drive_first;
   logic            [        NODES-1:0][ NUM_COUNTERS-1:0][COUNTER_W-1:0] tile_value;
+  logic            [        NODES-1:0][            1:0][COUNTER_W-1:0]   tile_drained;
   logic            [        NODES-1:0]                                   tile_ack;
   logic            [        NODES-1:0][    COUNTER_W-1:0]                tile_data;
   logic            [        NODES-1:0]                                   tile_request;
@@ -85,6 +92,11 @@ module tb_csr_env
   int unsigned                                                           first_cycle_accesses;
   int unsigned                                                           clears_seen;
   int unsigned                                                           flow_resets_seen;
+  int unsigned                                                           flow_fences_seen;
+  int unsigned                                                           drained_reads;
+  int unsigned                                                           drained_after_fence;
+  longint unsigned                                                       access_start;
+  int unsigned                                                           most_waits;
   int unsigned                                                           report_percent;
 
   task automatic fail(string reason);
@@ -116,7 +128,11 @@ module tb_csr_env
         answer_delay[node] = 0;
       end else if (answer_delay[node] == 1) begin
         tile_ack[node] = 1'b1;
-        tile_data[node] = tile_value[node][answer_index[node]];
+        if (answer_index[node] >= NUM_COUNTERS) begin
+          tile_data[node] = tile_drained[node][answer_index[node]-NUM_COUNTERS];
+        end else begin
+          tile_data[node] = tile_value[node][answer_index[node]];
+        end
         answer_delay[node] = 0;
       end else if (answer_delay[node] > 1) begin
         answer_delay[node]--;
@@ -133,11 +149,16 @@ module tb_csr_env
       counter = 1'b1;
       return !write;
     end
+    if (address >= REG_DRAINED_BASE && address < REG_DRAINED_BASE + DRAINED_NODE_STRIDE * NODES)
+    begin
+      counter = 1'b1;
+      return !write;
+    end
     case (address)
       REG_ID, REG_ERR_LOG1: return !write;
       REG_CTRL, REG_PORT_ENABLE_LO, REG_PORT_ENABLE_HI, REG_CLASS_WEIGHT, REG_C0_RATE,
       REG_C0_BURST, REG_STALL_LIMIT, REG_GAP_LIMIT, REG_IRQ_STATUS, REG_IRQ_MASK, REG_ERR_LOG0,
-      REG_FLOW_RESET:
+      REG_FLOW_RESET, REG_FLOW_FENCE:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -158,8 +179,14 @@ module tb_csr_env
       REG_IRQ_MASK: return 32'(model_mask);
       REG_ERR_LOG0: return model_log0;
       REG_FLOW_RESET: return model_flow_reset;
+      REG_FLOW_FENCE: return model_flow_fence;
       REG_ERR_LOG1: return (model_log_count > 32'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(model_log_count);
-      default: return tile_value[(address-REG_COUNTER_BASE)/COUNTER_NODE_STRIDE][address[5:2]];
+      default: begin
+        if (address >= REG_DRAINED_BASE) begin
+          return tile_drained[(address-REG_DRAINED_BASE)/DRAINED_NODE_STRIDE][address[2]];
+        end
+        return tile_value[(address-REG_COUNTER_BASE)/COUNTER_NODE_STRIDE][address[5:2]];
+      end
     endcase
   endfunction
 
@@ -188,6 +215,9 @@ module tb_csr_env
     model_clear_due = 1'b0;
     model_flow_reset = '0;
     model_flow_due = 1'b0;
+    model_flow_fence = '0;
+    model_fence_due = 1'b0;
+    fence_seen_cycle = 0;
     pending_seen = '0;
     pending_first = '0;
     pending_count = 0;
@@ -224,6 +254,10 @@ module tb_csr_env
       REG_FLOW_RESET: begin
         model_flow_reset = lanes(model_flow_reset, data, strobe) & 32'h0003_3F3F;
         model_flow_due = 1'b1;
+      end
+      REG_FLOW_FENCE: begin
+        model_flow_fence = lanes(model_flow_fence, data, strobe) & 32'h0003_3F3F;
+        model_fence_due = 1'b1;
       end
       default: ;
     endcase
@@ -311,11 +345,25 @@ module tb_csr_env
                          tile_cfg[node].flow_reset.dest, tile_cfg[node].flow_reset.cls,
                          model_flow_reset));
         end
+        if (tile_cfg[node].flow_reset.fence !== model_fence_due || (model_fence_due &&
+            (32'(tile_cfg[node].flow_reset.src) !== 32'(model_flow_fence[5:0]) ||
+             32'(tile_cfg[node].flow_reset.dest) !== 32'(model_flow_fence[13:8]) ||
+             32'(tile_cfg[node].flow_reset.cls) !== 32'(model_flow_fence[17:16])))) begin
+          fail($sformatf("flow fence at tile %0d is %b %0d/%0d/%0d, register %h", node,
+                         tile_cfg[node].flow_reset.fence, tile_cfg[node].flow_reset.src,
+                         tile_cfg[node].flow_reset.dest, tile_cfg[node].flow_reset.cls,
+                         model_flow_fence));
+        end
       end
       if (model_clear_due) clears_seen++;
       model_clear_due = 1'b0;
       if (model_flow_due) flow_resets_seen++;
       model_flow_due = 1'b0;
+      if (model_fence_due) begin
+        flow_fences_seen++;
+        fence_seen_cycle = cycle;
+      end
+      model_fence_due = 1'b0;
 
       // counter read requests
       for (int node = 0; node < NODES; node++) begin
@@ -329,6 +377,17 @@ module tb_csr_env
                  request_node,
                  request_index
                  ));
+          end
+          // a drain status read reaches the tile only once a fence before it has settled there
+          if (tile_index[node] >= NUM_COUNTERS) begin
+            if (fence_seen_cycle != 0 && cycle - fence_seen_cycle < FENCE_SETTLE) begin
+              fail($sformatf("drain status read %0d cycles after a fence command",
+                             cycle - fence_seen_cycle));
+            end
+            if (fence_seen_cycle != 0 && cycle - fence_seen_cycle < 2 * FENCE_SETTLE) begin
+              drained_after_fence++;
+            end
+            drained_reads++;
           end
           answer_delay[node] = $urandom_range(5, 1);
           answer_index[node] = tile_index[node];
@@ -344,6 +403,10 @@ module tb_csr_env
       // completing transfer
       if (apb.psel && apb.penable && apb.pready) begin
         legal = mapped(apb.paddr, apb.pwrite, counter);
+        if (cycle - access_start > MAX_WAITS) begin
+          fail($sformatf("%0d wait states for %h", cycle - access_start, apb.paddr));
+        end
+        if (cycle - access_start > most_waits) most_waits = int'(cycle - access_start);
         transfer_done = 1'b1;
         transfer_data = apb.prdata;
         transfer_error = apb.pslverr;
@@ -382,8 +445,13 @@ module tb_csr_env
     apb.pstrb = write ? strobe : 4'b0000;
     request_node = int'((address - REG_COUNTER_BASE) / COUNTER_NODE_STRIDE);
     request_index = int'(address[5:2]);
+    if (address >= REG_DRAINED_BASE) begin
+      request_node = int'((address - REG_DRAINED_BASE) / DRAINED_NODE_STRIDE);
+      request_index = NUM_COUNTERS + int'(address[2]);
+    end
     @(negedge clk);
     apb.penable = 1'b1;
+    access_start = cycle + 1;
     do @(negedge clk); while (!transfer_done && rst_n);
     read_data = transfer_data;
     error = transfer_error;
@@ -406,15 +474,19 @@ module tb_csr_env
 
   function automatic logic [APB_ADDR_W-1:0] random_address();
     case ($urandom_range(
-        9, 0
+        10, 0
     ))
-      0, 1, 2, 3: return APB_ADDR_W'($urandom_range(13, 0) * 4);
+      0, 1, 2, 3: return APB_ADDR_W'($urandom_range(14, 0) * 4);
       4, 5, 6: begin
         return APB_ADDR_W'(REG_COUNTER_BASE + COUNTER_NODE_STRIDE * $urandom_range(NODES - 1, 0) +
                            4 * $urandom_range(NUM_COUNTERS - 1, 0));
       end
       7: return APB_ADDR_W'($urandom_range(16'hFFFF, 0));
-      8: return APB_ADDR_W'($urandom_range(16'h0FFF, 16'h0038) & 16'hFFFC);
+      8: return APB_ADDR_W'($urandom_range(16'h0FFF, 16'h003C) & 16'hFFFC);
+      9: begin
+        return APB_ADDR_W'(REG_DRAINED_BASE + DRAINED_NODE_STRIDE * $urandom_range(NODES, 0) +
+                           4 * $urandom_range(1, 0));
+      end
       default: begin
         case ($urandom_range(
             2, 0
@@ -447,7 +519,7 @@ module tb_csr_env
 
   task automatic read_all_registers();
     logic [31:0] data;
-    logic [APB_ADDR_W-1:0] addresses[14] = '{
+    logic [APB_ADDR_W-1:0] addresses[15] = '{
         REG_ID,
         REG_CTRL,
         REG_PORT_ENABLE_LO,
@@ -461,7 +533,8 @@ module tb_csr_env
         REG_IRQ_MASK,
         REG_ERR_LOG0,
         REG_ERR_LOG1,
-        REG_FLOW_RESET
+        REG_FLOW_RESET,
+        REG_FLOW_FENCE
     };
     foreach (addresses[index]) read_register(addresses[index], data);
   endtask
@@ -486,8 +559,8 @@ module tb_csr_env
     if (!error) fail("write to ERR_LOG1 accepted");
     apb_transfer(1'b1, REG_COUNTER_BASE, 32'h1, 4'hF, data, error);
     if (!error) fail("write to a counter accepted");
-    apb_transfer(1'b0, 16'h0038, '0, '0, data, error);
-    if (!error) fail("read of 0x0038 accepted");
+    apb_transfer(1'b0, 16'h003C, '0, '0, data, error);
+    if (!error) fail("read of 0x003C accepted");
     apb_transfer(1'b0, 16'h0006, '0, '0, data, error);
     if (!error) fail("unaligned read accepted");
     apb_transfer(1'b1, 16'h2000, 32'h1, 4'hF, data, error);
@@ -518,6 +591,32 @@ module tb_csr_env
     write_register(REG_FLOW_RESET, 32'(NODES), 4'b0001);
     read_all_registers();
     if (flow_resets_seen != 5) fail($sformatf("%0d flow resets seen of 5", flow_resets_seen));
+
+    // drain status words of the first and last tile, and a read straight after a fence
+    for (int half = 0; half < 2; half++) begin
+      read_register(APB_ADDR_W'(REG_DRAINED_BASE + 4 * half), data);
+      read_register(APB_ADDR_W'(REG_DRAINED_BASE + DRAINED_NODE_STRIDE * (NODES - 1) + 4 * half),
+                    data);
+    end
+    apb_transfer(1'b1, REG_DRAINED_BASE, 32'h1, 4'hF, data, error);
+    if (!error) fail("write to DRAINED accepted");
+    apb_transfer(1'b0, APB_ADDR_W'(REG_DRAINED_BASE + 2), '0, '0, data, error);
+    if (!error) fail("unaligned DRAINED read accepted");
+    if (NODES < MAX_NODES) begin
+      apb_transfer(1'b0, APB_ADDR_W'(REG_DRAINED_BASE + DRAINED_NODE_STRIDE * NODES), '0, '0,
+                   data, error);
+      if (!error) fail("DRAINED of a missing tile accepted");
+    end
+    write_register(REG_FLOW_FENCE, 32'h0001_0A05);
+    read_register(APB_ADDR_W'(REG_DRAINED_BASE + DRAINED_NODE_STRIDE * (NODES - 1)), data);
+    write_register(REG_FLOW_FENCE, 32'h0000_0300, 4'b0010);
+    read_register(REG_FLOW_FENCE, data);
+    if (data !== 32'h0001_0305) fail($sformatf("FLOW_FENCE reads %h after a lane write", data));
+    read_register(REG_DRAINED_BASE + 4, data);
+    if (flow_fences_seen != 2) fail($sformatf("%0d flow fences seen of 2", flow_fences_seen));
+    if (drained_after_fence != 2) begin
+      fail($sformatf("%0d drain status reads held behind a fence of 2", drained_after_fence));
+    end
 
     // the kind above 15 reaches its own status bit and the log
     write_register(REG_IRQ_MASK, 32'h0001_0000);
@@ -624,7 +723,10 @@ module tb_csr_env
     previous_rst_n = 1'b0;
     for (int node = 0; node < NODES; node++) begin
       for (int index = 0; index < NUM_COUNTERS; index++) tile_value[node][index] = $urandom();
+      for (int half = 0; half < 2; half++) tile_drained[node][half] = $urandom();
     end
+    fence_seen_cycle = 0;
+    most_waits = 0;
     model_reset();
     repeat (3) @(negedge clk);
 
@@ -684,9 +786,14 @@ module tb_csr_env
     end
     if (test_name == "random" && clears_seen == 0) fail("counter clear not exercised");
     if (test_name == "random" && flow_resets_seen == 0) fail("flow reset not exercised");
+    if (test_name == "random" && (flow_fences_seen == 0 || drained_reads == 0)) begin
+      fail("flow fence or drain status not exercised");
+    end
     $display(
         "%0dx%0d: reads checked %0d, counter requests %0d, error register reads %0d, clears %0d, flow resets %0d",
         MESH_X, MESH_Y, reads_checked, requests_seen, errors_checked, clears_seen, flow_resets_seen);
+    $display("%0dx%0d: flow fences %0d, drain status reads %0d (%0d held behind a fence), most wait states %0d",
+             MESH_X, MESH_Y, flow_fences_seen, drained_reads, drained_after_fence, most_waits);
     done = 1'b1;
   end
 

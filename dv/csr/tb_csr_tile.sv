@@ -22,10 +22,12 @@ module tb_csr_tile
       .admit_stat  (stats[1]),
       .router_stat (stats[2]),
       .egress_stat (stats[3]),
+      .admit_drained(drive_drained),
       .csr         (csr)
   );
 
   stat_inc_t [UNITS-1:0] drive_inc;
+  logic      [MAX_NODES-1:0] drive_drained;
   err_evt_t  [UNITS-1:0] drive_err;
   logic      [UNITS-1:0][NUM_ERR_KINDS-1:0] drive_seen;
 
@@ -151,6 +153,21 @@ module tb_csr_tile
       end
       reads_checked++;
     end
+    check_drained();
+  endtask
+
+  // the two words of the admission drain status, sampled as the read enters the tile
+  task automatic check_drained();
+    logic [COUNTER_W-1:0] value;
+    for (int half = 0; half < 2; half++) begin
+      drive_drained = {$urandom(), $urandom()};
+      read_counter(int'(READ_DRAINED_LO) + half, value);
+      if (value !== drive_drained[32*half+:32]) begin
+        fail($sformatf("drain status word %0d reads %h, expected %h", half, value,
+                       drive_drained[32*half+:32]));
+      end
+      reads_checked++;
+    end
   endtask
 
   task automatic clear_all();
@@ -170,6 +187,7 @@ module tb_csr_tile
     csr.counters_clear = 1'b0;
     csr.rd_valid = 1'b0;
     csr.rd_index = '0;
+    drive_drained = '0;
     increment_percent = 0;
     error_percent = 0;
     repeat (3) @(negedge clk);
