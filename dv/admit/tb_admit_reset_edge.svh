@@ -39,7 +39,9 @@
 
   function automatic int unsigned edge_count(err_kind_e kind, logic [DETAIL_W-1:0] detail);
     int unsigned count = 0;
-    foreach (edge_events[i]) if (edge_events[i].kind == kind && edge_events[i].detail == detail) count++;
+    foreach (edge_events[i]) begin
+      if (edge_events[i].kind == kind && edge_events[i].detail == detail) count++;
+    end
     return count;
   endfunction
 
@@ -61,7 +63,7 @@
         if (offset < 0) repeat (-offset) @(negedge clk);
         $display("[%0t] reset of %0d/%0d driven", $time, dest, cls);
         flow_reset_drive = '{valid: 1'b1, src: NODE_W'(NODE_ID), dest: NODE_W'(dest),
-                             cls: CLASS_W'(cls)};
+                             cls: CLASS_W'(cls), fence: 1'b0};
         @(negedge clk);
         flow_reset_drive = '0;
       end
@@ -102,7 +104,8 @@
         start_detail = {8'(dest), 4'(cls), 1'b1, 3'd1};
         drop_detail = {8'(dest), 4'(cls), 4'd0};
 
-        // open packets 0 and 1 sent, the acknowledged word lost at the first acknowledgement
+        // open packets 0 and 1 sent, the first acknowledgement writes the acknowledged word
+        // damaged in both copies and the second finds it lost
         fence_frame(dest, cls, 1);
         edge_expect_head(dest, cls, 0);
         fence_damage("u_acked_ack");
@@ -142,7 +145,10 @@
         edge_events.delete();
       end
 
-      if (faults != 0) fail($sformatf("%0d of 7 offsets sent a head of the reset flow with an old number", faults));
+      if (faults != 0) begin
+        fail($sformatf("%0d of 7 offsets sent a head of the reset flow with an old number",
+                       faults));
+      end
       $display("TEST PASSED");
       $finish;
     end
