@@ -164,6 +164,68 @@ top-level, gate-level or formal run was made, the write-back branch was read
 but neither merged nor simulated, and the register block path of
 ``FLOW_RESET`` was read but not run.
 
+Rows F-8 to F-10 come from a review of the two changes that answer rows F-1 to
+F-7. The first retires a packet whose descriptor word is lost, reports a packet
+retired for a fenced flow as ``FLOW_FENCED`` and lets a read take the value held
+for a pending write-back. The second adds ``FLOW_FENCE``, the ``DRAINED``
+status, a procedure that resets one flow while the others run and the late
+report of a second fence start at the admission unit. The review worked from the
+statement of work and the interface specification and design description of both
+changes. The RTL of the first change was not committed while the review ran, so
+its cases were worked on the text alone and none of them was simulated. It read
+the admission unit, the register block and the tile statistics of the second
+change, and the fence and reset of the egress decision stage on main, where a
+case needed it.
+
+It worked these cases by hand. A table 2 word lost for an in-order packet of 3
+pages at a 4x4 port, while other packets hold 67 of the 76 pages of the in-order
+region, leaves 67 pages in use and one descriptor fewer, sends no
+acknowledgement because the packet was acknowledged at its append, and moves the
+ready queue on. A table 3 word lost for a 40-flit slot packet walks its 10 pages
+in 10 cycles and sends the release to the source named by the slot, so the
+source can reserve again. A walk returns the pages of an ``n``-flit packet in
+``n/4`` cycles, which is never slower than delivering it, so the stall rule
+``R * 1088 <= STALL_LIMIT`` still keeps a draining port out of discard. A word
+found lost while the port is in discard or disabled retires its packet once and counts
+it once in ``TX_DISCARDS``, as the discard would have. A read of a word whose
+write-back is pending takes the held value when the other copy is damaged, so
+the word is not lost.
+
+``DRAINED`` can read 1 while packets of the fenced flow still wait in the ready
+queue of the destination or are still landing there, because the acknowledgement
+leaves at the append. Their ready FIFO entries already carry their outcome, and
+the reset changes only the expected-number flag and the fence, so this is safe.
+A sequenced acknowledgement still on the acknowledgement mesh keeps the bit at
+0. A ``FLOW_FENCE`` write reaches the admission unit 2 cycles after its access
+phase, a head decided in that cycle is counted in ``DRAINED`` 3 cycles later,
+and the register block holds a ``DRAINED`` read for 8 cycles after the write,
+which leaves 6 cycles of margin. The bit can stay at 0 for ever only when the
+destination stops draining with ``STALL_LIMIT`` 0, a case that the progress
+bound leaves out. After the reset the first packet is sent open with number 0. A
+second packet sent while it is outstanding is reserved if the reservation is
+free and otherwise waits for the release of an earlier reserved packet, which
+always comes, and it waits in its slot until packet 0 is appended. A fence and a
+reset of one flow that take effect in one cycle leave the flow reset in both
+units, and the start report of that fence only makes software pause the flow
+again. After every case ``RX_PACKETS`` less counters 13 to 15 equals the frames
+dropped for a fence, those of ``FLOW_FENCE`` included, and the sum of counters
+13 to 15 equals that of ``TX_PACKETS`` and ``TX_DISCARDS`` once traffic has
+drained. Outside the rows these cases showed no fault.
+
+On the RTL of main, admission test ``reset_edge`` (added by this review) resets
+flow 14/2 after its acknowledged word was lost, with a fresh head of the flow
+presented from 3 cycles before to 3 cycles after the reset. The head that
+entered the stage in the cycle in which the reset took effect was decided with
+the words read before the reset, which still counted one open packet
+outstanding, so it was sent as packet 2 reserved and the admission checker
+stopped the run. The destination would expect 0 and hold packet 2 in its slot,
+so the next frame of 14/2 would wait at admission for ever and stop ingress 5.
+The second change clears the entry flags of such a read, and ``reset_edge``
+passes on the merged branch beside the change's own test ``drain``. The
+admission suite (26 tests) and the register bench suite (5 tests) were run on
+the merged branch and pass. No egress, top-level, gate-level or formal run was
+made, and nothing was synthesized.
+
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
 .. list-table::
@@ -1159,4 +1221,61 @@ The last column names the test or run that covers each row, and says where it ha
        value, and report the word lost only when no good value exists. The
        merged text must say that a lost word counts at every read, or the
        reads of a fenced flow must be left unchecked.
+     - no test yet
+   * - F-8
+     - In the 8x8 build node 9 fences flow 2/1 at a reserved head (table 4)
+       in a cycle in which node 3 reports ``ECC_SINGLE``. The log captures
+       the report of node 3, and ``IRQ_STATUS`` bit 16 is set. When software
+       clears the log, the next report it captures is ``FLOW_FENCED`` with
+       detail 0x0210 (source 2, class 1, no start bit) for the next retired
+       packet of 2/1. The start is also missed when the log still holds an
+       earlier report, when the admission unit and the egress of one tile
+       start fences in one cycle, and for the acknowledgement start that the
+       admission unit drops. The reset procedure runs only after an event
+       with the start bit, so software that follows it never resets 2/1, and
+       every later packet of 2/1 is retired at node 9 until the fabric is
+       reset.
+     - major
+     - The procedure must start from any ``FLOW_FENCED`` report, with or
+       without the start bit. It must also say that the log holds one report,
+       so software clears it after each capture to find further fenced
+       flows, and clears it again after step 4 because the frames dropped by
+       the fence of step 2 report the flow too.
+     - no test yet
+   * - F-9
+     - Port 9 of the 4x4 build holds in-order packet 17 of flow 4/2 (12
+       flits, 3 pages), and its table 3 word is lost when the reader takes
+       it. The packet is retired with its pages, region share and
+       descriptor, and ``TX_DISCARDS`` of node 9 balances the counters. Its
+       only report is ``ECC_DOUBLE`` with detail 0x3B, which names neither
+       the flow nor the packet and is captured only when no lower kind or
+       lower node reports in the same cycle. The master port delivers packets
+       16 and 18 of 4/2, and nothing tells the line card which flow has the
+       gap, although source 4 and class 2 are in the intact table 2 word. For
+       a slot packet whose table 2 word is lost, the source follows from the
+       slot and the class from the slot table, which the release message
+       already uses. Every other retirement names its flow.
+     - minor
+     - Raise ``EGRESS_DROP`` (``PORT_DISABLED`` at a disabled port) with the
+       source and class whenever they are known, which covers a lost table 3
+       word and every slot packet. For an in-order packet whose table 2 word
+       is lost, the record in flops can keep the source and class as well,
+       8 bits per descriptor or 512 flops in the 8x8 build.
+     - no test yet
+   * - F-10
+     - Flow 3 to 9, class 1, of the 8x8 build is fenced. ``DRAINED`` has one
+       bit per destination, so step 1 of the procedure also stops classes 0,
+       2 and 3 from port 3 to port 9, which have no fault, until every packet
+       that port 3 has sent to port 9 in any class has been appended or
+       retired there, which can be 255 ordered packets per class at a slow
+       sink. The section then says
+       that every other flow of the fabric keeps running throughout, which
+       does not hold for these three flows.
+     - minor
+     - Either state that the other classes from ``s`` to ``d`` pause during
+       the procedure, or count outstanding packets per flow and give
+       ``DRAINED`` one bit per flow. A flow holds at most 255 outstanding
+       packets, so that takes 8 bits for each of the 256 flows of a node in
+       the 8x8 build, 2,048 flops against the 640 of the counts per
+       destination.
      - no test yet
