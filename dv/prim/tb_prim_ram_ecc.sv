@@ -135,6 +135,7 @@ module tb_prim_ram_ecc #(
     bit want_double;
     bit want_lost;
     bit start;
+    bit pending_now;
     int start_addr;
 
     reset_ram();
@@ -163,7 +164,10 @@ module tb_prim_ram_ecc #(
           if (expected_damage[copy] != CLEAN) found[copy] = 1'b1;
           if (expected_damage[copy] != DOUBLE) want_lost = 0;
         end
-        held = read_held | ((model_pending && model_addr == read_addr) ? model_copies : '0);
+        // a word whose write-back waits is read from the held value and is never lost
+        pending_now = model_pending && model_addr == read_addr;
+        held = read_held | (pending_now ? model_copies : '0);
+        if (held != '0) want_lost = 0;
         want_corrected = 0;
         want_double = want_lost;
         foreach (expected_damage[copy]) begin
@@ -193,7 +197,7 @@ module tb_prim_ram_ecc #(
         start_addr = read_addr;
         start = rd_check && (fresh != '0) && !want_lost && !read_overwritten &&
             !(wr_en && int'(wr_addr) == read_addr) &&
-            (!model_pending || !wr_en || int'(wr_addr) == model_addr);
+            (!model_pending || !wr_en || int'(wr_addr) == model_addr || pending_now);
       end
 
       // next read
@@ -220,9 +224,9 @@ module tb_prim_ram_ecc #(
         model_scrubs++;
       end
       if (start) begin
+        model_copies = (pending_now && wr_en) ? (model_copies | fresh) : fresh;
         model_pending = 1;
         model_addr = start_addr;
-        model_copies = fresh;
       end else if (!wr_en || int'(wr_addr) == model_addr) begin
         model_pending = 0;
       end
@@ -550,11 +554,113 @@ module tb_prim_ram_ecc #(
     expect_true(corrected == 0 && double_error == 0, "second_fault: second word not repaired");
   endtask
 
+  // copies of a word damaged in place at the next edge, without a write
+  logic [COPIES-1:0] poke_copies = '0;
+  int poke_addr;
+  logic [CODE_W-1:0] poke_mask;
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : gen_poke
+    always @(posedge clk) begin
+      if (poke_copies[copy]) u_ram.gen_copy[copy].u_ram.memory[poke_addr] ^= poke_mask;
+    end
+  end
+
+  // The other copy of a word whose write-back waits is damaged too. Its reads take the held
+  // value and never report the word lost, also in the cycle in which its write-back is done
+  // and another word's starts at once.
+  task automatic run_pending_lost();
+    damage_e kind[COPIES];
+    damage_e clean[COPIES];
+    int corrected;
+    int double_error;
+    int first;
+    int second;
+
+    if (COPIES < 2) return;
+    reset_ram();
+    damage_of(CLEAN, CLEAN, clean);
+    for (int addr = 0; addr < DEPTH; addr++) begin
+      write_word(addr, WIDTH'({$urandom, $urandom}), clean);
+    end
+    damage_of(DOUBLE, CLEAN, kind);
+    write_word(4, WIDTH'({$urandom, $urandom}), kind);
+    damage_of(SINGLE, CLEAN, kind);
+    write_word(7, WIDTH'({$urandom, $urandom}), kind);
+
+    // copy 0 of word 4 is found, and writes to word 9 hold its write-back
+    rd_en = 1'b1;
+    rd_addr = ADDR_W'(4);
+    @(posedge clk);
+    #1;
+    rd_en = 1'b0;
+    rd_check = 1'b1;
+    expect_true(rd_double && !rd_lost, "pending_lost: copy 0 not found");
+    wr_en = 1'b1;
+    wr_addr = ADDR_W'(9);
+    wr_data = WIDTH'({$urandom, $urandom});
+    contents[9] = wr_data;
+    first = $urandom_range(CODE_W - 1);
+    do second = $urandom_range(CODE_W - 1); while (second == first);
+    poke_addr = 4;
+    poke_mask = (CODE_W'(1) << first) | (CODE_W'(1) << second);
+    poke_copies = copies_t'(2);
+    @(posedge clk);
+    #1;
+    poke_copies = '0;
+    rd_check = 1'b0;
+    expect_true(u_ram.scrub_pending && u_ram.scrub_addr == ADDR_W'(4),
+                "pending_lost: no write-back pending for word 4");
+
+    // both copies are now damaged, and the read takes the held value
+    rd_en = 1'b1;
+    rd_addr = ADDR_W'(4);
+    @(posedge clk);
+    #1;
+    rd_en = 1'b0;
+    rd_check = 1'b1;
+    expect_true(!rd_lost && rd_double && !rd_corrected && rd_data == contents[4], $sformatf(
+                "pending_lost: read beside the write-back gives flags %b%b%b data %h, expected 010 %h",
+                rd_corrected, rd_double, rd_lost, rd_data, contents[4]));
+    @(posedge clk);
+    #1;
+    rd_check = 1'b0;
+    expect_true(u_ram.scrub_pending && u_ram.scrub_copies == copies_t'(3),
+                "pending_lost: copy 1 did not join the write-back");
+
+    // word 7 is read beside a write, then found in a free cycle in which word 4 is written
+    // back and read again, so word 7 takes the write-back register at once
+    rd_en = 1'b1;
+    rd_addr = ADDR_W'(7);
+    @(posedge clk);
+    #1;
+    wr_en = 1'b0;
+    rd_check = 1'b1;
+    expect_true(rd_corrected, "pending_lost: word 7 not found");
+    rd_addr = ADDR_W'(4);
+    @(posedge clk);
+    #1;
+    rd_en = 1'b0;
+    rd_check = 1'b1;
+    expect_true(u_ram.scrub_addr == ADDR_W'(7), "pending_lost: word 7 did not start its write-back");
+    expect_true(!rd_lost && !rd_double && !rd_corrected && rd_data == contents[4], $sformatf(
+                "pending_lost: read in the write-back cycle gives flags %b%b%b data %h, expected 000 %h",
+                rd_corrected, rd_double, rd_lost, rd_data, contents[4]));
+    @(posedge clk);
+    #1;
+    rd_check = 1'b0;
+    idle(2);
+    read_burst(4, 2, corrected, double_error);
+    expect_true(corrected == 0 && double_error == 0, "pending_lost: word 4 not repaired");
+    read_burst(7, 2, corrected, double_error);
+    expect_true(corrected == 0 && double_error == 0, "pending_lost: word 7 not repaired");
+  endtask
+
   task automatic run_scrub();
     run_count_once();
     run_same_word();
     run_other_word();
     run_second_fault();
+    run_pending_lost();
   endtask
 
 endmodule

@@ -39,8 +39,12 @@ module phk_ram_ecc #(
   logic [ADDR_W-1:0] read_addr;
   logic read_overwritten;
   logic [COPIES-1:0] read_held;
+  logic [WIDTH-1:0] read_held_data;
   logic [COPIES-1:0] held;
   logic [COPIES-1:0] fresh;
+  logic pending_now;
+  logic pending_read;
+  logic [WIDTH-1:0] decoded;
 
   if (COPIES < 1) begin : gen_copies_check
     $error("phk_ram_ecc needs at least one copy");
@@ -94,9 +98,9 @@ module phk_ram_ecc #(
 
   // first copy that decodes
   always_comb begin
-    rd_data = copy_data[0];
+    decoded = copy_data[0];
     for (int copy = COPIES - 1; copy >= 0; copy--) begin
-      if (!copy_double[copy]) rd_data = copy_data[copy];
+      if (!copy_double[copy]) decoded = copy_data[copy];
     end
   end
 
@@ -106,23 +110,34 @@ module phk_ram_ecc #(
       read_addr <= rd_addr;
       read_overwritten <= wr_en && (wr_addr == rd_addr);
       read_held <= (scrub_pending && (scrub_addr == rd_addr)) ? scrub_copies : '0;
+      read_held_data <= scrub_data;
     end
   end
 
   // A copy whose write-back is pending, or was written or cancelled in the read cycle, still
-  // returns the old word, and its error has been reported already.
-  assign held = read_held | ((scrub_pending && (scrub_addr == read_addr)) ? scrub_copies : '0);
+  // returns the old word, and its error has been reported already. The word itself is taken
+  // from the write-back, so a copy damaged again meanwhile does not lose it. The value is
+  // kept from the read cycle, because a write-back done then can be replaced at once.
+  assign pending_now = scrub_pending && (scrub_addr == read_addr);
+  assign pending_read = (read_held != '0);
+  assign held = read_held | (pending_now ? scrub_copies : '0);
   assign fresh = (copy_single | copy_double) & ~held;
 
-  assign rd_lost = &copy_double;
+  always_comb begin
+    rd_data = decoded;
+    if (pending_read) rd_data = read_held_data;
+    else if (pending_now) rd_data = scrub_data;
+  end
+
+  assign rd_lost = (&copy_double) && !pending_read && !pending_now;
   assign rd_corrected = |(copy_single & ~held);
   assign rd_double = |(copy_double & ~held) || rd_lost;
 
   // A word written in the read cycle or in this cycle already holds newer data, so it is
-  // never written back.
+  // never written back. A new error in the word that waits joins its write-back.
   assign scrub_start = rd_check && (fresh != '0) && !rd_lost && !read_overwritten &&
       !(wr_en && (wr_addr == read_addr)) &&
-      (!scrub_pending || !wr_en || (wr_addr == scrub_addr));
+      (!scrub_pending || !wr_en || (wr_addr == scrub_addr) || pending_now);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -137,7 +152,7 @@ module phk_ram_ecc #(
   always_ff @(posedge clk) begin
     if (scrub_start) begin
       scrub_addr   <= read_addr;
-      scrub_copies <= fresh;
+      scrub_copies <= (pending_now && !scrub_write) ? (scrub_copies | fresh) : fresh;
       scrub_data   <= rd_data;
     end
   end
