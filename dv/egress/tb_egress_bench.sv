@@ -140,6 +140,12 @@ module tb_egress_bench
   int unsigned protocol_reports = 0;
   logic [DETAIL_W-1:0] protocol_detail;
   int unsigned drop_reports = 0;
+  // retirements reported as fence events without the start bit, drops per flow, and the
+  // descriptor words damaged by the lost descriptor test
+  logic [DETAIL_W-1:0] fence_drop_reports[$];
+  int unsigned flow_drop_reports[MAX_NODES*NUM_CLASSES];
+  int unsigned desc_damage = 0;
+  logic [2:0] last_table_report;
 
   // only the bench of the requested mesh size runs its clock
   initial begin
@@ -418,7 +424,9 @@ module tb_egress_bench
         if (place == 6) begin
           known = (vc == 0) && (store_upsets != 0) && (report.kind != ERR_HDR_COPY);
         end else if (place == 7) begin
-          known = (vc == 4) && (table_damage != 0) && (report.kind == ERR_ECC_DOUBLE);
+          known = (report.kind == ERR_ECC_DOUBLE) &&
+              (((vc == 4) && (table_damage != 0)) || ((vc inside {2, 3}) && (desc_damage != 0)));
+          last_table_report = 3'(vc);
         end else if (place == 5) begin
           for (longint c = cycle - 4; c < cycle; c++) begin
             if (link_flip_vc.exists(c) && link_flip_vc[c] == vc) known = 1'b1;
@@ -432,8 +440,19 @@ module tb_egress_bench
         if (report.detail[15:8] >= NODES || report.detail[7:4] >= NUM_CLASSES)
           model.fail($sformatf("%s report with detail %h", report.kind.name(), report.detail));
         if (report.kind == ERR_EGRESS_DROP) drop_reports++;
+        if (report.kind inside {ERR_EGRESS_DROP, ERR_PORT_DISABLED} &&
+            report.detail[15:8] < NODES && report.detail[7:4] < NUM_CLASSES)
+          flow_drop_reports[tb_model::key(report.detail[15:8], report.detail[7:4])]++;
       end
-      ERR_FLOW_FENCED: fence_reports.push_back(report.detail);
+      ERR_FLOW_FENCED: begin
+        if (report.detail[3]) begin
+          fence_reports.push_back(report.detail);
+        end else begin
+          fence_drop_reports.push_back(report.detail);
+          if (report.detail[2:0] != '0)
+            model.fail($sformatf("FLOW_FENCED without the start bit has detail %h", report.detail));
+        end
+      end
       default: model.fail($sformatf("egress reports %s", report.kind.name()));
     endcase
   endtask
@@ -999,6 +1018,7 @@ module tb_egress_bench
 
   `include "tb_egress_fence.svh"
   `include "tb_egress_fence_cases.svh"
+  `include "tb_egress_lost.svh"
 
   // discard entered by port disable, or by a sink that stops behind a packet of source 3
   task automatic enter_discard(bit by_stall);
@@ -1631,6 +1651,7 @@ module tb_egress_bench
         "wrong_number": test_wrong_number();
         "fence_cases": test_fence_cases();
         "fence_stall": test_fence_stall();
+        "lost_descriptor": test_lost_descriptor();
         default: model.fail($sformatf("unknown test %s", test));
       endcase
       finish_test();

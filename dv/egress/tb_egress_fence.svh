@@ -23,6 +23,32 @@
     expect_uncorrected++;
   endtask
 
+  // Two fenced retirements, or one beside a fence start, in one cycle are captured as one
+  // event, so the report counts allow for them.
+  int unsigned fence_pairs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.reader_fenced && (u_dut.decide_fenced || u_dut.fence_start)) fence_pairs++;
+  end
+
+  // every packet retired for a fenced flow after the start reports the fence, named by flow
+  task automatic check_fence_drops(string what, int unsigned src, int unsigned cls,
+                                   int unsigned reports_before, int unsigned pairs_before,
+                                   int unsigned drops_before, int unsigned retired);
+    int unsigned reports;
+    reports = fence_drop_reports.size() - reports_before;
+    if (reports + (fence_pairs - pairs_before) != retired)
+      model.fail($sformatf("%s: %0d FLOW_FENCED reports without the start bit and %0d shared cycles for %0d retired packets",
+                           what, reports, fence_pairs - pairs_before, retired));
+    for (int i = reports_before; i < fence_drop_reports.size(); i++) begin
+      if (fence_drop_reports[i] != {8'(src), 4'(cls), 4'd0})
+        model.fail($sformatf("%s: FLOW_FENCED detail %h", what, fence_drop_reports[i]));
+    end
+    if (flow_drop_reports[tb_model::key(src, cls)] != drops_before)
+      model.fail($sformatf("%s: %0d drop reports for the fenced flow", what,
+                           flow_drop_reports[tb_model::key(src, cls)] - drops_before));
+  endtask
+
   task automatic flow_reset(int unsigned src, int unsigned cls);
     @(posedge clk);
     cfg.flow_reset <= '{valid: 1'b1, src: NODE_W'(src), dest: NODE_W'(NODE_ID),
@@ -55,6 +81,8 @@
     tb_packet later[$];
     longint discards_before;
     int unsigned drops_before;
+    int unsigned fence_drops_before;
+    int unsigned pairs_before;
     int unsigned rounds = 3;
     void'($value$plusargs("rounds=%d", rounds));
     fenced_key = tb_model::key(2, 1);
@@ -70,7 +98,9 @@
     damage_expected(1'b0, fenced_key);
     model.loose_acks[fenced_key] = 1'b1;
     discards_before = counters[CNT_TX_DISCARDS];
-    drops_before = drop_reports;
+    drops_before = flow_drop_reports[fenced_key];
+    fence_drops_before = fence_drop_reports.size();
+    pairs_before = fence_pairs;
     predecessor = make(2, 1, 6);
     predecessor.force_mode = MODE_OPEN;
     predecessor.delay = 200;
@@ -116,7 +146,8 @@
     if (counters[CNT_TX_DISCARDS] - discards_before != fenced.size())
       model.fail($sformatf("TX_DISCARDS counted %0d of %0d fenced packets",
                            counters[CNT_TX_DISCARDS] - discards_before, fenced.size()));
-    if (drop_reports == drops_before) model.fail("no EGRESS_DROP report for a fenced packet");
+    check_fence_drops("fence", 2, 1, fence_drops_before, pairs_before, drops_before,
+                      fenced.size() - 1);
     if (fence_reports.size() != 1) model.fail("fence reported more than once");
     if (protocol_reports != 0) model.fail("PROTOCOL reported for the fenced flow");
 

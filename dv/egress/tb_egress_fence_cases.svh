@@ -12,6 +12,9 @@
     tb_packet later[$];
     longint discards_before;
     int unsigned reports_before;
+    int unsigned fence_drops_before;
+    int unsigned pairs_before;
+    int unsigned drops_before;
     queued_key = tb_model::key(2, 1);
     disabled_key = tb_model::key(4, 2);
 
@@ -61,6 +64,8 @@
     model.loose_acks[disabled_key] = 1'b1;
     discards_before = counters[CNT_TX_DISCARDS];
     reports_before = fence_reports.size();
+    fence_drops_before = fence_drop_reports.size();
+    pairs_before = fence_pairs;
     p = make(4, 2, 3);
     p.force_mode = MODE_RESERVED;
     p.droppable = 1'b1;
@@ -70,6 +75,8 @@
         fence_reports[reports_before] != {8'd4, 4'd2, 1'b1, 3'd4})
       model.fail($sformatf("%0d FLOW_FENCED reports for 4/2 in discard", fence_reports.size() -
                            reports_before));
+    // the start reports the drop of its head, so later drops are counted from here
+    drops_before = flow_drop_reports[disabled_key];
     p = make(4, 2, 5);
     p.force_mode = MODE_OPEN;
     p.droppable = 1'b1;
@@ -97,6 +104,8 @@
       model.fail($sformatf("TX_DISCARDS rose by %0d for %0d fenced packets",
                            counters[CNT_TX_DISCARDS] - discards_before, retired.size()));
     if (fence_reports.size() != reports_before + 1) model.fail("4/2 fence reported again");
+    check_fence_drops("fence_cases 4/2", 4, 2, fence_drops_before, pairs_before, drops_before,
+                      retired.size() - 1);
 
     // both flows restart at number 0 in every mode
     model.loose_acks[queued_key] = 1'b0;
@@ -146,6 +155,8 @@
       int unsigned met_before;
       int unsigned reports_before;
       int unsigned drops_before;
+      int unsigned fence_drops_before;
+      int unsigned pairs_before;
 
       // the flow writes its expected number before the damage
       void'(make(2, 1, 2));
@@ -168,15 +179,18 @@
       sink_block = 1'b0;
       while (u_dut.discard) @(posedge clk);
 
-      // a later packet of the flow is retired by the fence
-      drops_before = drop_reports;
+      // A later packet of the flow is retired by the fence and reports it, so a start that
+      // was not captured is made good.
+      drops_before = flow_drop_reports[fenced_key];
+      fence_drops_before = fence_drop_reports.size();
+      pairs_before = fence_pairs;
       p = make(2, 1, 2);
       p.droppable = 1'b1;
       wait_drained(60);
       if (reserved.first_beat_cycle >= 0 || p.first_beat_cycle >= 0)
         model.fail($sformatf("offset %0d: a fenced packet reached the port", offset));
-      if (drop_reports == drops_before)
-        model.fail($sformatf("offset %0d: later packet retired without a report", offset));
+      check_fence_drops($sformatf("fence_stall offset %0d", offset), 2, 1, fence_drops_before,
+                        pairs_before, drops_before, 1);
       if (fence_beside_stall != met_before) met_rounds++;
       if (fence_reports.size() != reports_before + 1) begin
         model.fail($sformatf("offset %0d: %0d FLOW_FENCED reports", offset,

@@ -74,6 +74,7 @@ module phk_egress
   logic head_wait;
   logic protocol_error;
   logic decide_discarded;
+  logic decide_fenced;
   logic [DETAIL_W-1:0] decide_detail;
   logic [DETAIL_W-1:0] protocol_detail;
   logic [PAGE_W-1:0] region_used;
@@ -129,7 +130,15 @@ module phk_egress
   logic abandon_valid;
   logic [DESC_W-1:0] abandon_desc;
   logic reader_dropped;
+  logic reader_fenced;
+  logic reader_lost;
   logic [DETAIL_W-1:0] reader_detail;
+  logic [1:0] desc_lost;
+  logic [PAGE_W-1:0] record_pages;
+  logic [PAGE_W-1:0] record_first;
+  logic [PAGE_W-1:0] record_last;
+  logic [NODE_W-1:0] slot_query_src;
+  logic [CLASS_W-1:0] slot_query_cls;
 
   // output
   logic output_idle;
@@ -146,6 +155,8 @@ module phk_egress
   // error reports
   logic [DETAIL_W-1:0] drop_detail;
   logic any_dropped;
+  logic fenced_dropped;
+  logic [DETAIL_W-1:4] fenced_detail;
 
   // acknowledgements
   ack_msg_t ack_head;
@@ -208,6 +219,8 @@ module phk_egress
       .region_release    (region_release),
       .slot_release_valid(slot_release_valid),
       .slot_release_src  (slot_release_src),
+      .slot_query_src    (slot_query_src),
+      .slot_query_cls    (slot_query_cls),
       .flow_reset_valid  (flow_reset_hit),
       .flow_reset_flow   (flow_reset_flow),
       .admit_valid       (admit_valid),
@@ -236,6 +249,7 @@ module phk_egress
       .head_wait         (head_wait),
       .protocol_error    (protocol_error),
       .discarded         (decide_discarded),
+      .discarded_fenced  (decide_fenced),
       .detail            (decide_detail),
       .protocol_detail   (protocol_detail),
       .region_used       (region_used),
@@ -304,7 +318,11 @@ module phk_egress
       .lookup_next_desc (ready_next.desc),
       .lookup           (lookup),
       .table_corrected  (desc_corrected),
-      .table_double     (desc_double)
+      .table_double     (desc_double),
+      .table_lost       (desc_lost),
+      .record_pages     (record_pages),
+      .record_first     (record_first),
+      .record_last      (record_last)
   );
 
   // reorder store, one write and one read every cycle
@@ -329,6 +347,12 @@ module phk_egress
       .head              (ready_head),
       .head_pop          (ready_pop),
       .lookup            (lookup),
+      .lookup_lost       (desc_lost),
+      .record_pages      (record_pages),
+      .record_first      (record_first),
+      .record_last       (record_last),
+      .slot_query_src    (slot_query_src),
+      .slot_query_cls    (slot_query_cls),
       .progress          (progress),
       .next_lookup       (next_lookup),
       .next_page         (next_page),
@@ -353,6 +377,8 @@ module phk_egress
       .abandon_valid     (abandon_valid),
       .abandon_desc      (abandon_desc),
       .dropped           (reader_dropped),
+      .dropped_fenced    (reader_fenced),
+      .lost_retired      (reader_lost),
       .detail            (reader_detail)
   );
 
@@ -415,12 +441,17 @@ module phk_egress
     return sum[INC_W] ? '1 : sum[INC_W-1:0];
   endfunction
 
-  assign any_dropped = decide_discarded || reader_dropped || (beat_dropped != '0);
+  // A packet retired for a fenced flow reports the fence instead of its drop, and one
+  // retired for a lost descriptor word has only the double error of its read.
+  assign any_dropped = (decide_discarded && !decide_fenced) || (reader_dropped && !reader_fenced) ||
+      (beat_dropped != '0);
+  assign fenced_dropped = decide_fenced || reader_fenced;
+  assign fenced_detail = decide_fenced ? decide_detail[DETAIL_W-1:4] : reader_detail[DETAIL_W-1:4];
 
   always_comb begin
-    if (decide_discarded) begin
+    if (decide_discarded && !decide_fenced) begin
       drop_detail = decide_detail;
-    end else if (reader_dropped) begin
+    end else if (reader_dropped && !reader_fenced) begin
       drop_detail = reader_detail;
     end else begin
       drop_detail = output_drop_detail;
@@ -439,7 +470,7 @@ module phk_egress
       stat.inc[CNT_TX_FLITS] <= INC_W'(tx_flit);
       stat.inc[CNT_TX_ERROR_PACKETS] <= INC_W'(tx_error_packet);
       stat.inc[CNT_TX_DISCARDS] <= INC_W'(decide_discarded) + INC_W'(reader_dropped) +
-          INC_W'(beat_dropped);
+          INC_W'(reader_lost) + INC_W'(beat_dropped);
       stat.inc[CNT_STALL_EVENTS] <= INC_W'(stall_event);
       stat.inc[CNT_ECC_CORRECTED] <= ecc_sum(
           {landing_corrected, refill_corrected, payload_corrected, store_corrected, table_corrected}
@@ -466,7 +497,7 @@ module phk_egress
       stat.err_seen[ERR_STALL] <= stall_event;
       stat.err_seen[ERR_PORT_DISABLED] <= any_dropped && !cfg.port_enable[node_id];
       stat.err_seen[ERR_PROTOCOL] <= protocol_error;
-      stat.err_seen[ERR_FLOW_FENCED] <= fence_start;
+      stat.err_seen[ERR_FLOW_FENCED] <= fence_start || fenced_dropped;
 
       // The event carries the lowest kind found, except that the start of a fence goes
       // first, so that the captured event names the flow.
@@ -477,6 +508,8 @@ module phk_egress
             kind: ERR_FLOW_FENCED,
             detail: {decide_detail[15:4], 1'b1, TABLE_EXPECTED}
         };
+      end else if (fenced_dropped) begin
+        stat.err <= '{valid: 1'b1, kind: ERR_FLOW_FENCED, detail: {fenced_detail, 4'd0}};
       end else if (landing_corrected || refill_corrected || payload_corrected || store_corrected) begin
         stat.err <= '{
             valid: 1'b1,

@@ -51,6 +51,8 @@ module phk_egress_checker
     input logic     [       PAGE_W-1:0]            lookup_pages,
     input logic     [       NODE_W-1:0]            lookup_src,
     input logic     [      CLASS_W-1:0]            lookup_cls,
+    input logic     [              1:0]            lookup_lost,
+    input logic     [       PAGE_W-1:0]            record_pages,
     input logic                                    pool_release_valid,
     input logic     [       POOL_W-1:0]            pool_release_id,
     input logic                                    slot_release_valid,
@@ -64,6 +66,8 @@ module phk_egress_checker
     input logic     [ PAGE_COUNT_W-1:0]            release_count,
     input logic                                    abandon_valid,
     input logic     [       DESC_W-1:0]            abandon_desc,
+    input logic                                    walking,
+    input logic                                    walk_end,
     input logic     [       DESC_W-1:0]            reader_desc,
     input logic     [READY_COUNT_W-1:0]            ready_count,
     input logic     [  ACK_COUNT_W-1:0]            ack_count,
@@ -86,6 +90,10 @@ module phk_egress_checker
   logic slot_released_q;
   logic [SOURCE_W-1:0] released_source_q;
   logic [PAGE_W+NODE_W+CLASS_W-1:0] static_q[DESCS];
+  logic abandon_whole;
+
+  // the first cycle of a walk stops the writer but returns one page, as every later cycle
+  assign abandon_whole = abandon_valid && !walking;
 
   always_comb begin
     abandoned_pages = '0;
@@ -99,9 +107,9 @@ module phk_egress_checker
       else if (desc_pages_q[d] > PAGE_COUNT_W'(RES_PAGES)) reserved_over = 1'b1;
     end
     double_alloc = alloc_valid && owner_q[alloc_page][DESC_W];
-    foreign_release = release_valid && !abandon_valid &&
+    foreign_release = release_valid && !abandon_whole &&
         (owner_q[release_first] != {1'b1, reader_desc});
-    chain_mismatch = abandon_valid && (abandoned_pages != (release_valid ? release_count : '0));
+    chain_mismatch = abandon_whole && (abandoned_pages != (release_valid ? release_count : '0));
   end
 
   always_ff @(posedge clk) begin
@@ -113,10 +121,10 @@ module phk_egress_checker
       slot_released_q <= 1'b0;
       released_source_q <= '0;
     end else begin
-      if (release_valid && !abandon_valid) begin
+      if (release_valid && !abandon_whole) begin
         owner_q[release_first] <= '0;
       end
-      if (abandon_valid) begin
+      if (abandon_whole) begin
         for (int p = 0; p < STORE_PAGES; p++) begin
           if (owner_q[p] == {1'b1, abandon_desc}) owner_q[p] <= '0;
         end
@@ -125,7 +133,7 @@ module phk_egress_checker
         owner_q[alloc_page] <= {1'b1, alloc_desc};
       end
       for (int d = 0; d < DESCS; d++) begin
-        if (abandon_valid && (abandon_desc == DESC_W'(d))) begin
+        if (abandon_whole && (abandon_desc == DESC_W'(d))) begin
           desc_pages_q[d] <= '0;
         end else begin
           desc_pages_q[d] <= desc_pages_q[d] +
@@ -155,7 +163,22 @@ module phk_egress_checker
   reader_takes_written_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_used |-> in_use_q[lookup_desc] &&
-      ({lookup_pages, lookup_src, lookup_cls} == static_q[lookup_desc]));
+      (lookup_lost[0] || ({lookup_pages, lookup_src, lookup_cls} == static_q[lookup_desc])));
+
+  lost_static_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_used && lookup_lost[0] && (lookup_desc < DESC_W'(INORDER_DESCRIPTORS)) |->
+      record_pages == static_q[lookup_desc][NODE_W+CLASS_W+:PAGE_W]);
+
+  // a progress word is read only once its first page is held
+  lost_progress_holds_pages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_used && lookup_lost[1] |-> desc_pages_q[lookup_desc] != '0);
+
+  // a walk ends on the last page its descriptor holds
+  walk_returns_chain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_end |-> desc_pages_q[reader_desc] == PAGE_COUNT_W'(1));
 
   // store accounting
   inorder_region_bound :
@@ -320,6 +343,8 @@ bind phk_egress phk_egress_checker #(
     .lookup_pages      (lookup.pages),
     .lookup_src        (lookup.src),
     .lookup_cls        (lookup.cls),
+    .lookup_lost       (desc_lost),
+    .record_pages      (record_pages),
     .pool_release_valid(pool_release_valid),
     .pool_release_id   (pool_release_id),
     .slot_release_valid(slot_release_valid),
@@ -333,6 +358,8 @@ bind phk_egress phk_egress_checker #(
     .release_count     (release_count),
     .abandon_valid     (abandon_valid),
     .abandon_desc      (abandon_desc),
+    .walking           (u_reader.walking),
+    .walk_end          (u_reader.walk_end),
     .reader_desc       (u_reader.desc_q),
     .ready_count       (ready_count),
     .ack_count         (ack_count),

@@ -40,6 +40,10 @@ module phk_egress_decide
     // source numbers never exceed the mesh, so only the low bits index the slots
     input  logic           [     NODE_W-1:0]               slot_release_src,
     // verilator lint_on UNUSEDSIGNAL
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic           [     NODE_W-1:0]               slot_query_src,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic           [    CLASS_W-1:0]               slot_query_cls,
     input  logic                                           flow_reset_valid,
     input  logic           [     FLOW_W-1:0]               flow_reset_flow,
     output logic                                           admit_valid,
@@ -68,6 +72,7 @@ module phk_egress_decide
     output logic                                           head_wait,
     output logic                                           protocol_error,
     output logic                                           discarded,
+    output logic                                           discarded_fenced,
     output logic           [   DETAIL_W-1:0]               detail,
     output logic           [   DETAIL_W-1:0]               protocol_detail,
     output logic           [     PAGE_W-1:0]               region_used,
@@ -582,6 +587,11 @@ module phk_egress_decide
   end
 
   assign detail = {8'(hdr.src), 4'(hdr.cls), hdr.seq[3:0]};
+
+  // A head retired for a flow fenced before its decision reports the fence, while the head
+  // that starts the fence reports its drop as well.
+  assign discarded_fenced = discarded && candidate_fenced;
+  assign slot_query_cls = slot_cls_q[slot_query_src[SOURCE_W-1:0]];
 
   // Expected numbers. Both possible selections are looked up before the decision picks
   // one, to keep the table reads off the end of the decision path. The tables are written a

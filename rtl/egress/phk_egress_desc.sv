@@ -16,7 +16,11 @@ module phk_egress_desc
     input  logic                       [ DESC_W-1:0] lookup_next_desc,
            phk_egress_lookup_if.tables               lookup,
     output logic                       [        1:0] table_corrected,
-    output logic                       [        1:0] table_double
+    output logic                       [        1:0] table_double,
+    output logic                       [        1:0] table_lost,
+    output logic                       [ PAGE_W-1:0] record_pages,
+    output logic                       [ PAGE_W-1:0] record_first,
+    output logic                       [ PAGE_W-1:0] record_last
 );
 
   typedef struct packed {
@@ -67,10 +71,13 @@ module phk_egress_desc
   logic [1:0] read_checked;
   logic [1:0] read_corrected;
   logic [1:0] read_double;
-  // verilator lint_off UNUSEDSIGNAL
-  // a word lost in both copies is counted as a double error and has no outcome of its own
   logic [1:0] read_lost;
-  // verilator lint_on UNUSEDSIGNAL
+
+  // Words the reader needs to retire a packet whose table word is lost. They are kept in
+  // flops without check bits and read only after such a loss.
+  logic [PAGE_W-1:0] declared_q[INORDER_DESCRIPTORS];
+  logic [PAGE_W-1:0] first_q[DESCS];
+  logic [PAGE_W-1:0] last_q[DESCS];
 
   phk_ram_ecc #(
       .WIDTH        ($bits(static_t)),
@@ -172,6 +179,22 @@ module phk_egress_desc
   };
   assign table_corrected = read_checked & read_corrected;
   assign table_double = read_checked & read_double;
+  assign table_lost = read_checked & read_lost;
+
+  // loss record
+  always_ff @(posedge clk) begin
+    if (init_valid && (init_desc < DESC_W'(INORDER_DESCRIPTORS))) begin
+      declared_q[init_desc[POOL_W-1:0]] <= init_pages;
+    end
+    if (progress.valid) begin
+      first_q[progress.desc] <= progress.first_page;
+      last_q[progress.desc]  <= progress.page;
+    end
+  end
+
+  assign record_pages = declared_q[lookup.desc[POOL_W-1:0]];
+  assign record_first = first_q[lookup.desc];
+  assign record_last = last_q[lookup.desc];
 
   assign lookup.first_page = progress_seen.first_page;
   assign lookup.last_page = progress_seen.last_page;

@@ -9,6 +9,12 @@ module phk_egress_reader
     input  ready_entry_t                                  head,
     output logic                                          head_pop,
            phk_egress_lookup_if.reader                    lookup,
+    input  logic                       [             1:0] lookup_lost,
+    input  logic                       [      PAGE_W-1:0] record_pages,
+    input  logic                       [      PAGE_W-1:0] record_first,
+    input  logic                       [      PAGE_W-1:0] record_last,
+    output logic                       [      NODE_W-1:0] slot_query_src,
+    input  logic                       [     CLASS_W-1:0] slot_query_cls,
            phk_egress_progress_if.rx                      progress,
     output logic                       [      PAGE_W-1:0] next_lookup,
     input  logic                       [      PAGE_W-1:0] next_page,
@@ -33,6 +39,8 @@ module phk_egress_reader
     output logic                                          abandon_valid,
     output logic                       [      DESC_W-1:0] abandon_desc,
     output logic                                          dropped,
+    output logic                                          dropped_fenced,
+    output logic                                          lost_retired,
     output logic                       [    DETAIL_W-1:0] detail
 );
 
@@ -51,6 +59,19 @@ module phk_egress_reader
   logic [PAGE_W-1:0] declared_pages_q;
   logic [NODE_W-1:0] src_q;
   logic [CLASS_W-1:0] cls_q;
+
+  // a packet whose table word is lost is retired unread, walking its chain when the
+  // progress word is the one lost
+  logic lost_q;
+  logic walk_q;
+  logic walk_started_q;
+  logic [PAGE_W-1:0] walk_page_q;
+  logic walking;
+  logic walk_step;
+  logic walk_end;
+  logic [PAGE_W-1:0] walk_page;
+  logic head_reserved;
+  logic head_walk;
 
   logic [LEN_W-1:0] index_q;
   logic [PAGE_W-1:0] page_q;
@@ -93,15 +114,23 @@ module phk_egress_reader
   assign busy = current_q;
   assign lookup.desc = head.desc;
   assign lookup.used = head_pop;
-  assign next_lookup = page_q;
+  assign next_lookup = walking ? walk_page : page_q;
   assign pages_done = PAGE_W'(index_q >> OFFSET_W);
   assign pages_held = PAGE_COUNT_W'(pages_for(written)) - PAGE_COUNT_W'(pages_done);
 
   // an error-tailed packet whose output has not started is dropped instead of sent
   assign started = (index_q != '0) || bypass_q;
-  assign skip = current_q && (read.discard || drop_q || (!started && complete && error_tail));
-  assign abandon_valid = skip && ack_room;
+  assign skip = current_q && !walk_q &&
+      (read.discard || drop_q || lost_q || (!started && complete && error_tail));
+  assign abandon_valid = (skip || (walking && !walk_started_q)) && ack_room;
   assign abandon_desc = desc_q;
+
+  // The writer is stopped in the first cycle of a walk, and the progress word of its last
+  // pop still moves the last page in that cycle.
+  assign walking = current_q && walk_q;
+  assign walk_page = walk_started_q ? walk_page_q : first_page;
+  assign walk_step = walking && ack_room;
+  assign walk_end = walk_step && (walk_page == last_page);
 
   // The newest flit of a progress word is written to the store in that same cycle. A
   // bypassed head is not read, so it counts at once.
@@ -110,9 +139,9 @@ module phk_egress_reader
   assign is_last = complete && ((index_q + 1'b1) == written);
   assign page_start = (index_q[OFFSET_W-1:0] == '0);
   assign no_read = bypass_q && (index_q == '0);
-  assign issue = current_q && !skip && available && (no_read || read.room) &&
+  assign issue = current_q && !walk_q && !skip && available && (no_read || read.room) &&
       (!is_last || ack_room);
-  assign finish = (issue && is_last) || abandon_valid;
+  assign finish = (issue && is_last) || (skip && ack_room) || walk_end;
   assign load = !current_q || finish;
 
   // a head pushed into an empty ready queue may wait a cycle for its table read
@@ -144,7 +173,12 @@ module phk_egress_reader
     release_last   = issue_page;
     release_count  = PAGE_COUNT_W'(1);
     region_release = '0;
-    if (abandon_valid) begin
+    if (walk_step) begin
+      release_valid = 1'b1;
+      release_first = walk_page;
+      release_last  = walk_page;
+      if (walk_end && !reserved_q) region_release = declared_pages_q;
+    end else if (abandon_valid) begin
       release_valid = (pages_held != '0);
       release_last  = last_page;
       release_count = pages_held;
@@ -171,11 +205,19 @@ module phk_egress_reader
   end
 
   assign ack_valid = finish && reserved_q;
-  assign dropped = abandon_valid;
+
+  // Only a fenced flow marks an in-order entry for dropping, because a slot promoted in
+  // discard keeps its slot descriptor.
+  assign dropped = skip && ack_room && !lost_q;
+  assign dropped_fenced = dropped && drop_q && !reserved_q;
+  assign lost_retired = finish && lost_q;
   assign detail = {8'(src_q), 4'(cls_q), 4'(index_q)};
 
   // next packet from the ready queue
   assign progress_head = progress.valid && (progress.desc == head.desc);
+  assign head_reserved = (head.desc >= DESC_W'(INORDER_DESCRIPTORS));
+  assign head_walk = lookup_lost[1] && !progress_head;
+  assign slot_query_src = NODE_W'(head.desc - DESC_W'(INORDER_DESCRIPTORS));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -189,7 +231,7 @@ module phk_egress_reader
     if (load) begin
       bypass_q <= head.bypass;
       drop_q <= head.drop;
-      reserved_q <= (head.desc >= DESC_W'(INORDER_DESCRIPTORS));
+      reserved_q <= head_reserved;
       desc_q <= head.desc;
       first_page_q <= progress_head ? progress.first_page : lookup.first_page;
       last_page_q <= progress_head ? progress.page : lookup.last_page;
@@ -200,6 +242,18 @@ module phk_egress_reader
       declared_pages_q <= lookup.pages;
       src_q <= lookup.src;
       cls_q <= lookup.cls;
+      lost_q <= lookup_lost != '0;
+      walk_q <= head_walk;
+      if (head_walk) begin
+        first_page_q <= record_first;
+        last_page_q  <= record_last;
+      end
+      // the class of a slot is kept by the decision stage while the slot is held
+      if (lookup_lost[0]) begin
+        declared_pages_q <= record_pages;
+        src_q <= head_reserved ? slot_query_src : '0;
+        cls_q <= head_reserved ? slot_query_cls : '0;
+      end
     end else begin
       first_page_q <= first_page;
       last_page_q <= last_page;
@@ -207,6 +261,15 @@ module phk_egress_reader
       complete_q <= complete;
       error_q <= error;
       error_tail_q <= error_tail;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      walk_started_q <= 1'b0;
+    end else if (walk_step) begin
+      walk_started_q <= 1'b1;
+      walk_page_q <= next_page;
     end
   end
 
