@@ -164,18 +164,17 @@ top-level, gate-level or formal run was made, the write-back branch was read
 but neither merged nor simulated, and the register block path of
 ``FLOW_RESET`` was read but not run.
 
-Rows F-8 to F-10 come from a review of the two changes that answer rows F-1 to
+Rows F-8 to F-11 come from a review of the two changes that answer rows F-1 to
 F-7. The first retires a packet whose descriptor word is lost, reports a packet
 retired for a fenced flow as ``FLOW_FENCED`` and lets a read take the value held
 for a pending write-back. The second adds ``FLOW_FENCE``, the ``DRAINED``
 status, a procedure that resets one flow while the others run and the late
 report of a second fence start at the admission unit. The review worked from the
 statement of work and the interface specification and design description of both
-changes. The RTL of the first change was not committed while the review ran, so
-its cases were worked on the text alone and none of them was simulated. It read
-the admission unit, the register block and the tile statistics of the second
-change, and the fence and reset of the egress decision stage on main, where a
-case needed it.
+changes. Both branches were merged again when their RTL was committed, and the
+review read the admission unit, the register block and the tile statistics of
+the second change and the reader, descriptor unit and table wrapper of the
+first, where a case needed it.
 
 It worked these cases by hand. A table 2 word lost for an in-order packet of 3
 pages at a 4x4 port, while other packets hold 67 of the 76 pages of the in-order
@@ -221,10 +220,25 @@ outstanding, so it was sent as packet 2 reserved and the admission checker
 stopped the run. The destination would expect 0 and hold packet 2 in its slot,
 so the next frame of 14/2 would wait at admission for ever and stop ingress 5.
 The second change clears the entry flags of such a read, and ``reset_edge``
-passes on the merged branch beside the change's own test ``drain``. The
-admission suite (26 tests) and the register bench suite (5 tests) were run on
-the merged branch and pass. No egress, top-level, gate-level or formal run was
-made, and nothing was synthesized.
+passes on the merged branch beside the change's own test ``drain``.
+
+Egress test ``lost_landing`` (added by this review) loses a table 2 or 3 word of
+an open packet whose tail flit is held on the link, and releases the tail 0 to
+11 cycles after the sink is released, the port stalls or the port is disabled,
+in 24 rounds of 5 and 13 flits. With a stalled or disabled port, and with a lost
+table 2 word, every round retires the packet with one ``TX_DISCARDS``, no drop
+report for its flow and every page, region page and descriptor returned, and the
+tail that lands during or after the retirement is dropped. With a running sink
+and a lost table 3 word the same holds whenever the tail's progress word comes
+after the take, also in the first cycle of the walk, and the packet is delivered
+when it comes at least a cycle before the take. The rounds in which it comes in
+the take cycle fail as row F-11 describes.
+
+The merged branch passes the admission suite (26 tests), the register bench
+suite (5 tests) and the egress suite (71 tests), in which
+``lost_landing_progress`` and ``lost_landing_progress_mesh8`` are listed as
+known failures and were run alone. No top-level, gate-level or formal run was
+made, the table wrapper bench was not run, and nothing was synthesized.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -1279,3 +1293,24 @@ The last column names the test or run that covers each row, and says where it ha
        the 8x8 build, 2,048 flops against the 640 of the counts per
        destination.
      - no test yet
+   * - F-11
+     - Port 5 of the 4x4 egress bench holds open packet 5 of flow 2/1 (5
+       flits) behind a stopped sink, with its tail flit still on the link,
+       and both copies of its table 3 word are damaged. The sink is released
+       and the writer sends the progress word of the tail in the cycle in
+       which the reader takes the packet, so the table is written in the
+       next cycle. The interface specification says that such a read finds
+       nothing, so the packet would be delivered whole. The reader instead
+       counts ``ECC_UNCORRECTED``, reports ``ECC_DOUBLE`` for table 3 and
+       retires the packet, although the live progress word that it uses in
+       that cycle holds the whole word. The design description states this
+       retirement, so the two documents disagree.
+     - minor
+     - The reader should clear the lost flag and the error count of a
+       progress read when a progress word of the packet arrives in the take
+       cycle, and take the packet from that word as it does when the table
+       word is good. Otherwise the specification must say that a table 3
+       write in the cycle after the take does not hide a lost word.
+     - egress ``lost_landing_progress`` seed 1 fails in 2 of 24 rounds and
+       ``lost_landing_progress_mesh8`` seed 6 in 1 of 24, both listed as
+       known failures
