@@ -183,9 +183,9 @@ acknowledgement because the packet was acknowledged at its append, and moves the
 ready queue on. A table 3 word lost for a 40-flit slot packet walks its 10 pages
 in 10 cycles and sends the release to the source named by the slot, so the
 source can reserve again. A walk returns the pages of an ``n``-flit packet in
-``n/4`` cycles, which is never slower than delivering it, so the stall rule
-``R * 1088 <= STALL_LIMIT`` still keeps a draining port out of discard. A word
-found lost while the port is in discard or disabled retires its packet once and counts
+``n/4`` cycles, which is never slower than delivering it, so the stall rule ``R
+* 1088 <= STALL_LIMIT`` still keeps a draining port out of discard. A word found
+lost while the port is in discard or disabled retires its packet once and counts
 it once in ``TX_DISCARDS``, as the discard would have. A read of a word whose
 write-back is pending takes the held value when the other copy is damaged, so
 the word is not lost.
