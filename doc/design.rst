@@ -616,8 +616,9 @@ Beside its two RAMs the descriptor unit keeps a record in flops that has no
 check bits and is used only when a word is lost in both copies. It holds the
 declared page count of every in-order descriptor, written when the head is
 admitted, and the first and last page of every descriptor, written with every
-progress word. The RAM wrappers flag the lost read in the cycle the reader
-takes the packet, and the reader then retires the packet without reading it.
+progress word, 1,792 flops in the 4x4 build and 2,560 in the 8x8 build. The
+RAM wrappers flag the lost read in the cycle the reader takes the packet, and
+the reader then retires the packet without reading it.
 
 ==================  ============================================================
 Word lost           Retirement
@@ -634,13 +635,12 @@ read, and takes at most 72 cycles for an in-order packet. A progress word that
 arrives in the take cycle gives the whole word, and the packet is then
 abandoned in one cycle as for a lost static word. One that arrives in the
 first cycle of the walk moves its last page, so a page linked in the cycle
-before the writer stopped is still returned. A
-reserved packet takes its source from its slot index and, when the static word
-is lost, its class from the slot table of the decision stage, which the
-release message needs. The retirement counts in ``TX_DISCARDS`` and raises no
-event of its own. The checker holds every page returned by a walk to its
-owner and asserts that the last page of the walk is the only page the
-descriptor still held.
+before the writer stopped is still returned. A reserved packet takes its
+source from its slot index and, when the static word is lost, its class from
+the slot table of the decision stage, which the release message needs. The
+retirement counts in ``TX_DISCARDS`` and raises no event of its own. The
+checker holds every page returned by a walk to its owner and asserts that the
+last page of the walk is the only page the descriptor still held.
 
 Discard
 ~~~~~~~
@@ -703,15 +703,15 @@ selected reserved head is read from the registered selection flow, beside
 the table read, and a fenced or lost selection is retired at the decision
 through the discard path (no store, both acknowledgements in one message).
 An open or ordered head of a fenced flow takes the normal in-order path, but
-its ready FIFO entry is marked for dropping and it is kept off the bypass,
-so the reader retires it as it does a promoted slot in discard and returns
-its pages, region share and descriptor. Only a fenced flow marks an in-order
-entry for dropping (a promoted slot has a slot descriptor), so the reader
-reports such a retirement as ``FLOW_FENCED`` without the start bit. The
-decision stage does the same for a head of a fenced flow that it retires,
-and only the head that starts the fence also raises ``EGRESS_DROP``. The fence flag of each landing VC head
-is looked up in parallel with the head selection, which adds a 256-to-1
-multiplexer per VC in the 8x8 build beside the decision path.
+its ready FIFO entry is marked for dropping and it is kept off the bypass, so
+the reader retires it as it does a promoted slot in discard and returns its
+pages, region share and descriptor. Only a fenced flow marks an in-order entry
+for dropping (a promoted slot has a slot descriptor), so the reader reports
+such a retirement as ``FLOW_FENCED`` without the start bit. The decision stage
+does the same for a head of a fenced flow that it retires. The head that
+starts the fence raises ``EGRESS_DROP`` beside the start. The fence flag of
+each landing VC head is looked up in parallel with the head selection, which
+adds a 256-to-1 multiplexer per VC in the 8x8 build beside the decision path.
 
 ``FLOW_RESET`` travels to the tiles as a one-cycle command in the
 configuration word (``cfg.flow_reset``). The source tile clears the entry
