@@ -703,6 +703,10 @@ module phk_admit
   logic [NODES-1:0]                  in_flight_fall;
   logic                              settle_valid;
   logic [DEST_W-1:0]                 settle_dest;
+  logic [DEST_W-1:0]                 send_dest;
+  logic [IN_FLIGHT_W-1:0]            rise_count;
+  logic [IN_FLIGHT_W-1:0]            fall_count;
+  logic                              fall_to_zero;
 
   // an acknowledgement counts once it has been checked, so an unexpected one is left out
   always_ff @(posedge clk) begin
@@ -714,11 +718,17 @@ module phk_admit
     settle_dest <= ack_flow[FLOW_W-1:CLASS_W];
   end
 
+  // One send and one acknowledgement per cycle, so two shared adders serve every count. The
+  // zero flags follow the counts, and a count at zero never falls.
+  assign send_dest = send_flow[FLOW_W-1:CLASS_W];
+  assign rise_count = in_flight[send_dest] + 1'b1;
+  assign fall_count = in_flight[settle_dest] - 1'b1;
+  assign fall_to_zero = (in_flight[settle_dest] == IN_FLIGHT_W'(1));
+
   always_comb begin
     for (int node = 0; node < NODES; node++) begin
-      in_flight_rise[node] = send_valid && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
-      in_flight_fall[node] = settle_valid && (settle_dest == DEST_W'(node))
-          && (in_flight[node] != '0);
+      in_flight_rise[node] = send_valid && (send_dest == DEST_W'(node));
+      in_flight_fall[node] = settle_valid && (settle_dest == DEST_W'(node)) && !drained[node];
     end
   end
 
@@ -729,11 +739,12 @@ module phk_admit
     end else begin
       for (int node = 0; node < NODES; node++) begin
         if (in_flight_rise[node] && !in_flight_fall[node]) begin
-          in_flight[node] <= in_flight[node] + 1'b1;
+          in_flight[node] <= rise_count;
+          drained[node] <= 1'b0;
         end else if (in_flight_fall[node] && !in_flight_rise[node]) begin
-          in_flight[node] <= in_flight[node] - 1'b1;
+          in_flight[node] <= fall_count;
+          drained[node] <= fall_to_zero;
         end
-        drained[node] <= (in_flight[node] == '0);
       end
     end
   end
