@@ -1239,10 +1239,10 @@ The last column names the test or run that covers each row, and says where it ha
    * - F-8
      - In the 8x8 build node 9 fences flow 2/1 at a reserved head (table 4)
        in a cycle in which node 3 reports ``ECC_SINGLE``. The log captures
-       the report of node 3, and ``IRQ_STATUS`` bit 16 is set. When software
-       clears the log, the next report it captures is ``FLOW_FENCED`` with
-       detail 0x0210 (source 2, class 1, no start bit) for the next retired
-       packet of 2/1. The start is also missed when the log still holds an
+       the report of node 3, and ``IRQ_STATUS`` bit 16 is set. After the log
+       is cleared, 2/1 is named only by ``FLOW_FENCED`` reports with detail
+       0x0210 (source 2, class 1, no start bit) from its later retired
+       packets. The start is also missed when the log still holds an
        earlier report, when the admission unit and the egress of one tile
        start fences in one cycle, and for the acknowledgement start that the
        admission unit drops. The reset procedure runs only after an event
