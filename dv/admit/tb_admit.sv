@@ -197,6 +197,7 @@ module tb_admit;
       "fence_pair": ;
       "drain": ;
       "reset_edge": ;
+      "pending_lost": ;
       "ecc_tables": begin
         num_packets = 8000;
         max_len = 8;
@@ -433,7 +434,7 @@ module tb_admit;
 
   always @(posedge clk) begin
     if (test_name == "fence" || test_name == "fence_pair" || test_name == "drain" ||
-        test_name == "reset_edge") begin
+        test_name == "reset_edge" || test_name == "pending_lost") begin
       // the fence tests drive the unit from its own process
     end else if (!rst_n) begin
       model = new(NODES, NODE_ID, ORDERED_MAX);
@@ -983,6 +984,7 @@ module tb_admit;
   `include "tb_admit_fence_pair.svh"
   `include "tb_admit_drain.svh"
   `include "tb_admit_reset_edge.svh"
+  `include "tb_admit_pending_lost.svh"
 
   // cycle counter for the age level
   always @(posedge clk) begin
