@@ -222,6 +222,14 @@ so the next frame of 14/2 would wait at admission for ever and stop ingress 5.
 The second change clears the entry flags of such a read, and ``reset_edge``
 passes on the merged branch beside the change's own test ``drain``.
 
+Admission test ``pending_lost`` (added by this review) damages copy 0 of the
+acknowledged word of flow 9/1 in the head RAM, which a head then finds, keeps
+its write-back waiting behind 48 acknowledgements in consecutive cycles and
+damages copy 1. The next head of 9/1 is sent as packet 3 reserved without a
+fence, ``ECC_UNCORRECTED`` counts 2 reads, and the write-back repairs both
+copies once the acknowledgements stop. With the table wrapper before the
+change, the same head is dropped as fenced.
+
 Egress test ``lost_landing`` (added by this review) loses a table 2 or 3 word of
 an open packet whose tail flit is held on the link, and releases the tail 0 to
 11 cycles after the sink is released, the port stalls or the port is disabled,
@@ -234,7 +242,7 @@ after the take, also in the first cycle of the walk, and the packet is delivered
 when it comes at least a cycle before the take. The rounds in which it comes in
 the take cycle fail as row F-11 describes.
 
-The merged branch passes the admission suite (26 tests), the register bench
+The merged branch passes the admission suite (27 tests), the register bench
 suite (5 tests) and the egress suite (71 tests), in which
 ``lost_landing_progress`` and ``lost_landing_progress_mesh8`` are listed as
 known failures and were run alone. No top-level, gate-level or formal run was
