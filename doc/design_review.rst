@@ -231,22 +231,24 @@ copies once the acknowledgements stop. With the table wrapper before the
 change, the same head is dropped as fenced.
 
 Egress test ``lost_landing`` (added by this review) loses a table 2 or 3 word of
-an open packet whose tail flit is held on the link, and releases the tail 0 to
-11 cycles after the sink is released, the port stalls or the port is disabled,
-in 24 rounds of 5 and 13 flits. With a stalled or disabled port, and with a lost
+an open packet, or of a reserved packet in its slot, whose tail flit is held on
+the link, and releases the tail 0 to 11 cycles after the sink is released, the
+port stalls or the port is disabled, in 24 rounds of 5 and 13 flits (8 for a
+slot packet in the 8x8 build). With a stalled or disabled port, and with a lost
 table 2 word, every round retires the packet with one ``TX_DISCARDS``, no drop
-report for its flow and every page, region page and descriptor returned, and the
-tail that lands during or after the retirement is dropped. With a running sink
-and a lost table 3 word the same holds whenever the tail's progress word comes
-after the take, also in the first cycle of the walk, and the packet is delivered
-when it comes at least a cycle before the take. The rounds in which it comes in
-the take cycle fail as row F-11 describes.
+report for its flow, the release of a slot packet and every page, region page,
+descriptor and slot returned, and the tail that lands during or after the
+retirement is dropped. With a running sink and a lost table 3 word the same
+holds whenever the tail's progress word comes after the take, also in the first
+cycle of the walk, and the packet is delivered when it comes at least a cycle
+before the take. The rounds in which it comes in the take cycle fail as row F-11
+describes.
 
-The merged branch passes the admission suite (27 tests), the register bench
-suite (5 tests) and the egress suite (71 tests), in which
-``lost_landing_progress`` and ``lost_landing_progress_mesh8`` are listed as
-known failures and were run alone. No top-level, gate-level or formal run was
-made, the table wrapper bench was not run, and nothing was synthesized.
+The merged branch passes the admission suite (27 tests) and the register bench
+suite (5 tests). Of the 76 egress tests 72 pass, and the four ``lost_landing``
+tests of row F-11 are listed as known failures and were run alone. No top-level,
+gate-level or formal run was made, the table wrapper bench was not run, and
+nothing was synthesized.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -1319,6 +1321,7 @@ The last column names the test or run that covers each row, and says where it ha
        cycle, and take the packet from that word as it does when the table
        word is good. Otherwise the specification must say that a table 3
        write in the cycle after the take does not hide a lost word.
-     - egress ``lost_landing_progress`` seed 1 fails in 2 of 24 rounds and
-       ``lost_landing_progress_mesh8`` seed 6 in 1 of 24, both listed as
-       known failures
+     - egress ``lost_landing_progress`` seed 1 fails in 2 of 24 rounds, and
+       ``lost_landing_progress_mesh8`` seed 6, ``lost_landing_progress_slot``
+       seed 7 and ``lost_landing_progress_slot_mesh8`` seed 9 in 1 of 24
+       each, all listed as known failures

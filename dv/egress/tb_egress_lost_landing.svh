@@ -1,7 +1,8 @@
   // The tail flit of the packet whose descriptor word is lost is held on the link, so the
   // reader takes the packet while it is still landing. The tail is released at offsets from
   // 0 to 11 cycles after the sink is released (+entry=0), the port stalls (+entry=1) or the
-  // port is disabled (+entry=2), so it lands before, during or after the take.
+  // port is disabled (+entry=2), so it lands before, during or after the take. The packet is
+  // open, or reserved in its slot with +slot=1.
   //
   // A progress word reaches the table a cycle after the writer sends it. When the writer sends
   // one for the packet in the take cycle or earlier, the table write falls no later than the
@@ -24,6 +25,7 @@
   task automatic test_lost_landing();
     int unsigned table_number = 3;
     int unsigned entry = 0;
+    int unsigned slot = 0;
     int unsigned target_key;
     int unsigned desc;
     tb_packet blocker;
@@ -39,6 +41,7 @@
     logic [STALL_W-1:0] limit_before;
     void'($value$plusargs("table=%d", table_number));
     void'($value$plusargs("entry=%d", entry));
+    void'($value$plusargs("slot=%d", slot));
     if (!(table_number inside {2, 3})) model.fail($sformatf("no descriptor table %0d", table_number));
     target_key = tb_model::key(2, 1);
 
@@ -51,7 +54,7 @@
       int unsigned len;
       int unsigned offset;
       string what;
-      len = (round % 2 == 0) ? 5 : 13;
+      len = (round % 2 == 0) ? 5 : ((slot && RES_FLITS < 13) ? RES_FLITS : 13);
       offset = round / 2;
 
       // blocker at a stopped sink, then the target with its tail held
@@ -61,14 +64,14 @@
       blocker.droppable = (entry != 0);
       wait_drained(20);
       target = make(2, 1, len);
-      target.force_mode = MODE_OPEN;
+      target.force_mode = slot ? MODE_RESERVED : MODE_OPEN;
       target.droppable = 1'b1;
       target.tail_earliest = longint'(1) << 62;
       wait_cycles(60);
       if (target.head_cycle < 0 || !target.sequenced)
         model.fail($sformatf("round %0d: %s not appended behind the stopped sink", round,
                              target.name()));
-      desc = last_init_desc[target_key];
+      desc = slot ? INORDER_DESCRIPTORS + 2 : last_init_desc[target_key];
 
       discards_before = counters[CNT_TX_DISCARDS];
       walks_before = walks_done;
@@ -118,7 +121,7 @@
           $display("%s: %s reached the port", what, target.name());
           faults++;
         end
-        if (target.acks != "S") begin
+        if (target.acks != (slot ? "SR" : "S")) begin
           $display("%s: %s acknowledged %s", what, target.name(), target.acks);
           faults++;
         end
