@@ -672,12 +672,93 @@ its pages, region share and descriptor. The fence flag of each landing VC head
 is looked up in parallel with the head selection, which adds a 256-to-1
 multiplexer per VC in the 8x8 build beside the decision path.
 
+A fence at the admission unit starts either at a head or at an
+acknowledgement, and both can start in one cycle. The unit reports one event
+per cycle, so the start of the acknowledgement goes into a holding register
+and is reported in the next cycle ahead of that cycle's events. While the
+held start is reported, one new start of that cycle takes its place, the
+head's first. The start of an acknowledgement is lost only when a head and an
+acknowledgement start fences in each of two consecutive cycles, which needs
+four words lost in both copies, and its flow is named by its next dropped
+frame.
+
+A head or acknowledgement that finds its word lost is not retried from the
+other reader's RAM. The acknowledgement sink always accepts, so an
+acknowledgement cannot be held while its RAM port is lent to a head, and a
+held acknowledgement would need a second register stage and its own
+forwarding from the two writes before it. A head could be held, but the copy
+in the acknowledgement RAM is only free in a cycle without an arriving
+acknowledgement, which bounds the wait only by the acknowledgement traffic,
+and table 0 carries the sequence number, which only the head RAM holds. A
+word is therefore lost when both copies in its reader's RAM are damaged.
+
+Software needs to know when a fenced flow has drained before it resets it.
+The sequence number and counts of a flow fenced at the source are the lost
+word, so no drain status can be built from them. Four ways were weighed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Condition
+     - Cost
+     - Drawback
+   * - count of outstanding packets per flow at the source
+     - 256 counters of 10 bits per tile in the 8x8 build, kept beside the
+       lost word
+     - too large for the admission unit
+   * - count per destination at the source
+     - 64 counters of 10 bits per tile, one increment and one decrement per
+       cycle
+     - the other classes from the source to that destination must be
+       stopped while the flow drains
+   * - count per source tile
+     - one counter
+     - every flow of the source must be stopped
+   * - wait after the flow is stopped, from the progress bound
+     - no hardware
+     - the wait grows with ``Y``, ``R`` and ``S``, which software cannot see
+       for the traffic of other sources, so no finite worst case holds while
+       other flows run
+
+The count per destination is used. A count rises in the cycle after a head
+to its destination is sent and falls two cycles after a sequenced
+acknowledgement from it arrives, once the acknowledgement has been checked,
+so an unexpected acknowledgement of an unfenced flow leaves it alone. A count
+at zero does not fall, because an unexpected acknowledgement of a fenced flow
+cannot be told from an expected one. Each class can have 255 ordered packets
+outstanding to a destination, and the destination one reserved packet, so
+1,021 packets fit in 10 bits. Each count has its own adder, which adds 1 or
+all ones. A register of one bit per destination holds the zero flags, and the
+tile statistics block returns it on two extra indexes of its read bus (16 and
+17), which the register block maps to ``DRAINED``.
+
+The counts, flags and the held fence start cost the admission unit 716 flops
+and about 6,100 cells at 8x8 sizes. ``make synth BLOCK=admit`` gives 20,069
+cells and 2,587 flops, against 13,925 cells and 1,871 flops without them, and
+the worst setup path at the slow corner stays on the table RAM reads (+699 ps,
+against +774 ps before). Two shared adders with a multiplexer per count came
+out larger, at 22,519 cells.
+
+``FLOW_FENCE`` travels as a second one-cycle command in the configuration word,
+the fence bit of ``cfg.flow_reset`` with the valid bit low, so the egress,
+which acts only on the valid bit, ignores it. The source tile sets the fence
+flag of the flow. The register block holds a ``DRAINED`` read back until 8
+cycles after the last ``FLOW_FENCE`` write, so the status it returns was
+sampled after the fence took effect and no packet of the fenced flow can be
+sent after it.
+
 ``FLOW_RESET`` travels to the tiles as a one-cycle command in the
 configuration word (``cfg.flow_reset``). The source tile clears the entry
 flags and the fence of the flow, and the destination tile clears the
 expected-number flag and its fence, so both ends read the flow as after reset
 and a damaged word stays hidden until the flow writes it again. No RAM port is
 taken for the reset.
+
+A head that enters the stage in the cycle of the reset reads the entry flags
+of that cycle, so the unit clears its registered flags for a head and an
+acknowledgement of the reset flow. The head then starts the flow at sequence
+number 0.
 
 A lost descriptor word (tables 2 and 3) is still only counted. The declared
 page count and the first page of a stored packet are held nowhere else, so

@@ -703,10 +703,6 @@ module phk_admit
   logic [NODES-1:0]                  in_flight_fall;
   logic                              settle_valid;
   logic [DEST_W-1:0]                 settle_dest;
-  logic [DEST_W-1:0]                 send_dest;
-  logic [IN_FLIGHT_W-1:0]            rise_count;
-  logic [IN_FLIGHT_W-1:0]            fall_count;
-  logic                              fall_to_zero;
 
   // an acknowledgement counts once it has been checked, so an unexpected one is left out
   always_ff @(posedge clk) begin
@@ -718,17 +714,12 @@ module phk_admit
     settle_dest <= ack_flow[FLOW_W-1:CLASS_W];
   end
 
-  // One send and one acknowledgement per cycle, so two shared adders serve every count. The
-  // zero flags follow the counts, and a count at zero never falls.
-  assign send_dest = send_flow[FLOW_W-1:CLASS_W];
-  assign rise_count = in_flight[send_dest] + 1'b1;
-  assign fall_count = in_flight[settle_dest] - 1'b1;
-  assign fall_to_zero = (in_flight[settle_dest] == IN_FLIGHT_W'(1));
-
+  // a count at zero never falls
   always_comb begin
     for (int node = 0; node < NODES; node++) begin
-      in_flight_rise[node] = send_valid && (send_dest == DEST_W'(node));
-      in_flight_fall[node] = settle_valid && (settle_dest == DEST_W'(node)) && !drained[node];
+      in_flight_rise[node] = send_valid && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
+      in_flight_fall[node] = settle_valid && (settle_dest == DEST_W'(node))
+          && (in_flight[node] != '0);
     end
   end
 
@@ -738,13 +729,10 @@ module phk_admit
       drained <= PORTS_PRESENT;
     end else begin
       for (int node = 0; node < NODES; node++) begin
-        if (in_flight_rise[node] && !in_flight_fall[node]) begin
-          in_flight[node] <= rise_count;
-          drained[node] <= 1'b0;
-        end else if (in_flight_fall[node] && !in_flight_rise[node]) begin
-          in_flight[node] <= fall_count;
-          drained[node] <= fall_to_zero;
+        if (in_flight_rise[node] != in_flight_fall[node]) begin
+          in_flight[node] <= in_flight[node] + (in_flight_fall[node] ? '1 : IN_FLIGHT_W'(1));
         end
+        drained[node] <= (in_flight[node] == '0);
       end
     end
   end

@@ -152,7 +152,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
 - Reset from X is checked in Icarus on one tile netlist, with the bench driving its neighbours and the register block, and on the fabric netlist around a model of the tile, not on the 16-tile netlist fabric: Icarus needs 1.64 GB per tile netlist to compile it, about 26.6 GB for the fabric, and about 11 GB to run it. The smoke test runs in Verilator over the tile netlist built once as a library, not in Icarus, for the same reason (16 tile instances in one Verilator model passed 10 GB).
 - Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The write-back adds a path from the egress decision into the write-back register of the expected-number RAMs, and neither the egress decide nor the tile has been synthesized again since. The layout wrappers in `syn/flat` do not carry the new `err_seen` field of the statistics interface, so a block layout of the tile statistics from them would leave it undriven. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops.
-- A word lost in both copies fences its flow at the source (tables 0 and 1) or at the destination (table 4, read for a reserved head) until software writes `FLOW_RESET`. The reset is safe only once the flow is stopped and drained, and software cannot check that for one flow while others run (design review row F-2, major, open): a per-flow drain condition or status is still missing. A word of table 2 or 3 lost in both copies has no specified outcome (row F-1, major, open), because the declared pages and first page of a stored packet are held nowhere else, and its damage can reach other flows. The admission and egress fence a flow when both copies in the RAM of one reader are lost, although the other reader's RAM may still hold the word (row F-5), and a read whose write-back is pending can still report a word lost (row F-7).
+- A word lost in both copies fences its flow at the source (tables 0 and 1) or at the destination (table 4, read for a reserved head) until software writes `FLOW_RESET`. Software fences the flow at its source with `FLOW_FENCE` and resets it once the bit of its destination in the source's `DRAINED` word reads 1 (design review row F-2). That status is kept per destination at the source, so the other classes from the source to that destination must be stopped while the flow drains. The procedure is tested in the admission and register benches (`admit/drain_*`, `csr/*`), and no top-level test of it has been run yet. A second fence start in one cycle at the admission unit is reported a cycle late, and when a head and an acknowledgement both start fences in each of two consecutive cycles, the start of the second acknowledgement is not reported and its flow is named by its next dropped frame (row F-4, now specified). The drain counts add about 6,100 cells and 716 flops to the admission unit (`make synth BLOCK=admit`, 20,069 cells against 13,925), which would take the tile past its 200,000-cell target, and `make synth BLOCK=node` has not been run again. A word of table 2 or 3 lost in both copies has no specified outcome (row F-1, major, open), because the declared pages and first page of a stored packet are held nowhere else, and its damage can reach other flows. The admission and egress fence a flow when both copies in the RAM of one reader are lost, although the other reader's RAM may still hold the word (row F-5), and a read whose write-back is pending can still report a word lost (row F-7).
 - `top/state_lost_static` and `top/state_lost_progress` fail. A descriptor word (table 2 or 3) lost in both copies fires the egress checker assertion `reader_takes_written_fields` or `page_released_by_owner` when the word is first read, so the simulation stops before the `ECC_UNCORRECTED` count and the `ECC_DOUBLE` report that the specification gives for that case can be checked.
 - The cycle-level Murphi model lets its sources see the egress decision of the same cycle. The admission unit sees acknowledgements a cycle later through its stage register, and that a later view can only remove sends is argued in the ordering model document, not checked by a model.
 - The egress class tiers act per packet. The class 0 floor of the interface specification holds only while `C0_BURST` is at least L + C0_RATE/256 (L + 4) and no reserved packet is sent, and it is not proven for a head chosen in the cycle after a class 0 charge. The floor of classes 1 to 3 carries a term R_c for reserved packets charged before they are sent, up to 720 flits in the 4x4 build and 504 in the 8x8 build. Egress `large_head_class0_priority` and `large_head` check each 288-flit head against the progress bound only, because the specification gives class 3 0.0625 of the port at `C0_RATE` 192 with classes 0 to 2 backlogged, and the 2,475-cycle bound the test used before came from the oldest-first admission of review row DR-2. Their worst waits are 3,851 and 1,934 cycles.
