@@ -1291,17 +1291,18 @@ The last column names the test or run that covers each row, and says where it ha
        bit per destination, so step 1 of the procedure also stops classes 0,
        2 and 3 from port 3 to port 9, which have no fault, until every packet
        that port 3 has sent to port 9 in any class has been appended or
-       retired there, which can be 255 ordered packets per class at a slow
-       sink. The section then says
-       that every other flow of the fabric keeps running throughout, which
-       does not hold for these three flows.
+       retired there, up to 255 ordered packets per class at a slow sink. The
+       design description names this as the cost of a count per destination,
+       but the interface specification says after the steps that every other
+       flow of the fabric keeps running throughout, which does not hold for
+       these three flows.
      - minor
-     - Either state that the other classes from ``s`` to ``d`` pause during
-       the procedure, or count outstanding packets per flow and give
-       ``DRAINED`` one bit per flow. A flow holds at most 255 outstanding
-       packets, so that takes 8 bits for each of the 256 flows of a node in
-       the 8x8 build, 2,048 flops against the 640 of the counts per
-       destination.
+     - The specification must say that the other classes from ``s`` to ``d``
+       pause during the procedure. A bit per flow would avoid the pause. A
+       flow holds at most 255 outstanding packets, so its count needs 8 bits,
+       2,048 flops for the 256 flows of a node in the 8x8 build against the
+       640 of the counts per destination (the design description reckons 10
+       bits per flow).
      - no test yet
    * - F-11
      - Port 5 of the 4x4 egress bench holds open packet 5 of flow 2/1 (5
