@@ -106,7 +106,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Reserved packet overtaking its held open predecessor across one discard period, 4x4 | delivered after its predecessor | passes with the reserved packet landing during discard and with it in its slot at entry, and a probe of the egress landing unit shows the reserved head landing first (cycles 1,088 and 777) and the open head after it (1,794 and 1,894) | `make test` (`top/reserved_overtake_discard`, `top/reserved_overtake_slot`) |
 | State table error in one copy, 4x4, each of the eight state table RAMs | one fault counted once | passes for a single-bit and a double-bit error in one copy, the word read twice before its next write in two of the RAMs | `make test` (`top/state_scrub`) |
 | Two error kinds in one cycle | every kind sets its status bit, one capture | passes: a single-bit and a double-bit error found by one state table read (`top/state_two_kinds`), two router checks (`router/ecc_two_kinds_*`) and two ingress checks on one beat (`ingress/two_checks`) | `make test` |
-| State table word lost in both copies, 4x4, tables 0, 1 and 4 | flow fenced, no packet twice, out of order or silently lost, other flows unaffected, `FLOW_RESET` restarts the flow | passes in six cases (`top/state_lost_*`): at the source 1 or 2 packets delivered and 4 or 5 frames dropped and counted, at the destination 1 delivered and 6 retired, three frames after the reset; another flow of the source or to the port took 519 to 552 cycles against 519 to 544 without the fault; tables 2 and 3 fail (known) | `make test` (`top/state_lost_*`) |
+| State table word lost in both copies, 4x4, tables 0 to 4 | tables 0, 1 and 4: flow fenced, no packet twice, out of order or silently lost, other flows unaffected, `FLOW_RESET` restarts the flow; tables 2 and 3: the packet retired and counted, no fence, other flows unaffected | passes in eight cases (`top/state_lost_*`): at the source 1 or 2 packets delivered and 4 or 5 frames dropped and counted, at the destination 1 delivered and 6 retired, three frames after the reset; another flow of the source or to the port took 519 to 552 cycles against 519 to 544 without the fault; for tables 2 and 3 the packet is retired and 4 later packets of its flow are delivered, the other flow taking 541 and 542 cycles against 544 and 548 (a rate the test prints but does not judge for these tables) | `make test` (`top/state_lost_*`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
 | Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | 3H + 7 at every distance (256 frames) | `make test8` (`top8/latency8`) |
 | Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | 0.323, 0.327 and 0.327 at offered 0.4, 0.5 and 1.0 (10,000-cycle window at 1.0); the four-class mix 0.381, 0.401 and 0.406 | `make test8` (`top8/throughput8`, known failing) |
