@@ -3,10 +3,14 @@
   int unsigned walks_done = 0;
   int unsigned lost_retirements = 0;
   int unsigned last_init_desc[MAX_NODES*NUM_CLASSES];
+  longint lost_retire_cycle = -1;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_reader.walk_end) walks_done++;
-    if (rst_n && u_dut.reader_lost) lost_retirements++;
+    if (rst_n && u_dut.reader_lost) begin
+      lost_retirements++;
+      lost_retire_cycle = cycle;
+    end
     if (rst_n && u_dut.init_valid)
       last_init_desc[tb_model::key(u_dut.init_src, u_dut.init_cls)] = u_dut.admit_desc;
   end
@@ -50,12 +54,14 @@
   // Flow 2/1 sends an open (+slot=0) or reserved (+slot=1) packet that waits in the ready queue
   // behind a packet of 3/1 at a stopped sink, and its table 2 or 3 word (+table=) is lost.
   // Flows 3/1, 4/2 and 1/0 and later packets of 2/1 run beside it. The rounds take lengths of
-  // one page, a few pages and the longest the mode allows.
+  // one page, a few pages and the longest the mode allows, and in the last round the tail is
+  // held back on the link until after the packet has been retired.
   task automatic test_lost_descriptor();
     int unsigned table_number = 2;
     int unsigned slot = 0;
     int unsigned target_key;
-    int unsigned lengths[3];
+    int unsigned lengths[4];
+    bit landing;
     tb_packet p;
     tb_packet blocker;
     tb_packet target;
@@ -70,7 +76,8 @@
     void'($value$plusargs("slot=%d", slot));
     if (!(table_number inside {2, 3})) model.fail($sformatf("no descriptor table %0d", table_number));
     target_key = tb_model::key(2, 1);
-    lengths = '{3, (slot && RES_FLITS < 10) ? RES_FLITS - 1 : 10, slot ? RES_FLITS : 48};
+    lengths = '{3, (slot && RES_FLITS < 10) ? RES_FLITS - 1 : 10, slot ? RES_FLITS : 48,
+                slot ? RES_FLITS : 20};
 
     void'(make(2, 1, 3));
     void'(make(3, 1, 5));
@@ -78,6 +85,7 @@
     check_store_empty("before the damage");
 
     foreach (lengths[round]) begin
+      landing = (round == 3);
       sink_block = 1'b1;
       blocker = make(3, 1, 20);
       blocker.delay = 1;
@@ -85,7 +93,12 @@
       target = make(2, 1, lengths[round]);
       target.force_mode = slot ? MODE_RESERVED : MODE_OPEN;
       target.droppable = 1'b1;
-      wait_drained(40);
+      if (landing) begin
+        target.tail_earliest = cycle + 400;
+        wait_cycles(80);
+      end else begin
+        wait_drained(40);
+      end
       if (target.head_cycle < 0 || !target.sequenced)
         model.fail($sformatf("round %0d: %s not appended behind the stopped sink", round,
                              target.name()));
@@ -110,6 +123,9 @@
       end
       wait_drained(100);
 
+      if (landing && !(target.tail_cycle > lost_retire_cycle && lost_retire_cycle >= 0))
+        model.fail($sformatf("round %0d: tail landed at %0d, before the retirement at %0d", round,
+                             target.tail_cycle, lost_retire_cycle));
       if (target.first_beat_cycle >= 0)
         model.fail($sformatf("round %0d: %s reached the port", round, target.name()));
       if (target.acks != (slot ? "SR" : "S"))
