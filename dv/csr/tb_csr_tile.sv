@@ -16,14 +16,14 @@ module tb_csr_tile
   phk_csr_if csr ();
 
   phk_tile_stats dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ingress_stat(stats[0]),
-      .admit_stat  (stats[1]),
-      .router_stat (stats[2]),
-      .egress_stat (stats[3]),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ingress_stat (stats[0]),
+      .admit_stat   (stats[1]),
+      .router_stat  (stats[2]),
+      .egress_stat  (stats[3]),
       .admit_drained(drive_drained),
-      .csr         (csr)
+      .csr          (csr)
   );
 
   stat_inc_t [UNITS-1:0] drive_inc;

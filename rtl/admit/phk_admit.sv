@@ -4,19 +4,19 @@ module phk_admit
     parameter int unsigned MESH_X = 4,
     parameter int unsigned MESH_Y = 4
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic            [NODE_W-1:0] node_id,
-    input logic            [TIME_W-1:0] now,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic            [   NODE_W-1:0] node_id,
+    input  logic            [   TIME_W-1:0] now,
     // verilator lint_off UNUSEDSIGNAL
     // admission reads only the flow reset command
-    input cfg_t                         cfg,
+    input  cfg_t                            cfg,
     // verilator lint_on UNUSEDSIGNAL
-          phk_inject_if.rx              inject,
-          phk_link_if.tx                to_router,
-          phk_ack_if.rx                 ack_in,
-          phk_stat_if.unit              stat,
-    output logic           [MAX_NODES-1:0] drained
+           phk_inject_if.rx                 inject,
+           phk_link_if.tx                   to_router,
+           phk_ack_if.rx                    ack_in,
+           phk_stat_if.unit                 stat,
+    output logic            [MAX_NODES-1:0] drained
 );
 
   localparam int unsigned NODES = MESH_X * MESH_Y;
@@ -698,11 +698,11 @@ module phk_admit
   end
 
   // packets sent to each destination and not yet acknowledged
-  logic [NODES-1:0][IN_FLIGHT_W-1:0] in_flight;
-  logic [NODES-1:0]                  in_flight_rise;
-  logic [NODES-1:0]                  in_flight_fall;
-  logic                              settle_valid;
-  logic [DEST_W-1:0]                 settle_dest;
+  logic [ NODES-1:0][IN_FLIGHT_W-1:0] in_flight;
+  logic [ NODES-1:0]                  in_flight_rise;
+  logic [ NODES-1:0]                  in_flight_fall;
+  logic                               settle_valid;
+  logic [DEST_W-1:0]                  settle_dest;
 
   // an acknowledgement counts once it has been checked, so an unexpected one is left out
   always_ff @(posedge clk) begin
@@ -726,7 +726,7 @@ module phk_admit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_flight <= '0;
-      drained <= PORTS_PRESENT;
+      drained   <= PORTS_PRESENT;
     end else begin
       for (int node = 0; node < NODES; node++) begin
         if (in_flight_rise[node] != in_flight_fall[node]) begin

@@ -68,7 +68,7 @@ module phk_csr
   logic      [        WORD_W-1:0]                    merged_flow;
   logic      [        WORD_W-1:0]                    merged_fence;
   logic                                              fence_write;
-  logic      [   FENCE_WAIT_W-1:0]                    fence_wait;
+  logic      [  FENCE_WAIT_W-1:0]                    fence_wait;
 
   // counter read
   logic                                              read_start;

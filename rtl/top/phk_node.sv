@@ -51,7 +51,7 @@ module phk_node
       (MAX_NODES'(1) << NODES) - 1'b1;
 
   cfg_t                 cfg;
-  logic [TIME_W-1:0]    now;
+  logic [   TIME_W-1:0] now;
   logic [MAX_NODES-1:0] drained;
 
   phk_axis_if #(.USER_W(S_TUSER_W)) s_axis ();
@@ -209,14 +209,14 @@ module phk_node
   );
 
   phk_tile_stats u_stats (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ingress_stat(ingress_stat),
-      .admit_stat  (admit_stat),
-      .router_stat (router_stat),
-      .egress_stat (egress_stat),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ingress_stat (ingress_stat),
+      .admit_stat   (admit_stat),
+      .router_stat  (router_stat),
+      .egress_stat  (egress_stat),
       .admit_drained(drained),
-      .csr         (csr)
+      .csr          (csr)
   );
 
 endmodule

@@ -1,14 +1,14 @@
 module phk_tile_stats
   import phk_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-          phk_stat_if.node ingress_stat,
-          phk_stat_if.node admit_stat,
-          phk_stat_if.node router_stat,
-          phk_stat_if.node egress_stat,
+    input logic                            clk,
+    input logic                            rst_n,
+          phk_stat_if.node                 ingress_stat,
+          phk_stat_if.node                 admit_stat,
+          phk_stat_if.node                 router_stat,
+          phk_stat_if.node                 egress_stat,
     input logic            [MAX_NODES-1:0] admit_drained,
-          phk_csr_if.node  csr
+          phk_csr_if.node                  csr
 );
 
   localparam int unsigned SUM_W = INC_W + 2;

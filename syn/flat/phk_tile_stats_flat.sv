@@ -49,14 +49,14 @@ module phk_tile_stats_flat
   assign csr_err_first = csr.err_first;
 
   phk_tile_stats u_stats (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ingress_stat(ingress_stat),
-      .admit_stat  (admit_stat),
-      .router_stat (router_stat),
-      .egress_stat (egress_stat),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ingress_stat (ingress_stat),
+      .admit_stat   (admit_stat),
+      .router_stat  (router_stat),
+      .egress_stat  (egress_stat),
       .admit_drained(admit_drained),
-      .csr         (csr)
+      .csr          (csr)
   );
 
 endmodule
