@@ -803,21 +803,22 @@ so one fault is counted once. Tables 0, 1 and 4 are kept in one RAM per reader
 and the same writes, and each RAM writes back its own words. The write-back
 waits for the first cycle in which the unit does not write that RAM, so it
 never delays a send, an acknowledgement or a decision. Until it is done, later
-reads of the word find nothing. A write of the same word while the write-back
-waits cancels it, because that write replaces both copies, and the word then
-holds the new value. A RAM holds one pending write-back. A read that finds an
-error in another word of the same RAM while one is pending counts it and leaves
-the word as it is, so its next read finds and counts the error again and writes
-it back if no other write-back is pending then. A read of a word whose
-write-back is still pending takes the good value held for the write-back, so
-the word is not lost when a copy is damaged again before the write-back is
-done. Such a new error counts as any other and is added to the pending
-write-back. A word damaged in both copies with no write-back pending has no
-good value, is not written back, and is found by every read until it is written
-again. In particular, an error written into a word is counted exactly once, by
-the next read, when that read comes at least four cycles after the damaged
-write, the word is not written again before the read or in the cycle after it,
-and no other word of the RAM is found damaged while its write-back waits.
+reads of the word do not count that fault again. A write of the same word while
+the write-back waits cancels it, because that write replaces both copies, and
+the word then holds the new value. A RAM holds one pending write-back. A read
+that finds an error in another word of the same RAM while one is pending counts
+it and leaves the word as it is, so its next read finds and counts the error
+again and writes it back if no other write-back is pending then. A read of a
+word whose write-back is still pending takes the good value held for the
+write-back, so the word is not lost when a copy is damaged again before the
+write-back is done. Such a new error counts as any other and is added to the
+pending write-back. A word damaged in both copies with no write-back pending
+has no good value, is not written back, and is found by every read until it is
+written again. In particular, an error written into a word is counted exactly
+once, by the next read, when that read comes at least four cycles after the
+damaged write, the word is not written again before the read or in the cycle
+after it, and no other word of the RAM is found damaged while its write-back
+waits.
 
 Words lost in both copies
 ~~~~~~~~~~~~~~~~~~~~~~~~~
