@@ -860,6 +860,88 @@ module phk_egress_decide
   // into both in the cycle it is made. Kept outside, the path from a landing or writer
   // register through the decision would cross two unit boundaries, and a unit layout
   // charges it both port budgets.
+
+  // push registers
+  // The decision ends at these few flops instead of the write enables and data selects of
+  // every queue entry, and they are written into the queues a cycle later. The heads, counts
+  // and read-ahead entries below look through them, so the reader and the ack port see
+  // each queue in the same cycle as without the registers.
+  logic [1:0] ready_push_q;
+  ready_entry_t [1:0] ready_data_q;
+  logic [2:0] ack_push_q;
+  ack_msg_t [2:0] ack_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_push_q <= '0;
+      ack_push_q <= '0;
+    end else begin
+      ready_push_q <= ready_push;
+      ack_push_q <= {release_ack_valid, ack_push};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ready_data_q <= ready_data;
+    ack_data_q <= {release_ack, ack_data};
+  end
+
+  // ready queue behind its push register
+  logic ready_pushed_valid;
+  ready_entry_t ready_pushed_first;
+  ready_entry_t ready_pushed_second;
+  logic [1:0] ready_pushed_count;
+  logic ready_pop_pushed;
+  logic [1:0] ready_drain;
+  logic ready_held_pop;
+  ready_entry_t ready_held_head;
+  logic ready_held_empty;
+  logic ready_held_next_valid;
+  ready_entry_t ready_held_next;
+  logic [READY_COUNT_W-1:0] ready_held_count;
+
+  always_comb begin
+    ready_pushed_count = '0;
+    ready_pushed_first = ready_data_q[0];
+    ready_pushed_second = ready_data_q[1];
+    for (int i = 1; i >= 0; i--) begin
+      if (ready_push_q[i]) ready_pushed_first = ready_data_q[i];
+    end
+    for (int i = 0; i < 2; i++) begin
+      ready_pushed_count = ready_pushed_count + 2'(ready_push_q[i]);
+    end
+  end
+
+  assign ready_pushed_valid = |ready_push_q;
+  assign ready_empty = ready_held_empty && !ready_pushed_valid;
+  assign ready_head = ready_held_empty ? ready_pushed_first : ready_held_head;
+  assign ready_count = ready_held_count + READY_COUNT_W'(ready_pushed_count);
+
+  // A head popped straight from the push register is never written into the queue.
+  assign ready_held_pop = ready_pop && !ready_held_empty;
+  assign ready_pop_pushed = ready_pop && ready_held_empty && ready_pushed_valid;
+  always_comb begin
+    ready_drain = ready_push_q;
+    if (ready_pop_pushed) begin
+      if (ready_push_q[0]) ready_drain[0] = 1'b0;
+      else ready_drain[1] = 1'b0;
+    end
+  end
+
+  // The read-ahead entry may come from the push register too, because it is held there and
+  // so stays off the decision path.
+  always_comb begin
+    ready_next_valid = ready_held_next_valid;
+    ready_next = ready_held_next;
+    if (ready_held_empty) begin
+      ready_next_valid = (ready_pushed_count > 2'(ready_pop_pushed));
+      ready_next = ready_pop_pushed ? ready_pushed_second : ready_pushed_first;
+    end else if (ready_held_pop && (ready_held_count == READY_COUNT_W'(1))) begin
+      ready_next_valid = ready_pushed_valid;
+      ready_next = ready_pushed_first;
+    end
+  end
+
   phk_egress_queue #(
       .WIDTH ($bits(ready_entry_t)),
       .DEPTH (READY_DEPTH),
@@ -867,20 +949,64 @@ module phk_egress_decide
   ) u_ready (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (ready_push),
-      .push_data (ready_data),
-      .pop       (ready_pop),
-      .pop_data  (ready_head),
-      .next_valid(ready_next_valid),
-      .next_data (ready_next),
-      .empty     (ready_empty),
-      .count     (ready_count)
+      .push      (ready_drain),
+      .push_data (ready_data_q),
+      .pop       (ready_held_pop),
+      .pop_data  (ready_held_head),
+      .next_valid(ready_held_next_valid),
+      .next_data (ready_held_next),
+      .empty     (ready_held_empty),
+      .count     (ready_held_count)
   );
 
+  // acknowledgement queue behind its push register, in the same order as the pushes
+  logic [2:0] ack_first_onehot;
+  ack_msg_t ack_pushed_first;
+  logic ack_pushed_valid;
+  logic ack_pop_pushed;
+  logic [2:0] ack_drain;
+  logic ack_held_pop;
+  ack_msg_t ack_held_head;
+  logic ack_held_empty;
+  logic [ACK_COUNT_W-1:0] ack_count_q;
+
+  always_comb begin
+    ack_first_onehot = '0;
+    ack_pushed_first = ack_data_q[0];
+    for (int i = 2; i >= 0; i--) begin
+      if (ack_push_q[i]) begin
+        ack_first_onehot = 3'(1) << i;
+        ack_pushed_first = ack_data_q[i];
+      end
+    end
+  end
+
+  assign ack_pushed_valid = |ack_push_q;
+  assign ack_empty = ack_held_empty && !ack_pushed_valid;
+  assign ack_head = ack_held_empty ? ack_pushed_first : ack_held_head;
+  assign ack_held_pop = ack_pop && !ack_held_empty;
+  assign ack_pop_pushed = ack_pop && ack_held_empty && ack_pushed_valid;
+  assign ack_drain = ack_push_q & ~(ack_first_onehot & {3{ack_pop_pushed}});
+
+  // The count of the queue and its push register is kept in one register, so the room check
+  // needs no adder ahead of the decision.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_count_q <= '0;
+    end else begin
+      ack_count_q <= ack_count_q + ACK_COUNT_W'(release_ack_valid) +
+          ACK_COUNT_W'(ack_push[0]) + ACK_COUNT_W'(ack_push[1]) -
+          ACK_COUNT_W'(ack_pop && !ack_empty);
+    end
+  end
+
+  assign ack_count = ack_count_q;
+
   // verilator lint_off UNUSEDSIGNAL
-  // acknowledgements are never read ahead
-  logic ack_next_valid;
-  ack_msg_t ack_next;
+  // acknowledgements are never read ahead, and the room check keeps its own count
+  logic ack_held_next_valid;
+  ack_msg_t ack_held_next;
+  logic [ACK_COUNT_W-1:0] ack_held_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // the ack mesh always drains, so a full acknowledgement queue stalls decisions only
@@ -892,16 +1018,16 @@ module phk_egress_decide
   ) u_acks (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      ({release_ack_valid, ack_push}),
-      .push_data ({release_ack, ack_data}),
-      .pop       (ack_pop),
-      .pop_data  (ack_head),
-      .next_valid(ack_next_valid),
-      .next_data (ack_next),
-      .empty     (ack_empty),
-      .count     (ack_count)
+      .push      (ack_drain),
+      .push_data (ack_data_q),
+      .pop       (ack_held_pop),
+      .pop_data  (ack_held_head),
+      .next_valid(ack_held_next_valid),
+      .next_data (ack_held_next),
+      .empty     (ack_held_empty),
+      .count     (ack_held_count)
   );
 
-  assign ack_room = (ack_count <= ACK_COUNT_W'(ACK_DEPTH - 3));
+  assign ack_room = (ack_count_q <= ACK_COUNT_W'(ACK_DEPTH - 3));
 
 endmodule
