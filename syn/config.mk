@@ -46,7 +46,6 @@ PARAMS_egress_desc = DESCS 128
 # output units are one port of five, the output unit that of the east port.
 ROUTER_UNITS = input alloc crossbar output
 $(foreach unit,$(ROUTER_UNITS),$(eval LISTS_router_$(unit) = rtl/router/router.f))
-TOP_router_crossbar = phk_crossbar
 
 LAYOUT_BLOCKS = ingress csr admit ack_router tile_stats router egress node fabric \
          $(addprefix egress_,$(EGRESS_UNITS)) $(addprefix router_,$(ROUTER_UNITS))

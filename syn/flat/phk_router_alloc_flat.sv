@@ -34,53 +34,62 @@ module phk_router_alloc_flat
     output logic   [  NUM_PORTS-1:0]                          second_escape
 );
 
-  logic [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] request;
-  logic [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] escape;
-  logic [NUM_PORTS-1:0][VCS-1:0] exclude_in;
-  logic [NUM_PORTS-1:0][VCS-1:0] exclude_out;
+  phk_router_front_if #(.CLASSES(CLASSES)) front[NUM_PORTS] ();
+  phk_router_credit_if #(
+      .CLASSES(CLASSES),
+      .DEPTH  (DEPTH)
+  ) credit[NUM_PORTS] ();
+  phk_router_grant_if #(.CLASSES(CLASSES)) grant[NUM_PORTS] ();
+  phk_router_request_if #(.CLASSES(CLASSES)) requests ();
+
+  // The tail flag is not read by the allocators, so it is tied off here.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
+    assign front[port].valid = front_valid[port];
+    assign front[port].head = front_head[port];
+    assign front[port].tail = '0;
+    assign front[port].route = front_route[port];
+    assign front[port].ordered = front_ordered[port];
+    assign front[port].level = front_level[port];
+    assign front[port].active = active[port];
+    assign front[port].alloc_port = alloc_port[port];
+    assign front[port].alloc_escape = alloc_escape[port];
+
+    assign credit[port].head_free = head_free[port];
+    assign credit[port].has_credit = has_credit[port];
+    assign credit[port].credit_sum = credit_sum[port];
+
+    assign first_valid[port] = grant[port].first_valid;
+    assign first_vc[port] = grant[port].first_vc;
+    assign first_port[port] = grant[port].first_port;
+    assign first_escape[port] = grant[port].first_escape;
+    assign second_valid[port] = grant[port].second_valid;
+    assign second_vc[port] = grant[port].second_vc;
+    assign second_port[port] = grant[port].second_port;
+    assign second_escape[port] = grant[port].second_escape;
+  end
 
   phk_vc_alloc #(
       .CLASSES(CLASSES)
   ) u_vc_alloc (
-      .xy_only      (xy_only),
-      .front_valid  (front_valid),
-      .front_head   (front_head),
-      .front_route  (front_route),
-      .front_ordered(front_ordered),
-      .active       (active),
-      .alloc_port   (alloc_port),
-      .alloc_escape (alloc_escape),
-      .head_free    (head_free),
-      .has_credit   (has_credit),
-      .exclude_in   (exclude_in),
-      .exclude_out  (exclude_out),
-      .request      (request),
-      .escape       (escape)
+      .xy_only (xy_only),
+      .front   (front),
+      .credit  (credit),
+      .requests(requests)
   );
 
   phk_switch_alloc #(
       .CLASSES(CLASSES),
       .DEPTH  (DEPTH)
   ) u_switch_alloc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .class_weight (class_weight),
-      .c0_rate      (c0_rate),
-      .c0_burst     (c0_burst),
-      .request      (request),
-      .escape       (escape),
-      .level        (front_level),
-      .credit_sum   (credit_sum),
-      .first_valid  (first_valid),
-      .first_vc     (first_vc),
-      .first_port   (first_port),
-      .first_escape (first_escape),
-      .second_valid (second_valid),
-      .second_vc    (second_vc),
-      .second_port  (second_port),
-      .second_escape(second_escape),
-      .exclude_in   (exclude_in),
-      .exclude_out  (exclude_out)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .class_weight(class_weight),
+      .c0_rate     (c0_rate),
+      .c0_burst    (c0_burst),
+      .requests    (requests),
+      .front       (front),
+      .credit      (credit),
+      .grant       (grant)
   );
 
 endmodule

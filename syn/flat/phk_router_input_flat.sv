@@ -55,45 +55,58 @@ module phk_router_input_flat
   assign in_credit_valid = in_link.credit_valid;
   assign in_credit_vc = in_link.credit_vc;
 
+  phk_router_front_if #(.CLASSES(CLASSES)) front ();
+  phk_router_grant_if #(.CLASSES(CLASSES)) grant ();
+  phk_router_read_if #(.CLASSES(CLASSES)) read ();
+  phk_router_ecc_if #(.CLASSES(CLASSES)) ecc ();
+
+  assign front_valid = front.valid;
+  assign front_head = front.head;
+  assign front_tail = front.tail;
+  assign front_route = front.route;
+  assign front_ordered = front.ordered;
+  assign front_level = front.level;
+  assign active = front.active;
+  assign alloc_port = front.alloc_port;
+  assign alloc_escape = front.alloc_escape;
+
+  assign grant.first_valid = first_valid;
+  assign grant.first_vc = first_vc;
+  assign grant.first_port = first_port;
+  assign grant.first_escape = first_escape;
+  assign grant.second_valid = second_valid;
+  assign grant.second_vc = second_vc;
+  assign grant.second_port = second_port;
+  assign grant.second_escape = second_escape;
+
+  assign read_valid = read.valid;
+  assign read_port = read.port;
+  assign read_out_vc = read.out_vc;
+  assign read_head = read.head;
+  assign read_vc = read.vc;
+  assign read_flit = read.flit;
+
+  assign ecc_corrected = ecc.arrival_corrected;
+  assign ecc_uncorrected = ecc.arrival_uncorrected;
+  assign hdr_repaired = ecc.arrival_repaired;
+  assign arrival_vc = ecc.arrival_vc;
+  assign side_corrected = ecc.side_corrected;
+  assign side_uncorrected = ecc.side_uncorrected;
+  assign side_repaired = ecc.side_repaired;
+  assign side_vc = ecc.side_vc;
+
   phk_input_unit #(
       .CLASSES(CLASSES),
       .DEPTH  (DEPTH)
   ) u_input (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .now             (now),
-      .in_link         (in_link),
-      .front_valid     (front_valid),
-      .front_head      (front_head),
-      .front_tail      (front_tail),
-      .front_route     (front_route),
-      .front_ordered   (front_ordered),
-      .front_level     (front_level),
-      .active          (active),
-      .alloc_port      (alloc_port),
-      .alloc_escape    (alloc_escape),
-      .first_valid     (first_valid),
-      .first_vc        (first_vc),
-      .first_port      (first_port),
-      .first_escape    (first_escape),
-      .second_valid    (second_valid),
-      .second_vc       (second_vc),
-      .second_port     (second_port),
-      .second_escape   (second_escape),
-      .read_valid      (read_valid),
-      .read_port       (read_port),
-      .read_out_vc     (read_out_vc),
-      .read_head       (read_head),
-      .read_vc         (read_vc),
-      .read_flit       (read_flit),
-      .ecc_corrected   (ecc_corrected),
-      .ecc_uncorrected (ecc_uncorrected),
-      .hdr_repaired    (hdr_repaired),
-      .arrival_vc      (arrival_vc),
-      .side_corrected  (side_corrected),
-      .side_uncorrected(side_uncorrected),
-      .side_repaired   (side_repaired),
-      .side_vc         (side_vc)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .now    (now),
+      .in_link(in_link),
+      .front  (front),
+      .grant  (grant),
+      .read   (read),
+      .ecc    (ecc)
   );
 
 endmodule

@@ -52,41 +52,54 @@ module phk_router_output_flat
   assign out_link.credit_valid = out_credit_valid;
   assign out_link.credit_vc = out_credit_vc;
 
+  phk_router_send_if #(.CLASSES(CLASSES)) send ();
+  phk_router_slot_if #(.CLASSES(CLASSES)) slot ();
+  phk_router_credit_if #(
+      .CLASSES(CLASSES),
+      .DEPTH  (DEPTH)
+  ) credit ();
+
+  assign send.first_valid = first_valid;
+  assign send.first_vc = first_vc;
+  assign send.first_head = first_head;
+  assign send.first_tail = first_tail;
+  assign send.first_source = first_source;
+  assign send.second_valid = second_valid;
+  assign send.second_vc = second_vc;
+  assign send.second_head = second_head;
+  assign send.second_tail = second_tail;
+  assign send.second_source = second_source;
+
+  assign slot.valid = slot_valid;
+  assign slot.vc = slot_vc;
+  assign slot.head = slot_head;
+  assign slot.source = slot_source;
+  assign slot.in_vc = slot_in_vc;
+  assign slot.flit = flit;
+  assign read_corrected = slot.read_corrected;
+  assign read_uncorrected = slot.read_uncorrected;
+  assign read_repaired = slot.read_repaired;
+  assign read_source = slot.read_source;
+  assign read_vc = slot.read_vc;
+
+  assign head_free = credit.head_free;
+  assign has_credit = credit.has_credit;
+  assign credit_sum = credit.credit_sum;
+
   phk_output_unit #(
       .MESH_X (MESH_X),
       .PORT   (PORT),
       .CLASSES(CLASSES),
       .DEPTH  (DEPTH)
   ) u_output (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .node_id         (node_id),
-      .now             (now),
-      .out_link        (out_link),
-      .first_valid     (first_valid),
-      .first_vc        (first_vc),
-      .first_head      (first_head),
-      .first_tail      (first_tail),
-      .first_source    (first_source),
-      .second_valid    (second_valid),
-      .second_vc       (second_vc),
-      .second_head     (second_head),
-      .second_tail     (second_tail),
-      .second_source   (second_source),
-      .slot_valid      (slot_valid),
-      .slot_vc         (slot_vc),
-      .slot_head       (slot_head),
-      .slot_source     (slot_source),
-      .slot_in_vc      (slot_in_vc),
-      .flit            (flit),
-      .read_corrected  (read_corrected),
-      .read_uncorrected(read_uncorrected),
-      .read_repaired   (read_repaired),
-      .read_source     (read_source),
-      .read_vc         (read_vc),
-      .head_free       (head_free),
-      .has_credit      (has_credit),
-      .credit_sum      (credit_sum)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .node_id (node_id),
+      .now     (now),
+      .out_link(out_link),
+      .send    (send),
+      .slot    (slot),
+      .credit  (credit)
   );
 
 endmodule
