@@ -21,7 +21,25 @@ proc stage_endpoints { } {
     }
   }
   dict lappend groups "outputs" {*}[all_outputs]
-  return $groups
+
+  # the push path of the decision, also counted in decide above
+  set queue_groups [dict create]
+  foreach { label pattern } {
+    "decide push valid" "u_egress.u_decide.*_push_q*"
+    "decide push data" "u_egress.u_decide.*_data_q*"
+    "ready queue entries" "u_egress.u_decide.u_ready.entries*"
+    "ready queue count" "u_egress.u_decide.u_ready.count*"
+    "ack queue entries" "u_egress.u_decide.u_acks.entries*"
+    "ack queue count" "u_egress.u_decide.u_acks.count*"
+  } {
+    dict set queue_groups $label {}
+    foreach pin [all_registers -data_pins] {
+      if { [string match $pattern [get_full_name $pin]] } {
+        dict lappend queue_groups $label $pin
+      }
+    }
+  }
+  return [dict merge $groups $queue_groups]
 }
 
 proc stage_startpoints { } {
