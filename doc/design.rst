@@ -745,8 +745,8 @@ word, so no drain status can be built from them. Four ways were weighed.
      - Cost
      - Drawback
    * - count of outstanding packets per flow at the source
-     - 256 counters of 10 bits per tile in the 8x8 build, kept beside the
-       lost word
+     - 256 counters of 9 bits per tile in the 8x8 build (255 ordered
+       packets and one reserved packet), 2,304 flops
      - too large for the admission unit
    * - count per destination at the source
      - 64 counters of 10 bits per tile, one increment and one decrement per

@@ -1265,7 +1265,8 @@ The last column names the test or run that covers each row, and says where it ha
        so software clears it after each capture to find further fenced
        flows, and clears it again after step 4 because the frames dropped by
        the fence of step 2 report the flow too.
-     - no test yet
+     - applied in the Flow reset section of the interface specification,
+       no test of a missed start yet
    * - F-9
      - Port 9 of the 4x4 build holds in-order packet 17 of flow 4/2 (12
        flits, 3 pages), and its table 3 word is lost when the reader takes
@@ -1303,7 +1304,8 @@ The last column names the test or run that covers each row, and says where it ha
        2,048 flops for the 256 flows of a node in the 8x8 build against the
        640 of the counts per destination (the design description reckons 10
        bits per flow).
-     - no test yet
+     - applied in the Flow reset section of the interface specification,
+       which now says that the other classes pause, no test yet
    * - F-11
      - Port 5 of the 4x4 egress bench holds open packet 5 of flow 2/1 (5
        flits) behind a stopped sink, with its tail flit still on the link,

@@ -990,8 +990,13 @@ was fenced at its source, every packet of that flow has been appended to the
 ready queue of ``d`` or retired there, so its outcome is fixed and a reset
 cannot change it.
 
-Software resets a flow ``(s, d, c)`` after a ``FLOW_FENCED`` event with the
-start bit, whichever end reported it, by these steps:
+Software resets a flow ``(s, d, c)`` after any ``FLOW_FENCED`` report that
+names it, with or without the start bit and whichever end reported it. A
+start report can be missed, because the error log holds one report and
+captures one per cycle, but every later frame or packet of a fenced flow
+raises ``FLOW_FENCED`` again, and a fenced flow that carries no traffic
+loses nothing. Software therefore clears the log after each capture to find
+further fenced flows. The steps are:
 
 1. Stop the frames from port ``s`` to port ``d`` in every class at the source
    line card. The other classes are stopped only so that the status can drain,
@@ -1001,10 +1006,13 @@ start bit, whichever end reported it, by these steps:
    port ``s`` are dropped at admission and counted in ``RX_DROPS``.
 3. Read ``DRAINED`` of node ``s`` until bit ``d`` is 1.
 4. Write ``FLOW_RESET`` with ``(s, d, c)``.
-5. Restart the frames from ``s`` to ``d`` at the line card, no earlier than
-   8 cycles after the end of the ``FLOW_RESET`` access phase.
+5. Clear the error log, which can hold a report of a frame dropped by the
+   fence of step 2, and restart the frames from ``s`` to ``d`` at the line
+   card, no earlier than 8 cycles after the end of the ``FLOW_RESET`` access
+   phase.
 
-Every other flow of the fabric keeps running throughout. The first packet of
+Flows between every other pair of ports keep running throughout, and the
+other three classes from ``s`` to ``d`` pause from step 1 to step 5. The first packet of
 the flow after the reset takes sequence number 0, including a frame of class
 ``c`` that was accepted at port ``s`` before step 2 and reaches admission
 after the reset has taken effect. Packets of the flow that were
