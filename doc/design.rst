@@ -631,9 +631,11 @@ progress            writer stopped in the first cycle, then the chain walked fro
 ==================  ============================================================
 
 The walk uses the page lookup of the reader, which is idle because nothing is
-read, and takes at most 72 cycles for an in-order packet. A progress word that
-arrives in the take cycle gives the whole word, and the packet is then
-abandoned in one cycle as for a lost static word. One that arrives in the
+read, and takes at most 72 cycles for an in-order packet. A progress word for
+the packet in the take cycle replaces the table 3 read, which then counts
+nothing and is never taken as lost, and the reader uses the live word. The
+packet is then read as usual, or abandoned in one cycle as for a lost static
+word when its static word is lost. A progress word that arrives in the
 first cycle of the walk moves its last page, so a page linked in the cycle
 before the writer stopped is still returned. A reserved packet takes its
 source from its slot index and, when the static word is lost, its class from

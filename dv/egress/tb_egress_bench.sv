@@ -1019,6 +1019,7 @@ module tb_egress_bench
   `include "tb_egress_fence.svh"
   `include "tb_egress_fence_cases.svh"
   `include "tb_egress_lost.svh"
+  `include "tb_egress_lost_landing.svh"
 
   // discard entered by port disable, or by a sink that stops behind a packet of source 3
   task automatic enter_discard(bit by_stall);
@@ -1652,6 +1653,7 @@ module tb_egress_bench
         "fence_cases": test_fence_cases();
         "fence_stall": test_fence_stall();
         "lost_descriptor": test_lost_descriptor();
+        "lost_landing": test_lost_landing();
         default: model.fail($sformatf("unknown test %s", test));
       endcase
       finish_test();

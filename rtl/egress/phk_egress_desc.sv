@@ -54,6 +54,7 @@ module phk_egress_desc
   logic [DESC_W-1:0] progress_last_desc_q;
   logic init_hit;
   logic progress_hit;
+  logic progress_now;
 
   assign init_word = '{pages: init_pages, src: init_src, cls: init_cls};
   assign progress_word = '{
@@ -174,8 +175,13 @@ module phk_egress_desc
   // The same words are read again while a head waits, so errors count only when the reader
   // takes the head, and only for words that came from the RAM.
 
+  // A progress word for the head in the take cycle replaces the read, which then finds
+  // nothing, including a loss of both copies.
+  assign progress_now = progress.valid && (progress.desc == lookup.desc);
+
   assign read_checked = {
-    lookup.used && written_q[lookup.desc] && !progress_hit, lookup.used && !init_hit
+    lookup.used && written_q[lookup.desc] && !progress_hit && !progress_now,
+    lookup.used && !init_hit
   };
   assign table_corrected = read_checked & read_corrected;
   assign table_double = read_checked & read_double;
