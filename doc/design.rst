@@ -612,13 +612,31 @@ of any flit of the packet (error tail or poison).
 Lost descriptor words
 ~~~~~~~~~~~~~~~~~~~~~
 
-Beside its two RAMs the descriptor unit keeps a record in flops that has no
-check bits and is used only when a word is lost in both copies. It holds the
-declared page count of every in-order descriptor, written when the head is
-admitted, and the first and last page of every descriptor, written with every
-progress word, 1,792 flops in the 4x4 build and 2,560 in the 8x8 build. The
-RAM wrappers flag the lost read in the cycle the reader takes the packet, and
-the reader then retires the packet without reading it.
+Beside its two tables the descriptor unit keeps a loss record, which is used
+only when a table word is lost in both copies. The record is held in two more
+1R1W wrappers with SECDED check bits in one copy, and it is read at the
+lookup address in the same cycle as the tables, so it arrives with the table
+words.
+
+==============  ===================================  ===================  =========================
+RAM             Word                                 Written              Macros at 8x8
+==============  ===================================  ===================  =========================
+``u_declared``  declared page count, per in-order    when the head is     2 ``fakeregfile_32x46``
+                descriptor (64 words of 13 bits)     admitted
+``u_chain``     first and last page, per descriptor  with every progress  1 ``fakeregfile_128x64``
+                (128 words of 22 bits at 8x8)        word
+==============  ===================================  ===================  =========================
+
+The record needs no forwarding. A record word is used only when its table
+word came from the RAM, and that already rules out a write of the descriptor
+in the read cycle or in the take cycle. A single-bit error in the record is
+corrected by its decoder. It is neither counted nor written back, because the
+word is read for one retirement only and the next init or progress write of
+the descriptor replaces it. A double-bit error in the record word that a
+retirement uses has no outcome of its own (the interface specification leaves
+it unspecified), and the checker stops at such a read. The RAM wrappers flag
+the lost read in the cycle the reader takes the packet, and the reader then
+retires the packet without reading it.
 
 ==================  ============================================================
 Word lost           Retirement
@@ -758,4 +776,4 @@ Every array over 4,096 bits sits behind a RAM wrapper, which maps it to the
 platform macros in synthesis and to a behavioural model in simulation. A
 smaller table can be put behind the wrapper with ``FLOP_MAX_BITS`` set to 0,
 which asks the ASAP7 version for a macro (the egress descriptor and expected
-number tables). The behavioural model ignores the parameter.
+number tables and the loss record). The behavioural model ignores the parameter.

@@ -934,10 +934,22 @@ source, which follows from the slot. Flits of the packet that have not landed
 yet are dropped as they land. The packet counts in ``TX_DISCARDS``, and the
 ``ECC_DOUBLE`` event of the read, with place 7 and the table number, is its
 only report. It raises no ``EGRESS_DROP``, because its source and class may be
-what was lost. Other packets, including later packets of the same flow, are
+what was lost. This holds also where they are known (a lost progress word, or a
+reserved packet, whose source follows from its slot), so that the report does
+not depend on which word was lost. The event therefore does not name the flow
+that has the gap. Other packets, including later packets of the same flow, are
 delivered exactly as without the error. The port is busy with the retired
 packet for at most one cycle per page it holds, so a lost word can delay the
 packets behind it by up to 72 cycles.
+
+The pages and region share of such a packet are found from a loss record
+that the egress writes with the table words (the declared page count of an
+in-order packet and the first and last page of every packet). The record is
+protected by SECDED in one copy and is read only for this retirement. A
+single-bit error in it is corrected and is not counted, and the outcome is
+the same as without it. A double-bit error in the record word that the
+retirement needs is not specified, because three copies of one descriptor
+are then damaged.
 
 Flow reset
 ~~~~~~~~~~

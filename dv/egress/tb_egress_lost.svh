@@ -5,6 +5,18 @@
   int unsigned last_init_desc[MAX_NODES*NUM_CLASSES];
   longint lost_retire_cycle = -1;
 
+  // corrections of the loss record where the reader uses it
+  int unsigned record_corrections = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.lookup.used) begin
+      if (u_dut.desc_lost[0] && int'(u_dut.lookup.desc) < INORDER_DESCRIPTORS &&
+          u_dut.u_desc.record_single[0])
+        record_corrections++;
+      if (u_dut.desc_lost[1] && u_dut.u_desc.record_single[1]) record_corrections++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && u_dut.u_reader.walk_end) walks_done++;
     if (rst_n && u_dut.reader_lost) begin
@@ -41,6 +53,17 @@
     expect_uncorrected++;
   endtask
 
+  localparam int unsigned DECLARED_CODE_W = PAGE_W + secded_check_w(PAGE_W);
+  localparam int unsigned CHAIN_CODE_W = 2 * PAGE_W + secded_check_w(2 * PAGE_W);
+
+  // one flipped bit in the record word that backs the table word
+  task automatic damage_record(int unsigned table_number, int unsigned desc);
+    if (table_number == 2)
+      u_dut.u_desc.u_declared.memory[desc] ^= DECLARED_CODE_W'(1) << $urandom_range(DECLARED_CODE_W - 1);
+    else
+      u_dut.u_desc.u_chain.memory[desc] ^= CHAIN_CODE_W'(1) << $urandom_range(CHAIN_CODE_W - 1);
+  endtask
+
   // After a drain every page, region page, descriptor and slot is free again.
   task automatic check_store_empty(string what);
     if (int'(u_dut.u_pages.count_q) != STORE_PAGES)
@@ -55,7 +78,8 @@
   // behind a packet of 3/1 at a stopped sink, and its table 2 or 3 word (+table=) is lost.
   // Flows 3/1, 4/2 and 1/0 and later packets of 2/1 run beside it. The rounds take lengths of
   // one page, a few pages and the longest the mode allows, and in the last round the tail is
-  // held back on the link until after the packet has been retired.
+  // held back on the link until after the packet has been retired. With +record=1 the record
+  // word behind the lost word also gets one flipped bit, which the reader must correct.
   task automatic test_lost_descriptor();
     int unsigned table_number = 2;
     int unsigned slot = 0;
@@ -72,9 +96,14 @@
     int unsigned retirements_before;
     int unsigned doubles_before;
     int unsigned desc;
+    int unsigned record = 0;
+    int unsigned corrections_before;
     void'($value$plusargs("table=%d", table_number));
     void'($value$plusargs("slot=%d", slot));
+    void'($value$plusargs("record=%d", record));
     if (!(table_number inside {2, 3})) model.fail($sformatf("no descriptor table %0d", table_number));
+    if (record && slot && table_number == 2)
+      model.fail("a slot packet does not use the record of its static word");
     target_key = tb_model::key(2, 1);
     lengths = '{3, (slot && RES_FLITS < 10) ? RES_FLITS - 1 : 10, slot ? RES_FLITS : 48,
                 slot ? RES_FLITS : 20};
@@ -109,7 +138,9 @@
       walks_before = walks_done;
       retirements_before = lost_retirements;
       doubles_before = double_reports[7];
+      corrections_before = record_corrections;
       damage_descriptor(table_number, desc);
+      if (record) damage_record(table_number, desc);
 
       // other flows, and later packets of the same flow, beside the lost word
       sink_block = 1'b0;
@@ -151,6 +182,9 @@
                              double_reports[7] - doubles_before, last_table_report));
       if (walks_done - walks_before != int'(table_number == 3))
         model.fail($sformatf("round %0d: %0d chain walks", round, walks_done - walks_before));
+      if (record_corrections - corrections_before != record)
+        model.fail($sformatf("round %0d: %0d record corrections where the record was used", round,
+                             record_corrections - corrections_before));
       check_store_empty($sformatf("round %0d", round));
       $display("lost_descriptor round %0d: table %0d of %s in descriptor %0d, retired, %0d later packets delivered",
                round, table_number, target.name(), desc, later.size());

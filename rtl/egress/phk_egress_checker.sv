@@ -53,6 +53,7 @@ module phk_egress_checker
     input logic     [      CLASS_W-1:0]            lookup_cls,
     input logic     [              1:0]            lookup_lost,
     input logic     [       PAGE_W-1:0]            record_pages,
+    input logic     [              1:0]            record_double,
     input logic                                    pool_release_valid,
     input logic     [       POOL_W-1:0]            pool_release_id,
     input logic                                    slot_release_valid,
@@ -169,6 +170,14 @@ module phk_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_used && lookup_lost[0] && (lookup_desc < DESC_W'(INORDER_DESCRIPTORS)) |->
       record_pages == static_q[lookup_desc][NODE_W+CLASS_W+:PAGE_W]);
+
+  // A record word with a double error beside a lost table word has no outcome of its own,
+  // so a test that reaches it stops here.
+  lost_record_intact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_used |->
+      !(lookup_lost[0] && (lookup_desc < DESC_W'(INORDER_DESCRIPTORS)) && record_double[0]) &&
+      !(lookup_lost[1] && record_double[1]));
 
   // a progress word is read only once its first page is held
   lost_progress_holds_pages :
@@ -345,6 +354,7 @@ bind phk_egress phk_egress_checker #(
     .lookup_cls        (lookup.cls),
     .lookup_lost       (desc_lost),
     .record_pages      (record_pages),
+    .record_double     (u_desc.record_double),
     .pool_release_valid(pool_release_valid),
     .pool_release_id   (pool_release_id),
     .slot_release_valid(slot_release_valid),

@@ -75,10 +75,23 @@ module phk_egress_desc
   logic [1:0] read_lost;
 
   // Words the reader needs to retire a packet whose table word is lost. They are kept in
-  // flops without check bits and read only after such a loss.
-  logic [PAGE_W-1:0] declared_q[INORDER_DESCRIPTORS];
-  logic [PAGE_W-1:0] first_q[DESCS];
-  logic [PAGE_W-1:0] last_q[DESCS];
+  // one SECDED copy and used only after such a loss, so their errors are corrected but
+  // neither counted nor written back. The next init or progress write replaces the word.
+  localparam int unsigned DECLARED_CODE_W = PAGE_W + secded_check_w(PAGE_W);
+  localparam int unsigned CHAIN_CODE_W = 2 * PAGE_W + secded_check_w(2 * PAGE_W);
+
+  logic [DECLARED_CODE_W-1:0] declared_code;
+  logic [DECLARED_CODE_W-1:0] declared_read;
+  logic [2*PAGE_W-1:0] chain_word;
+  logic [CHAIN_CODE_W-1:0] chain_code;
+  logic [CHAIN_CODE_W-1:0] chain_read;
+  // verilator lint_off UNUSEDSIGNAL
+  // the error flags are for the checker and the testbench, and nothing is written back
+  logic [DECLARED_CODE_W-1:0] declared_fixed;
+  logic [CHAIN_CODE_W-1:0] chain_fixed;
+  logic [1:0] record_single;
+  logic [1:0] record_double;
+  // verilator lint_on UNUSEDSIGNAL
 
   phk_ram_ecc #(
       .WIDTH        ($bits(static_t)),
@@ -188,19 +201,69 @@ module phk_egress_desc
   assign table_lost = read_checked & read_lost;
 
   // loss record
-  always_ff @(posedge clk) begin
-    if (init_valid && (init_desc < DESC_W'(INORDER_DESCRIPTORS))) begin
-      declared_q[init_desc[POOL_W-1:0]] <= init_pages;
-    end
-    if (progress.valid) begin
-      first_q[progress.desc] <= progress.first_page;
-      last_q[progress.desc]  <= progress.page;
-    end
-  end
+  phk_secded_enc #(
+      .DATA_BITS(PAGE_W)
+  ) u_declared_enc (
+      .data(init_pages),
+      .code(declared_code)
+  );
 
-  assign record_pages = declared_q[lookup.desc[POOL_W-1:0]];
-  assign record_first = first_q[lookup.desc];
-  assign record_last = last_q[lookup.desc];
+  phk_ram_1r1w #(
+      .WIDTH        (DECLARED_CODE_W),
+      .DEPTH        (INORDER_DESCRIPTORS),
+      .FLOP_MAX_BITS(0)
+  ) u_declared (
+      .clk    (clk),
+      .wr_en  (rst_n && init_valid && (init_desc < DESC_W'(INORDER_DESCRIPTORS))),
+      .wr_addr(init_desc[POOL_W-1:0]),
+      .wr_data(declared_code),
+      .rd_en  (rst_n && lookup_next_valid),
+      .rd_addr(lookup_next_desc[POOL_W-1:0]),
+      .rd_data(declared_read)
+  );
+
+  assign chain_word = {progress.first_page, progress.page};
+
+  phk_secded_enc #(
+      .DATA_BITS(2 * PAGE_W)
+  ) u_chain_enc (
+      .data(chain_word),
+      .code(chain_code)
+  );
+
+  phk_ram_1r1w #(
+      .WIDTH        (CHAIN_CODE_W),
+      .DEPTH        (DESCS),
+      .FLOP_MAX_BITS(0)
+  ) u_chain (
+      .clk    (clk),
+      .wr_en  (rst_n && progress.valid),
+      .wr_addr(progress.desc),
+      .wr_data(chain_code),
+      .rd_en  (rst_n && lookup_next_valid),
+      .rd_addr(lookup_next_desc),
+      .rd_data(chain_read)
+  );
+
+  phk_secded_dec #(
+      .DATA_BITS(PAGE_W)
+  ) u_declared_dec (
+      .code      (declared_read),
+      .data      (record_pages),
+      .code_fixed(declared_fixed),
+      .single_err(record_single[0]),
+      .double_err(record_double[0])
+  );
+
+  phk_secded_dec #(
+      .DATA_BITS(2 * PAGE_W)
+  ) u_chain_dec (
+      .code      (chain_read),
+      .data      ({record_first, record_last}),
+      .code_fixed(chain_fixed),
+      .single_err(record_single[1]),
+      .double_err(record_double[1])
+  );
 
   assign lookup.first_page = progress_seen.first_page;
   assign lookup.last_page = progress_seen.last_page;
