@@ -1286,7 +1286,9 @@ The last column names the test or run that covers each row, and says where it ha
        word and every slot packet. For an in-order packet whose table 2 word
        is lost, the record in flops can keep the source and class as well,
        8 bits per descriptor or 512 flops in the 8x8 build.
-     - no test yet
+     - not applied. The interface specification states that the
+       retirement reports only ``ECC_DOUBLE``, so that the report does not
+       depend on which word was lost, and no test checks a flow name
    * - F-10
      - Flow 3 to 9, class 1, of the 8x8 build is fenced. ``DRAINED`` has one
        bit per destination, so step 1 of the procedure also stops classes 0,
@@ -1327,4 +1329,5 @@ The last column names the test or run that covers each row, and says where it ha
      - egress ``lost_landing_progress`` seed 1 fails in 2 of 24 rounds, and
        ``lost_landing_progress_mesh8`` seed 6, ``lost_landing_progress_slot``
        seed 7 and ``lost_landing_progress_slot_mesh8`` seed 9 in 1 of 24
-       each, all listed as known failures
+       each on the change as reviewed. Applied in the RTL (a progress word
+       of the take cycle replaces the table 3 read), and all four pass
