@@ -129,6 +129,10 @@ def run(bench, name, args, build_dir, timeout, coverage):
     return passed, status == -1, seconds, log
 
 
+def shown(path):
+    return os.path.relpath(path, ROOT) if isinstance(path, pathlib.Path) else str(path)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--bench", action="append", help="bench folder under dv/")
@@ -152,13 +156,18 @@ def main():
     tally = {"passed": 0, "failed": 0}
     lock = threading.Lock()
 
+    # A callback that raises is only logged by the pool, so the tally is counted first and
+    # the log is named by a path that cannot fail outside the tree.
     def report(full, future):
-        ok, timed_out, seconds, log = future.result()
-        verdict = "PASS" if ok else "TIMEOUT" if timed_out else "FAIL"
+        try:
+            ok, timed_out, seconds, log = future.result()
+        except Exception as error:
+            ok, timed_out, seconds, log = False, False, 0.0, f"runner error {error!r}"
         with lock:
-            print(f"{verdict} {full} {seconds:.0f} s"
-                  + ("" if ok else f", see {log.relative_to(ROOT)}"), flush=True)
             tally["passed" if ok else "failed"] += 1
+            verdict = "PASS" if ok else "TIMEOUT" if timed_out else "FAIL"
+            print(f"{verdict} {full} {seconds:.0f} s"
+                  + ("" if ok else f", see {shown(log)}"), flush=True)
 
     # The benches build one at a time, those with their own make rules (the top level) first,
     # and the tests of a bench start as soon as it is built, so they overlap the later builds.
@@ -175,7 +184,7 @@ def main():
                      if not options.test or test[0] in options.test]
             if not ok:
                 with lock:
-                    print(f"FAIL {bench}: build failed, see {log.relative_to(ROOT)}", flush=True)
+                    print(f"FAIL {bench}: build failed, see {shown(log)}", flush=True)
                     tally["failed"] += len(tests)
                 continue
             with lock:
