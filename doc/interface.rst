@@ -158,7 +158,8 @@ Field        Bits  Content
 ``hdr_a``    48    header (41 data bits), first copy
 ``hdr_b``    48    header, second copy
 ``birth``    12    birth epoch, bits [15:4] of the ingress time of the frame's
-                   first beat plus ``AGE_HOP`` per hop taken, not protected
+                   first beat plus ``AGE_HOP`` per hop taken, or a stand-in
+                   once the head has reached level 2047, not protected
 ``level``    11    age level of the packet in the cycle the flit is on the
                    link, not protected
 ``payload``  272   byte count (6 bits) and data (256 bits)
@@ -259,7 +260,12 @@ tiers. Body and tail flits belong to the class of their packet.
    on a link is the level for the cycle it is on the link. A head that waits
    at the front of a router input VC keeps level 2047 from the cycle it
    reaches it until it leaves, even when ``d`` moves into the range that
-   reads 0.
+   reads 0. A head that leaves such a front is sent with a stand-in birth of
+   ``now[15:4] - 2047`` for the cycle it is on the link, in place of the
+   charged birth, so it arrives at level 2047 and keeps that level at every
+   later router. The stand-in ages like a birth, so the head must reach the
+   front of its VC within 2,017 epochs of that cycle, or it reads 0 from then
+   on.
 4. Round robin among equal levels.
 
 When every class requests an output port, class ``c > 0`` therefore receives
@@ -534,8 +540,9 @@ Condition 1 covers every packet that can rank above or level with ``P`` while
 both levels are below the top. A packet presented ``16 + 32*D`` cycles after
 ``P`` is at least one epoch younger than ``P`` even when ``P`` has taken
 ``D`` more hops, because each hop charges 32 cycles. Condition 2 covers the
-ties at the top level, and condition 3 covers a ``P`` whose age has reached
-the zero band. Heads that tie because they were presented in the same epoch
+ties at the top level, which a head keeps at every later router. Condition 3
+covers a ``P`` that reads level 0 after a long wait away from every VC front
+(see `Classes and arbitration`_), for example at admission. Heads that tie because they were presented in the same epoch
 are inside the window of condition 1, so the bound has no separate term for
 them.
 
@@ -1293,14 +1300,16 @@ Known limitations
 * Age levels count 16-cycle epochs and saturate at 2047 (32,752 cycles), and
   the 12-bit birth epoch wraps every 65,536 cycles. Heads that have waited
   32,752 cycles or more tie at level 2047 and are served by round robin,
-  whatever the share of their class. A head that waits at a VC front keeps
-  2047, but a head that has waited 65,008 cycles or more reads level 0 on the
-  next link it takes, and after the wrap it ranks as if it had just arrived.
-  Oldest-first order is therefore kept for waits below 32,752 cycles. This
-  covers the fair wait of 18,144 cycles of a hot spot of 288-flit packets
-  from 63 sources in one class, but not the same hot spot in every class,
-  where classes 1 to 3 receive 0.1875 of the port with the reset values and
-  wait up to 96,768 cycles (290,304 with ``C0_RATE`` 192). Such waits are
-  bounded only by conditions 2 and 3 of the progress bound.
+  whatever the share of their class, so oldest-first order holds only for
+  waits below 32,752 cycles. A hot spot of 288-flit packets from 63 sources
+  gives a fair wait of 18,144 cycles in one class. With the same hot spot in
+  every class, classes 1 to 3 receive 0.1875 of the port with the reset values
+  and wait up to 96,768 cycles (290,304 with ``C0_RATE`` 192), and most of
+  their heads tie at 2047. A head that reached 2047 at a VC front keeps it at
+  later routers. A head reads level 0, and then ranks as if it had just
+  arrived, only after 2,017 epochs at level 2047 away from every VC front,
+  which needs a wait at admission or behind the body of an earlier packet in
+  its VC. Such waits are bounded only by conditions 2 and 3 of the progress
+  bound.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
   the error counters.
