@@ -1106,6 +1106,100 @@ module tb_router;
     if (late != 0) fail($sformatf("head held at level 2047 left second in %0d of 2 rounds", late));
   endtask
 
+  // A class 1 head arrives 64,700 cycles after its birth and waits at the front until its
+  // birth reads 0 (round 0) or has wrapped (round 1). Its flit as sent is then driven in
+  // again as the head at the next router, where it must read 2047 and leave before a
+  // class 1 head born 2,000 cycles before it arrived, which outranks a wrapped birth.
+  task automatic run_age_top_next();
+    int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
+    int flood_packets[2] = '{15, 40};
+    int dest;
+    int late;
+    dest = HERE_Y * MESH_X + (MESH_X - 1);
+    cfg.c0_rate = RATE_W'(255);
+    cfg.c0_burst = BURST_W'(4095);
+    late = 0;
+    wait_cycles(3000);
+    for (int round = 0; round < 2; round++) begin
+      tb_packet old_packet;
+      tb_packet next_packet;
+      tb_packet young_packet;
+      int next_input;
+      int young_input;
+      int start;
+      int total_wait;
+      int link_now;
+      int next_level;
+
+      // first router
+      start = cycle + 2;
+      foreach (flood_inputs[index]) begin
+        for (int count = 0; count < flood_packets[round]; count++) begin
+          tb_packet packet;
+          packet = fixed_packet(flood_inputs[index], dest, 0, MODE_OPEN, 20, 1);
+          packet.release_cycle = start;
+          send(packet);
+        end
+      end
+      old_packet = fixed_packet(round ? PORT_SOUTH : PORT_WEST, dest, 1, MODE_OPEN, 4, 0);
+      old_packet.release_cycle = start + 20;
+      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(64700);
+      send(old_packet);
+      wait_delivered();
+      link_now = (old_packet.head_out_cycle + 1) % 65536;
+      if (old_packet.head_out.level != AGE_W'(AGE_TOP) ||
+          int'(old_packet.head_out.birth) != ((link_now / 16 - 2047) % 4096 + 4096) % 4096) begin
+        fail($sformatf("round %0d: old head left the first router with birth %0d level %0d",
+                       round, old_packet.head_out.birth, old_packet.head_out.level));
+      end
+
+      // next router, the same bench driven again with the stand-in birth
+      next_input = round ? PORT_SOUTH : PORT_WEST;
+      young_input = round ? PORT_WEST : PORT_SOUTH;
+      start = cycle + 2;
+      foreach (flood_inputs[index]) begin
+        for (int count = 0; count < 15; count++) begin
+          tb_packet packet;
+          packet = fixed_packet(flood_inputs[index], dest, 0, MODE_OPEN, 20, 1);
+          packet.release_cycle = start;
+          send(packet);
+        end
+      end
+      next_packet = fixed_packet(next_input, dest, 1, MODE_OPEN, 4, 0);
+      young_packet = fixed_packet(young_input, dest, 1, MODE_OPEN, 4, 0);
+      next_packet.release_cycle = start + 20;
+      young_packet.release_cycle = start + 40;
+      next_packet.birth = TIME_W'({old_packet.head_out.birth, AGE_SHIFT'(0)});
+      young_packet.birth = now + TIME_W'(young_packet.release_cycle - cycle) - TIME_W'(2000);
+      send(next_packet);
+      send(young_packet);
+      wait_cycles(start + 200 - cycle);
+      next_level = round ? int'(dut.gen_input[PORT_SOUTH].u_input.front_level[2]) :
+          int'(dut.gen_input[PORT_WEST].u_input.front_level[2]);
+      if (next_packet.head_out_cycle != -1 || young_packet.head_out_cycle != -1) begin
+        fail($sformatf("round %0d: the flood did not hold both heads", round));
+      end else if (next_level != 2047) begin
+        fail($sformatf("round %0d: old head reads level %0d at the next input", round,
+                       next_level));
+      end
+      wait_delivered();
+      total_wait = 64700 + next_packet.head_sent_cycle - old_packet.release_cycle;
+
+      $display("round %0d: old head at the next router %0d cycles after birth, out %0d cycles %s",
+               round, total_wait, next_packet.head_out_cycle - young_packet.release_cycle,
+               "after the young head arrived");
+      if (round == 0 && (total_wait < 65008 || total_wait >= 65536)) begin
+        fail("round 0: the old head did not reach the next router inside the zero band");
+      end
+      if (round == 1 && total_wait < 65536) begin
+        fail("round 1: the old head reached the next router before its birth wrapped");
+      end
+      if (next_packet.head_out_cycle > young_packet.head_out_cycle) late++;
+      wait_cycles(30);
+    end
+    if (late != 0) fail($sformatf("old head left the next router second in %0d of 2 rounds", late));
+  endtask
+
   // bit errors in the side RAM word of buffered one-flit packets, alone or after an
   // error in the flit itself, which is then the only one counted
   task automatic run_ecc_side_ram();
@@ -1514,6 +1608,7 @@ module tb_router;
       "tier_age_long_wait": run_age_long_wait();
       "tier_age_hot_spot": run_age_hot_spot();
       "tier_age_top_hold": run_age_top_hold();
+      "tier_age_top_next": run_age_top_next();
       "ecc_side_ram": run_ecc_side_ram();
       "ecc_buffer": run_ecc_buffer();
       "ecc_burst": run_ecc_burst();

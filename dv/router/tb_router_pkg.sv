@@ -45,6 +45,31 @@ package tb_router_pkg;
     return (elapsed > 2047) ? 2047 : elapsed;
   endfunction
 
+  function automatic bit rule_top(int time_value, int birth_epoch);
+    int elapsed;
+    elapsed = ((time_value / 16 - birth_epoch) % 4096 + 4096) % 4096;
+    return elapsed >= 2047 && elapsed < 4064;
+  endfunction
+
+  // A head that was at level 2047 at the front is sent with a stand-in birth. Without the
+  // front arrival cycle the form is fixed only when the head read 2047 at both possible
+  // grant cycles (3 or 2 cycles before the link) or never between arrival and grant.
+  function automatic void rule_head_form(int link_now, int arrive_span, int birth_epoch,
+                                         output bit top_required, output bit top_allowed);
+    int link_time;
+    int first_epoch;
+    int last_epoch;
+    link_time = link_now + 65536 * 16;
+    top_required = rule_top(link_time - 3, birth_epoch) && rule_top(link_time - 2, birth_epoch);
+    top_allowed = 0;
+    first_epoch = (link_time - arrive_span) / 16;
+    last_epoch = (link_time - 2) / 16;
+    if (last_epoch - first_epoch >= 4096) first_epoch = last_epoch - 4095;
+    for (int epoch = first_epoch; epoch <= last_epoch; epoch++) begin
+      if (rule_top(epoch * 16, birth_epoch)) top_allowed = 1;
+    end
+  endfunction
+
   // reference secded, written from the code definition: the hamming bits are the xor of
   // the positions of the set data bits, data sit at the positions that are not powers of
   // two and the overall parity is on top
@@ -143,6 +168,7 @@ package tb_router_pkg;
     int release_cycle;
     int head_sent_cycle;
     int head_out_cycle;
+    flit_t head_out;
     int out_port;
     int out_vc;
     int received;
@@ -532,6 +558,7 @@ package tb_router_pkg;
       tb_packet packet;
       flit_t want;
       payload_t payload;
+      bit stand_in;
       payload = payload_t'(flit.payload[PAYLOAD_W-1:0]);
       id = int'(payload.data[31:0]);
       index = int'(payload.data[47:32]);
@@ -631,10 +658,27 @@ package tb_router_pkg;
              want.hdr_a
              ));
       end
-      if (int'(flit.birth) != rule_birth(int'(packet.birth), 1)) begin
+      // birth and level, charged or stand-in
+      stand_in = 0;
+      if (index == 0) begin
+        int top_birth;
+        bit top_required;
+        bit top_allowed;
+        top_birth = ((int'(link_now) / 16 - 2047) % 4096 + 4096) % 4096;
+        rule_head_form(int'(link_now), cycle - packet.head_sent_cycle,
+                       int'(time_epoch(packet.birth)), top_required, top_allowed);
+        stand_in = top_allowed && int'(flit.birth) == top_birth && int'(flit.level) == 2047;
+        packet.head_out = flit;
+        if (top_required && !stand_in) begin
+          fail($sformatf("packet %0d head at level 2047 left with birth %0d level %0d", id,
+                         flit.birth, flit.level));
+        end
+      end
+      if (!stand_in && int'(flit.birth) != rule_birth(int'(packet.birth), 1)) begin
         fail($sformatf("packet %0d flit %0d birth %0d", id, index, flit.birth));
       end
-      if (int'(flit.level) != rule_level(int'(link_now), rule_birth(int'(packet.birth), 1))) begin
+      if (!stand_in &&
+          int'(flit.level) != rule_level(int'(link_now), rule_birth(int'(packet.birth), 1))) begin
         fail($sformatf("packet %0d flit %0d level %0d", id, index, flit.level));
       end
       if (!packet.poisoned[index] && flit.payload != want.payload) begin

@@ -11,10 +11,19 @@ interface phk_router_read_if
   logic         [    PORT_W-1:0] port;
   logic         [VC_INDEX_W-1:0] out_vc;
   logic                          head;
+  logic                          top;
   logic         [VC_INDEX_W-1:0] vc;
   stored_flit_t                  flit;
 
-  modport unit(output valid, output port, output out_vc, output head, output vc, output flit);
+  modport unit(
+      output valid,
+      output port,
+      output out_vc,
+      output head,
+      output top,
+      output vc,
+      output flit
+  );
 
   modport crossbar(input flit);
 endinterface

@@ -10,6 +10,7 @@ interface phk_router_slot_if
   logic                          valid;
   logic         [VC_INDEX_W-1:0] vc;
   logic                          head;
+  logic                          top;
   logic         [    PORT_W-1:0] source;
   logic         [VC_INDEX_W-1:0] in_vc;
   stored_flit_t                  flit;
@@ -27,6 +28,7 @@ interface phk_router_slot_if
       input valid,
       input vc,
       input head,
+      input top,
       input source,
       input in_vc,
       input flit,

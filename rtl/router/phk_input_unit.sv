@@ -54,6 +54,7 @@ module phk_input_unit
   logic         [    PORT_W-1:0]             read_port;
   logic         [VC_INDEX_W-1:0]             read_out_vc;
   logic                                      read_head;
+  logic                                      read_top;
   logic         [VC_INDEX_W-1:0]             read_vc;
   stored_flit_t                              read_flit;
 
@@ -90,6 +91,7 @@ module phk_input_unit
   assign read.port = read_port;
   assign read.out_vc = read_out_vc;
   assign read.head = read_head;
+  assign read.top = read_top;
   assign read.vc = read_vc;
   assign read.flit = read_flit;
 
@@ -151,6 +153,7 @@ module phk_input_unit
   logic          [       VCS-1:0]                           buffered;
   logic          [       VCS-1:0]                           sent;
   logic          [       VCS-1:0]                           refill;
+  logic          [       VCS-1:0]                           front_top;
   logic          [       VCS-1:0][EPOCH_W-1:0]              elapsed_next;
 
   // Side fields of the oldest unsent flits of every vc, front first. The front keeps
@@ -186,6 +189,7 @@ module phk_input_unit
   logic          [VC_INDEX_W-1:0]                           first_out_vc_q;
   logic          [VC_INDEX_W-1:0]                           first_vc_q;
   logic                                                     first_head_q;
+  logic                                                     first_top_q;
   logic                                                     first_refill_q;
   logic          [    ADDR_W-1:0]                           read_addr;
   logic                                                     read_refill;
@@ -337,6 +341,7 @@ module phk_input_unit
         front_ordered[vc] = raw_header.mode == MODE_ORDERED;
         front_level[vc] = in_link.flit.level;
       end
+      front_top[vc] = front_head[vc] && (front_level[vc] == AGE_W'(AGE_TOP));
       sent[vc] = (first_valid && (first_vc == VC_INDEX_W'(vc))) ||
           (second_valid && (second_vc == VC_INDEX_W'(vc)));
       // the flit three places behind a granted one is held only in the side RAM
@@ -466,6 +471,7 @@ module phk_input_unit
       first_out_vc_q <= output_vc(first_vc, first_escape);
       first_vc_q <= first_vc;
       first_head_q <= front_head[first_vc];
+      first_top_q <= front_top[first_vc];
       first_refill_q <= refill[first_vc];
     end
   end
@@ -478,6 +484,7 @@ module phk_input_unit
       read_out_vc = output_vc(second_vc, second_escape);
       read_vc = second_vc;
       read_head = front_head[second_vc];
+      read_top = front_top[second_vc];
       read_refill = refill[second_vc];
     end else begin
       read_addr = first_addr_q;
@@ -485,6 +492,7 @@ module phk_input_unit
       read_out_vc = first_out_vc_q;
       read_vc = first_vc_q;
       read_head = first_head_q;
+      read_top = first_top_q;
       read_refill = first_refill_q;
     end
   end

@@ -40,6 +40,7 @@ module phk_output_unit
   logic                          slot_valid;
   logic         [VC_INDEX_W-1:0] slot_vc;
   logic                          slot_head;
+  logic                          slot_top;
   logic         [    PORT_W-1:0] slot_source;
   logic         [VC_INDEX_W-1:0] slot_in_vc;
   stored_flit_t                  flit;
@@ -70,6 +71,7 @@ module phk_output_unit
   assign slot_valid = slot.valid;
   assign slot_vc = slot.vc;
   assign slot_head = slot.head;
+  assign slot_top = slot.top;
   assign slot_source = slot.source;
   assign slot_in_vc = slot.in_vc;
   assign flit = slot.flit;
@@ -111,6 +113,7 @@ module phk_output_unit
   logic                                       slot_valid_q;
   logic         [VC_INDEX_W-1:0]              slot_vc_q;
   logic                                       slot_head_q;
+  logic                                       slot_top_q;
   logic         [    PORT_W-1:0]              slot_source_q;
   logic         [VC_INDEX_W-1:0]              slot_in_vc_q;
   ctrl_t                                      ctrl;
@@ -129,6 +132,7 @@ module phk_output_unit
   header_code_t                               unused_header_fixed;
   logic                                       unused_ctrl_corrected;
   logic                                       unused_header_corrected;
+  logic         [   EPOCH_W-1:0]              top_birth;
   flit_t                                      flit_out;
   logic                                       link_valid_q;
   logic         [VC_INDEX_W-1:0]              link_vc_q;
@@ -200,12 +204,14 @@ module phk_output_unit
       slot_valid_q <= 1'b0;
       slot_vc_q <= '0;
       slot_head_q <= 1'b0;
+      slot_top_q <= 1'b0;
       slot_source_q <= '0;
       slot_in_vc_q <= '0;
     end else begin
       slot_valid_q <= slot_valid;
       slot_vc_q <= slot_vc;
       slot_head_q <= slot_head;
+      slot_top_q <= slot_top;
       slot_source_q <= slot_source;
       slot_in_vc_q <= slot_in_vc;
     end
@@ -295,6 +301,10 @@ module phk_output_unit
       .code(header_code)
   );
 
+  // A head that left its front at the top level gets a stand-in birth that reads exactly
+  // AGE_TOP on the link, because its own birth may already read 0 or have wrapped.
+  assign top_birth = time_epoch(now + 1'b1) - AGE_TOP;
+
   // Every hop moves the birth epoch AGE_HOP epochs later, so that a far packet does not
   // outrank near ones by its travel time alone. The level takes the hop off the clock
   // instead of the birth, so the level does not wait for the birth adder.
@@ -303,9 +313,14 @@ module phk_output_unit
     flit_out.ctrl_b  = ctrl_code;
     flit_out.hdr_a   = slot_head_q ? header_code : flit.hdr_a;
     flit_out.hdr_b   = slot_head_q ? header_code : flit.hdr_b;
-    flit_out.birth   = flit.birth + EPOCH_W'(AGE_HOP);
-    flit_out.level   = age_level(time_epoch(now + 1'b1) - EPOCH_W'(AGE_HOP), flit.birth);
     flit_out.payload = flit.payload;
+    if (slot_top_q) begin
+      flit_out.birth = top_birth;
+      flit_out.level = AGE_W'(AGE_TOP);
+    end else begin
+      flit_out.birth = flit.birth + EPOCH_W'(AGE_HOP);
+      flit_out.level = age_level(time_epoch(now + 1'b1) - EPOCH_W'(AGE_HOP), flit.birth);
+    end
   end
 
   // output register onto the link

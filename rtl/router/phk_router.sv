@@ -45,6 +45,7 @@ module phk_router
   logic      [NUM_PORTS-1:0][    PORT_W-1:0] read_port;
   logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] read_out_vc;
   logic      [NUM_PORTS-1:0]                 read_head;
+  logic      [NUM_PORTS-1:0]                 read_top;
   logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] read_vc;
   logic      [NUM_PORTS-1:0]                 ecc_corrected;
   logic      [NUM_PORTS-1:0]                 ecc_uncorrected;
@@ -85,6 +86,7 @@ module phk_router
   logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] slot_vc;
   logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] slot_in_vc;
   logic      [NUM_PORTS-1:0]                 slot_head;
+  logic      [NUM_PORTS-1:0]                 slot_top;
   logic      [NUM_PORTS-1:0]                 read_corrected;
   logic      [NUM_PORTS-1:0]                 read_uncorrected;
   logic      [NUM_PORTS-1:0]                 read_repaired;
@@ -149,6 +151,7 @@ module phk_router
     assign read_port[port] = read[port].port;
     assign read_out_vc[port] = read[port].out_vc;
     assign read_head[port] = read[port].head;
+    assign read_top[port] = read[port].top;
     assign read_vc[port] = read[port].vc;
 
     assign ecc_corrected[port] = ecc[port].arrival_corrected;
@@ -202,6 +205,7 @@ module phk_router
     slot_vc           = '0;
     slot_in_vc        = '0;
     slot_head         = '0;
+    slot_top          = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (first_valid[port]) begin
         first_out_valid[first_port[port]] = 1'b1;
@@ -225,6 +229,7 @@ module phk_router
         slot_vc[read_port[port]] = read_out_vc[port];
         slot_in_vc[read_port[port]] = read_vc[port];
         slot_head[read_port[port]] = read_head[port];
+        slot_top[read_port[port]] = read_top[port];
       end
     end
   end
@@ -267,6 +272,7 @@ module phk_router
     assign slot[port].valid = slot_valid[port];
     assign slot[port].vc = slot_vc[port];
     assign slot[port].head = slot_head[port];
+    assign slot[port].top = slot_top[port];
     assign slot[port].source = slot_source[port];
     assign slot[port].in_vc = slot_in_vc[port];
 
