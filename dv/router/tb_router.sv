@@ -1174,8 +1174,8 @@ module tb_router;
       send(next_packet);
       send(young_packet);
       wait_cycles(start + 200 - cycle);
-      next_level = round ? int'(dut.gen_input[PORT_SOUTH].u_input.front_level[2]) :
-          int'(dut.gen_input[PORT_WEST].u_input.front_level[2]);
+      next_level = round ? int'(dut.front[PORT_SOUTH].level[2]) :
+          int'(dut.front[PORT_WEST].level[2]);
       if (next_packet.head_out_cycle != -1 || young_packet.head_out_cycle != -1) begin
         fail($sformatf("round %0d: the flood did not hold both heads", round));
       end else if (next_level != 2047) begin

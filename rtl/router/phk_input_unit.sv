@@ -26,84 +26,6 @@ module phk_input_unit
     $error("phk_input_unit needs a power-of-two DEPTH of at least two");
   end
 
-  // front flit of every vc
-  logic         [       VCS-1:0]             front_valid;
-  logic         [       VCS-1:0]             front_head;
-  logic         [       VCS-1:0]             front_tail;
-  route_t       [       VCS-1:0]             front_route;
-  logic         [       VCS-1:0]             front_ordered;
-  logic         [       VCS-1:0][ AGE_W-1:0] front_level;
-
-  // packet state
-  logic         [       VCS-1:0]             active;
-  logic         [       VCS-1:0][PORT_W-1:0] alloc_port;
-  logic         [       VCS-1:0]             alloc_escape;
-
-  // sends decided this cycle
-  logic                                      first_valid;
-  logic         [VC_INDEX_W-1:0]             first_vc;
-  logic         [    PORT_W-1:0]             first_port;
-  logic                                      first_escape;
-  logic                                      second_valid;
-  logic         [VC_INDEX_W-1:0]             second_vc;
-  logic         [    PORT_W-1:0]             second_port;
-  logic                                      second_escape;
-
-  // buffer read for the slot in stage 2, data in stage 3
-  logic                                      read_valid;
-  logic         [    PORT_W-1:0]             read_port;
-  logic         [VC_INDEX_W-1:0]             read_out_vc;
-  logic                                      read_head;
-  logic                                      read_top;
-  logic         [VC_INDEX_W-1:0]             read_vc;
-  stored_flit_t                              read_flit;
-
-  // ecc events of the arriving flit and of the side RAM word
-  logic                                      ecc_corrected;
-  logic                                      ecc_uncorrected;
-  logic                                      hdr_repaired;
-  logic         [VC_INDEX_W-1:0]             arrival_vc;
-  logic                                      side_corrected;
-  logic                                      side_uncorrected;
-  logic                                      side_repaired;
-  logic         [VC_INDEX_W-1:0]             side_vc;
-
-  assign front.valid = front_valid;
-  assign front.head = front_head;
-  assign front.tail = front_tail;
-  assign front.route = front_route;
-  assign front.ordered = front_ordered;
-  assign front.level = front_level;
-  assign front.active = active;
-  assign front.alloc_port = alloc_port;
-  assign front.alloc_escape = alloc_escape;
-
-  assign first_valid = grant.first_valid;
-  assign first_vc = grant.first_vc;
-  assign first_port = grant.first_port;
-  assign first_escape = grant.first_escape;
-  assign second_valid = grant.second_valid;
-  assign second_vc = grant.second_vc;
-  assign second_port = grant.second_port;
-  assign second_escape = grant.second_escape;
-
-  assign read.valid = read_valid;
-  assign read.port = read_port;
-  assign read.out_vc = read_out_vc;
-  assign read.head = read_head;
-  assign read.top = read_top;
-  assign read.vc = read_vc;
-  assign read.flit = read_flit;
-
-  assign ecc.arrival_corrected = ecc_corrected;
-  assign ecc.arrival_uncorrected = ecc_uncorrected;
-  assign ecc.arrival_repaired = hdr_repaired;
-  assign ecc.arrival_vc = arrival_vc;
-  assign ecc.side_corrected = side_corrected;
-  assign ecc.side_uncorrected = side_uncorrected;
-  assign ecc.side_repaired = side_repaired;
-  assign ecc.side_vc = side_vc;
-
   function automatic logic [VC_INDEX_W-1:0] output_vc(logic [VC_INDEX_W-1:0] vc, logic escape_kind);
     return (vc & ~VC_INDEX_W'(1)) | VC_INDEX_W'(escape_kind);
   endfunction
@@ -233,7 +155,7 @@ module phk_input_unit
       .double_err(payload_double)
   );
 
-  assign arrival_vc = in_link.vc[VC_INDEX_W-1:0];
+  assign ecc.arrival_vc = in_link.vc[VC_INDEX_W-1:0];
   // Requests straight from the link read copy a as it arrives and only when its check
   // bits match, so correction stays off the allocation path. A flit with any error in
   // copy a requests a cycle later from the corrected side fields.
@@ -292,13 +214,14 @@ module phk_input_unit
     write_flit.payload = payload_fixed;
   end
 
-  assign ecc_corrected = in_link.valid &&
+  assign ecc.arrival_corrected = in_link.valid &&
       (payload_single || ctrl_corrected || (arrival_head && header_corrected));
   // The payload of a poisoned flit keeps its bad check bits on every hop, so a double error
   // in it was counted where it was first found and is not counted again here.
-  assign ecc_uncorrected = in_link.valid &&
+  assign ecc.arrival_uncorrected = in_link.valid &&
       ((payload_double && !ctrl_in.poison) || ctrl_failed || (arrival_head && header_failed));
-  assign hdr_repaired = in_link.valid && (ctrl_repaired || (arrival_head && header_repaired));
+  assign ecc.arrival_repaired = in_link.valid &&
+      (ctrl_repaired || (arrival_head && header_repaired));
 
   // side fields of the arriving flit, corrected
   always_comb begin
@@ -318,32 +241,32 @@ module phk_input_unit
   assign side_write_word = '{
           side_a: arrival_side_code,
           side_b: arrival_side_code,
-          counted: ecc_corrected || ecc_uncorrected || hdr_repaired,
+          counted: ecc.arrival_corrected || ecc.arrival_uncorrected || ecc.arrival_repaired,
           birth: in_link.flit.birth
       };
 
   // vc fronts, straight from the link when the vc is empty
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
-      arrive[vc] = in_link.valid && (arrival_vc == VC_INDEX_W'(vc));
+      arrive[vc] = in_link.valid && (ecc.arrival_vc == VC_INDEX_W'(vc));
       buffered[vc] = fill[vc] != '0;
-      front_valid[vc] = buffered[vc] || (arrive[vc] && bypass_clean);
+      front.valid[vc] = buffered[vc] || (arrive[vc] && bypass_clean);
       if (buffered[vc]) begin
-        front_head[vc] = side_q[vc][0].ftype[0];
-        front_tail[vc] = side_q[vc][0].ftype[1];
-        front_route[vc] = side_q[vc][0].route;
-        front_ordered[vc] = side_q[vc][0].ordered;
-        front_level[vc] = elapsed_level(elapsed_q[vc]);
+        front.head[vc] = side_q[vc][0].ftype[0];
+        front.tail[vc] = side_q[vc][0].ftype[1];
+        front.route[vc] = side_q[vc][0].route;
+        front.ordered[vc] = side_q[vc][0].ordered;
+        front.level[vc] = elapsed_level(elapsed_q[vc]);
       end else begin
-        front_head[vc] = raw_ctrl.ftype[0];
-        front_tail[vc] = raw_ctrl.ftype[1];
-        front_route[vc] = raw_header.route;
-        front_ordered[vc] = raw_header.mode == MODE_ORDERED;
-        front_level[vc] = in_link.flit.level;
+        front.head[vc] = raw_ctrl.ftype[0];
+        front.tail[vc] = raw_ctrl.ftype[1];
+        front.route[vc] = raw_header.route;
+        front.ordered[vc] = raw_header.mode == MODE_ORDERED;
+        front.level[vc] = in_link.flit.level;
       end
-      front_top[vc] = front_head[vc] && (front_level[vc] == AGE_W'(AGE_TOP));
-      sent[vc] = (first_valid && (first_vc == VC_INDEX_W'(vc))) ||
-          (second_valid && (second_vc == VC_INDEX_W'(vc)));
+      front_top[vc] = front.head[vc] && (front.level[vc] == AGE_W'(AGE_TOP));
+      sent[vc] = (grant.first_valid && (grant.first_vc == VC_INDEX_W'(vc))) ||
+          (grant.second_valid && (grant.second_vc == VC_INDEX_W'(vc)));
       // the flit three places behind a granted one is held only in the side RAM
       refill[vc] = (fill[vc] > COUNT_W'(AHEAD)) || ((fill[vc] == COUNT_W'(AHEAD)) && arrive[vc]);
     end
@@ -419,9 +342,9 @@ module phk_input_unit
       fill <= '0;
       elapsed_q <= '0;
       held_q <= '0;
-      active <= '0;
-      alloc_port <= '0;
-      alloc_escape <= '0;
+      front.active <= '0;
+      front.alloc_port <= '0;
+      front.alloc_escape <= '0;
     end else begin
       elapsed_q <= elapsed_next;
       held_q <= held_next;
@@ -435,14 +358,14 @@ module phk_input_unit
         fill[vc] <= fill[vc] + COUNT_W'(arrive[vc]) - COUNT_W'(sent[vc]);
 
         if (sent[vc]) begin
-          if (front_head[vc]) begin
-            active[vc] <= !front_tail[vc];
-            alloc_port[vc] <= second_valid && (second_vc == VC_INDEX_W'(vc)) ?
-                second_port : first_port;
-            alloc_escape[vc] <= second_valid && (second_vc == VC_INDEX_W'(vc)) ?
-                second_escape : first_escape;
-          end else if (front_tail[vc]) begin
-            active[vc] <= 1'b0;
+          if (front.head[vc]) begin
+            front.active[vc] <= !front.tail[vc];
+            front.alloc_port[vc] <= grant.second_valid &&
+                (grant.second_vc == VC_INDEX_W'(vc)) ? grant.second_port : grant.first_port;
+            front.alloc_escape[vc] <= grant.second_valid &&
+                (grant.second_vc == VC_INDEX_W'(vc)) ? grant.second_escape : grant.first_escape;
+          end else if (front.tail[vc]) begin
+            front.active[vc] <= 1'b0;
           end
         end
       end
@@ -460,39 +383,39 @@ module phk_input_unit
     if (!rst_n) begin
       first_pending_q <= 1'b0;
     end else begin
-      first_pending_q <= first_valid;
+      first_pending_q <= grant.first_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (first_valid) begin
-      first_addr_q <= {first_vc, read_ptr[first_vc]};
-      first_port_q <= first_port;
-      first_out_vc_q <= output_vc(first_vc, first_escape);
-      first_vc_q <= first_vc;
-      first_head_q <= front_head[first_vc];
-      first_top_q <= front_top[first_vc];
-      first_refill_q <= refill[first_vc];
+    if (grant.first_valid) begin
+      first_addr_q <= {grant.first_vc, read_ptr[grant.first_vc]};
+      first_port_q <= grant.first_port;
+      first_out_vc_q <= output_vc(grant.first_vc, grant.first_escape);
+      first_vc_q <= grant.first_vc;
+      first_head_q <= front.head[grant.first_vc];
+      first_top_q <= front_top[grant.first_vc];
+      first_refill_q <= refill[grant.first_vc];
     end
   end
 
   always_comb begin
-    read_valid = second_valid || first_pending_q;
-    if (second_valid) begin
-      read_addr = {second_vc, read_ptr[second_vc]};
-      read_port = second_port;
-      read_out_vc = output_vc(second_vc, second_escape);
-      read_vc = second_vc;
-      read_head = front_head[second_vc];
-      read_top = front_top[second_vc];
-      read_refill = refill[second_vc];
+    read.valid = grant.second_valid || first_pending_q;
+    if (grant.second_valid) begin
+      read_addr = {grant.second_vc, read_ptr[grant.second_vc]};
+      read.port = grant.second_port;
+      read.out_vc = output_vc(grant.second_vc, grant.second_escape);
+      read.vc = grant.second_vc;
+      read.head = front.head[grant.second_vc];
+      read.top = front_top[grant.second_vc];
+      read_refill = refill[grant.second_vc];
     end else begin
       read_addr = first_addr_q;
-      read_port = first_port_q;
-      read_out_vc = first_out_vc_q;
-      read_vc = first_vc_q;
-      read_head = first_head_q;
-      read_top = first_top_q;
+      read.port = first_port_q;
+      read.out_vc = first_out_vc_q;
+      read.vc = first_vc_q;
+      read.head = first_head_q;
+      read.top = first_top_q;
       read_refill = first_refill_q;
     end
   end
@@ -503,18 +426,19 @@ module phk_input_unit
   ) u_buffer (
       .clk    (clk),
       .wr_en  (in_link.valid),
-      .wr_addr({arrival_vc, write_ptr[arrival_vc]}),
+      .wr_addr({ecc.arrival_vc, write_ptr[ecc.arrival_vc]}),
       .wr_data(write_flit),
-      .rd_en  (read_valid),
+      .rd_en  (read.valid),
       .rd_addr(read_addr),
-      .rd_data(read_flit)
+      .rd_data(read.flit)
   );
 
   // side RAM read for the flit AHEAD places behind the one read from the buffer
-  assign side_read = read_valid && read_refill;
-  assign side_read_addr = {read_vc, read_addr[PTR_W-1:0] + PTR_W'(AHEAD)};
+  assign side_read = read.valid && read_refill;
+  assign side_read_addr = {read.vc, read_addr[PTR_W-1:0] + PTR_W'(AHEAD)};
   // the RAM returns the old word when the read meets the write of the same cycle
-  assign side_forward = in_link.valid && (side_read_addr == {arrival_vc, write_ptr[arrival_vc]});
+  assign side_forward = in_link.valid &&
+      (side_read_addr == {ecc.arrival_vc, write_ptr[ecc.arrival_vc]});
 
   phk_ram_1r1w #(
       .WIDTH(SIDE_WORD_W),
@@ -522,7 +446,7 @@ module phk_input_unit
   ) u_side (
       .clk    (clk),
       .wr_en  (in_link.valid),
-      .wr_addr({arrival_vc, write_ptr[arrival_vc]}),
+      .wr_addr({ecc.arrival_vc, write_ptr[ecc.arrival_vc]}),
       .wr_data(side_write_word),
       .rd_en  (side_read),
       .rd_addr(side_read_addr),
@@ -539,7 +463,7 @@ module phk_input_unit
 
   always_ff @(posedge clk) begin
     if (side_read) begin
-      side_vc_q <= read_vc;
+      side_vc_q <= read.vc;
       side_forward_q <= side_forward;
       side_forward_entry_q <= arrival_entry;
     end
@@ -570,10 +494,10 @@ module phk_input_unit
 
   // a side RAM error is reported once per flit, and not at all after an arrival error
   assign side_report = side_valid_q && !side_forward_q && !side_read_word.counted;
-  assign side_corrected = side_report && side_corrected_raw;
-  assign side_uncorrected = side_report && side_failed_raw;
-  assign side_repaired = side_report && side_repaired_raw;
-  assign side_vc = side_vc_q;
+  assign ecc.side_corrected = side_report && side_corrected_raw;
+  assign ecc.side_uncorrected = side_report && side_failed_raw;
+  assign ecc.side_repaired = side_report && side_repaired_raw;
+  assign ecc.side_vc = side_vc_q;
 
   // one credit back per flit read
   always_ff @(posedge clk) begin
@@ -581,8 +505,8 @@ module phk_input_unit
       credit_valid_q <= 1'b0;
       credit_vc_q <= '0;
     end else begin
-      credit_valid_q <= read_valid;
-      credit_vc_q <= read_vc;
+      credit_valid_q <= read.valid;
+      credit_vc_q <= read.vc;
     end
   end
 
