@@ -278,6 +278,19 @@ top 32 epochs of the 4096-epoch range reads as level 0. The switch allocator
 compares the levels of every pair of input VCs of a class once, and takes the
 reverse order from the same comparison.
 
+A head whose front level is 2047 when it is granted keeps that level at the
+next router. The input unit passes a top flag with the buffer read, the
+router regroups it by output port beside the head flag, and the output unit
+registers it with the slot. For such a head the output unit writes level
+2047 and a stand-in birth, the epoch of ``now + 1`` (the cycle the flit is on
+the link) less 2047, in place of the charged birth. The next input then reads
+2047 on the link, and its front count starts at 2047 and stops there. The
+stand-in is computed from the tile counter alone, so it adds
+only a 2-to-1 mux to the birth and level paths into the link register. The
+flag costs one flop per input port and one per output port. A head that waits
+behind other flits of its VC ages from the stand-in like any birth and reads 0
+after 2,017 epochs, which only a body held up for that long can cause.
+
 Iteration 2 of slot ``S`` runs in the same cycle as iteration 1 of slot
 ``S + 1``. Iteration 1 therefore excludes every input VC, output VC and credit
 that the overlapping iteration 2 can still take, using the registered stage 1
@@ -326,8 +339,8 @@ Interface                  Instances     Modports                            Con
 ``phk_router_grant_if``    input port    ``alloc`` (switch allocator),       grant of each iteration (valid, input VC,
                                          ``unit`` (input unit)               output port, escape kind)
 ``phk_router_read_if``     input port    ``unit`` (input unit),              buffer read of the slot (output port,
-                                         ``crossbar``                        input and output VC, head flag) and the
-                                                                             flit read a cycle later
+                                         ``crossbar``                        input and output VC, head and top
+                                                                             flags) and the flit read a cycle later
 ``phk_router_slot_if``     output port   ``crossbar``, ``unit`` (output      slot select and the flit from the
                                          unit)                               crossbar, and the copy errors found by
                                                                              the output unit
@@ -341,9 +354,16 @@ The router regroups the grants and buffer reads by output port into
 ``phk_router_send_if`` and ``phk_router_slot_if`` and counts the events of
 ``phk_router_ecc_if`` and the copy errors of ``phk_router_slot_if``. It
 drives and reads these signals on the interface instances directly, so they
-have no modport of their own on the router side. Each unit copies the
-signals of its interfaces to local names at its ports, and its logic and
-bound checker use those names.
+have no modport of their own on the router side.
+
+The input unit and its bound checker use the signals of its interfaces
+directly. The output unit, the allocators and the crossbar copy them to local
+names at their ports, and the router copies the grants, buffer reads and ECC
+events of the input ports into arrays indexed by port. The allocators, the
+crossbar and the router loop over ports in procedural code or select a port
+by a computed number, and an array of interface instances takes only constant
+indices. The coverage and probe binds of the testbenches read the local names
+of the output unit and the router.
 
 The route computation inside the VC allocator and the arbiter, accept and age
 stages inside the switch allocator (``phk_route_compute``, ``phk_switch_arb``,
