@@ -542,9 +542,9 @@ both levels are below the top. A packet presented ``16 + 32*D`` cycles after
 ``D`` more hops, because each hop charges 32 cycles. Condition 2 covers the
 ties at the top level, which a head keeps at every later router. Condition 3
 covers a ``P`` that reads level 0 after a long wait away from every VC front
-(see `Classes and arbitration`_), for example at admission. Heads that tie because they were presented in the same epoch
-are inside the window of condition 1, so the bound has no separate term for
-them.
+(see `Classes and arbitration`_), for example at admission. Heads that tie
+because they were presented in the same epoch are inside the window of
+condition 1, so the bound has no separate term for them.
 
 Let
 
