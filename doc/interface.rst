@@ -263,9 +263,9 @@ tiers. Body and tail flits belong to the class of their packet.
    reads 0. A head that leaves such a front is sent with a stand-in birth of
    ``now[15:4] - 2047`` for the cycle it is on the link, in place of the
    charged birth, so it arrives at level 2047 and keeps that level at every
-   later router. The stand-in ages like a birth, so the head must reach the
-   front of its VC within 2,017 epochs of that cycle, or it reads 0 from then
-   on.
+   later router. The stand-in ages like a birth, so a head that has not
+   reached the front of its VC within 2,017 epochs of that cycle reads 0 and
+   then ranks as if it had just arrived.
 4. Round robin among equal levels.
 
 When every class requests an output port, class ``c > 0`` therefore receives
