@@ -1383,6 +1383,167 @@ module tb_router;
     end
   endtask
 
+  // An 8-flit class 1 packet arrives 64,700 cycles after its birth, and its head waits at
+  // level 2047 behind class 0 traffic until the birth reads 0 (round 0) or has wrapped
+  // (round 1). A young 8-flit packet of class 1 then shares the east port on the other
+  // output vc. The old packet must still go first, body included.
+  task automatic run_age_top_body();
+    int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
+    int flood_packets[2] = '{15, 40};
+    int dest;
+    int late;
+    dest = HERE_Y * MESH_X + (MESH_X - 1);
+    cfg.c0_rate = RATE_W'(255);
+    cfg.c0_burst = BURST_W'(4095);
+    late = 0;
+    wait_cycles(3000);
+    for (int round = 0; round < 2; round++) begin
+      tb_packet old_packet;
+      tb_packet young_packet;
+      int start;
+      int old_tail;
+      int young_tail;
+      int body_level;
+      int young_between;
+      start = cycle + 2;
+      foreach (flood_inputs[index]) begin
+        for (int count = 0; count < flood_packets[round]; count++) begin
+          tb_packet packet;
+          packet = fixed_packet(flood_inputs[index], dest, 0, MODE_OPEN, 20, 1);
+          packet.release_cycle = start;
+          send(packet);
+        end
+      end
+      old_packet = fixed_packet(round ? PORT_SOUTH : PORT_WEST, dest, 1, MODE_OPEN, 8, 0);
+      young_packet = fixed_packet(round ? PORT_WEST : PORT_SOUTH, dest, 1, MODE_OPEN, 8, 0);
+      old_packet.release_cycle = start + 20;
+      young_packet.release_cycle = start + 400;
+      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(64700);
+      young_packet.birth = now + TIME_W'(young_packet.release_cycle - cycle) - TIME_W'(200);
+      send(old_packet);
+      send(young_packet);
+
+      // tails and the level of the first old body flit at its front
+      old_tail = -1;
+      young_tail = -1;
+      body_level = -1;
+      young_between = 0;
+      while (old_tail < 0 || young_tail < 0) begin
+        @(posedge clk);
+        if (cycle > CYCLE_LIMIT) $fatal(1, "TEST FAILED: cycle limit reached");
+        if (body_level < 0 && old_packet.head_out_cycle != -1 && old_packet.received < 8) begin
+          if (round == 0 && dut.front[PORT_WEST].valid[2]) begin
+            body_level = int'(dut.gen_input[PORT_WEST].u_input.front_level[2]);
+          end
+          if (round == 1 && dut.front[PORT_SOUTH].valid[2]) begin
+            body_level = int'(dut.gen_input[PORT_SOUTH].u_input.front_level[2]);
+          end
+        end
+        if (old_tail < 0 && old_packet.received == 8) old_tail = cycle;
+        if (young_tail < 0 && young_packet.received == 8) young_tail = cycle;
+        if (old_packet.head_out_cycle != -1 && old_tail < 0 && out_valid[PORT_EAST] &&
+            int'(out_flit[PORT_EAST].payload[31:0]) == young_packet.id) begin
+          young_between++;
+        end
+      end
+      wait_delivered();
+
+      $display("round %0d: old head out %0d, tail %0d, body level %0d; young head out %0d, %s",
+               round, old_packet.head_out_cycle, old_tail, body_level,
+               young_packet.head_out_cycle, $sformatf(
+               "tail %0d, %0d young flits inside the old packet", young_tail, young_between));
+      if (young_packet.head_out_cycle < young_packet.release_cycle + 100) begin
+        fail($sformatf("round %0d: the young head was not held", round));
+      end
+      if (old_packet.head_out_cycle > young_packet.head_out_cycle) begin
+        fail($sformatf("round %0d: the old head left second", round));
+      end
+      if (old_tail > young_tail) late++;
+      wait_cycles(30);
+    end
+    if (late != 0) fail($sformatf("old packet finished second in %0d of 2 rounds", late));
+  endtask
+
+  // A class 1 head arrives on the west escape vc at level 2047, as a head sent with the
+  // stand-in birth would, behind the last 4 flits of a packet whose north output has no
+  // credits. North is released 2,030 epochs (round 0) or 2,100 epochs (round 1) later,
+  // and the head then meets a class 1 head born 5,000 cycles before it arrived at the
+  // east port. The head that waited at the top level must leave first.
+  task automatic run_age_top_escape();
+    int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
+    int behind[2] = '{2030, 2100};
+    int east;
+    int north;
+    int late;
+    east = HERE_Y * MESH_X + (MESH_X - 1);
+    north = (MESH_Y - 1) * MESH_X + HERE_X;
+    cfg.c0_rate = RATE_W'(255);
+    cfg.c0_burst = BURST_W'(4095);
+    late = 0;
+    wait_cycles(3000);
+    for (int round = 0; round < 2; round++) begin
+      tb_packet blocker;
+      tb_packet top_packet;
+      tb_packet young_packet;
+      int start;
+      int release_north;
+      int top_level;
+      int young_level;
+
+      // blocker and top head on the west escape vc of class 1
+      receivers[PORT_NORTH].hold = 1;
+      start = cycle + 2;
+      blocker = fixed_packet(PORT_WEST, north, 1, MODE_ORDERED, 20, 1);
+      top_packet = fixed_packet(PORT_WEST, east, 1, MODE_ORDERED, 4, 1);
+      blocker.release_cycle = start;
+      top_packet.release_cycle = start;
+      top_packet.birth = now + TIME_W'(start + 24 - cycle) - TIME_W'(2047 * 16);
+      send(blocker);
+      send(top_packet);
+      wait_cycles(100);
+      if (top_packet.head_sent_cycle == -1 || top_packet.head_out_cycle != -1) begin
+        fail($sformatf("round %0d: the top head is not queued behind the blocker", round));
+      end
+      release_north = top_packet.head_sent_cycle + 1 + behind[round] * 16;
+
+      // class 0 on east holds the young head until the top head is at its front
+      wait_cycles(release_north - 1000 - cycle);
+      start = cycle + 2;
+      foreach (flood_inputs[index]) begin
+        for (int count = 0; count < 60; count++) begin
+          tb_packet packet;
+          packet = fixed_packet(flood_inputs[index], east, 0, MODE_OPEN, 20, 1);
+          packet.release_cycle = start;
+          send(packet);
+        end
+      end
+      young_packet = fixed_packet(PORT_SOUTH, east, 1, MODE_OPEN, 4, 0);
+      young_packet.release_cycle = start + 20;
+      young_packet.birth = now + TIME_W'(young_packet.release_cycle - cycle) - TIME_W'(5000);
+      send(young_packet);
+
+      wait_cycles(release_north - cycle);
+      receivers[PORT_NORTH].hold = 0;
+      wait_cycles(60);
+      top_level = int'(dut.gen_input[PORT_WEST].u_input.front_level[3]);
+      young_level = int'(dut.gen_input[PORT_SOUTH].u_input.front_level[2]);
+      if (top_packet.head_out_cycle != -1 || young_packet.head_out_cycle != -1 ||
+          !dut.front[PORT_WEST].valid[3] || !dut.front[PORT_SOUTH].valid[2]) begin
+        fail($sformatf("round %0d: the two heads were not both waiting at their fronts", round));
+      end
+      wait_delivered();
+
+      $display("round %0d: top head %0d epochs behind the blocker, levels %0d and %0d, %s",
+               round, (release_north - top_packet.head_sent_cycle) / 16, top_level,
+               young_level, $sformatf("heads out at %0d and %0d", top_packet.head_out_cycle,
+                                      young_packet.head_out_cycle));
+      if (top_packet.head_out_cycle > young_packet.head_out_cycle) late++;
+      wait_cycles(30);
+    end
+    if (late != 0) fail($sformatf("head that waited at level 2047 left second in %0d of 2 rounds",
+                                  late));
+  endtask
+
   task automatic final_checks();
     scoreboard.final_check();
     for (int port = 0; port < PORTS; port++) begin
@@ -1524,6 +1685,8 @@ module tb_router;
       end
       "latency": run_latency();
       "ecc_two_kinds": run_two_kinds();
+      "tier_age_top_body": run_age_top_body();
+      "tier_age_top_escape": run_age_top_escape();
       "ecc_single": begin
         kinds = '{INJECT_PAYLOAD_SINGLE, INJECT_CTRL_SINGLE, INJECT_HDR_SINGLE};
         run_ecc(kinds, 0);
