@@ -164,6 +164,48 @@ top-level, gate-level or formal run was made, the write-back branch was read
 but neither merged nor simulated, and the register block path of
 ``FLOW_RESET`` was read but not run.
 
+Rows R8-1 to R8-5 come from a review of the change that answers row R7-1. A
+head granted at level 2047 is sent on with a stand-in birth of
+``now[15:4] - 2047`` for its link cycle, so it arrives at 2047, and the age
+limitation and the reading of conditions 2 and 3 of the progress bound are
+restated. The review worked from the statement of work, the interface
+specification and the design description. It read the age logic of the input
+unit, the output unit, the switch allocator and the input unit checker, and
+the scoreboard of the router bench. It worked the class 1 head of the 8x8 hot
+spot in every class with the reset values and with ``C0_RATE`` 192, a
+stand-in head held away from a VC front, two heads at one input port, ties at
+the top level, the escape VC and ordered packets, conditions 2 and 3 in port
+terms, the flit and side word widths, the flop budget and the formal task.
+Outside the rows these showed no fault. A head that waits 40,000 cycles at
+the front of its first router, 40,000 at the second and 16,768 at the third
+holds 2047 from 32,752 cycles after presentation plus 32 for every earlier
+hop. It leaves each front with a new stand-in and arrives at 2047 at the
+second and third inputs, where before the change it reached the third input
+at level 900 because its charged birth had wrapped. With ``C0_RATE`` 192 and
+waits of 100,000, 100,000 and 90,304 cycles the head keeps 2047 through all
+four wraps, because a front holds 2047 through any wrap and every link
+carries a new stand-in. Ordered packets of a flow keep their order whatever
+the levels, because they share one path of escape VCs and the egress reads
+neither birth nor level. A packet can hold 2047 only after its charged birth
+has read 2047, at least 32,737 cycles after presentation, and a flit can
+read 0 or a wrapped level only from 65,024 cycles after presentation, when
+condition 3 already applies. Conditions 2 and 3 in the port terms of rows
+R7-2 and R7-3 therefore still cover the change. Ties at 2047 go by round robin, so a head that has waited 96,768
+cycles can follow one that has just reached the top, as the age limitation
+bullet states. The flit stays at 407 bits and the side word at 37 bits. By
+count of the RTL the change adds 10 flops, a top flag per input port for the
+first iteration and one per output slot, against the 55 left under 7,000
+after the last ``make synth BLOCK=router`` (6,945 flops). In the proof of
+``router.sby`` a front can read 2047 when the birth is the later of the two
+values, so the stand-in path is reached, but no property reads birth or
+level. The review added router tests ``tier_age_top_body`` and
+``tier_age_top_escape``, which fail before and after the change. Both pass in
+a copy of the bench, not committed, in which the old packet reads 2047 from
+its own birth and the top head waits 1,000 or 1,500 epochs behind the
+blocker. With the change the 42 other router tests pass,
+``tier_age_top_next`` among them. The review did not run synthesis, the
+formal tasks, ``formal_sva``, the top-level suites or the gate-level check.
+
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
 .. list-table::
@@ -1160,3 +1202,111 @@ The last column names the test or run that covers each row, and says where it ha
        merged text must say that a lost word counts at every read, or the
        reads of a fenced flow must be left unchecked.
      - no test yet
+   * - R8-1
+     - The stand-in is given to heads only. Body and tail flits keep their
+       charged birth, and the switch ranks them by it, because up to two
+       packets of a class share an output port (one per output VC) and the
+       switch chooses between their flits by level every cycle. The 288-flit
+       class 1 packet of the case in the text above leaves its second router
+       at epoch 5,000 after presentation. Its head reads 2047 at the third
+       router, but its body reads about 900 at every router it still
+       occupies. At the router where its head leaves at 2047 with ``d`` in the
+       zero band, the body reads 0. A packet of the class that has waited
+       more than 14,400 cycles, presented up to 65,600 cycles later, then
+       takes every flit slot of the class on the other output VC until its
+       tail, and so does the next packet on that VC, until the count of the
+       body climbs back to 2047, which takes up to 32,752 cycles at each
+       router. The interface specification ranks heads only and does not say
+       how body flits rank.
+     - major
+     - Every flit of a packet must rank at the level its head had. The input
+       unit can keep the front count at 2047 when a body or tail flit moves to
+       the front behind a flit of its packet that was at 2047, and the output
+       unit can then send the stand-in with every flit granted at 2047. This
+       needs only the count and the tail bit that the input unit already
+       has. The specification must give the level of body and tail flits,
+       and the checker assertion ``side_front_level``, which drops its hold
+       when a flit is sent, and the bench scoreboard must follow.
+     - router ``tier_age_top_body``, failing before and after the change. An
+       8-flit class 1 packet arrives 64,700 cycles after its birth, and its
+       head leaves first at level 2047 after ``d`` has reached the zero band
+       (round 0) or wrapped (round 1). Its first body flit reads 0 and 47 at
+       the front, and all 8 flits of a class 1 packet born 200 cycles before
+       it arrived leave inside it. The test passes when the old packet
+       arrives 40,000 cycles after its birth
+   * - R8-2
+     - A stand-in keeps 2047 only if the head reaches its next VC front
+       within 2,017 epochs (32,272 cycles). An adaptive VC takes a head only
+       when it is empty, so the head is at the front on arrival, but an
+       escape VC takes it behind the flits of earlier packets, and ordered
+       packets use escape VCs only. Take the hot spot of R7-1 with the reset
+       values, where class 1 heads wait up to 96,768 cycles, and a source
+       that also sends 20-flit ordered packets of class 1. Its packet ``P``
+       leaves its front at router A at 2047 and queues in the escape VC of
+       router B behind the last 4 flits of the packet before it, whose head
+       waits at the front of router C with 16 flits in that buffer. If that
+       head waits 2,100 epochs (33,600 cycles), ``P`` reaches the front of B
+       at ``d`` = 4,147, reads 51 and ranks below every head of its class
+       that has waited more than 816 cycles, until its count is back at 2047
+       1,996 epochs later. After 2,017 to 2,048 epochs it reads 0. This is
+       the case of R7-1 again, for ordered packets and for short open packets
+       on escape VCs. A 288-flit packet ahead cannot cause it, because its
+       last flits stay many routers behind its head. The age limitation
+       bullet names such a wait but not that this hot spot gives it.
+     - major
+     - A top flag must travel with the head in the flit and the side word and
+       stay in the two birth registers behind each front, so that a head that
+       has left a front at 2047 reads 2047 at every later front. The flit
+       would be 408 bits and the side word 38, and each of the 80 birth
+       registers of the router gains a flop, about 7,035 flops against 7,000,
+       so flops must be saved elsewhere. Otherwise the age limitation bullet
+       must give this case with its numbers, and R7-1 stays open for heads on
+       escape VCs.
+     - router ``tier_age_top_escape``, failing before and after the change. A
+       class 1 head arrives on the west escape VC at level 2047 behind the last
+       4 flits of a 20-flit packet whose north output has no credits, and
+       waits there 2,030 epochs (round 0) or 2,100 (round 1). At its front it
+       reads 0 and 54 against 378 and 377 for a class 1 head born 5,000 cycles
+       before it arrived, and it leaves 4 cycles after that head. With waits
+       of 1,000 and 1,500 epochs it reads 2047 and leaves first
+   * - R8-3
+     - Classes and arbitration says that a stand-in head that has not reached
+       the front of its VC within 2,017 epochs reads 0 from then on. It reads
+       0 only while ``d`` is from 4,064 to 4,095, at most 32 epochs, and then
+       ranks as if it had waited ``d - 4096`` epochs. The age limitation
+       bullet names a wait behind the body of an earlier packet, but in an
+       escape VC a head also waits behind whole earlier packets, up to 16
+       one-flit ordered packets.
+     - minor
+     - Say that such a head reads 0 while ``d`` is in the top 32 epochs and
+       afterwards ranks as if it had waited ``d - 4096`` epochs, and say in
+       the bullet that the wait can be behind any earlier packets in an
+       escape VC.
+     - router ``tier_age_top_escape`` prints the level at the front (0 in
+       round 0, 54 in round 1) but does not check it
+   * - R8-4
+     - At one input port a class 1 head at level 2047 is granted east and a
+       young head of any class is granted north in the same iteration. The
+       input port accepts one grant per iteration by round robin over its
+       eight VCs (``phk_switch_accept``), whatever their class or level, so
+       the young head can go first, and the top head can lose up to 7 such
+       contests in a row. The interface specification gives the choice of
+       each output port in four tiers but not the choice at an input port,
+       where two grants meet on one resource.
+     - minor
+     - State in Classes and arbitration that an input port takes one of its
+       granted VCs per iteration by round robin over its eight VCs, whatever
+       their class or level.
+     - no test yet
+   * - R8-5
+     - The design description still says that each output unit adds
+       ``AGE_HOP`` epochs to the birth epoch of every flit it sends, lists the
+       side word birth as the birth epoch and does not mention the top flag
+       that goes with a grant to the output slot. The README still gives
+       R7-1 as not applied and says that a head that has waited 65,008 cycles
+       reads level 0 on the next link it takes, and the last column of row
+       R7-1 still reads "not applied in the RTL".
+     - minor
+     - Update the input and output unit parts of the design description, the
+       age bullet of the README and the last column of R7-1 to the change.
+     - documents only, no test
