@@ -1244,13 +1244,13 @@ The last column names the test or run that covers each row, and says where it ha
        that also sends 20-flit ordered packets of class 1. Its packet ``P``
        leaves its front at router A at 2047 and queues in the escape VC of
        router B behind the last 4 flits of the packet before it, whose head
-       waits at the front of router C with 16 flits in that buffer. If that
-       head waits 2,100 epochs (33,600 cycles), ``P`` reaches the front of B
+       and first 15 body flits wait in router C. If that head waits 2,100
+       epochs (33,600 cycles) at the front of C, ``P`` reaches the front of B
        at ``d`` = 4,147, reads 51 and ranks below every head of its class
        that has waited more than 816 cycles, until its count is back at 2047
-       1,996 epochs later. After 2,017 to 2,048 epochs it reads 0. This is
-       the case of R7-1 again, for ordered packets and for short open packets
-       on escape VCs. A 288-flit packet ahead cannot cause it, because its
+       1,996 epochs later. A wait of 2,017 to 2,048 epochs leaves it at 0.
+       This is the case of R7-1 again, for ordered packets and for short open
+       packets on escape VCs. A 288-flit packet ahead cannot cause it, because its
        last flits stay many routers behind its head. The age limitation
        bullet names such a wait but not that this hot spot gives it.
      - major
