@@ -1527,10 +1527,10 @@ module tb_router;
         if (cycle > CYCLE_LIMIT) $fatal(1, "TEST FAILED: cycle limit reached");
         if (body_level < 0 && old_packet.head_out_cycle != -1 && old_packet.received < 8) begin
           if (round == 0 && dut.front[PORT_WEST].valid[2]) begin
-            body_level = int'(dut.gen_input[PORT_WEST].u_input.front_level[2]);
+            body_level = int'(dut.front[PORT_WEST].level[2]);
           end
           if (round == 1 && dut.front[PORT_SOUTH].valid[2]) begin
-            body_level = int'(dut.gen_input[PORT_SOUTH].u_input.front_level[2]);
+            body_level = int'(dut.front[PORT_SOUTH].level[2]);
           end
         end
         if (old_tail < 0 && old_packet.received == 8) old_tail = cycle;
@@ -1619,8 +1619,8 @@ module tb_router;
       wait_cycles(release_north - cycle);
       receivers[PORT_NORTH].hold = 0;
       wait_cycles(60);
-      top_level = int'(dut.gen_input[PORT_WEST].u_input.front_level[3]);
-      young_level = int'(dut.gen_input[PORT_SOUTH].u_input.front_level[2]);
+      top_level = int'(dut.front[PORT_WEST].level[3]);
+      young_level = int'(dut.front[PORT_SOUTH].level[2]);
       if (top_packet.head_out_cycle != -1 || young_packet.head_out_cycle != -1 ||
           !dut.front[PORT_WEST].valid[3] || !dut.front[PORT_SOUTH].valid[2]) begin
         fail($sformatf("round %0d: the two heads were not both waiting at their fronts", round));
