@@ -192,10 +192,13 @@ read 0 or a wrapped level only from 65,024 cycles after presentation, when
 condition 3 already applies. Conditions 2 and 3 in the port terms of rows
 R7-2 and R7-3 therefore still cover the change. Ties at 2047 go by round robin, so a head that has waited 96,768
 cycles can follow one that has just reached the top, as the age limitation
-bullet states. The flit stays at 407 bits and the side word at 37 bits. By
-count of the RTL the change adds 10 flops, a top flag per input port for the
-first iteration and one per output slot, against the 55 left under 7,000
-after the last ``make synth BLOCK=router`` (6,945 flops). In the proof of
+bullet states. The flit stays at 407 bits and the side word at 37 bits. The
+change adds a top flag per input port for the first iteration and one per
+output slot. On the change, before the later rewrite of the input unit
+interfaces, ``make synth BLOCK=router`` gives 106,394 cells, 6,955 flops and
++252 ps of worst setup slack at WC, against 105,074 cells, 6,945 flops and
++187 ps in the last run before it. That leaves 45 flops under 7,000 and 351
+cells under 5% above 101,662. In the proof of
 ``router.sby`` a front can read 2047 when the birth is the later of the two
 values, so the stand-in path is reached, but no property reads birth or
 level. The review added router tests ``tier_age_top_body`` and
@@ -203,8 +206,10 @@ level. The review added router tests ``tier_age_top_body`` and
 a copy of the bench, not committed, in which the old packet reads 2047 from
 its own birth and the top head waits 1,000 or 1,500 epochs behind the
 blocker. With the change the 42 other router tests pass,
-``tier_age_top_next`` among them. The review did not run synthesis, the
-formal tasks, ``formal_sva``, the top-level suites or the gate-level check.
+``tier_age_top_next`` among them. The ``progress`` task of ``router.sby``
+passes at depth 12 and ``order`` at depth 11 on the change. The review did
+not run the other formal tasks, ``formal_sva``, the top-level suites or the
+gate-level check.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -1257,9 +1262,9 @@ The last column names the test or run that covers each row, and says where it ha
      - A top flag must travel with the head in the flit and the side word and
        stay in the two birth registers behind each front, so that a head that
        has left a front at 2047 reads 2047 at every later front. The flit
-       would be 408 bits and the side word 38, and each of the 80 birth
-       registers of the router gains a flop, about 7,035 flops against 7,000,
-       so flops must be saved elsewhere. Otherwise the age limitation bullet
+       would be 408 bits and the side word 38, which still fits its macro,
+       and each of the 80 birth registers of the router gains a flop, about
+       7,035 flops against 7,000, so flops must be saved elsewhere. Otherwise the age limitation bullet
        must give this case with its numbers, and R7-1 stays open for heads on
        escape VCs.
      - router ``tier_age_top_escape``, failing before and after the change. A
