@@ -165,50 +165,49 @@ but neither merged nor simulated, and the register block path of
 ``FLOW_RESET`` was read but not run.
 
 Rows R8-1 to R8-5 come from a review of the change that answers row R7-1. A
-head granted at level 2047 is sent on with a stand-in birth of
-``now[15:4] - 2047`` for its link cycle, so it arrives at 2047, and the age
-limitation and the reading of conditions 2 and 3 of the progress bound are
-restated. The review worked from the statement of work, the interface
-specification and the design description. It read the age logic of the input
-unit, the output unit, the switch allocator and the input unit checker, and
-the scoreboard of the router bench. It worked the class 1 head of the 8x8 hot
-spot in every class with the reset values and with ``C0_RATE`` 192, a
-stand-in head held away from a VC front, two heads at one input port, ties at
-the top level, the escape VC and ordered packets, conditions 2 and 3 in port
-terms, the flit and side word widths, the flop budget and the formal task.
-Outside the rows these showed no fault. A head that waits 40,000 cycles at
-the front of its first router, 40,000 at the second and 16,768 at the third
-holds 2047 from 32,752 cycles after presentation plus 32 for every earlier
-hop. It leaves each front with a new stand-in and arrives at 2047 at the
-second and third inputs, where before the change it reached the third input
-at level 900 because its charged birth had wrapped. With ``C0_RATE`` 192 and
-waits of 100,000, 100,000 and 90,304 cycles the head keeps 2047 through all
-four wraps, because a front holds 2047 through any wrap and every link
-carries a new stand-in. Ordered packets of a flow keep their order whatever
-the levels, because they share one path of escape VCs and the egress reads
-neither birth nor level. A packet can hold 2047 only after its charged birth
-has read 2047, at least 32,737 cycles after presentation, and a flit can
-read 0 or a wrapped level only from 65,024 cycles after presentation, when
-condition 3 already applies. Conditions 2 and 3 in the port terms of rows
-R7-2 and R7-3 therefore still cover the change. Ties at 2047 go by round robin, so a head that has waited 96,768
-cycles can follow one that has just reached the top, as the age limitation
-bullet states. The flit stays at 407 bits and the side word at 37 bits. The
-change adds a top flag per input port for the first iteration and one per
-output slot. On the change, before the later rewrite of the input unit
-interfaces, ``make synth BLOCK=router`` gives 106,394 cells, 6,955 flops and
-+252 ps of worst setup slack at WC, against 105,074 cells, 6,945 flops and
-+187 ps in the last run before it. That leaves 45 flops under 7,000 and 351
-cells under 5% above 101,662. In the proof of
-``router.sby`` a front can read 2047 when the birth is the later of the two
-values, so the stand-in path is reached, but no property reads birth or
-level. The review added router tests ``tier_age_top_body`` and
-``tier_age_top_escape``, which fail before and after the change. Both pass in
-a copy of the bench, not committed, in which the old packet reads 2047 from
-its own birth and the top head waits 1,000 or 1,500 epochs behind the
-blocker. With the change the 42 other router tests pass,
+head granted at level 2047 is sent on with a stand-in birth of ``now[15:4] -
+2047`` for its link cycle, so it arrives at 2047, and the age limitation and
+the reading of conditions 2 and 3 of the progress bound are restated. The
+review worked from the statement of work, the interface specification and the
+design description. It read the age logic of the input unit, the output unit,
+the switch allocator and the input unit checker, and the scoreboard of the
+router bench. It worked the class 1 head of the 8x8 hot spot in every class
+with the reset values and with ``C0_RATE`` 192, a stand-in head held away from
+a VC front, two heads at one input port, ties at the top level, the escape VC
+and ordered packets, conditions 2 and 3 in port terms, the flit and side word
+widths, the flop budget and the formal task. Outside the rows these showed no
+fault. A head that waits 40,000 cycles at the front of its first router,
+40,000 at the second and 16,768 at the third holds 2047 from 32,752 cycles
+after presentation plus 32 for every earlier hop. It leaves each front with a
+new stand-in and arrives at 2047 at the second and third inputs, where before
+the change it reached the third input at level 900 because its charged birth
+had wrapped. With ``C0_RATE`` 192 and waits of 100,000, 100,000 and 90,304
+cycles the head keeps 2047 through all four wraps, because a front holds 2047
+through any wrap and every link carries a new stand-in. Ordered packets of a
+flow keep their order whatever the levels, because they share one path of
+escape VCs and the egress reads neither birth nor level. A packet can hold
+2047 only after its charged birth has read 2047, at least 32,737 cycles after
+presentation, and a flit can read 0 or a wrapped level only from 65,024 cycles
+after presentation, when condition 3 already applies. Conditions 2 and 3 in
+the port terms of rows R7-2 and R7-3 therefore still cover the change. Ties at
+2047 go by round robin, so a head that has waited 96,768 cycles can follow one
+that has just reached the top, as the age limitation bullet states. The flit
+stays at 407 bits and the side word at 37 bits. The change adds a top flag per
+input port for the first iteration and one per output slot. On the change,
+before the later rewrite of the input unit interfaces, ``make synth
+BLOCK=router`` gives 106,394 cells, 6,955 flops and +252 ps of worst setup
+slack at WC, against 105,074 cells, 6,945 flops and +187 ps in the last run
+before it. That leaves 45 flops under 7,000 and 351 cells under 5% above
+101,662. In the proof of ``router.sby`` a front can read 2047 when the birth
+is the later of the two values, so the stand-in path is reached, but no
+property reads birth or level. The review added router tests
+``tier_age_top_body`` and ``tier_age_top_escape``, which fail before and after
+the change. Both pass in a copy of the bench, not committed, in which the old
+packet reads 2047 from its own birth and the top head waits 1,000 or 1,500
+epochs behind the blocker. With the change the 42 other router tests pass,
 ``tier_age_top_next`` among them. The ``progress`` task of ``router.sby``
-passes at depth 12 and ``order`` at depth 11 on the change. The review did
-not run the other formal tasks, ``formal_sva``, the top-level suites or the
+passes at depth 12 and ``order`` at depth 11 on the change. The review did not
+run the other formal tasks, ``formal_sva``, the top-level suites or the
 gate-level check.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
@@ -1212,8 +1211,9 @@ The last column names the test or run that covers each row, and says where it ha
        charged birth, and the switch ranks them by it, because up to two
        packets of a class share an output port (one per output VC) and the
        switch chooses between their flits by level every cycle. The 288-flit
-       class 1 packet of the case in the text above leaves its second router
-       at epoch 5,000 after presentation. Its head reads 2047 at the third
+       class 1 packet of the hot spot, whose head the text above follows over
+       three routers, leaves its second router at epoch 5,000 after
+       presentation. Its head reads 2047 at the third
        router, but its body reads about 900 at every router it still
        occupies. At the router where its head leaves at 2047 with ``d`` in the
        zero band, the body reads 0. A packet of the class that has waited
@@ -1237,8 +1237,8 @@ The last column names the test or run that covers each row, and says where it ha
        head leaves first at level 2047 after ``d`` has reached the zero band
        (round 0) or wrapped (round 1). Its first body flit reads 0 and 47 at
        the front, and all 8 flits of a class 1 packet born 200 cycles before
-       it arrived leave inside it. The test passes when the old packet
-       arrives 40,000 cycles after its birth
+       it arrived leave inside it. A copy of the test in which the old
+       packet arrives 40,000 cycles after its birth passes
    * - R8-2
      - A stand-in keeps 2047 only if the head reaches its next VC front
        within 2,017 epochs (32,272 cycles). An adaptive VC takes a head only
