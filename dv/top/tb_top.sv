@@ -184,6 +184,7 @@ module tb_top #(
       "state_lost": test_state_lost();
       "reserved_overtake": test_reserved_overtake();
       "bound_hotspot": test_bound_hotspot();
+      "bound_weighted": test_bound_weighted();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
