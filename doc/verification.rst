@@ -858,6 +858,35 @@ so their fair waits are longer than the 18,144 cycles of one class. The ports
 do not show how much of the wait was spent at admission, where the level is
 not used.
 
+The two 8x8 lines were run again, one at a time, on the RTL with the router
+interfaces and the state table changes merged, with the binary of ``make
+test8``. Both passed and printed the same figures as on the earlier RTL. The
+cycle counts are read from the finish time, to the nearest hundred.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 9 8 53
+
+   * - Test
+     - Result
+     - Cycles
+     - Wall
+     - Figures
+   * - ``bound_hotspot8``
+     - pass
+     - 98,700
+     - 450 s
+     - 314 packets, port 0 at 0.995, sources 0.670 to 1.340 of a mean of
+       2.98 frames, longest wait 29,629 cycles, closest packet at 0.227 of its
+       bound of 130,302 cycles (18,720 flits ahead)
+   * - ``bound_hotspot_mixed8``
+     - pass
+     - 98,700
+     - 928 s
+     - 308 packets, port 0 at 0.967, sources 0.345 to 2.413 of a mean of
+       2.90 frames, longest wait 40,930 cycles, closest packet at 0.322 of its
+       bound of 113,318 cycles (18,720 flits ahead)
+
 Planted faults against the progress bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

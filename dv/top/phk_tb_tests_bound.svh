@@ -261,10 +261,11 @@
       end
     end
 
+    // a held source keeps its frames, which may still wait behind the queued one
     wait_cycles(window);
     for (int p = 0; p < env.nodes; p++) begin
       env.auto_frames[p] = 0;
-      env.drivers[p].pending.delete();
+      if (p < first_held) env.drivers[p].pending.delete();
     end
     drain(2000000);
     report_traffic("bound_weighted");
