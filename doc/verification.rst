@@ -351,6 +351,20 @@ the 4x4 build unless the row says otherwise.
      - The progress watchdog counts the packets ahead of ``P`` by the cycle
        their first beat was presented, including one held at its source past
        the age window.
+   * - R7-1
+     - ``bound_weighted``, ``bound_weighted_class3``
+     - top
+     - A slow class waits past the zero band at port 0. Every packet is
+       delivered within the progress bound, and no packet leaves after more
+       later packets of its path than round robin allows (see `Age order
+       under a slow class`_). The test passes with and without the change of
+       the row, so it does not cover the row.
+   * - R7-3
+     - ``bound_weighted_held``
+     - top
+     - The first beat of a 288-flit frame is held at its source for more
+       than 65,008 cycles, and the frame is delivered within the progress
+       bound with condition 3 applied from its first beat in.
 
 Performance and reset tests
 ---------------------------
@@ -948,6 +962,155 @@ at 0.127 and 0.389 of their bounds. ``bound_hotspot_long`` runs the class 1
 line with the nine-round window in ``make test``, so that a starvation that
 lasts only while the hot spot is loaded fails there. The fault script was not
 run against that line.
+
+Age order under a slow class
+----------------------------
+
+The ``bound_weighted`` test holds one slow class at port 0 of the 4x4 build
+for longer than the zero band. Ports 0 to 3 send 288-flit class 0 frames to
+port 0, and the other 12 sources send 288-flit frames of the slow class, with
+a frame always waiting at each driver. ``C0_RATE`` is 192, the class weights
+are 16 for class 0 and 1 for the slow class, and ``CTRL.xy_only`` is set. The
+sources stop after a window of 120,000 cycles (``+window``) and the fabric
+drains. The progress watchdog holds every packet to its bound.
+
+A source presents its next frame only when the last beat of the current one
+has been taken, and a 288-flit frame waiting at a loaded port keeps its tail
+at the ingress until the egress admits it. A source therefore keeps one class
+waiting at a time, so the slow class and class 0 have their own sources. With
+the reset weights the slow class would receive 0.125 of the port against class
+0 and its fair round would be 27,648 cycles, which is why its weight is 1.
+
+The order check uses XY routes, on which a source whose path crosses the
+source router of ``P`` shares every later router of ``P``. A packet ``Q`` is
+counted against ``P`` when both are of the slow class, their sources differ,
+the path of ``Q`` crosses the source router of ``P``, the first beat of ``Q``
+was presented at least one age window (``16 + 32*D`` cycles, 208 in the 4x4
+build) after the first beat of ``P`` was taken, and ``Q`` leaves port 0 first.
+The count must not exceed ``2*I + H``, where ``I`` is the number of inputs of
+the source router of ``P`` that carry such packets (1 or 2) and ``H`` is the
+hop count of ``P``.
+
+The rule follows from the arbitration with the level kept at later routers
+(design review row R7-1). The head of ``Q`` reaches the source router of ``P``
+after the head of ``P`` is at its front, and at every shared router ``Q``
+ranks below ``P`` while both levels are below 2047 (condition 1 of the
+progress bound) and below ``P`` when only ``P`` holds 2047. At level 2047 the
+round robin lets every other competing VC front win at most once while ``P``
+waits at a front. At the source router of ``P`` these are the two class VCs
+of each input that carries such packets, and at each later router the other
+class VC of the input ``P`` arrived on. The egress takes the heads of one
+class in the order they landed. The rule needs the head of ``P`` to wait at a
+VC front. In this hot spot no packet waits at admission, because a source
+presents a frame only after its previous one was admitted, and a head can
+follow another packet into a VC only after that packet's tail was sent, which
+for a waiting 288-flit packet happens after it is admitted into the store.
+
+The test also fails when no packet of the slow class waited more than 65,008
+cycles plus 32 per hop from the first beat presented to the first beat out.
+It prints every packet of the slow class with its wait, the later packets
+from any source that left before it and the count of the rule.
+
+===========================  ====  ==========  =============================================
+Test                         Seed  Slow class  Other settings
+===========================  ====  ==========  =============================================
+``bound_weighted``           33    1
+``bound_weighted_class3``    35    3
+``bound_weighted_held``      34    1           ``+held_sources=4``, see below
+===========================  ====  ==========  =============================================
+
+The three lines are in ``make test`` and took about 100 s each. Each was run
+once through ``dv/run_tests.py`` or with the binary it built and the
+arguments of the line, on the present RTL and on a local merge of it with the
+change for row R7-1 (the stand-in birth that keeps level 2047 at later
+routers). The merge was not committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 7 7 52
+
+   * - Test
+     - RTL
+     - Result
+     - Wall
+     - Figures
+   * - ``bound_weighted``
+     - present
+     - pass
+     - 101 s
+     - 26 class 1 packets, 11 past the zero band, longest wait 122,840
+       cycles, at most 1 counted packet (4 to 7 allowed), closest packet at
+       0.171 of its bound
+   * - ``bound_weighted``
+     - change
+     - pass
+     - 99 s
+     - 26 class 1 packets, 10 past the zero band, longest wait 122,839
+       cycles, no counted packet, closest packet at 0.171 of its bound
+   * - ``bound_weighted_class3``
+     - present
+     - pass
+     - 101 s
+     - the figures of ``bound_weighted`` in class 3, because every frame has
+       288 full beats and the seed changes only the data
+   * - ``bound_weighted_class3``
+     - change
+     - pass
+     - 97 s
+     - the figures of ``bound_weighted`` with the change, in class 3
+   * - ``bound_weighted_held``
+     - present
+     - pass
+     - 99 s
+     - 37 class 1 packets, 19 past the zero band, first beat of ``P`` held
+       121,911 cycles, ``P`` out 2,074 cycles after its first beat in, bound
+       540,152 cycles (2,358 flits ahead)
+   * - ``bound_weighted_held``
+     - change
+     - pass
+     - 98 s
+     - 37 class 1 packets, 20 past the zero band, first beat of ``P`` held
+       121,919 cycles, ``P`` out 2,064 cycles after its first beat in, same
+       bound
+
+Both builds pass, so the test cannot tell the present RTL from the change.
+The waits pass the zero band, but the progress bound is far too loose to
+notice the difference. ``K`` is ``W / w_c * 256 / 64``, which is 100 with
+these weights because ``W`` includes the weights of the idle classes, so the
+bound of a packet of the slow class is at least 217,600 cycles even with no
+packet ahead. The order rule finds at most one counted packet, because the
+longest waits are those of the sources at the far end of each row, which have
+no source upstream on their paths. The first frames of nodes 15 and 11 leave
+only after the sources stop, on both builds, behind 9 and 8 later packets from
+sources between them and port 0. The specification allows this while the old
+head is still upstream. An earlier build of the test with a window of 200,000
+cycles showed the same (201,489 and 192,839 cycles for those two frames, and
+201,767 and 173,821 with the change, behind 13 and 10 later packets). Almost
+every head of this hot spot has waited more than 32,752 cycles, so the heads
+tie at 2047 on both builds. On the present RTL a head that hops past the zero
+band reads 0 and ranks below the heads at 2047, and with the change it ties
+with them, which makes little difference to the port order here.
+
+Held at the source
+~~~~~~~~~~~~~~~~~~
+
+The ``bound_weighted_held`` line covers design review row R7-3. Sources 12 to
+15 do not take part in the hot spot. Each sends an 8-flit open packet, an
+8-flit reserved packet, a packet of 4 to 7 flits (one length per source) and
+a 288-flit frame ``P``, all of the slow class. The third packet waits at
+admission until the first two are sequenced at port 0, which takes a whole
+round of the slow class. When that packet fits in the ingress queue, ``P`` is
+presented and its first beat is held for the whole wait. The depth of the
+queue is not visible from the ports, so the lengths are swept. The test fails
+unless the first beat of one ``P`` is held for more than 65,008 cycles. The
+watchdog then holds ``P`` to its bound from the cycle its first beat is taken,
+with every packet to port 0 not yet delivered or retired counted ahead of it
+(condition 3).
+
+The first beat was held at the source with the 5-flit packet (node 13). With
+4 flits the first beat of ``P`` was taken at once, and with 6 or 7 flits the
+third packet held the stream, so ``P`` was presented only when the wait ended. The hold ends when the sources stop, because the
+slow class then has the port.
 
 8x8 bench
 ---------
