@@ -1023,7 +1023,9 @@ The three lines are in ``make test`` and took about 100 s each. Each was run
 once through ``dv/run_tests.py`` or with the binary it built and the
 arguments of the line, on the present RTL and on a local merge of it with the
 change for row R7-1 (the stand-in birth that keeps level 2047 at later
-routers). The merge was not committed.
+routers). The merge was not committed. ``bound_weighted`` and
+``bound_weighted_held`` were run again on the change after its input unit was
+reworked, and printed the same figures.
 
 .. list-table::
    :header-rows: 1
