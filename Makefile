@@ -42,7 +42,7 @@ test:
 	@bash -o pipefail -c 'status=0; \
 	  python3 dv/run_tests.py --build $(BUILD)/sim --jobs 2 --bench top8 --test smoke8 \
 	    >$(BUILD)/sim/tally8.txt 2>&1 & smoke8=$$!; \
-	  python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --skip top8 \
+	  python3 dv/run_tests.py --build $(BUILD)/sim --jobs $(JOBS) --skip top8 --timeout 1200 \
 	    --coverage $(BUILD)/sim/coverage | tee $(BUILD)/sim/tally.txt || status=1; \
 	  wait $$smoke8 || status=1; \
 	  cat $(BUILD)/sim/tally8.txt | tee -a $(BUILD)/sim/tally.txt; \
