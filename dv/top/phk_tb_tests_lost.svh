@@ -5,6 +5,8 @@
   localparam int unsigned LOST_LATER = 4;
   localparam int unsigned LOST_STREAM = 24;
   localparam int unsigned LOST_STREAM_FLITS = 20;
+  localparam int unsigned LOST_TARGET_FLITS = 24;
+  localparam int unsigned LOST_REPORTED = 4;
 
   int unsigned lost_src;
   int unsigned lost_dest;
@@ -97,7 +99,7 @@
 
   // Counters of every node. Frames dropped at a fenced source count in RX_PACKETS, RX_FLITS
   // and RX_DROPS but in no mode counter.
-  task automatic lost_counters(bit discards_free = 0);
+  task automatic lost_counters();
     logic [31:0] value[NUM_COUNTERS];
     longint rx_total;
     longint finished_total;
@@ -134,7 +136,7 @@
                           n, value[CNT_TX_PACKETS], value[CNT_TX_FLITS], value[CNT_TX_ERROR_PACKETS],
                           value[CNT_STALL_EVENTS], model.seen_frames[n], model.seen_beats[n],
                           model.seen_error_frames[n]));
-      if (discards_free ? value[CNT_TX_DISCARDS] > model.lost_to[n] : value[CNT_TX_DISCARDS] != model.lost_to[n])
+      if (value[CNT_TX_DISCARDS] != model.lost_to[n])
         tb_fail($sformatf("node %0d: TX_DISCARDS %0d, %0d packets retired", n, value[CNT_TX_DISCARDS],
                           model.lost_to[n]));
     end
@@ -270,7 +272,9 @@
   endtask
 
   // Tables 2 and 3 at the destination, as in the state_ecc case, with the target behind two
-  // packets of another source at the stopped sink. The target's outcome is free.
+  // packets of another source at the stopped sink. A lost word retires the target, whose
+  // pages (six, more than the four the 4x4 region has beyond one largest packet) must come
+  // back to the region.
   task automatic lost_descriptor(state_ram_e ram, bit with_fault, int flip_a, int flip_b, output longint span);
     int unsigned lead;
     int unsigned avoid[$];
@@ -284,7 +288,7 @@
     env.send(env.generators[lead].make_directed(lead, lost_dest, (lost_cls + 1) % NUM_CLASSES, 2, KEEP_W));
     wait_cycles(150);
 
-    target = lost_frame(8);
+    target = lost_frame(LOST_TARGET_FLITS);
     if (with_fault) begin
       for (int copy = 0; copy < 2; copy++) begin
         if (ram == STATE_STATIC)
@@ -293,7 +297,7 @@
         else slots[copy] = phk_fault_pkg::phk_fault_add(state_ram_path(ram, lost_dest, copy), 2, 1, 1, flip_a, flip_b);
         if (slots[copy] < 0) tb_fail("no free fault slot");
       end
-      lost_free(target);
+      lost_retire(target);
     end
     env.send(target);
     if (with_fault) lost_applied(ram, lost_dest, slots, 300);
@@ -301,8 +305,47 @@
     wait_cycles(20);
     env.sinks[lost_dest].mode = SINK_ALWAYS;
     lost_drain(20000, "descriptor target");
-    $display("descriptor target %s %s", target.describe(), target.delivered ? "delivered" : "not delivered");
     lost_traffic(0, span);
+    lost_full_size();
+  endtask
+
+  // The whole in-order region at the stopped sink, one more packet that must wait for room,
+  // then a packet of the largest size. A region that counts pages it does not have takes the
+  // waiting packet over live data, and one that lost pages never fits the largest packet.
+  task automatic lost_full_size();
+    int unsigned room;
+    int unsigned flits;
+    int unsigned filler;
+    int unsigned avoid[$];
+    phk_tb_frame waiting;
+    phk_tb_frame largest;
+
+    avoid = '{lost_src, lost_dest};
+    env.sinks[lost_dest].mode = SINK_DEAD;
+    room = inorder_pages(NODES) * PAGE_FLITS;
+    while (room > 0) begin
+      flits = room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS;
+      room -= flits;
+      filler = other_node(avoid);
+      avoid.push_back(filler);
+      env.send(env.generators[filler].make_directed(filler, lost_dest, (lost_cls + 1) % NUM_CLASSES, flits, KEEP_W));
+    end
+    wait_cycles(400);
+    filler = other_node(avoid);
+    waiting = env.generators[filler].make_directed(filler, lost_dest, lost_cls, VC_DEPTH, KEEP_W);
+    env.send(waiting);
+    wait_cycles(200);
+    if (waiting.t_first_out >= 0) tb_fail($sformatf("%s left the stopped sink", waiting.describe()));
+    env.sinks[lost_dest].mode = SINK_ALWAYS;
+    lost_drain(20000, "full region");
+
+    largest = env.generators[lost_peer].make_directed(lost_peer, lost_dest, lost_cls, MAX_FLITS, KEEP_W);
+    env.send(largest);
+    lost_drain(20000, "largest packet");
+    if (!waiting.delivered || !largest.delivered)
+      tb_fail($sformatf("port %0d did not take a full region and a %0d-flit packet", lost_dest, MAX_FLITS));
+    $display("port %0d took a full in-order region and a %0d-flit packet after the descriptor case", lost_dest,
+             MAX_FLITS);
   endtask
 
   task automatic lost_phase(state_ram_e ram, bit with_fault, int flip_a, int flip_b, output longint span);
@@ -336,14 +379,10 @@
     if (with_fault && ram inside {STATE_SENT_HEAD, STATE_ACKED_HEAD})
       env.model.ecc_double_at[node] += env.model.fenced_drops[lost_src];
     else if (with_fault) env.model.ecc_double_at[node]++;
-    if (with_fault && ram inside {STATE_STATIC, STATE_PROGRESS}) begin
-      env.model.kind(ERR_EGRESS_DROP, 0);
-      env.model.kind(ERR_ERROR_DELIVERY, 0);
-    end
-    if (with_fault && ram == STATE_EXPECTED_SELECT && retired > 1) env.model.kind(ERR_EGRESS_DROP, 1);
+    if (with_fault && ram == STATE_EXPECTED_SELECT) env.model.kind(ERR_EGRESS_DROP, 1);
     // every kind found in a cycle sets its bit, so the lost read shows as a double error too
     if (with_fault) env.model.kind(ERR_ECC_DOUBLE, 1);
-    lost_counters(with_fault && ram inside {STATE_STATIC, STATE_PROGRESS});
+    lost_counters();
     lost_kinds(with_fault && lost_fences(ram), with_fault && lost_fences(ram));
     if (!with_fault) begin
       if (retired != 0) tb_fail($sformatf("%0d packets of the flow were lost without a fault", retired));
@@ -370,8 +409,8 @@
                           lost_log(LOST_FENCED_KIND, node, fence_detail(lost_src, lost_cls, 1, table_number))));
       if (retired < LOST_LATER + 1)
         tb_fail($sformatf("only %0d packets of the fenced flow were retired", retired));
-      // Every retired packet reports its drop, and the cycle of the fence start also reports
-      // the fence and the double error of its read.
+      // The head that starts the fence reports the fence, its drop and the double error of its
+      // read in one cycle, and every later retired packet reports once.
       if (reports != retired + 2)
         tb_fail($sformatf("ERR_LOG1 counted %0d reports for %0d retired packets", reports, retired));
     end else begin
@@ -380,13 +419,13 @@
                           lost_log(ERR_ECC_DOUBLE, node, ecc_detail(STATE_PLACE, table_number))));
       if (ram == STATE_EXPECTED_CHECK && (retired != 0 || reports != 1))
         tb_fail($sformatf("%0d packets retired and %0d reports after a lost check read", retired, reports));
-      if (ram != STATE_EXPECTED_CHECK && (reports < 1 || reports > 2))
-        tb_fail($sformatf("ERR_LOG1 counted %0d reports after a lost descriptor word", reports));
+      if (ram != STATE_EXPECTED_CHECK && (retired != 1 || reports != 1))
+        tb_fail($sformatf("%0d packets retired and %0d reports after a lost descriptor word", retired, reports));
     end
   endtask
 
   // FLOW_RESET once the flow has drained, then the flow starts again from sequence number 0
-  task automatic lost_recover(bit discards_free);
+  task automatic lost_recover();
     logic [31:0] command;
     logic [31:0] reports;
     logic [31:0] modes[4];
@@ -413,24 +452,14 @@
     end
     check_modes(lost_src, modes, 3, 0);
     expect_read(REG_ERR_LOG1, reports, "ERR_LOG1 after FLOW_RESET");
-    lost_counters(discards_free);
+    lost_counters();
     $display("flow %0d -> %0d class %0d delivers again after FLOW_RESET %08h", lost_src, lost_dest, lost_cls,
              command);
   endtask
 
-  task automatic test_state_lost();
-    int unsigned ram_index;
+  task automatic lost_setup(state_ram_e ram, output int flip_a, output int flip_b);
     int unsigned width;
     int unsigned avoid[$];
-    int flip_a;
-    int flip_b;
-    longint plain_span;
-    longint fault_span;
-    state_ram_e ram;
-
-    if (!$value$plusargs("ram=%d", ram_index)) ram_index = 0;
-    if (ram_index > int'(STATE_EXPECTED_CHECK)) tb_fail($sformatf("no state table RAM %0d", ram_index));
-    ram = state_ram_e'(ram_index);
     env.model.drain_interval = 963;
     apb_write(REG_STALL_LIMIT, 1088 * 963);
     for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
@@ -449,15 +478,75 @@
     $display("%s: flow %0d -> %0d class %0d, other flow %0d %s %0d, bits %0d %0d in both copies", ram.name(), lost_src,
              lost_dest, lost_cls, lost_peer_is_dest ? lost_src : lost_peer, "->",
              lost_peer_is_dest ? lost_peer : lost_dest, flip_a, flip_b);
+  endtask
+
+  task automatic test_state_lost();
+    int unsigned ram_index;
+    int flip_a;
+    int flip_b;
+    longint plain_span;
+    longint fault_span;
+    state_ram_e ram;
+
+    if (!$value$plusargs("ram=%d", ram_index)) ram_index = 0;
+    if (ram_index > int'(STATE_EXPECTED_CHECK)) tb_fail($sformatf("no state table RAM %0d", ram_index));
+    ram = state_ram_e'(ram_index);
+    lost_setup(ram, flip_a, flip_b);
 
     lost_phase(ram, 0, flip_a, flip_b, plain_span);
     lost_phase(ram, 1, flip_a, flip_b, fault_span);
     $display("other flow: %0d cycles without the fault, %0d with it", plain_span, fault_span);
-    if (ram inside {STATE_STATIC, STATE_PROGRESS})
-      $display("the store space of a packet whose descriptor word is lost is not specified, so the rate is not checked");
-    else if (fault_span > plain_span + plain_span / 20 + 16)
+    if (fault_span > plain_span + plain_span / 20 + 16)
       tb_fail($sformatf("the other flow took %0d cycles beside the lost word against %0d without it", fault_span,
                         plain_span));
-    lost_recover(ram inside {STATE_STATIC, STATE_PROGRESS});
+    lost_recover();
     report_traffic("state_lost");
+  endtask
+
+  // Once a flow is fenced at its destination, each packet of it that is retired there reports
+  // FLOW_FENCED without the start bit and no EGRESS_DROP. The later packets go one at a time so
+  // that each is sent open and its own report can be told apart.
+  task automatic test_state_fenced_report();
+    int flip_a;
+    int flip_b;
+    longint span;
+    logic [31:0] earlier;
+    logic [31:0] after;
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [31:0] reports;
+    logic [31:0] expected;
+    phk_tb_frame frame;
+
+    lost_setup(STATE_EXPECTED_SELECT, flip_a, flip_b);
+    lost_phase(STATE_EXPECTED_SELECT, 1, flip_a, flip_b, span);
+
+    clear_errors();
+    read_counter(lost_dest, CNT_TX_DISCARDS, earlier);
+    for (int i = 0; i < LOST_REPORTED; i++) begin
+      frame = lost_frame($urandom_range(12, 1));
+      lost_retire(frame);
+      env.send(frame);
+      wait_accepted(frame, "later packet");
+      wait_cycles(300);
+    end
+    wait_cycles(100);
+
+    read_counter(lost_dest, CNT_TX_DISCARDS, after);
+    apb_read(REG_IRQ_STATUS, status);
+    apb_read(REG_ERR_LOG0, value);
+    apb_read(REG_ERR_LOG1, reports);
+    expected = lost_log(LOST_FENCED_KIND, lost_dest, fence_detail(lost_src, lost_cls, 0, 0));
+    $display("%0d later packets of the fenced flow: TX_DISCARDS %0d, IRQ_STATUS %05h, ERR_LOG0 %08h, ERR_LOG1 %0d",
+             LOST_REPORTED, after - earlier, status[16:0], value, reports);
+    if (after - earlier != LOST_REPORTED)
+      tb_fail($sformatf("TX_DISCARDS rose by %0d for %0d retired packets", after - earlier, LOST_REPORTED));
+    if (status[ERR_EGRESS_DROP]) tb_fail("a packet retired by the destination fence raised EGRESS_DROP");
+    if (status != 32'(1) << LOST_FENCED_KIND)
+      tb_fail($sformatf("IRQ_STATUS %05h, expected FLOW_FENCED only", status[16:0]));
+    if (value !== expected) tb_fail($sformatf("ERR_LOG0 %08h, expected %08h", value, expected));
+    if (reports != LOST_REPORTED)
+      tb_fail($sformatf("ERR_LOG1 counted %0d reports for %0d retired packets", reports, LOST_REPORTED));
+    lost_recover();
+    report_traffic("state_fenced_report");
   endtask
