@@ -122,6 +122,7 @@ module tb_top #(
   `include "phk_tb_tests_overtake.svh"
   `include "phk_tb_tests_bound.svh"
   `include "phk_tb_tests_lost.svh"
+  `include "phk_tb_tests_drain.svh"
 
   initial begin
     string name;
@@ -182,6 +183,8 @@ module tb_top #(
       "state_scrub": test_state_scrub();
       "state_two_kinds": test_state_two_kinds();
       "state_lost": test_state_lost();
+      "state_drain": test_state_drain();
+      "state_fenced_report": test_state_fenced_report();
       "reserved_overtake": test_reserved_overtake();
       "bound_hotspot": test_bound_hotspot();
       default: tb_fail($sformatf("unknown test %s", name));

@@ -1,0 +1,446 @@
+  // flow drain and reset beside running traffic
+
+  localparam logic [APB_ADDR_W-1:0] DRAIN_FLOW_FENCE = 16'h0038;
+  localparam logic [APB_ADDR_W-1:0] DRAIN_STATUS_BASE = 16'h2000;
+  localparam int unsigned DRAIN_STATUS_STRIDE = 8;
+  localparam int unsigned DRAIN_MAX_FLITS = 24;
+  localparam int unsigned DRAIN_LATER = 3;
+  localparam int unsigned DRAIN_RESTART = 6;
+  localparam int unsigned DRAIN_LEAD = 100;
+  localparam int unsigned DRAIN_ATTEMPTS = 8;
+  localparam int unsigned DRAIN_HOLD = 3000;
+
+  int unsigned drain_src;
+  int unsigned drain_dest;
+  int unsigned drain_cls;
+  bit drain_feeding;
+  bit drain_pair_stopped;
+  bit drain_source_paused;
+  bit drain_dest_paused;
+  longint drain_other_beats;
+
+  function automatic logic [31:0] drain_flow_word();
+    logic [31:0] word;
+    word = '0;
+    word[5:0] = 6'(drain_src);
+    word[13:8] = 6'(drain_dest);
+    word[17:16] = 2'(drain_cls);
+    return word;
+  endfunction
+
+  function automatic bit drain_pair(int unsigned src, int unsigned dest);
+    return src == drain_src && dest == drain_dest;
+  endfunction
+
+  // Every source keeps two frames queued, to any destination and class but the flow under
+  // test, which only the test itself sends.
+  task automatic drain_feed();
+    int unsigned dest;
+    int unsigned cls;
+    phk_tb_frame frame;
+    while (drain_feeding) begin
+      @(posedge clk);
+      for (int p = 0; p < env.nodes; p++) begin
+        if (env.drivers[p].pending.size() >= 2 || (drain_source_paused && p == int'(drain_src))) continue;
+        do begin
+          dest = $urandom_range(env.nodes - 1);
+          cls = $urandom_range(NUM_CLASSES - 1);
+        end while ((drain_pair(p, dest) && (drain_pair_stopped || cls == drain_cls))
+                   || (drain_dest_paused && dest == drain_dest));
+        frame = env.generators[p].make_directed(p, dest, cls, $urandom_range(DRAIN_MAX_FLITS, 1),
+                                                $urandom_range(KEEP_W, 1));
+        env.send(frame);
+      end
+    end
+  endtask
+
+  function automatic longint drain_beats();
+    longint total;
+    total = 0;
+    for (int p = 0; p < env.nodes; p++) total += env.monitors[p].beats;
+    return total;
+  endfunction
+
+  task automatic read_drained_word(int unsigned src, int unsigned half, output logic [31:0] word);
+    phk_tb_apb_request request;
+    logic [APB_ADDR_W-1:0] addr;
+    addr = DRAIN_STATUS_BASE + APB_ADDR_W'(DRAIN_STATUS_STRIDE * src + 4 * half);
+    request = new(0, addr);
+    apb_access(request);
+    if (request.slverr) tb_fail($sformatf("DRAINED of node %0d at 0x%04h answered with PSLVERR", src, addr));
+    if (apb_waits(request) > 16) tb_fail($sformatf("DRAINED read took %0d wait states", apb_waits(request)));
+    word = request.rdata;
+  endtask
+
+  task automatic read_drained(int unsigned src, int unsigned dest, output bit drained);
+    logic [31:0] word;
+    read_drained_word(src, dest / 32, word);
+    drained = word[dest % 32];
+  endtask
+
+  function automatic bit drain_unresolved(int unsigned src, int unsigned dest, bit any_dest);
+    for (int d = 0; d < env.nodes; d++) begin
+      if (!any_dest && d != int'(dest)) continue;
+      for (int c = 0; c < NUM_CLASSES; c++)
+        if (env.scoreboard.flows[env.scoreboard.key(src, d, c)].size() != 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  // until the frames from src (to dest only, or to any destination) have all left the fabric
+  task automatic drain_settle(int unsigned src, int unsigned dest, bit any_dest, string what);
+    longint start;
+    start = env.now;
+    while (env.drivers[src].busy() || drain_unresolved(src, dest, any_dest)) begin
+      @(posedge clk);
+      if (env.now - start > 20000) tb_fail($sformatf("%s did not leave the fabric", what));
+    end
+    wait_cycles(200);
+  endtask
+
+  task automatic drain_wait_delivered(phk_tb_frame frame, string what);
+    longint start;
+    start = env.now;
+    while (!frame.delivered) begin
+      @(posedge clk);
+      if (env.now - start > 20000) tb_fail($sformatf("%s, %s, was not delivered", what, frame.describe()));
+    end
+  endtask
+
+  function automatic phk_tb_frame drain_frame(int unsigned flits);
+    return env.generators[drain_src].make_directed(drain_src, drain_dest, drain_cls, flits, $urandom_range(KEEP_W, 1));
+  endfunction
+
+  // A fenced flow is re-read against its lost word by every later head at its source, so the
+  // head RAM counts once more per frame dropped there.
+  task automatic drain_source_fence(state_ram_e ram, bit held, output phk_tb_frame first);
+    int slots[2];
+    int flip_a;
+    int flip_b;
+    int unsigned width;
+    phk_tb_frame second;
+
+    width = state_code_width(ram);
+    flip_a = $urandom_range(width - 1);
+    do flip_b = $urandom_range(width - 1); while (flip_b == flip_a);
+
+    // the fault takes the next write of the RAM, so the source's own traffic pauses
+    drain_source_paused = 1;
+    drain_settle(drain_src, drain_dest, 1, "traffic of the source");
+    lost_arm(ram, drain_src, flip_a, flip_b, slots);
+    first = drain_frame(held ? VC_DEPTH : $urandom_range(8, 1));
+    env.send(first);
+    if (!held) drain_wait_delivered(first, "first packet");
+    lost_applied(ram, drain_src, slots, 2000);
+    wait_cycles(50);
+
+    env.model.fence(drain_src, drain_dest, drain_cls, 1);
+    second = drain_frame($urandom_range(8, 1));
+    env.send(second);
+    wait_accepted(second, "second packet");
+    wait_cycles(50);
+    drain_source_paused = 0;
+    $display("%s lost in both copies at node %0d, bits %0d %0d, flow %0d -> %0d class %0d fenced at cycle %0d",
+             ram.name(), drain_src, flip_a, flip_b, drain_src, drain_dest, drain_cls, env.now);
+  endtask
+
+  // The select copy of table 4 is damaged by the advance of an open packet, matched by the
+  // expected number it writes, which no other flow to the port reaches during the test. The
+  // reserved packet right behind it reads the word at its decision. When the reserved packet
+  // lands first, the open packet's advance is overwritten unread and the pair is sent again.
+  task automatic drain_dest_fence();
+    int slots[2];
+    int flip_a;
+    int flip_b;
+    int unsigned sent;
+    int unsigned width;
+    bit fenced;
+    logic [31:0] earlier;
+    logic [31:0] later;
+    phk_tb_frame frame;
+    phk_tb_frame open_frame;
+    phk_tb_frame reserved_frame;
+
+    width = state_code_width(STATE_EXPECTED_SELECT);
+    flip_a = $urandom_range(width - 1);
+    do flip_b = $urandom_range(width - 1); while (flip_b == flip_a);
+
+    // the reservation of the source at the port must be free
+    drain_pair_stopped = 1;
+    drain_settle(drain_src, drain_dest, 0, "traffic from the source to the port");
+    for (sent = 0; sent < DRAIN_LEAD; sent++) begin
+      frame = drain_frame(1);
+      env.send(frame);
+    end
+    drain_wait_delivered(frame, "lead packets");
+    wait_cycles(300);
+
+    fenced = 0;
+    for (int attempt = 0; attempt < DRAIN_ATTEMPTS && !fenced; attempt++) begin
+      read_counter(drain_dest, CNT_ECC_UNCORRECTED, earlier);
+      for (int copy = 0; copy < 2; copy++) begin
+        slots[copy] = phk_fault_pkg::phk_fault_add(state_ram_path(STATE_EXPECTED_SELECT, drain_dest, copy), 0, SEQ_W,
+                                                   (sent + 1) % (1 << SEQ_W), flip_a, flip_b);
+        if (slots[copy] < 0) tb_fail("no free fault slot");
+      end
+      open_frame = drain_frame(4);
+      reserved_frame = drain_frame($urandom_range(4, 1));
+      lost_free(reserved_frame);
+      env.send(open_frame);
+      env.send(reserved_frame);
+      sent += 2;
+      drain_wait_delivered(open_frame, "open packet");
+      lost_applied(STATE_EXPECTED_SELECT, drain_dest, slots, 2000);
+      wait_cycles(300);
+      read_counter(drain_dest, CNT_ECC_UNCORRECTED, later);
+      fenced = later != earlier;
+      if (fenced && reserved_frame.delivered)
+        tb_fail($sformatf("%s was delivered although its decision fenced the flow", reserved_frame.describe()));
+      if (!fenced && !reserved_frame.delivered)
+        tb_fail($sformatf("%s was not delivered and nothing was counted", reserved_frame.describe()));
+      $display("attempt %0d: reserved packet %s", attempt, fenced ? "found the lost word" : "landed first");
+    end
+    if (!fenced) tb_fail($sformatf("no reserved decision read the damaged word in %0d attempts", DRAIN_ATTEMPTS));
+    env.model.ecc_double_at[drain_dest]++;
+    drain_pair_stopped = 0;
+    $display("expected number of flow %0d -> %0d class %0d lost at node %0d, bits %0d %0d, fenced at cycle %0d",
+             drain_src, drain_dest, drain_cls, drain_dest, flip_a, flip_b, env.now);
+  endtask
+
+  // later frames of the fenced flow, one at a time so that each is sent open
+  task automatic drain_later(bit at_dest);
+    phk_tb_frame frame;
+    for (int i = 0; i < DRAIN_LATER; i++) begin
+      frame = drain_frame($urandom_range(12, 1));
+      if (at_dest) lost_retire(frame);
+      env.send(frame);
+      wait_accepted(frame, "later frame");
+      wait_cycles(300);
+    end
+  endtask
+
+  task automatic drain_seen_fence(int unsigned node, logic [15:0] detail);
+    logic [31:0] status;
+    logic [31:0] value;
+    longint start;
+    start = env.now;
+    do begin
+      apb_read(REG_IRQ_STATUS, status);
+      if (env.now - start > 5000) tb_fail("no FLOW_FENCED event was raised");
+    end while (!status[LOST_FENCED_KIND]);
+    apb_read(REG_ERR_LOG0, value);
+    if (value !== lost_log(LOST_FENCED_KIND, node, detail))
+      tb_fail($sformatf("ERR_LOG0 %08h, expected the fence start %08h", value, lost_log(LOST_FENCED_KIND, node, detail)));
+  endtask
+
+  // The line card stops every class from the source to the port. Frames already queued at
+  // the line card are taken back, and the frame being sent finishes.
+  task automatic drain_stop_pair();
+    phk_tb_frame kept[$];
+    longint start;
+    drain_pair_stopped = 1;
+    foreach (env.drivers[drain_src].pending[i])
+      if (env.drivers[drain_src].pending[i].dest != drain_dest) kept.push_back(env.drivers[drain_src].pending[i]);
+    env.drivers[drain_src].pending = kept;
+    start = env.now;
+    while (env.drivers[drain_src].current != null && env.drivers[drain_src].current.dest == drain_dest) begin
+      @(posedge clk);
+      if (env.now - start > 5000) tb_fail("the frame to the port did not finish");
+    end
+    wait_cycles(200);
+  endtask
+
+  task automatic drain_poll(longint limit, output longint polls, output longint waited);
+    bit drained;
+    longint start;
+    start = env.now;
+    polls = 0;
+    do begin
+      read_drained(drain_src, drain_dest, drained);
+      polls++;
+      if (env.now - start > limit)
+        tb_fail($sformatf("DRAINED bit %0d of node %0d still reads 0 after %0d cycles", drain_dest, drain_src, limit));
+    end while (!drained);
+    waited = env.now - start;
+  endtask
+
+  // Every read of the status while a packet of the flow waits for region space at the stopped
+  // sink must show the pair as not drained, because that packet is not yet appended.
+  task automatic drain_poll_held(phk_tb_frame held_frame);
+    bit drained;
+    longint start;
+    longint polls;
+    start = env.now;
+    polls = 0;
+    while (env.now - start < DRAIN_HOLD) begin
+      read_drained(drain_src, drain_dest, drained);
+      polls++;
+      if (drained)
+        tb_fail($sformatf("DRAINED bit %0d of node %0d reads 1 while %s is held in the fabric", drain_dest, drain_src,
+                          held_frame.describe()));
+      if (held_frame.t_first_out >= 0) tb_fail($sformatf("%s left the stopped sink", held_frame.describe()));
+    end
+    $display("DRAINED read 0 in all %0d reads over %0d cycles while the packet was held", polls, DRAIN_HOLD);
+  endtask
+
+  // the in-order region of the port taken whole by fillers at its stopped sink
+  task automatic drain_block_port();
+    int unsigned room;
+    int unsigned avoid[$];
+    int unsigned filler;
+    longint start;
+    drain_dest_paused = 1;
+    start = env.now;
+    for (int p = 0; p < env.nodes; p++) begin
+      while (drain_unresolved(p, drain_dest, 0)) begin
+        @(posedge clk);
+        if (env.now - start > 20000) tb_fail("traffic to the port did not leave the fabric");
+      end
+    end
+    wait_cycles(200);
+    env.sinks[drain_dest].mode = SINK_DEAD;
+    env.scoreboard.draining[drain_dest] = 0;
+    avoid = '{drain_src, drain_dest};
+    room = inorder_pages(NODES) * PAGE_FLITS;
+    while (room > 0) begin
+      filler = other_node(avoid);
+      avoid.push_back(filler);
+      env.send(env.generators[filler].make_directed(filler, drain_dest, (drain_cls + 1) % NUM_CLASSES,
+                                                    room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS, KEEP_W));
+      room -= room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS;
+    end
+    wait_cycles(400);
+  endtask
+
+  task automatic test_state_drain();
+    int unsigned table_number;
+    int unsigned avoid[$];
+    bit held;
+    bit at_dest;
+    longint polls;
+    longint waited;
+    longint mark;
+    logic [31:0] word;
+    longint rate_before;
+    longint rate_during;
+    longint rate_after;
+    longint span_before;
+    longint span_during;
+    longint span_after;
+    logic [31:0] reports;
+    phk_tb_frame first;
+    phk_tb_frame frame;
+    phk_tb_frame restart[$];
+    state_ram_e ram;
+
+    if (!$value$plusargs("table=%d", table_number)) table_number = 0;
+    held = $test$plusargs("held");
+    if (!(table_number inside {0, 1, 4}) || (held && table_number != 0))
+      tb_fail($sformatf("no drain case for table %0d%s", table_number, held ? " with a held packet" : ""));
+    at_dest = table_number == 4;
+    ram = table_number == 0 ? STATE_SENT_HEAD : table_number == 1 ? STATE_ACKED_HEAD : STATE_EXPECTED_SELECT;
+
+    // the sink of a held packet stops for longer than the reset stall limit
+    apb_write(REG_STALL_LIMIT, 1088 * 963);
+    for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
+    env.model.drain_interval = 1;
+    wait_cycles(100);
+    for (int n = 0; n < env.nodes; n++) begin
+      read_drained_word(n, 0, word);
+      if (word !== (env.nodes >= 32 ? 32'hFFFF_FFFF : (32'd1 << env.nodes) - 1))
+        tb_fail($sformatf("DRAINED of node %0d reads %08h after reset", n, word));
+      read_drained_word(n, 1, word);
+      if (word !== (env.nodes > 32 ? 32'hFFFF_FFFF : 32'd0))
+        tb_fail($sformatf("second DRAINED word of node %0d reads %08h after reset", n, word));
+    end
+    clear_all_counters();
+    clear_errors();
+
+    drain_src = $urandom_range(env.nodes - 1);
+    avoid = '{drain_src};
+    drain_dest = other_node(avoid);
+    drain_cls = $urandom_range(NUM_CLASSES - 1);
+    $display("flow %0d -> %0d class %0d, table %0d%s", drain_src, drain_dest, drain_cls, table_number,
+             held ? ", a packet held at the stopped sink" : "");
+
+    drain_feeding = 1;
+    drain_pair_stopped = 0;
+    drain_source_paused = 0;
+    drain_dest_paused = 0;
+    fork
+      drain_feed();
+    join_none
+    wait_cycles(2000);
+    mark = env.now;
+    rate_before = drain_beats();
+    wait_cycles(2000);
+    span_before = env.now - mark;
+    rate_before = drain_beats() - rate_before;
+
+    // the fence
+    if (held) drain_block_port();
+    mark = env.now;
+    rate_during = drain_beats();
+    if (at_dest) drain_dest_fence();
+    else drain_source_fence(ram, held, first);
+    drain_later(at_dest);
+    env.model.kind(ERR_FLOW_FENCED, 1);
+    env.model.kind(ERR_ECC_DOUBLE, 1);
+    if (at_dest) env.model.kind(ERR_EGRESS_DROP, 0);
+    if (at_dest) drain_seen_fence(drain_dest, fence_detail(drain_src, drain_cls, 1, table_number));
+    else drain_seen_fence(drain_src, fence_detail(drain_dest, drain_cls, 1, table_number));
+
+    // the procedure
+    drain_stop_pair();
+    apb_write(DRAIN_FLOW_FENCE, drain_flow_word());
+    expect_read(DRAIN_FLOW_FENCE, drain_flow_word(), "FLOW_FENCE");
+    if (held) begin
+      drain_poll_held(first);
+      env.sinks[drain_dest].mode = SINK_ALWAYS;
+      env.scoreboard.resume(drain_dest, env.now);
+    end
+    drain_poll(40000, polls, waited);
+    $display("DRAINED bit %0d of node %0d read 1 after %0d reads over %0d cycles", drain_dest, drain_src, polls, waited);
+    apb_write(LOST_FLOW_RESET, drain_flow_word());
+    expect_read(LOST_FLOW_RESET, drain_flow_word(), "FLOW_RESET");
+    env.model.fence(drain_src, drain_dest, drain_cls, 0);
+    env.scoreboard.retire_only.delete();
+    env.scoreboard.free_early.delete();
+    span_during = env.now - mark;
+    rate_during = drain_beats() - rate_during;
+    wait_cycles(10);
+    drain_pair_stopped = 0;
+    drain_dest_paused = 0;
+
+    // The first two frames after the reset go open and then reserved, and the reserved one
+    // waits in its slot unless the port expects number 1 after the first.
+    wait_cycles(200);
+    apb_read(REG_ERR_LOG1, reports);
+    mark = env.now;
+    rate_after = drain_beats();
+    for (int i = 0; i < DRAIN_RESTART; i++) begin
+      frame = drain_frame(i < 2 ? $urandom_range(4, 1) : $urandom_range(DRAIN_MAX_FLITS, 1));
+      restart.push_back(frame);
+      env.send(frame);
+      if (i >= 1) wait_cycles($urandom_range(100));
+    end
+    foreach (restart[i]) drain_wait_delivered(restart[i], $sformatf("frame %0d after FLOW_RESET", i));
+    wait_cycles(500);
+    span_after = env.now - mark;
+    rate_after = drain_beats() - rate_after;
+    expect_read(REG_ERR_LOG1, reports, "ERR_LOG1 after FLOW_RESET");
+
+    // the rest drains, every other flow whole and in order
+    drain_feeding = 0;
+    wait_traffic();
+    drain(40000);
+    if (!at_dest) env.model.ecc_double_at[drain_src] += env.model.fenced_drops[drain_src];
+    lost_counters();
+    lost_kinds(1, 1);
+    $display("beats delivered per cycle over all ports: %.3f before the fence, %.3f from the fence to the reset, %.3f after",
+             real'(rate_before) / real'(span_before), real'(rate_during) / real'(span_during),
+             real'(rate_after) / real'(span_after));
+    $display("flow %0d -> %0d class %0d delivered %0d frames in order after FLOW_RESET", drain_src, drain_dest,
+             drain_cls, restart.size());
+    report_traffic("state_drain");
+  endtask
