@@ -87,11 +87,19 @@
     return 0;
   endfunction
 
+  function automatic bit drain_queued(int unsigned src, int unsigned dest, bit any_dest);
+    phk_tb_axis_driver driver;
+    driver = env.drivers[src];
+    if (driver.current != null && (any_dest || driver.current.dest == dest)) return 1;
+    foreach (driver.pending[i]) if (any_dest || driver.pending[i].dest == dest) return 1;
+    return 0;
+  endfunction
+
   // until the frames from src (to dest only, or to any destination) have all left the fabric
   task automatic drain_settle(int unsigned src, int unsigned dest, bit any_dest, string what);
     longint start;
     start = env.now;
-    while (env.drivers[src].busy() || drain_unresolved(src, dest, any_dest)) begin
+    while (drain_queued(src, dest, any_dest) || drain_unresolved(src, dest, any_dest)) begin
       @(posedge clk);
       if (env.now - start > 20000) tb_fail($sformatf("%s did not leave the fabric", what));
     end
@@ -235,13 +243,17 @@
 
   // The line card stops every class from the source to the port. Frames already queued at
   // the line card are taken back, and the frame being sent finishes.
-  task automatic drain_stop_pair();
+  function automatic void drain_take_back(int unsigned src, int unsigned dest);
     phk_tb_frame kept[$];
+    foreach (env.drivers[src].pending[i])
+      if (env.drivers[src].pending[i].dest != dest) kept.push_back(env.drivers[src].pending[i]);
+    env.drivers[src].pending = kept;
+  endfunction
+
+  task automatic drain_stop_pair();
     longint start;
     drain_pair_stopped = 1;
-    foreach (env.drivers[drain_src].pending[i])
-      if (env.drivers[drain_src].pending[i].dest != drain_dest) kept.push_back(env.drivers[drain_src].pending[i]);
-    env.drivers[drain_src].pending = kept;
+    drain_take_back(drain_src, drain_dest);
     start = env.now;
     while (env.drivers[drain_src].current != null && env.drivers[drain_src].current.dest == drain_dest) begin
       @(posedge clk);
@@ -290,9 +302,10 @@
     int unsigned filler;
     longint start;
     drain_dest_paused = 1;
+    for (int p = 0; p < env.nodes; p++) drain_take_back(p, drain_dest);
     start = env.now;
     for (int p = 0; p < env.nodes; p++) begin
-      while (drain_unresolved(p, drain_dest, 0)) begin
+      while (drain_queued(p, drain_dest, 0) || drain_unresolved(p, drain_dest, 0)) begin
         @(posedge clk);
         if (env.now - start > 20000) tb_fail("traffic to the port did not leave the fabric");
       end
@@ -409,11 +422,11 @@
     span_during = env.now - mark;
     rate_during = drain_beats() - rate_during;
     wait_cycles(10);
-    drain_pair_stopped = 0;
     drain_dest_paused = 0;
 
-    // The first two frames after the reset go open and then reserved, and the reserved one
-    // waits in its slot unless the port expects number 1 after the first.
+    // The second frame after the reset follows the first at once, so it is normally sent
+    // reserved and then waits in its slot unless the port expects number 1. The other
+    // classes to the port start again behind it, to keep the reservation free for it.
     wait_cycles(200);
     apb_read(REG_ERR_LOG1, reports);
     mark = env.now;
@@ -422,6 +435,10 @@
       frame = drain_frame(i < 2 ? $urandom_range(4, 1) : $urandom_range(DRAIN_MAX_FLITS, 1));
       restart.push_back(frame);
       env.send(frame);
+      if (i == 1) begin
+        wait_accepted(frame, "second frame after FLOW_RESET");
+        drain_pair_stopped = 0;
+      end
       if (i >= 1) wait_cycles($urandom_range(100));
     end
     foreach (restart[i]) drain_wait_delivered(restart[i], $sformatf("frame %0d after FLOW_RESET", i));
