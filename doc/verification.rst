@@ -351,6 +351,27 @@ the 4x4 build unless the row says otherwise.
      - The progress watchdog counts the packets ahead of ``P`` by the cycle
        their first beat was presented, including one held at its source past
        the age window.
+   * - F-1
+     - ``state_lost_static``, ``state_lost_progress``
+     - top
+     - A descriptor word lost in both copies retires only its packet, and the
+       port then takes a full in-order region and a 288-flit packet (see
+       `State table words lost in both copies`_).
+   * - F-2
+     - ``state_drain_sent``, ``state_drain_acked``, ``state_drain_expected``,
+       ``state_drain_held``
+     - top
+     - One flow is fenced and reset by the software procedure while every
+       other flow runs (see `Flow drain and reset`_).
+   * - F-3
+     - ``state_fenced_report``
+     - top
+     - Packets retired by a destination fence report ``FLOW_FENCED`` without
+       the start bit.
+   * - F-7
+     - none at the top level
+     - top
+     - See `Damage beside a pending write-back`_.
 
 Performance and reset tests
 ---------------------------
@@ -630,11 +651,13 @@ and then with it, and then resets the flow with ``FLOW_RESET``.
    * - ``state_lost_static``, ``state_lost_progress``
      - as in ``state_ecc``
      - as in ``state_ecc``
-     - ``ECC_DOUBLE`` with table 2 or 3, outcome of the target free
+     - target retired and never at the port, ``ECC_DOUBLE`` with table 2 or 3
+       its only report, flow not fenced, store space returned
    * - ``state_lost_select``
      - advance by the first packet
      - decision of the third packet, sent reserved
-     - third and later packets retired, fence start for table 4
+     - third and later packets retired, fence start and ``EGRESS_DROP`` for
+       the third packet, table 4
    * - ``state_lost_check``
      - advance by the first packet
      - check after the decision of the held second packet
@@ -645,8 +668,16 @@ the same class are sent, with four more frames of the flow under test among
 them. The other flow runs from the source to a third node for tables 0 and 1
 and from a third node to the destination for tables 2 to 4. Its time from the
 first beat accepted to the last beat delivered must not exceed the time
-without the fault by more than 5% and 16 cycles. For tables 2 and 3 the time
-is printed only, because the store space of the target is not specified.
+without the fault by more than 5% and 16 cycles.
+
+In the table 2 and 3 cases the target has 24 flits, so it holds six pages,
+more than the four pages that the 4x4 in-order region has beyond one packet of
+288 flits. After the other flow, fillers take the whole in-order region at the
+stopped sink and one more 16-flit packet must wait there without leaving the
+port. The sink then runs and a 288-flit packet is sent to the port, and all of
+them must be delivered intact. A region that counts the target's pages twice
+takes the waiting packet over live data, and one that never gets them back
+cannot take the 288-flit packet.
 
 The node that reads the word must count ``ECC_UNCORRECTED`` once for the read
 that loses it. In the head RAMs of tables 0 and 1 every later head of the
@@ -657,16 +688,21 @@ dropped at a fenced source must count in ``RX_PACKETS``, ``RX_FLITS`` and
 fence in ``TX_DISCARDS``. The delivered packets of the flow must be a prefix of
 the frames sent, no packet may be delivered twice, and a packet that the
 destination fence must retire must never reach the port. ``IRQ_STATUS`` must
-hold ``FLOW_FENCED`` (and ``EGRESS_DROP`` for the packets retired after the
-start) and nothing else, ``ERR_LOG0`` must hold the fence start with the
-flow, the start bit and the table number, and ``ERR_LOG1`` must count one
-report for the start and one for every later frame dropped or packet retired.
+hold ``FLOW_FENCED`` and ``ECC_DOUBLE`` (and ``EGRESS_DROP`` for the packet
+whose decision starts a destination fence) and nothing else, ``ERR_LOG0`` must
+hold the fence start with the flow, the start bit and the table number, and
+``ERR_LOG1`` must count the reports of the start cycle and one for every later
+frame dropped or packet retired. A lost descriptor word must retire exactly
+the target, count it once in ``TX_DISCARDS`` and ``ECC_UNCORRECTED``, and
+leave ``ECC_DOUBLE`` at the destination with place 7 and the table number as
+the only report (``ERR_LOG1`` one).
 ``FLOW_RESET`` is written 100 cycles after the flow has drained and must read
 back. Three more frames of the flow must then be delivered, each sent open,
 without a new report.
 
-The table gives the results on main and on the fence branch, each with these
-tests added. The other flow's time is given without and with the fault.
+The table gives the results on main and on main with the changes for review
+rows F-1 to F-3 and F-7 merged, each with these tests. The other flow's time
+is given without and with the fault.
 
 .. list-table::
    :header-rows: 1
@@ -674,36 +710,146 @@ tests added. The other flow's time is given without and with the fault.
 
    * - Test
      - Main
-     - Fence branch
+     - With rows F-1 to F-3 and F-7
    * - ``state_lost_sent_head``
-     - fails, a frame the fence must drop is delivered
      - passes, 1 packet delivered and 5 frames dropped, 537 and 552 cycles
+     - passes, as on main
    * - ``state_lost_sent_ack``
-     - fails as above
      - passes, 1 delivered and 5 dropped, 531 and 522 cycles
+     - passes, as on main
    * - ``state_lost_acked_head``
-     - fails as above
      - passes, 1 delivered and 5 dropped, 544 and 544 cycles
+     - passes, as on main
    * - ``state_lost_acked_ack``
-     - fails as above
      - passes, 2 delivered and 4 dropped, 542 and 534 cycles
+     - passes, as on main
    * - ``state_lost_static``
      - fails, egress checker ``reader_takes_written_fields``
-     - fails as on main
+     - passes, 4 delivered and the target retired, 535 and 534 cycles
    * - ``state_lost_progress``
      - fails, egress checker ``page_released_by_owner``
-     - fails as on main
+     - passes, 4 delivered and the target retired, 549 and 540 cycles
    * - ``state_lost_select``
-     - fails, a packet the fence must retire is delivered
      - passes, 1 delivered and 6 retired, 519 and 523 cycles
+     - passes, as on main
    * - ``state_lost_check``
-     - fails, egress checker ``unreserved_head_expected``
      - passes, every packet delivered, 535 and 519 cycles
+     - passes, as on main
 
-In ``state_lost_static`` and ``state_lost_progress`` the egress checker stops
-the simulation at the first read of the lost descriptor word, so the count and
-log that the interface specification gives for that case cannot be checked at
-the top level. Both tests are listed as known failures.
+On main the egress checker stops ``state_lost_static`` and
+``state_lost_progress`` at the first read of the lost descriptor word, and
+both tests are listed as known failures. Without the fault both pass the
+full-region check on main.
+
+Retirement reports of a fenced flow
+-----------------------------------
+
+The ``state_fenced_report`` test runs the table 4 select case of
+``state_lost`` with the fault, then clears ``IRQ_STATUS`` and the error log
+and sends four more frames of the fenced flow, 300 cycles apart so that each
+is sent open and retired on its own. ``TX_DISCARDS`` of the destination must
+rise by four, ``IRQ_STATUS`` must hold ``FLOW_FENCED`` only, ``ERR_LOG0`` must
+hold ``FLOW_FENCED`` at the destination with the source and class and without
+the start bit, and ``ERR_LOG1`` must count four reports. The flow is then reset
+as in ``state_lost``. On main the test fails, because the retired packets
+raise ``EGRESS_DROP``. With rows F-1 to F-3 and F-7 it passes, and the four
+packets are counted and reported once each.
+
+Flow drain and reset
+--------------------
+
+The ``state_drain`` tests take one flow through the reset procedure of the
+interface specification while every source keeps two frames of 1 to 24 flits
+queued, to destinations and classes drawn uniformly, and every sink holds
+TREADY high. The flow is fenced by a word lost in both copies (plusarg
+``table``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Test
+     - Fence
+     - Damaged write and lost read
+   * - ``state_drain_sent``
+     - table 0, source
+     - head RAM written by the head of the first packet, lost at the head of
+       the second
+   * - ``state_drain_acked``
+     - table 1, source
+     - head RAM written by the acknowledgement of the first packet, lost at
+       the head of the second
+   * - ``state_drain_expected``
+     - table 4, destination
+     - select RAM written by the advance of an open packet, lost at the
+       decision of the reserved packet sent right behind it
+   * - ``state_drain_held``
+     - table 0, source
+     - as ``state_drain_sent``, with the first packet (16 flits) held for
+       region space behind fillers at the stopped sink
+
+The fault hook takes the next write of the RAM whatever its address, so the
+other traffic of the source pauses while a source fault is armed. The select
+fault matches the expected number that the open packet writes, and the flow
+first sends 100 one-flit packets so that no other flow to the port reaches
+that number during the test. When the reserved packet lands ahead of the open
+one, the damaged word is written again unread, and the pair is sent again, up
+to eight times.
+
+Three more frames of the flow follow the fence, 300 cycles apart so that each
+is sent open. The test waits for ``FLOW_FENCED`` in ``IRQ_STATUS`` and checks
+the fence start in ``ERR_LOG0``. It then takes back the frames from the source
+to the port that its line card still holds, in every class, lets the frame in
+progress finish, writes and reads back ``FLOW_FENCE``, reads bit ``d`` of
+``DRAINED`` of the source until it is 1 (at most 40,000 cycles), writes and
+reads back ``FLOW_RESET`` and starts the frames from the source to the port
+again 10 cycles later. Six frames of the flow follow. The second comes right
+behind the first, so it is normally sent reserved and waits in its slot unless
+the port expects number 1. They must be delivered in order without a new
+error report. Every other flow must be delivered exactly once and in order
+throughout, and the counters and ``IRQ_STATUS`` are checked at the end as in
+the ``state_lost`` tests. Before the traffic starts, every bit of ``DRAINED``
+of an existing destination must read 1 and every other bit 0.
+
+In ``state_drain_held`` the first packet of the flow waits for region space,
+so it has not been appended or acknowledged. Every read of ``DRAINED`` in the
+3,000 cycles after ``FLOW_FENCE`` must give 0, and the test fails on a read of
+1 or when the packet leaves the port. The sink then runs and the procedure
+goes on. Note that a packet that has been appended and waits only for the
+sink counts as drained, because its outcome is fixed, so the held packet must
+wait ahead of its append.
+
+The beats delivered per cycle over all ports are printed for a window before
+the fence, for the time from the fence to the reset and for a window after
+it. They are not checked.
+
+===========================  ==============================  =================================================
+Test                         Main                            With rows F-1 to F-3 and F-7
+===========================  ==============================  =================================================
+``state_drain_sent``         fails, ``DRAINED`` answers      passes, 6 frames in order after the reset, 11.26,
+                             with ``pslverr``                11.69 and 11.67 beats per cycle
+``state_drain_acked``        fails as above                  passes, 11.42, 11.48 and 12.10 beats per cycle
+``state_drain_expected``     fails as above                  passes, fence at the first attempt, 11.69, 11.47
+                                                             and 11.18 beats per cycle
+``state_drain_held``         fails as above                  passes, 429 reads of 0 while held, 11.72, 10.91
+                                                             and 11.76 beats per cycle
+===========================  ==============================  =================================================
+
+In the source cases ``DRAINED`` already reads 1 at the first read after
+``FLOW_FENCE``, because the packets sent before the fence have long been
+acknowledged, so only ``state_drain_held`` sees the bit at 0. A frame of the
+flow that was accepted before ``FLOW_FENCE`` and reaches admission after the
+reset is not sent by these tests.
+
+Damage beside a pending write-back
+----------------------------------
+
+Design review row F-7 has no top-level test. The fault hook damages a copy
+only as the word is written, and a write of the word cancels its pending
+write-back, so the other copy of a word whose write-back waits cannot be
+damaged from the ports. A top-level test would need a hook in the tile
+library that damages a stored copy in place, and a way to hold the write-back
+of a chosen word pending.
 
 Discard runs within a flow
 --------------------------
