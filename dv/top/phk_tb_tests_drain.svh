@@ -17,7 +17,6 @@
   bit drain_pair_stopped;
   bit drain_source_paused;
   bit drain_dest_paused;
-  longint drain_other_beats;
 
   function automatic logic [31:0] drain_flow_word();
     logic [31:0] word;
@@ -119,8 +118,6 @@
     return env.generators[drain_src].make_directed(drain_src, drain_dest, drain_cls, flits, $urandom_range(KEEP_W, 1));
   endfunction
 
-  // A fenced flow is re-read against its lost word by every later head at its source, so the
-  // head RAM counts once more per frame dropped there.
   task automatic drain_source_fence(state_ram_e ram, bit held, output phk_tb_frame first);
     int slots[2];
     int flip_a;
@@ -241,8 +238,6 @@
       tb_fail($sformatf("ERR_LOG0 %08h, expected the fence start %08h", value, lost_log(LOST_FENCED_KIND, node, detail)));
   endtask
 
-  // The line card stops every class from the source to the port. Frames already queued at
-  // the line card are taken back, and the frame being sent finishes.
   function automatic void drain_take_back(int unsigned src, int unsigned dest);
     phk_tb_frame kept[$];
     foreach (env.drivers[src].pending[i])
@@ -250,6 +245,8 @@
     env.drivers[src].pending = kept;
   endfunction
 
+  // The line card stops every class from the source to the port. Frames already queued at
+  // the line card are taken back, and the frame being sent finishes.
   task automatic drain_stop_pair();
     longint start;
     drain_pair_stopped = 1;
@@ -451,6 +448,7 @@
     drain_feeding = 0;
     wait_traffic();
     drain(40000);
+    // every later head of a flow fenced at its source reads the lost word again
     if (!at_dest) env.model.ecc_double_at[drain_src] += env.model.fenced_drops[drain_src];
     lost_counters();
     lost_kinds(1, 1);
