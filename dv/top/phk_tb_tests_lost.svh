@@ -550,3 +550,87 @@
     lost_recover();
     report_traffic("state_fenced_report");
   endtask
+
+  // a word whose write-back waits, damaged in its other copy
+
+`ifdef PHK_UNIT_PROBES
+  import "DPI-C" function void phk_state_poke_arm(input string where, input int first_copy, input int flip_a,
+                                                  input int flip_b);
+  import "DPI-C" function int phk_state_poke_result(output longint pending_reads, output longint word_reads);
+`endif
+
+  // Table 0 in the acknowledgement RAM of the source. The first packet of the flow names the
+  // word, the second (sent reserved right behind it) writes it last, and one copy is then
+  // damaged in place. The acknowledgement of the first packet finds it while one-flit heads of
+  // other flows write the RAM in every cycle, so the write-back waits, and the other copy is
+  // damaged then. The acknowledgement of the second packet reads the word while the write-back
+  // still waits. The word has a good value, so the flow must not be fenced.
+  task automatic test_state_writeback_lost();
+    int unsigned src;
+    int unsigned dest;
+    int unsigned cls;
+    int unsigned first_copy;
+    int flip_a;
+    int flip_b;
+    int stage;
+    longint pending_reads;
+    longint word_reads;
+    logic [31:0] count;
+    phk_tb_frame flow[$];
+    phk_tb_frame frame;
+
+    for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
+    wait_cycles(1000);
+    clear_all_counters();
+    clear_errors();
+    src = $urandom_range(env.nodes - 1);
+    dest = src % MESH_X == MESH_X - 1 ? src - 1 : src + 1;
+    cls = $urandom_range(NUM_CLASSES - 1);
+    first_copy = $urandom_range(1);
+    flip_a = $urandom_range(state_code_width(STATE_SENT_ACK) - 1);
+    do flip_b = $urandom_range(state_code_width(STATE_SENT_ACK) - 1); while (flip_b == flip_a);
+    $display("flow %0d -> %0d class %0d, copy %0d then copy %0d of its table 0 word, bits %0d %0d", src, dest, cls,
+             first_copy, 1 - first_copy, flip_a, flip_b);
+
+`ifdef PHK_UNIT_PROBES
+    phk_state_poke_arm({state_unit_path(STATE_SENT_ACK, src), "."}, first_copy, flip_a, flip_b);
+`else
+    tb_fail("this bench is built without the state probe");
+`endif
+    flow.push_back(env.generators[src].make_directed(src, dest, cls, 8, KEEP_W));
+    flow.push_back(env.generators[src].make_directed(src, dest, cls, $urandom_range(4, 1), KEEP_W));
+    foreach (flow[i]) env.send(flow[i]);
+    for (int d = 0; d < env.nodes; d++)
+      for (int c = 0; c < NUM_CLASSES; c++)
+        if (d != int'(dest) || c != int'(cls)) env.send(env.generators[src].make_directed(src, d, c, 1, KEEP_W));
+    wait_traffic();
+    drain(20000);
+
+`ifdef PHK_UNIT_PROBES
+    stage = phk_state_poke_result(pending_reads, word_reads);
+`endif
+    $display("stage %0d, %0d reads of the word after the second damage, %0d of them while its write-back waited",
+             stage, word_reads, pending_reads);
+    if (pending_reads == 0)
+      tb_fail("no read of the word came while its write-back waited with both copies damaged, so the case was not exercised");
+
+    // the flow keeps running
+    for (int i = 0; i < 2; i++) begin
+      frame = env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), KEEP_W);
+      flow.push_back(frame);
+      env.send(frame);
+      drain(20000);
+    end
+    foreach (flow[i])
+      if (!flow[i].delivered) tb_fail($sformatf("%s of the flow was not delivered", flow[i].describe()));
+
+    // one count for each damaged copy found
+    env.model.ecc_double_at[src] += 2;
+    env.model.kind(ERR_ECC_DOUBLE, 1);
+    check_counters();
+    lost_kinds(0, 0);
+    expect_read(REG_ERR_LOG0, log_word(ERR_ECC_DOUBLE, src, ecc_detail(STATE_PLACE, 0)), "ERR_LOG0");
+    apb_read(REG_ERR_LOG1, count);
+    $display("ERR_LOG1 %0d", count);
+    report_traffic("state_writeback_lost");
+  endtask

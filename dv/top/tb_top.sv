@@ -185,6 +185,7 @@ module tb_top #(
       "state_lost": test_state_lost();
       "state_drain": test_state_drain();
       "state_fenced_report": test_state_fenced_report();
+      "state_writeback_lost": test_state_writeback_lost();
       "reserved_overtake": test_reserved_overtake();
       "bound_hotspot": test_bound_hotspot();
       default: tb_fail($sformatf("unknown test %s", name));

@@ -7,3 +7,4 @@ dv/common/phk_fault_pkg.sv
 dv/top/phk_tile_probe.sv
 dv/top/phk_landing_probe.sv
 dv/top/phk_state_probe.sv
+dv/top/phk_state_poke.sv
