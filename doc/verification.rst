@@ -369,9 +369,10 @@ the 4x4 build unless the row says otherwise.
      - Packets retired by a destination fence report ``FLOW_FENCED`` without
        the start bit.
    * - F-7
-     - none at the top level
+     - ``state_writeback_lost``
      - top
-     - See `Damage beside a pending write-back`_.
+     - The other copy of a word whose write-back waits is damaged, and the
+       flow is not fenced (see `Damage beside a pending write-back`_).
 
 Performance and reset tests
 ---------------------------
@@ -844,12 +845,31 @@ reset is not sent by these tests.
 Damage beside a pending write-back
 ----------------------------------
 
-Design review row F-7 has no top-level test. The fault hook damages a copy
-only as the word is written, and a write of the word cancels its pending
-write-back, so the other copy of a word whose write-back waits cannot be
-damaged from the ports. A top-level test would need a hook in the tile
-library that damages a stored copy in place, and a way to hold the write-back
-of a chosen word pending.
+The fault hook damages a copy only as its word is written, and a write of the
+word cancels its pending write-back, so ``state_writeback_lost`` damages
+stored copies in place through a probe bound to every ``phk_ram_ecc`` of the
+tile (``dv/top/phk_state_poke.sv``). It works on the table 0 word of one flow
+in the acknowledgement RAM of the source. The flow sends an 8-flit packet and
+a short one right behind it, which is sent reserved, and the source then sends
+one one-flit frame to each of its 63 other flows, so heads write that RAM in
+nearly every cycle. One copy of the word is damaged (two bits) in the cycle
+after the second packet's head writes it. The acknowledgement of the first
+packet finds that copy, its write-back waits behind the heads, and the other
+copy is damaged in the first cycle in which the write-back is seen waiting.
+The acknowledgement of the second packet then reads the word.
+
+The test fails when no read of the word comes while the write-back waits with
+both copies damaged, because the case was then not exercised. Otherwise the
+flow must not be fenced: two more packets of it must be delivered, every
+packet must arrive in order, ``ECC_UNCORRECTED`` of the source must count two,
+one for each damaged copy, ``IRQ_STATUS`` must hold ``ECC_DOUBLE`` only and
+``ERR_LOG0`` must hold ``ECC_DOUBLE`` with place 7 and table 0.
+
+On main the case is exercised (one read of the word while the write-back
+waits), and the test fails when the progress watchdog finds the next packet
+of the flow undelivered. With rows F-1 to F-3 and F-7 it passes, with one
+such read, two counts and two reports at the source, and all 67 packets
+delivered.
 
 Discard runs within a flow
 --------------------------
