@@ -168,4 +168,5 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The 48-pair layout of the 8x8 malformed-load measurement in `make test8` has not been run. The figure in the results table was summed over 27 pairs with the same method on the RTL before this round.
 - `top/state_lost_static` and `top/state_lost_progress` now check the retirement that design review row F-1 asks for: the target never reaches the port, counts once in `TX_DISCARDS` and reports only `ECC_DOUBLE` with its table number, and afterwards the port takes a full in-order region and a 288-flit packet. On the design as it stands they still stop at the egress checker assertion named above.
 - `top/state_drain_sent`, `top/state_drain_acked`, `top/state_drain_expected` and `top/state_drain_held` fail because the `DRAINED` status and the `FLOW_FENCE` command of the reset procedure (row F-2) are not in the design, so the first `DRAINED` read answers with `pslverr`. `top/state_fenced_report` fails because a packet retired by a destination fence raises `EGRESS_DROP` instead of `FLOW_FENCED` without the start bit (row F-3).
-- Row F-7, a word whose write-back waits and whose other copy is then damaged, has no top-level test. The fault hook damages a copy only as its word is written, and that write cancels the write-back. The `state_drain` tests do not send a frame of the flow that reaches admission after the reset although it was accepted before `FLOW_FENCE`, and in their source cases `DRAINED` already reads 1 at the first poll.
+- `top/state_writeback_lost` fails: after the other copy of a word whose write-back waits is damaged and the word is read, the next packet of its flow is never delivered, which is the fence that row F-7 describes. The test damages stored copies in place through a probe in the tile, because the fault hook damages a copy only as its word is written.
+- The `state_drain` tests do not send a frame of the flow that reaches admission after the reset although it was accepted before `FLOW_FENCE`, and in their source cases `DRAINED` already reads 1 at the first poll.
