@@ -497,7 +497,8 @@
     end
 
     // writes to read-only registers
-    bad_addr = '{REG_ID, REG_ERR_LOG1, counter_addr(0, 0), counter_addr(NODES - 1, NUM_COUNTERS - 1)};
+    bad_addr = '{REG_ID, REG_ERR_LOG1, counter_addr(0, 0), counter_addr(NODES - 1, NUM_COUNTERS - 1),
+                 16'h2000, 16'h2000 + APB_ADDR_W'(8 * NODES - 4)};
     foreach (bad_addr[i]) begin
       request = new(1, bad_addr[i], $urandom);
       apb_access(request);
@@ -509,8 +510,9 @@
     expect_read(REG_ERR_LOG1, 0, "ERR_LOG1 after a write");
 
     // unmapped and unaligned addresses
-    bad_addr = '{16'h0038, 16'h0040, 16'h0FFC, 16'h0006, 16'h0011, 16'h1002,
-                 REG_COUNTER_BASE + APB_ADDR_W'(COUNTER_NODE_STRIDE * NODES), 16'hFFFC};
+    bad_addr = '{16'h003C, 16'h0040, 16'h0FFC, 16'h0006, 16'h0011, 16'h1002,
+                 REG_COUNTER_BASE + APB_ADDR_W'(COUNTER_NODE_STRIDE * NODES), 16'h2002,
+                 16'h2000 + APB_ADDR_W'(8 * NODES), 16'hFFFC};
     foreach (bad_addr[i]) begin
       for (int write = 0; write < 2; write++) begin
         request = new(write[0], bad_addr[i], 32'hFFFF_FFFF);
