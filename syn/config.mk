@@ -137,8 +137,8 @@ export MACRO_PLACE_HALO = 2 2
 # die edge holds only 3,896 pin positions.
 UTILIZATION_csr = 12
 
-# The crossbar has five 393-bit flit inputs and five outputs, 3,952 pins over 1,257 um2
-# of muxes at synthesis. Its pins go on M4 to M7, which holds them on a die at about
+# The crossbar wrapper has five 396-bit flit inputs and five outputs, 3,982 pins, over
+# 1,257 um2 of muxes at the last synthesis. Its pins go on M4 to M7, which holds them on a die at about
 # 22 % utilization. With pins on M4 and M5 alone the die would need about three times
 # the area, and an earlier crossbar at 4 % ran out of memory in detailed routing.
 ifeq ($(BLOCK),router_crossbar)
