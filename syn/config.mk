@@ -150,12 +150,5 @@ ifeq ($(BLOCK),router_crossbar)
 else
   export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(BLOCK)),40)
 endif
-# The egress writer passes the landing payload straight to its store data output, and
-# its first layout on the present constraints ended at -2 ps of BC hold on one of these
-# wires after detailed routing. Hold repair therefore aims 20 ps above zero there.
-ifeq ($(BLOCK),egress_writer)
-  export HOLD_SLACK_MARGIN = 20
-endif
-
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
