@@ -149,7 +149,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Age levels count 16-cycle epochs up to 2047 (32,752 cycles) and the 12-bit birth epoch wraps every 65,536 cycles, so heads that wait longer than 32,752 cycles tie at the top level and a head that has waited 65,008 cycles or more reads level 0 on the next link it takes. This covers the 18,144-cycle fair wait of a hot spot of 288-flit packets from 63 sources in one class, but not the same hot spot in every class, where classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles (design review row R7-1, major, not applied: a head that reached the top level would need to keep it at every later router). Such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` check every packet of that hot spot against the bound and pass (longest waits 29,629 and 40,930 cycles), on the RTL of the age change before the router interfaces and the state table changes were merged, and they print the per-source spread (0.670 to 1.340 and 0.345 to 2.413 of the mean) without judging it. The age order itself is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`).
 - The router is 105,074 cells at synthesis, above its 90,000 and within 5% of the 101,662 of the previous RTL (its flops, 6,945, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the class pointers and the output credit counters) have 187 and 193 ps of slack before placement, above 150 ps but short of the 250 ps target. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps before the age change, and the cause has not been traced.
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
-- Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the tile statistics block, the egress reader and descriptor units and the router output unit. The ingress, the acknowledgement router and the egress output and landing units passed only on the port delays before the skew allowance. The egress writer passed on the RTL before the egress interfaces, and on the present RTL and constraints it fails BC hold by 2 ps (total -11 ps) on a payload wire that runs straight through the unit. Its second attempt, with hold repair aiming 20 ps above zero, stopped in global routing at the hold buffer limit after 742 hold buffers, so -2 ps is its best figure. The egress decide unit has no sign-off result. Its first run failed with -9 ps of WC setup slack, and its second and last attempt, with the queues inside the unit, had -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry before it was stopped in detailed routing when the machine ran out of memory (peak 10.1 GB). Push registers in front of both queues now end the decision at a few flops (+630 ps into them before placement, `make synth BLOCK=egress`), but the unit has not been laid out on that RTL. The egress pages unit has no result after two attempts, both stopped by the kernel in detailed routing when the shared machine ran out of memory (the second at +814 ps of WC setup slack after global routing, 7,633 violations after the first pass and a peak of 6.3 GB). The router output unit passed on the router RTL before the change of its age handling. The admission unit, the register block (its die sized at 12% utilization for its 4,786 pins after a run that stopped in pin placement) and the router input unit, allocators and crossbar have not been laid out. The router unit wrappers in `syn/flat` have been rebuilt on the unit interfaces of the router and elaborate, and the crossbar now has a flat wrapper of its own.
+- Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the tile statistics block, the egress reader and descriptor units and the router output unit. The ingress, the acknowledgement router and the egress output and landing units passed only on the port delays before the skew allowance. The egress writer passed on the RTL before the egress interfaces, and on the present RTL and constraints it fails BC hold by 2 ps (total -11 ps) on a payload wire that runs straight through the unit. Its second attempt, with hold repair aiming 20 ps above zero, stopped in global routing at the hold buffer limit after 742 hold buffers, so -2 ps is its best figure. The egress decide unit has no sign-off result. Its first run failed with -9 ps of WC setup slack, and its second and last attempt, with the queues inside the unit, had -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry before it was stopped in detailed routing when the machine ran out of memory (peak 10.1 GB). Push registers in front of both queues now end the decision at a few flops (+630 ps into them before placement, `make synth BLOCK=egress`), but the unit has not been laid out on that RTL. The egress pages unit has no result after two attempts, both stopped by the kernel in detailed routing when the shared machine ran out of memory (the second at +814 ps of WC setup slack after global routing, 7,633 violations after the first pass and a peak of 6.3 GB). The router output unit passed on the router RTL before the change of its age handling. The admission unit has no sign-off result, because its first run was stopped by hand in detailed routing (+143 ps of WC setup slack after global routing, 3,292 violations at 40 % of the first repair iteration). The register block (its die sized at 12% utilization for its 4,786 pins after a run that stopped in pin placement) and the router input unit, allocators and crossbar have not been laid out. The router unit wrappers in `syn/flat` have been rebuilt on the unit interfaces of the router and elaborate, and the crossbar now has a flat wrapper of its own.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
 - The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 190,000 cells (188,835 in the tile netlist), about 3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
