@@ -126,11 +126,14 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the egress output stage, 8x8 sizes, unit by unit because the egress is past 40,000 cells | as above | 9,602 cells, 1,314 um2, 9,491 of 9,491 nets, 0 violations, WC +1,099 and +14 ps, BC +1,595 and +20 ps | `make pnr BLOCK=egress_output` |
 | Place and route of the egress landing buffers, 8x8 sizes, unit by unit | as above | 15,522 cells (7 macros, 50 hold buffers), 3,868 um2, 15,188 of 15,188 nets, 0 violations, WC +762 and +83 ps, BC +1,425 and +7 ps | `make pnr BLOCK=egress_landing` |
 | Place and route of the egress reader, descriptor tables and writer, 8x8 sizes, unit by unit | as above | RTL before the egress interfaces: reader 1,274 cells, desc 2,772 cells (4 macros), writer 2,899 cells, every net routed, 0 violations, worst WC +936 ps setup and 0 ps hold, worst BC +1,527 ps and 0 ps (an input wired straight to an output) | `make pnr BLOCK=egress_reader`, `egress_desc`, `egress_writer` |
-| Place and route of the tile statistics block, 8x8 sizes | as above | on the earlier constraints, whose port clock latency the flow dropped at clock tree synthesis: 5,937 cells, 752 um2, 5,808 of 5,808 nets, 0 violations, WC +1,524 and +17 ps, BC +1,943 and +14 ps | `make pnr BLOCK=tile_stats` |
+| Place and route of the tile statistics block, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | 5,665 cells, 730 um2, 5,606 of 5,606 nets, 0 violations, WC +922 and +19 ps, BC +1,638 and +9 ps | `make pnr BLOCK=tile_stats` |
 | Place and route of the egress decide unit with the ready and acknowledgement queues, 8x8 sizes, on the port delays with the 20 ps skew allowance | as above | fails (second attempt): 25,500 cells at synthesis, -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` into a ready queue entry, 713 hold buffers, then stopped in detailed routing when the machine ran out of memory (peak 10.1 GB), so no sign-off result (first attempt: -9 ps WC setup at sign-off) | `make pnr BLOCK=egress_decide` |
 | Place and route of the egress reader, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | 1,193 cells, 127 um2, 1,191 of 1,191 nets, 0 violations, WC +1,074 and +22 ps, BC +1,567 and +3 ps | `make pnr BLOCK=egress_reader` |
-| Place and route of the egress pages unit, 8x8 sizes | as above | no result: 19,172 cells at synthesis, stopped in detailed routing when the machine ran out of memory (peak 6.5 GB, 4,384 violations at 60 % of the first repair iteration), on the RTL and constraints before this round | `make pnr BLOCK=egress_pages` |
-| Place and route of the router units, 8x8 sizes | as above | not laid out. Synthesis gives 8,070 cells for one input unit (8 macros), 29,491 for the allocators, 13,396 for the crossbar and 3,110 for one output unit | `make pnr BLOCK=router_input`, `router_alloc`, `router_crossbar`, `router_output` |
+| Place and route of the egress descriptor tables, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | 3,261 cells (4 macros, 62 hold buffers), 1,492 um2, 2,909 of 2,909 nets, 0 violations, WC +1,141 and +20 ps, BC +1,588 and +2 ps | `make pnr BLOCK=egress_desc` |
+| Place and route of the egress writer, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | fails (second attempt): first attempt 4,077 cells (582 hold buffers), 472 um2, 4,102 of 4,102 nets, 0 violations, WC +965 and +37 ps, BC +1,526 and -2 ps (total -11 ps) on a payload wire straight through the unit; the second, with a 20 ps hold repair margin, stopped in global routing at the hold buffer limit | `make pnr BLOCK=egress_writer` |
+| Place and route of the egress pages unit, 8x8 sizes | as above | no result after two attempts, both stopped in detailed routing when the machine ran out of memory: 19,172 cells at synthesis, on the present RTL and constraints +814 ps WC setup and +10 ps WC hold after global routing, 7,633 violations after the first detailed routing pass (peak 6.3 GB) | `make pnr BLOCK=egress_pages` |
+| Place and route of the router output unit (east port), 8x8 sizes, on the router RTL before the change of its age handling | as above | 4,232 cells, 529 um2, 4,344 of 4,344 nets, 0 violations, WC +945 and +15 ps, BC +1,629 and +9 ps | `make pnr BLOCK=router_output` |
+| Place and route of the other router units, 8x8 sizes | as above | not laid out. Synthesis gives 8,070 cells for one input unit (8 macros), 29,491 for the allocators and 13,396 for the crossbar | `make pnr BLOCK=router_input`, `router_alloc`, `router_crossbar` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (360 s), `routes` 12 (249 s), `progress` 12 (31 s), `order` 11 (138 s), `packets` 10 (304 s), `framing` 10 (192 s) and `cover` 10 (104 s), and with four-deep buffers `deep_links` (304 s), `deep_packets` (1,334 s) and `deep_cover` (1,220 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
 | Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed (M19 and M32 by `top/reset_config`, M33 by `top/hotspot_far`, M25 replaced by M38 because its line is gone), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), in the last `.ci/run` | `make mutants` |
 | Ordering protocol models | no error or deadlock, and the packets of a flow retired in one discard period consecutive | message model 2,471,120 states, pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
@@ -147,12 +150,12 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Two router tests of the age order fail (design review rows R8-1 and R8-2). In `tier_age_top_body` the body flits of a packet whose head left at level 2047 keep their charged birth, read 0 or 47 at the front and let every flit of a younger class 1 packet pass. In `tier_age_top_escape` a head that arrived at 2047 and waited 2,030 or 2,100 epochs behind an earlier packet on an escape VC reads 0 or 54 at its front and leaves after a younger head.
 - The router is 106,394 cells at synthesis, above its 90,000 and within 5% of the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,955, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the output credit counters and the class pointers) have 252 and 263 ps of slack before placement. The run before the stand-in birth had 193 and 187 ps into the same groups. The gain has not been traced, so the margin over 250 ps is not relied on. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps before the age change, and the cause has not been traced.
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
-- Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress output, landing, reader, descriptor and writer units. Only the egress reader has been rerun on the present RTL and the port delays with the 20 ps skew allowance, and the others passed on the port delays before it (the descriptor and writer also on the RTL before the egress interfaces). The egress decide unit failed its first run with -9 ps of WC setup slack on a path from the writer through the head decision into the ready queue. The queues have since moved into the unit, and its second and last attempt, on the constraints with the skew allowance, has -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry, whose 128 entries now load the push. That run was then stopped in detailed routing when the machine ran out of memory (peak 10.1 GB), so the block has no sign-off result and -30 ps is its best figure. The egress pages unit has no result, because its first run was stopped by the kernel in detailed routing when the shared machine ran out of memory (7,871 violations after the first pass, 4,384 at 60 % of the first repair iteration). The admission unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, and the tile statistics block passed only on the earlier constraints. The router units have layout entries (`router_input`, `router_alloc`, `router_crossbar`, `router_output`) and were synthesized, but none has been laid out.
+- Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the tile statistics block, the egress reader and descriptor units and the router output unit. The ingress, the acknowledgement router and the egress output and landing units passed only on the port delays before the skew allowance. The egress writer passed on the RTL before the egress interfaces, and on the present RTL and constraints it fails BC hold by 2 ps (total -11 ps) on a payload wire that runs straight through the unit. Its second attempt, with hold repair aiming 20 ps above zero, stopped in global routing at the hold buffer limit after 742 hold buffers, so -2 ps is its best figure. The egress decide unit has no sign-off result. Its first run failed with -9 ps of WC setup slack, and its second and last attempt, with the queues inside the unit, had -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry before it was stopped in detailed routing when the machine ran out of memory (peak 10.1 GB). Push registers in front of both queues now end the decision at a few flops (+630 ps into them before placement, `make synth BLOCK=egress`), but the unit has not been laid out on that RTL. The egress pages unit has no result after two attempts, both stopped by the kernel in detailed routing when the shared machine ran out of memory (the second at +814 ps of WC setup slack after global routing, 7,633 violations after the first pass and a peak of 6.3 GB). The router output unit passed on the router RTL before the change of its age handling. The admission unit has no sign-off result, because its first run was stopped by hand in detailed routing (+143 ps of WC setup slack after global routing, 3,292 violations at 40 % of the first repair iteration). The register block (its die sized at 12% utilization for its 4,786 pins after a run that stopped in pin placement) and the router input unit, allocators and crossbar have not been laid out. The router unit wrappers in `syn/flat` have been rebuilt on the unit interfaces of the router and elaborate, and the crossbar now has a flat wrapper of its own.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
 - The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 190,000 cells (188,835 in the tile netlist), about 3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
 - Reset from X is checked in Icarus on one tile netlist, with the bench driving its neighbours and the register block, and on the fabric netlist around a model of the tile, not on the 16-tile netlist fabric: Icarus needs 1.64 GB per tile netlist to compile it, about 26.6 GB for the fabric, and about 11 GB to run it. The smoke test runs in Verilator over the tile netlist built once as a library, not in Icarus, for the same reason (16 tile instances in one Verilator model passed 10 GB).
-- Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The write-back adds a path from the egress decision into the write-back register of the expected-number RAMs, and neither the egress decide nor the tile has been synthesized again since. The layout wrappers in `syn/flat` do not carry the new `err_seen` field of the statistics interface, so a block layout of the tile statistics from them would leave it undriven. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops.
+- Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The write-back adds a path from the egress decision into the write-back register of the expected-number RAMs, and neither the egress decide nor the tile has been synthesized again since. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops.
 - A word lost in both copies fences its flow at the source (tables 0 and 1) or at the destination (table 4, read for a reserved head) until software writes `FLOW_RESET`. Software fences the flow at its source with `FLOW_FENCE` and resets it once the bit of its destination in the source's `DRAINED` word reads 1 (design review row F-2). That status is kept per destination at the source, so the other classes from the source to that destination must be stopped while the flow drains. The procedure is tested in the admission and register benches (`admit/drain_*`, `csr/*`) and at the top level (`top/state_drain_*`), for flows fenced at the source and at the destination while every other source sends. A second fence start in one cycle at the admission unit is reported a cycle late, and when a head and an acknowledgement both start fences in each of two consecutive cycles, the start of the second acknowledgement is not reported and its flow is named by its next dropped frame (row F-4, now specified). The drain counts add about 6,100 cells and 716 flops to the admission unit (`make synth BLOCK=admit`, 20,069 cells against 13,925), which would take the tile past its 200,000-cell target, and `make synth BLOCK=node` has not been run again. The admission and egress fence a flow when both copies in the RAM of one reader are lost, although the other reader's RAM may still hold the word (row F-5). The specification now states this rule, and a second read from the other reader's RAM before the fence is not built.
 - A descriptor word (table 2 or 3) lost in both copies retires its packet unread and returns its pages from a loss record (row F-1). The record is kept in RAM with SECDED in one copy (three more macros in the 8x8 build), and a single-bit error in it is corrected but not counted. A double-bit error in the record word when its table word is lost as well is not specified, because three copies of one descriptor are then damaged, and the egress checker stops the simulation at it. Every state table RAM keeps the value of a read that meets a pending write-back in a register of the word width. The egress has not been synthesized since these changes, so its flop count in the results table predates them. A lost progress word holds the reader for one cycle per page of its packet, up to 72 cycles. The egress bench (`egress/lost_*`, `egress/lost_landing_*`) retires such packets with their tail still on the link, also with the writer's last progress word arriving in the first cycle of the walk, and delivers the packet when the progress word is written in the cycle of the take (row F-11). The retirement reports only `ECC_DOUBLE`, which does not name the flow, also where the source and class are known (row F-9).
 - The cycle-level Murphi model lets its sources see the egress decision of the same cycle. The admission unit sees acknowledgements a cycle later through its stage register, and that a later view can only remove sends is argued in the ordering model document, not checked by a model.
