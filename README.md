@@ -149,13 +149,13 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A head granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, so it keeps the top level at every later router (design review row R7-1). It reads level 0 only after 2,017 epochs at the top level away from every VC front, which needs a wait at admission or behind the stalled body of an earlier packet in its VC. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the RTL with the stand-in birth (longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), with the same figures as before it, because their longest waits stay below the 65,008 cycles from which the stand-in changes a level. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, and `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap).
 - Two router tests of the age order fail (design review rows R8-1 and R8-2). In `tier_age_top_body` the body flits of a packet whose head left at level 2047 keep their charged birth, read 0 or 47 at the front and let every flit of a younger class 1 packet pass. In `tier_age_top_escape` a head that arrived at 2047 and waited 2,030 or 2,100 epochs behind an earlier packet on an escape VC reads 0 or 54 at its front and leaves after a younger head.
 - The router is 106,394 cells at synthesis, above its 90,000 and within 5% of the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,955, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the output credit counters and the class pointers) have 252 and 263 ps of slack before placement. The run before the stand-in birth had 193 and 187 ps into the same groups. The gain has not been traced, so the margin over 250 ps is not relied on. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps before the age change, and the cause has not been traced.
-- In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
+- The tile misses its cell budget. `make synth BLOCK=node` on the merged RTL (before the body-flit stand-in of the router) gives 223,714 cells against 200,000: the admission unit grew by 10,612 cells to 20,814 with the fence logic and the drain counts, the egress by 8,165 to 80,772 (above its own 80,000) with the loss record, the chain walk, the held table values and the push registers, and the router by 5,158 to 105,620 with the wider age fields and the stand-in birth. Every unit keeps at least 250 ps of setup slack (router +259 ps, egress +436 ps). Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. The 8x8 design figures (tile and fabric composed) were not taken again, so `make synth` without `BLOCK` has still not been run as one command.
 - Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the tile statistics block, the egress reader and descriptor units and the router output unit. The ingress, the acknowledgement router and the egress output and landing units passed only on the port delays before the skew allowance. The egress writer passed on the RTL before the egress interfaces, and on the present RTL and constraints it fails BC hold by 2 ps (total -11 ps) on a payload wire that runs straight through the unit. Its second attempt, with hold repair aiming 20 ps above zero, stopped in global routing at the hold buffer limit after 742 hold buffers, so -2 ps is its best figure. The egress decide unit has no sign-off result. Its first run failed with -9 ps of WC setup slack, and its second and last attempt, with the queues inside the unit, had -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry before it was stopped in detailed routing when the machine ran out of memory (peak 10.1 GB). Push registers in front of both queues now end the decision at a few flops (+630 ps into them before placement, `make synth BLOCK=egress`), but the unit has not been laid out on that RTL. The egress pages unit has no result after two attempts, both stopped by the kernel in detailed routing when the shared machine ran out of memory (the second at +814 ps of WC setup slack after global routing, 7,633 violations after the first pass and a peak of 6.3 GB). The router output unit passed on the router RTL before the change of its age handling. The admission unit has no sign-off result, because its first run was stopped by hand in detailed routing (+143 ps of WC setup slack after global routing, 3,292 violations at 40 % of the first repair iteration). The register block (its die sized at 12% utilization for its 4,786 pins after a run that stopped in pin placement) and the router input unit, allocators and crossbar have not been laid out. The router unit wrappers in `syn/flat` have been rebuilt on the unit interfaces of the router and elaborate, and the crossbar now has a flat wrapper of its own.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
 - The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 190,000 cells (188,835 in the tile netlist), about 3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
 - Reset from X is checked in Icarus on one tile netlist, with the bench driving its neighbours and the register block, and on the fabric netlist around a model of the tile, not on the 16-tile netlist fabric: Icarus needs 1.64 GB per tile netlist to compile it, about 26.6 GB for the fabric, and about 11 GB to run it. The smoke test runs in Verilator over the tile netlist built once as a library, not in Icarus, for the same reason (16 tile instances in one Verilator model passed 10 GB).
-- Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The write-back adds a path from the egress decision into the write-back register of the expected-number RAMs, and neither the egress decide nor the tile has been synthesized again since. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops.
+- Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The write-back adds a path from the egress decision into the write-back register of the expected-number RAMs, which the tile run above times at +436 ps or more. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops.
 - A word lost in both copies fences its flow at the source (tables 0 and 1) or at the destination (table 4, read for a reserved head) until software writes `FLOW_RESET`. Software fences the flow at its source with `FLOW_FENCE` and resets it once the bit of its destination in the source's `DRAINED` word reads 1 (design review row F-2). That status is kept per destination at the source, so the other classes from the source to that destination must be stopped while the flow drains. The procedure is tested in the admission and register benches (`admit/drain_*`, `csr/*`) and at the top level (`top/state_drain_*`), for flows fenced at the source and at the destination while every other source sends. A second fence start in one cycle at the admission unit is reported a cycle late, and when a head and an acknowledgement both start fences in each of two consecutive cycles, the start of the second acknowledgement is not reported and its flow is named by its next dropped frame (row F-4, now specified). The drain counts add about 6,100 cells and 716 flops to the admission unit (`make synth BLOCK=admit`, 20,069 cells against 13,925), which would take the tile past its 200,000-cell target, and `make synth BLOCK=node` has not been run again. The admission and egress fence a flow when both copies in the RAM of one reader are lost, although the other reader's RAM may still hold the word (row F-5). The specification now states this rule, and a second read from the other reader's RAM before the fence is not built.
 - A descriptor word (table 2 or 3) lost in both copies retires its packet unread and returns its pages from a loss record (row F-1). The record is kept in RAM with SECDED in one copy (three more macros in the 8x8 build), and a single-bit error in it is corrected but not counted. A double-bit error in the record word when its table word is lost as well is not specified, because three copies of one descriptor are then damaged, and the egress checker stops the simulation at it. Every state table RAM keeps the value of a read that meets a pending write-back in a register of the word width. The egress has not been synthesized since these changes, so its flop count in the results table predates them. A lost progress word holds the reader for one cycle per page of its packet, up to 72 cycles. The egress bench (`egress/lost_*`, `egress/lost_landing_*`) retires such packets with their tail still on the link, also with the writer's last progress word arriving in the first cycle of the walk, and delivers the packet when the progress word is written in the cycle of the take (row F-11). The retirement reports only `ECC_DOUBLE`, which does not name the flow, also where the source and class are known (row F-9).
 - The cycle-level Murphi model lets its sources see the egress decision of the same cycle. The admission unit sees acknowledgements a cycle later through its stage register, and that a later view can only remove sends is argued in the ordering model document, not checked by a model.
@@ -170,5 +170,4 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
 - The 48-pair layout of the 8x8 malformed-load measurement in `make test8` has not been run. The figure in the results table was summed over 27 pairs with the same method on the RTL before this round.
-- `top/state_lost_static` and `top/state_lost_progress` now check the retirement that design review row F-1 asks for: the target never reaches the port, counts once in `TX_DISCARDS` and reports only `ECC_DOUBLE` with its table number, and afterwards the port takes a full in-order region and a 288-flit packet. On the design as it stands they still stop at the egress checker assertion named above.
-- The `state_drain` tests do not send a frame of the flow that reaches admission after the reset although it was accepted before `FLOW_FENCE`, and in their source cases `DRAINED` already reads 1 at the first poll.
+- The `state_drain` tests do not send a frame of the flow that reaches admission after the reset although it was accepted before `FLOW_FENCE`, and in their source cases `DRAINED` already reads 1 at the first poll. The `state_lost_*` tests of tables 0, 1 and 4 still reset their flow with `FLOW_RESET` alone, without `FLOW_FENCE` or a `DRAINED` poll, which the specification leaves unspecified, although they pass.
