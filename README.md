@@ -117,9 +117,9 @@ The figures below were measured by the make target named beside each. Targets ar
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 98.7% of lines and 97.1% of branches, all 75 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 106,394 cells (40 macros), 6,955 flops, +252 ps (105,074 cells, 6,945 flops and +187 ps before the stand-in birth, 101,662 cells, 6,897 flops and +138 ps with the 9-bit birth epoch) | `make synth BLOCK=router` |
-| Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 72,729 cells (59 macros), 8,574 registers, +409 ps (worst group, landing front count into the head decision) | `make synth BLOCK=egress` |
-| Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the egress read-address change: 199,493 cells (115 macros), 19,461 registers; router 100,462 cells at +142 ps, egress 72,607 at +178 ps, admission 10,202 at +846 ps, ingress 8,600 at +729 ps, the rest above +1,600 ps | `make synth BLOCK=node` |
-| 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | RTL before the egress read-address change: 12,780,811 cells and 1,246,261 registers composed (64 tiles and the fabric), worst setup +142 ps at WC and +1,235 ps at BC (in the tile); the fabric alone 13,259 cells, timed over a liberty model of the tile, +299 ps at WC on a tile-to-tile link and +1,291 ps in the register block, hold +26 ps at both corners | `make synth BLOCK=node`, `make synth BLOCK=fabric` |
+| Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 79,336 cells (59 macros), 8,808 registers, +465 ps (worst group, landing front count into the head decision) with the decide push registers and before the loss record; in the tile run of the merged RTL the egress is 80,772 cells (62 macros), 8,942 registers and +436 ps | `make synth BLOCK=egress`, `make synth BLOCK=node` |
+| Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | merged RTL before the body-flit stand-in: 223,714 cells (118 macros), 21,165 registers, over its budget; router 105,620 cells at +259 ps, egress 80,772 at +436 ps, admission 20,814 at +948 ps, ingress 8,758 at +760 ps, the rest above +1,400 ps | `make synth BLOCK=node` |
+| 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | not run again on the merged RTL; RTL before the egress read-address change: 12,780,811 cells and 1,246,261 registers composed (64 tiles and the fabric), worst setup +142 ps at WC and +1,235 ps at BC (in the tile); the fabric alone 13,259 cells, timed over a liberty model of the tile, +299 ps at WC on a tile-to-tile link and +1,291 ps in the register block, hold +26 ps at both corners | `make synth BLOCK=node`, `make synth BLOCK=fabric` |
 | Gate level, 4x4 tile netlist (188,835 cells) with the ASAP7 cell models and the project's macro models | leaves reset from X with every control output known, and passes one top-level test | reset from X in Icarus: 10 control outputs of one tile netlist known and idle in the 64 cycles after reset (its neighbours and register block driven by the bench), and `pready`, `pslverr`, `irq` and the port handshakes of the fabric netlist known around a model of the tile; smoke test in Verilator on the fabric netlist with 16 tile netlist instances: 6 frames in order, 37 cycles after reset | `make gate_netlist`, `make gate` |
 | Place and route of the ingress, 8x8 sizes, whole | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 9,715 cells, 1,260 um2, 9,455 of 9,455 nets routed, 0 violations, WC +753 ps setup and +45 ps hold, BC +1,555 ps and +32 ps | `make pnr BLOCK=ingress` |
 | Place and route of the acknowledgement router, 8x8 sizes, whole | as above | 2,343 cells, 307 um2, 2,187 of 2,187 nets, 0 violations, WC +1,416 and +47 ps, BC +1,866 and +34 ps | `make pnr BLOCK=ack_router` |
