@@ -60,7 +60,7 @@ module tb_gate_tile;
   logic [            CFG_W-1:0] csr_cfg;
   logic                         csr_counters_clear;
   logic                         csr_rd_valid;
-  logic [                  3:0] csr_rd_index;
+  logic [                  4:0] csr_rd_index;
   logic                         csr_rd_ack;
   logic [        COUNTER_W-1:0] csr_rd_data;
   logic [        ERR_KINDS-1:0] csr_err_seen;
