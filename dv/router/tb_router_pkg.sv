@@ -169,6 +169,7 @@ package tb_router_pkg;
     int head_sent_cycle;
     int head_out_cycle;
     flit_t head_out;
+    bit stand_in_out;
     int out_port;
     int out_vc;
     int received;
@@ -658,21 +659,26 @@ package tb_router_pkg;
              want.hdr_a
              ));
       end
-      // birth and level, charged or stand-in
-      stand_in = 0;
-      if (index == 0) begin
+      // Birth and level, charged or stand-in. Every flit behind one that left with the
+      // stand-in must have it too.
+      begin
         int top_birth;
         bit top_required;
         bit top_allowed;
         top_birth = ((int'(link_now) / 16 - 2047) % 4096 + 4096) % 4096;
         rule_head_form(int'(link_now), cycle - packet.head_sent_cycle,
                        int'(time_epoch(packet.birth)), top_required, top_allowed);
-        stand_in = top_allowed && int'(flit.birth) == top_birth && int'(flit.level) == 2047;
-        packet.head_out = flit;
-        if (top_required && !stand_in) begin
-          fail($sformatf("packet %0d head at level 2047 left with birth %0d level %0d", id,
-                         flit.birth, flit.level));
+        if (index != 0 && packet.stand_in_out) begin
+          top_required = 1;
+          top_allowed = 1;
         end
+        stand_in = top_allowed && int'(flit.birth) == top_birth && int'(flit.level) == 2047;
+        if (index == 0) packet.head_out = flit;
+        if (top_required && !stand_in) begin
+          fail($sformatf("packet %0d flit %0d at level 2047 left with birth %0d level %0d", id,
+                         index, flit.birth, flit.level));
+        end
+        packet.stand_in_out = stand_in;
       end
       if (!stand_in && int'(flit.birth) != rule_birth(int'(packet.birth), 1)) begin
         fail($sformatf("packet %0d flit %0d birth %0d", id, index, flit.birth));

@@ -76,6 +76,7 @@ module phk_input_unit
   logic          [       VCS-1:0]                           sent;
   logic          [       VCS-1:0]                           refill;
   logic          [       VCS-1:0]                           front_top;
+  logic          [       VCS-1:0]                           packet_top;
   logic          [       VCS-1:0][EPOCH_W-1:0]              elapsed_next;
 
   // Side fields of the oldest unsent flits of every vc, front first. The front keeps
@@ -250,6 +251,9 @@ module phk_input_unit
     for (int vc = 0; vc < VCS; vc++) begin
       arrive[vc] = in_link.valid && (ecc.arrival_vc == VC_INDEX_W'(vc));
       buffered[vc] = fill[vc] != '0;
+      // An empty vc keeps its count at the top only while it waits for the rest of a
+      // packet that left at the top level, so the count also serves as the packet flag.
+      packet_top[vc] = front.active[vc] && (elapsed_q[vc] == AGE_TOP);
       front.valid[vc] = buffered[vc] || (arrive[vc] && bypass_clean);
       if (buffered[vc]) begin
         front.head[vc] = side_q[vc][0].ftype[0];
@@ -262,9 +266,9 @@ module phk_input_unit
         front.tail[vc] = raw_ctrl.ftype[1];
         front.route[vc] = raw_header.route;
         front.ordered[vc] = raw_header.mode == MODE_ORDERED;
-        front.level[vc] = in_link.flit.level;
+        front.level[vc] = packet_top[vc] ? AGE_W'(AGE_TOP) : in_link.flit.level;
       end
-      front_top[vc] = front.head[vc] && (front.level[vc] == AGE_W'(AGE_TOP));
+      front_top[vc] = front.level[vc] == AGE_W'(AGE_TOP);
       sent[vc] = (grant.first_valid && (grant.first_vc == VC_INDEX_W'(vc))) ||
           (grant.second_valid && (grant.second_vc == VC_INDEX_W'(vc)));
       // the flit three places behind a granted one is held only in the side RAM
@@ -324,12 +328,21 @@ module phk_input_unit
       end else begin
         move_birth = in_link.flit.birth;
       end
-      if (moved) begin
+      // The rest of a packet whose flit left at the top level stays at the top. Where no
+      // flit comes next the count is cleared, so that a stale link birth is never taken
+      // for a held packet.
+      if (sent[vc] && front_top[vc] && !front.tail[vc]) begin
+        elapsed_next[vc] = AGE_TOP;
+      end else if (moved && (held_q[vc] > HELD_W'(1) || data_here || arrive[vc])) begin
         elapsed_next[vc] = age_elapsed(epoch_next, move_birth);
-      end else if (buffered[vc]) begin
+      end else if (buffered[vc] && !moved) begin
         elapsed_next[vc] = epoch_tick ? elapsed_step(elapsed_q[vc]) : elapsed_q[vc];
-      end else begin
+      end else if (!buffered[vc] && packet_top[vc] && !sent[vc]) begin
+        elapsed_next[vc] = AGE_TOP;
+      end else if (!buffered[vc] && arrive[vc] && !sent[vc]) begin
         elapsed_next[vc] = age_elapsed(epoch_next, in_link.flit.birth);
+      end else begin
+        elapsed_next[vc] = '0;
       end
     end
   end

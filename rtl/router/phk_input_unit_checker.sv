@@ -97,15 +97,19 @@ module phk_input_unit_checker
         front_route[vc] == written[vc][read_ptr[vc]].route &&
         front_ordered[vc] == written[vc][read_ptr[vc]].ordered);
 
-    // a buffered front that has reached the top level keeps it until it leaves
+    // A buffered front that has reached the top level keeps it until it leaves, and the
+    // rest of its packet reads the top level behind it. The front level is already checked
+    // when the flit is buffered, and otherwise it is the level of the link.
     logic [AGE_W-1:0] rule_level;
     logic             front_topped_q;
 
     assign rule_level = age_level(time_epoch(now), written_birth[vc][read_ptr[vc]]);
 
     always_ff @(posedge clk) begin
-      if (!rst_n || sent[vc]) begin
+      if (!rst_n) begin
         front_topped_q <= 1'b0;
+      end else if (sent[vc]) begin
+        front_topped_q <= front_level[vc] == AGE_W'(AGE_TOP) && !front_tail[vc];
       end else if (fill[vc] != '0 && rule_level == AGE_W'(AGE_TOP)) begin
         front_topped_q <= 1'b1;
       end
