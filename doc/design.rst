@@ -219,7 +219,7 @@ Field        Bits  Content
 ``side_a``   12    type, ordered flag and route (7 data bits), first copy
 ``side_b``   12    the same fields, second copy
 ``counted``  1     the arrival of the flit already reported an ECC event
-``birth``    12    birth epoch
+``birth``    12    birth epoch of the flit as it arrived, charged or stand-in
 ===========  ====  ============================================================
 
 The side word is 37 bits and the side RAM holds 128 of them per input port.
@@ -264,7 +264,8 @@ Each input port accepts one grant, and a head granted two productive ports
 takes the one with more free credits summed over its VCs.
 
 The age level counts epochs from the birth epoch, and each output unit adds
-``AGE_HOP`` epochs to the birth epoch of every flit it sends. Oldest-first
+``AGE_HOP`` epochs to the birth epoch of every flit it sends with its charged
+birth. Oldest-first
 alone gives each source a share of a congested port in proportion to the
 packets it keeps in flight, and a far source keeps more of them in the
 longer chain of buffers behind it, so the far sources of a hot spot take the
@@ -278,18 +279,33 @@ top 32 epochs of the 4096-epoch range reads as level 0. The switch allocator
 compares the levels of every pair of input VCs of a class once, and takes the
 reverse order from the same comparison.
 
-A head whose front level is 2047 when it is granted keeps that level at the
+A flit whose front level is 2047 when it is granted keeps that level at the
 next router. The input unit passes a top flag with the buffer read, the
 router regroups it by output port beside the head flag, and the output unit
-registers it with the slot. For such a head the output unit writes level
+registers it with the slot. For such a flit the output unit writes level
 2047 and a stand-in birth, the epoch of ``now + 1`` (the cycle the flit is on
 the link) less 2047, in place of the charged birth. The next input then reads
 2047 on the link, and its front count starts at 2047 and stops there. The
 stand-in is computed from the tile counter alone, so it adds
 only a 2-to-1 mux to the birth and level paths into the link register. The
-flag costs one flop per input port and one per output port. A head that waits
-behind other flits of its VC ages from the stand-in like any birth and reads 0
-after 2,017 epochs, which only a body held up for that long can cause.
+flag costs one flop per input port and one per output port.
+
+The rest of a packet follows a flit that left at 2047. When such a flit is
+not a tail, the input unit sets the front count of its VC to 2047 instead of
+computing it from the next birth, and the count then stays at 2047 until the
+tail leaves. While the VC is empty between two flits of the packet, the count
+is held at 2047 as long as the packet is active, and the front level of a
+flit arriving from the link is forced to 2047. The count therefore serves as
+the packet flag and no flop is added. In every other empty cycle the count
+is cleared, because a stale birth on the link could otherwise read 2047 and
+be taken for a held packet.
+
+A stand-in head that waits behind other flits of its VC ages from the
+stand-in like any birth. If it has not reached the front within 2,017
+epochs, it reads 0 while ``d`` is in the top 32 epochs of the range and
+afterwards ranks as if it had waited ``d - 4096`` epochs. In an escape VC the
+head can wait behind whole earlier packets as well as the body of one, and
+ordered packets use escape VCs only.
 
 Iteration 2 of slot ``S`` runs in the same cycle as iteration 1 of slot
 ``S + 1``. Iteration 1 therefore excludes every input VC, output VC and credit

@@ -260,12 +260,18 @@ tiers. Body and tail flits belong to the class of their packet.
    on a link is the level for the cycle it is on the link. A head that waits
    at the front of a router input VC keeps level 2047 from the cycle it
    reaches it until it leaves, even when ``d`` moves into the range that
-   reads 0. A head that leaves such a front is sent with a stand-in birth of
+   reads 0. A flit that leaves such a front is sent with a stand-in birth of
    ``now[15:4] - 2047`` for the cycle it is on the link, in place of the
-   charged birth, so it arrives at level 2047 and keeps that level at every
-   later router. The stand-in ages like a birth, so a head that has not
-   reached the front of its VC within 2,017 epochs of that cycle reads 0 and
-   then ranks as if it had just arrived.
+   charged birth, so it arrives at level 2047. Body and tail flits rank by
+   their own birth, except that every flit behind a flit of its packet that
+   left a front at level 2047 reads 2047 at that front and is sent on with
+   the stand-in as well. A packet that reached 2047 at a VC front therefore
+   keeps that level at every later router. The stand-in ages like a birth. A
+   stand-in head that has not reached the front of its VC within 2,017
+   epochs of its link cycle reads 0 while ``d`` is from 4,064 to 4,095, at
+   most 32 epochs, and afterwards ranks as if it had waited ``d - 4096``
+   epochs. In an escape VC such a head can wait behind any earlier packets,
+   up to 16 one-flit ordered packets, as well as behind the body of one.
 4. Round robin among equal levels.
 
 When every class requests an output port, class ``c > 0`` therefore receives
@@ -273,6 +279,12 @@ at least ``(1 - C0_RATE/256) * w_c / (w_0 + w_1 + w_2 + w_3)`` of the
 port's flit slots, where ``w_k`` are the class weights. With the reset values this is
 0.1875 flit per cycle for each of classes 1 to 3, and class 0 receives the
 rest.
+
+The tiers choose among the input VCs that request one output port. An input
+port granted by more than one output port in an allocation iteration takes
+one of its granted VCs by round robin over its eight VCs, whatever their
+class or level, so a head at level 2047 can wait behind younger flits of the
+same input port.
 
 The egress port applies the same tiers to whole packets when it admits the
 heads waiting in its landing buffers into the store, because at a loaded port
@@ -541,8 +553,9 @@ both levels are below the top. A packet presented ``16 + 32*D`` cycles after
 ``P`` is at least one epoch younger than ``P`` even when ``P`` has taken
 ``D`` more hops, because each hop charges 32 cycles. Condition 2 covers the
 ties at the top level, which a head keeps at every later router. Condition 3
-covers a ``P`` that reads level 0 after a long wait away from every VC front
-(see `Classes and arbitration`_), for example at admission. Heads that tie
+covers a ``P`` that reads level 0 or a wrapped level after a long wait away
+from every VC front (see `Classes and arbitration`_), for example at
+admission or behind earlier packets in an escape VC. Heads that tie
 because they were presented in the same epoch are inside the window of
 condition 1, so the bound has no separate term for them.
 

@@ -143,8 +143,8 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
 - The fairness spread arises at the source router. With adaptive routing every edge source is above the mean (1.017 to 1.324) and the ring next to the edge is lowest (0.841 to 0.958). A local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decides 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design. An accept that takes the oldest granted VC gave 0.831 to 1.316 with adaptive routing (dimension order 0.866 to 1.160), and local heads ranked `AGE_HOP` epochs older gave 0.811 to 1.265 (dimension order 0.885 to 1.094), both with lower accepted throughput. The maps and probe counts are in the verification plan, section Fairness map.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
-- Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A head granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, so it keeps the top level at every later router (design review row R7-1). It reads level 0 only after 2,017 epochs at the top level away from every VC front, which needs a wait at admission or behind the stalled body of an earlier packet in its VC. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the RTL with the stand-in birth (longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), with the same figures as before it, because their longest waits stay below the 65,008 cycles from which the stand-in changes a level. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, and `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap).
-- Router test `tier_age_top_escape` fails (design review row R8-2). A head that arrived at 2047 and waited 2,030 or 2,100 epochs behind an earlier packet on an escape VC reads 0 or 54 at its front and leaves after a younger head.
+- Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A stand-in head that waits more than 2,017 epochs away from every VC front reads level 0 for up to 32 epochs and then ranks as if it had waited 4,096 epochs less. Such a wait needs admission or a place behind earlier flits in an escape VC, either the stalled body of one packet or whole earlier packets (design review row R8-2). With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the RTL with the stand-in birth (longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), with the same figures as before it, because their longest waits stay below the 65,008 cycles from which the stand-in changes a level. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head).
+- Router test `tier_age_top_escape` fails (design review row R8-2). A head that arrived at 2047 and waited 2,030 or 2,100 epochs behind an earlier packet on an escape VC reads 0 or 54 at its front and leaves after a younger head. The fix the row proposes, a top flag in the flit, the side word and each of the 80 birth registers behind the VC fronts, would take the router to about 7,035 flops against its 7,000, so it has not been built. No form that fits within 7,000 flops has been built or synthesized.
 - The router is 106,394 cells at synthesis, above its 90,000 and within 5% of the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,955, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the output credit counters and the class pointers) have 252 and 263 ps of slack before placement. The run before the stand-in birth had 193 and 187 ps into the same groups. The gain has not been traced, so the margin over 250 ps is not relied on. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps before the age change, and the cause has not been traced.
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
 - Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress output, landing, reader, descriptor and writer units. Only the egress reader has been rerun on the present RTL and the port delays with the 20 ps skew allowance, and the others passed on the port delays before it (the descriptor and writer also on the RTL before the egress interfaces). The egress decide unit failed its first run with -9 ps of WC setup slack on a path from the writer through the head decision into the ready queue. The queues have since moved into the unit, and its second and last attempt, on the constraints with the skew allowance, has -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry, whose 128 entries now load the push. That run was then stopped in detailed routing when the machine ran out of memory (peak 10.1 GB), so the block has no sign-off result and -30 ps is its best figure. The egress pages unit has no result, because its first run was stopped by the kernel in detailed routing when the shared machine ran out of memory (7,871 violations after the first pass, 4,384 at 60 % of the first repair iteration). The admission unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, and the tile statistics block passed only on the earlier constraints. The router units have layout entries (`router_input`, `router_alloc`, `router_crossbar`, `router_output`) and were synthesized, but none has been laid out.
