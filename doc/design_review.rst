@@ -985,8 +985,10 @@ The last column names the test or run that covers each row, and says where it ha
        of their class, give the wait of up to 96,768 cycles of classes 1 to 3
        with the reset values, and drop the claim that the hot spot is
        covered.
-     - not applied in the RTL. The age limitation bullet is restated as
-       asked. ``top8/bound_hotspot_mixed8`` runs this hot spot in all four
+     - applied with the stand-in birth, for every flit of a packet after
+       R8-1, and open for heads that wait on an escape VC (R8-2). Router
+       ``tier_age_top_hold``, ``tier_age_top_next`` and ``tier_age_top_body``
+       pass. ``top8/bound_hotspot_mixed8`` runs this hot spot in all four
        classes and checks the progress bound only (longest wait 40,930
        cycles, within the bound), not the order of the heads
    * - R7-2
@@ -1232,13 +1234,15 @@ The last column names the test or run that covers each row, and says where it ha
        has. The specification must give the level of body and tail flits,
        and the checker assertion ``side_front_level``, which drops its hold
        when a flit is sent, and the bench scoreboard must follow.
-     - router ``tier_age_top_body``, failing before and after the change. An
-       8-flit class 1 packet arrives 64,700 cycles after its birth, and its
-       head leaves first at level 2047 after ``d`` has reached the zero band
-       (round 0) or wrapped (round 1). Its first body flit reads 0 and 47 at
-       the front, and all 8 flits of a class 1 packet born 200 cycles before
-       it arrived leave inside it. A copy of the test in which the old
-       packet arrives 40,000 cycles after its birth passes
+     - fixed as proposed, with no new flop. The input unit sets the front
+       count to 2047 behind a flit that leaves at 2047 and holds it there
+       until the tail, the output unit sends the stand-in with every flit
+       granted at 2047, and ``side_front_level`` and the bench scoreboard
+       follow. Router ``tier_age_top_body`` (an 8-flit class 1 packet that
+       arrives 64,700 cycles after its birth, behind the zero band in round
+       0 and the wrap in round 1) now passes. Its first body flit reads 2047
+       at the front in both rounds and no flit of the younger packet leaves
+       inside it
    * - R8-2
      - A stand-in keeps 2047 only if the head reaches its next VC front
        within 2,017 epochs (32,272 cycles). An adaptive VC takes a head only
@@ -1267,13 +1271,16 @@ The last column names the test or run that covers each row, and says where it ha
        7,035 flops against 7,000, so flops must be saved elsewhere. Otherwise the age limitation bullet
        must give this case with its numbers, and R7-1 stays open for heads on
        escape VCs.
-     - router ``tier_age_top_escape``, failing before and after the change. A
-       class 1 head arrives on the west escape VC at level 2047 behind the last
-       4 flits of a 20-flit packet whose north output has no credits, and
-       waits there 2,030 epochs (round 0) or 2,100 (round 1). At its front it
-       reads 0 and 54 against 378 and 377 for a class 1 head born 5,000 cycles
-       before it arrived, and it leaves 4 cycles after that head. With waits
-       of 1,000 and 1,500 epochs it reads 2047 and leaves first
+     - not fixed, because the proposed flag would take the router to about
+       7,035 flops against 7,000, and no form within 7,000 flops has been
+       built or synthesized. Router ``tier_age_top_escape`` still fails and
+       stays listed as a known failure. A class 1 head arrives on the west
+       escape VC at level 2047 behind the last 4 flits of a 20-flit packet
+       whose north output has no credits, and waits there 2,030 epochs
+       (round 0) or 2,100 (round 1). At its front it reads 0 and 54 against
+       378 and 377 for a class 1 head born 5,000 cycles before it arrived,
+       and it leaves 4 cycles after that head. With waits of 1,000 and 1,500
+       epochs it reads 2047 and leaves first
    * - R8-3
      - Classes and arbitration says that a stand-in head that has not reached
        the front of its VC within 2,017 epochs reads 0 from then on. It reads
@@ -1287,8 +1294,10 @@ The last column names the test or run that covers each row, and says where it ha
        afterwards ranks as if it had waited ``d - 4096`` epochs, and say in
        the bullet that the wait can be behind any earlier packets in an
        escape VC.
-     - router ``tier_age_top_escape`` prints the level at the front (0 in
-       round 0, 54 in round 1) but does not check it
+     - Classes and arbitration is corrected as proposed. The age limitation
+       bullet of the specification is not changed yet. Router
+       ``tier_age_top_escape`` prints the level at the front (0 in round 0,
+       54 in round 1) but does not check it
    * - R8-4
      - At one input port a class 1 head at level 2047 is granted east and a
        young head of any class is granted north in the same iteration. The
@@ -1302,7 +1311,7 @@ The last column names the test or run that covers each row, and says where it ha
      - State in Classes and arbitration that an input port takes one of its
        granted VCs per iteration by round robin over its eight VCs, whatever
        their class or level.
-     - no test yet
+     - stated in Classes and arbitration. No test yet
    * - R8-5
      - The design description still says that each output unit adds
        ``AGE_HOP`` epochs to the birth epoch of every flit it sends, lists the
@@ -1314,4 +1323,4 @@ The last column names the test or run that covers each row, and says where it ha
      - minor
      - Update the input and output unit parts of the design description, the
        age bullet of the README and the last column of R7-1 to the change.
-     - documents only, no test
+     - updated, with the body flit hold of R8-1. Documents only, no test
