@@ -1292,6 +1292,17 @@ at the source router, when a local head acquires its first output VC:
   central 16 routers, because that ring merges into links that the edge
   sources fill.
 
+These counts were taken with the probe as it was before the router units were
+joined through interfaces, when it was bound to the flat front, request and
+grant signals of the router. After that change the probe named signals that no
+longer existed, and Verilator made them one-bit implicit nets, so it counted
+nothing. It is now bound to the interface instances inside the router and
+compiled with ``default_nettype none``, so a missing name stops the build. A
+short ``fairness8`` run on seed 4 (plusargs ``warmup=500`` and ``window=2000``)
+prints non-zero counts for every input port, for example 42,751 local flits
+sent over the adaptive window. The figures above have not been taken again
+with the rebound probe.
+
 Two changes of the switch decision were tried, each built on a copy of the
 tree and measured with the full ``fairness8`` run on seed 4. Neither is part
 of the design, because neither brings the adaptive spread inside 15%, both

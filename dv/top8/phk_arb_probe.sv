@@ -1,3 +1,5 @@
+`default_nettype none
+
 module phk_arb_probe
   import phk_pkg::*;
 #(
@@ -152,11 +154,12 @@ bind phk_router phk_arb_probe #(
     .clk           (clk),
     .rst_n         (rst_n),
     .node_id       (node_id),
-    .front_valid   (front_valid),
+    .front_valid   ({front[4].valid, front[3].valid, front[2].valid, front[1].valid, front[0].valid}),
     .front_head    (front_head),
-    .active        (active),
-    .level         (front_level),
-    .first_request (request),
+    .active        ({front[4].active, front[3].active, front[2].active, front[1].active,
+                     front[0].active}),
+    .level         ({front[4].level, front[3].level, front[2].level, front[1].level, front[0].level}),
+    .first_request (requests.request),
     .second_request(u_switch_alloc.second_request),
     .first_grant   (u_switch_alloc.first_grant),
     .second_grant  (u_switch_alloc.second_grant),
@@ -167,3 +170,5 @@ bind phk_router phk_arb_probe #(
     .second_port   (second_port),
     .second_vc     (second_vc)
 );
+
+`default_nettype wire
