@@ -1242,7 +1242,9 @@ The last column names the test or run that covers each row, and says where it ha
        arrives 64,700 cycles after its birth, behind the zero band in round
        0 and the wrap in round 1) now passes. Its first body flit reads 2047
        at the front in both rounds and no flit of the younger packet leaves
-       inside it
+       inside it. The ``progress`` and ``order`` tasks of ``router.sby`` pass
+       at depths 12 and 11, and ``make synth BLOCK=router`` gives 108,105
+       cells, 6,955 flops and +196 ps of worst setup slack at WC
    * - R8-2
      - A stand-in keeps 2047 only if the head reaches its next VC front
        within 2,017 epochs (32,272 cycles). An adaptive VC takes a head only

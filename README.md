@@ -116,7 +116,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 98.7% of lines and 97.1% of branches, all 75 cover points hit | `make coverage` |
-| Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 106,394 cells (40 macros), 6,955 flops, +252 ps (105,074 cells, 6,945 flops and +187 ps before the stand-in birth, 101,662 cells, 6,897 flops and +138 ps with the 9-bit birth epoch) | `make synth BLOCK=router` |
+| Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 108,105 cells (40 macros), 6,955 flops, +196 ps with the top level held for every flit of a packet (106,394 cells, 6,955 flops and +252 ps with the stand-in for heads only, 105,074 cells, 6,945 flops and +187 ps before the stand-in birth, 101,662 cells, 6,897 flops and +138 ps with the 9-bit birth epoch) | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 72,729 cells (59 macros), 8,574 registers, +409 ps (worst group, landing front count into the head decision) | `make synth BLOCK=egress` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the egress read-address change: 199,493 cells (115 macros), 19,461 registers; router 100,462 cells at +142 ps, egress 72,607 at +178 ps, admission 10,202 at +846 ps, ingress 8,600 at +729 ps, the rest above +1,600 ps | `make synth BLOCK=node` |
 | 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | RTL before the egress read-address change: 12,780,811 cells and 1,246,261 registers composed (64 tiles and the fabric), worst setup +142 ps at WC and +1,235 ps at BC (in the tile); the fabric alone 13,259 cells, timed over a liberty model of the tile, +299 ps at WC on a tile-to-tile link and +1,291 ps in the register block, hold +26 ps at both corners | `make synth BLOCK=node`, `make synth BLOCK=fabric` |
@@ -145,7 +145,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
 - Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A stand-in head that waits more than 2,017 epochs away from every VC front reads level 0 for up to 32 epochs and then ranks as if it had waited 4,096 epochs less. Such a wait needs admission or a place behind earlier flits in an escape VC, either the stalled body of one packet or whole earlier packets (design review row R8-2). With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the RTL with the stand-in birth (longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), with the same figures as before it, because their longest waits stay below the 65,008 cycles from which the stand-in changes a level. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head).
 - Router test `tier_age_top_escape` fails (design review row R8-2). A head that arrived at 2047 and waited 2,030 or 2,100 epochs behind an earlier packet on an escape VC reads 0 or 54 at its front and leaves after a younger head. The fix the row proposes, a top flag in the flit, the side word and each of the 80 birth registers behind the VC fronts, would take the router to about 7,035 flops against its 7,000, so it has not been built. No form that fits within 7,000 flops has been built or synthesized.
-- The router is 106,394 cells at synthesis, above its 90,000 and within 5% of the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,955, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the output credit counters and the class pointers) have 252 and 263 ps of slack before placement. The run before the stand-in birth had 193 and 187 ps into the same groups. The gain has not been traced, so the margin over 250 ps is not relied on. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps before the age change, and the cause has not been traced.
+- The router is 108,105 cells at synthesis, above its 90,000 and 1,360 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,955, meet their 7,000). Holding the top level for every flit of a packet added 1,711 cells and no flop. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 196 ps of slack before placement, below the 250 ps asked, and the output credit counters have 208 ps. The run with the stand-in for heads only had 252 and 263 ps into the output credits and the class pointers, and the run before the stand-in birth 193 and 187 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps before the age change, and the cause has not been traced.
 - In the tile run (`make synth BLOCK=node`, 199,493 cells against 200,000) the router (+142 ps, a link header bit into an output credit counter) and the egress (+178 ps, store writer state into the progress RAM read address) miss the 250 ps per unit. The egress change that moved its worst path to +409 ps in its own run came after the tile run, which has not been repeated. Hold is -25 ps at both corners before placement, from `link_in_vc` into a router buffer macro address pin, left to placement.
 - Place and route (`make pnr`) has passed sign-off for the ingress, the acknowledgement router and the egress output, landing, reader, descriptor and writer units. Only the egress reader has been rerun on the present RTL and the port delays with the 20 ps skew allowance, and the others passed on the port delays before it (the descriptor and writer also on the RTL before the egress interfaces). The egress decide unit failed its first run with -9 ps of WC setup slack on a path from the writer through the head decision into the ready queue. The queues have since moved into the unit, and its second and last attempt, on the constraints with the skew allowance, has -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry, whose 128 entries now load the push. That run was then stopped in detailed routing when the machine ran out of memory (peak 10.1 GB), so the block has no sign-off result and -30 ps is its best figure. The egress pages unit has no result, because its first run was stopped by the kernel in detailed routing when the shared machine ran out of memory (7,871 violations after the first pass, 4,384 at 60 % of the first repair iteration). The admission unit and the register block (its die now sized at 12% utilization for its 4,786 pins, after a run that stopped in pin placement) have not been laid out, and the tile statistics block passed only on the earlier constraints. The router units have layout entries (`router_input`, `router_alloc`, `router_crossbar`, `router_output`) and were synthesized, but none has been laid out.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
