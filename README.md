@@ -116,7 +116,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 98.7% of lines and 97.1% of branches, all 75 cover points hit | `make coverage` |
-| Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 106,394 cells (40 macros), 6,955 flops, +252 ps (105,074 cells, 6,945 flops and +187 ps before the stand-in birth, 101,662 cells, 6,897 flops and +138 ps with the 9-bit birth epoch) | `make synth BLOCK=router` |
+| Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 108,105 cells (40 macros), 6,955 flops, +196 ps with the top level held for every flit of a packet (106,394 cells, 6,955 flops and +252 ps with the stand-in for heads only, 105,074 cells, 6,945 flops and +187 ps before the stand-in birth, 101,662 cells, 6,897 flops and +138 ps with the 9-bit birth epoch) | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 79,336 cells (59 macros), 8,808 registers, +465 ps (worst group, landing front count into the head decision) with the decide push registers and before the loss record; in the tile run of the merged RTL the egress is 80,772 cells (62 macros), 8,942 registers and +436 ps | `make synth BLOCK=egress`, `make synth BLOCK=node` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | merged RTL before the body-flit stand-in: 223,714 cells (118 macros), 21,165 registers, over its budget; router 105,620 cells at +259 ps, egress 80,772 at +436 ps, admission 20,814 at +948 ps, ingress 8,758 at +760 ps, the rest above +1,400 ps | `make synth BLOCK=node` |
 | 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | not run again on the merged RTL; RTL before the egress read-address change: 12,780,811 cells and 1,246,261 registers composed (64 tiles and the fabric), worst setup +142 ps at WC and +1,235 ps at BC (in the tile); the fabric alone 13,259 cells, timed over a liberty model of the tile, +299 ps at WC on a tile-to-tile link and +1,291 ps in the register block, hold +26 ps at both corners | `make synth BLOCK=node`, `make synth BLOCK=fabric` |
@@ -146,9 +146,9 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
 - The fairness spread arises at the source router. With adaptive routing every edge source is above the mean (1.017 to 1.324) and the ring next to the edge is lowest (0.841 to 0.958). A local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decides 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design. An accept that takes the oldest granted VC gave 0.831 to 1.316 with adaptive routing (dimension order 0.866 to 1.160), and local heads ranked `AGE_HOP` epochs older gave 0.811 to 1.265 (dimension order 0.885 to 1.094), both with lower accepted throughput. The maps and probe counts are in the verification plan, section Fairness map.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
-- Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A head granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, so it keeps the top level at every later router (design review row R7-1). It reads level 0 only after 2,017 epochs at the top level away from every VC front, which needs a wait at admission or behind the stalled body of an earlier packet in its VC. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the RTL with the stand-in birth (longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), with the same figures as before it, because their longest waits stay below the 65,008 cycles from which the stand-in changes a level. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, and `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap).
-- Two router tests of the age order fail (design review rows R8-1 and R8-2). In `tier_age_top_body` the body flits of a packet whose head left at level 2047 keep their charged birth, read 0 or 47 at the front and let every flit of a younger class 1 packet pass. In `tier_age_top_escape` a head that arrived at 2047 and waited 2,030 or 2,100 epochs behind an earlier packet on an escape VC reads 0 or 54 at its front and leaves after a younger head.
-- The router is 106,394 cells at synthesis, above its 90,000 and within 5% of the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,955, meet their 7,000). Its worst paths (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into the output credit counters and the class pointers) have 252 and 263 ps of slack before placement. The run before the stand-in birth had 193 and 187 ps into the same groups. The gain has not been traced, so the margin over 250 ps is not relied on. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps before the age change, and the cause has not been traced.
+- Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A stand-in head that waits more than 2,017 epochs away from every VC front reads level 0 for up to 32 epochs and then ranks as if it had waited 4,096 epochs less. Such a wait needs admission or a place behind earlier flits in an escape VC, either the stalled body of one packet or whole earlier packets (design review row R8-2). With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the RTL with the stand-in birth (longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), with the same figures as before it, because their longest waits stay below the 65,008 cycles from which the stand-in changes a level. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head).
+- Router test `tier_age_top_escape` fails (design review row R8-2). A head that arrived at 2047 and waited 2,030 or 2,100 epochs behind an earlier packet on an escape VC reads 0 or 54 at its front and leaves after a younger head. The fix the row proposes, a top flag in the flit, the side word and each of the 80 birth registers behind the VC fronts, would take the router to about 7,035 flops against its 7,000, so it has not been built. No form that fits within 7,000 flops has been built or synthesized.
+- The router is 108,105 cells at synthesis, above its 90,000 and 1,360 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,955, meet their 7,000). Holding the top level for every flit of a packet added 1,711 cells and no flop. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 196 ps of slack before placement, below the 250 ps asked, and the output credit counters have 208 ps. The run with the stand-in for heads only had 252 and 263 ps into the output credits and the class pointers, and the run before the stand-in birth 193 and 187 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps before the age change, and the cause has not been traced.
 - The tile misses its cell budget. `make synth BLOCK=node` on the merged RTL (before the body-flit stand-in of the router) gives 223,714 cells against 200,000: the admission unit grew by 10,612 cells to 20,814 with the fence logic and the drain counts, the egress by 8,165 to 80,772 (above its own 80,000) with the loss record, the chain walk, the held table values and the push registers, and the router by 5,158 to 105,620 with the wider age fields and the stand-in birth. Every unit keeps at least 250 ps of setup slack (router +259 ps, egress +436 ps). Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. The 8x8 design figures (tile and fabric composed) were not taken again, so `make synth` without `BLOCK` has still not been run as one command.
 - Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the tile statistics block, the egress reader and descriptor units and the router output unit. The ingress, the acknowledgement router and the egress output and landing units passed only on the port delays before the skew allowance. The egress writer passed on the RTL before the egress interfaces, and on the present RTL and constraints it fails BC hold by 2 ps (total -11 ps) on a payload wire that runs straight through the unit. Its second attempt, with hold repair aiming 20 ps above zero, stopped in global routing at the hold buffer limit after 742 hold buffers, so -2 ps is its best figure. The egress decide unit has no sign-off result. Its first run failed with -9 ps of WC setup slack, and its second and last attempt, with the queues inside the unit, had -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry before it was stopped in detailed routing when the machine ran out of memory (peak 10.1 GB). Push registers in front of both queues now end the decision at a few flops (+630 ps into them before placement, `make synth BLOCK=egress`), but the unit has not been laid out on that RTL. The egress pages unit has no result after two attempts, both stopped by the kernel in detailed routing when the shared machine ran out of memory (the second at +814 ps of WC setup slack after global routing, 7,633 violations after the first pass and a peak of 6.3 GB). The router output unit passed on the router RTL before the change of its age handling. The admission unit has no sign-off result, because its first run was stopped by hand in detailed routing (+143 ps of WC setup slack after global routing, 3,292 violations at 40 % of the first repair iteration). The register block (its die sized at 12% utilization for its 4,786 pins after a run that stopped in pin placement) and the router input unit, allocators and crossbar have not been laid out. The router unit wrappers in `syn/flat` have been rebuilt on the unit interfaces of the router and elaborate, and the crossbar now has a flat wrapper of its own.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
