@@ -159,7 +159,7 @@ Field        Bits  Content
 ``hdr_b``    48    header, second copy
 ``birth``    12    birth epoch, bits [15:4] of the ingress time of the frame's
                    first beat plus ``AGE_HOP`` per hop taken, or a stand-in
-                   once the head has reached level 2047, not protected
+                   once the packet has reached level 2047, not protected
 ``level``    11    age level of the packet in the cycle the flit is on the
                    link, not protected
 ``payload``  272   byte count (6 bits) and data (256 bits)
@@ -1419,11 +1419,12 @@ Known limitations
   gives a fair wait of 18,144 cycles in one class. With the same hot spot in
   every class, classes 1 to 3 receive 0.1875 of the port with the reset values
   and wait up to 96,768 cycles (290,304 with ``C0_RATE`` 192), and most of
-  their heads tie at 2047. A head that reached 2047 at a VC front keeps it at
-  later routers. A head reads level 0, and then ranks as if it had just
-  arrived, only after 2,017 epochs at level 2047 away from every VC front,
-  which needs a wait at admission or behind the body of an earlier packet in
-  its VC. Such waits are bounded only by conditions 2 and 3 of the progress
-  bound.
+  their heads tie at 2047. A packet that reached 2047 at a VC front keeps it
+  at later routers, every flit of it. A head reads level 0 only after 2,017
+  epochs at level 2047 away from every VC front, which needs a wait at
+  admission or behind earlier packets in its VC (design review row R8-2,
+  open). It then reads 0 for at most 32 epochs and afterwards ranks as if it
+  had waited ``d - 4096`` epochs. Such waits are bounded only by conditions 2
+  and 3 of the progress bound.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
   the error counters.
