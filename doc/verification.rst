@@ -387,6 +387,57 @@ the 4x4 build unless the row says otherwise.
      - top
      - The other copy of a word whose write-back waits is damaged, and the
        flow is not fenced (see `Damage beside a pending write-back`_).
+   * - R7-1
+     - ``tier_age_top_next``
+     - router
+     - A class 1 head arrives at level 2047 and waits at its front until its
+       birth is in the zero band or has wrapped. Its flit as sent is driven in
+       again at the next router, where it must read 2047 and leave ahead of a
+       head born 2,000 cycles before it arrived.
+   * - R8-1
+     - ``tier_age_top_body``
+     - router
+     - The body flits of a packet whose head left at level 2047 read 2047 at
+       the next front, and no flit of a younger packet of the class leaves
+       inside the old packet.
+   * - R8-2
+     - ``tier_age_top_escape``
+     - router
+     - A stand-in head waits 2,030 and 2,100 epochs behind an earlier packet
+       on an escape VC and must leave ahead of a younger head. It fails and is
+       listed in ``dv/known_failures.txt``.
+   * - F-1
+     - ``lost_static_*``, ``lost_progress_*``
+     - egress
+     - A table 2 or 3 word of an in-order or slot packet is lost in both
+       copies with other flows running, in the 4x4 and 8x8 sizes, and in the
+       record variants a single-bit error is also written into the loss record.
+       The packet is retired once, and every page, region share, descriptor and
+       slot is free afterwards.
+   * - F-4
+     - ``fence_pair``
+     - admit
+     - A head and an acknowledgement start fences in one cycle. The second start
+       is reported in the next cycle.
+   * - F-7
+     - ``pending_lost``
+     - admit
+     - Copy 0 of a word is damaged and its write-back held behind 48
+       acknowledgements, then copy 1 is damaged. The flow is not fenced and the
+       word is repaired.
+   * - F-11
+     - ``lost_landing_*``
+     - egress
+     - A descriptor word is lost while the tail flit of its packet is still on
+       the link, at a running, stalled and disabled port. A progress word
+       written in the cycle of the take replaces the lost read, and the packet
+       is delivered.
+   * - F-2
+     - ``drain_seed1``, ``drain_seed2``, ``reset_edge``
+     - admit
+     - ``DRAINED`` follows the packets in flight per destination against the
+       model, and a head that meets the reset in the stage starts the flow at
+       number 0.
 
 Performance and reset tests
 ---------------------------
