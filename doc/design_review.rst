@@ -1179,7 +1179,13 @@ The last column names the test or run that covers each row, and says where it ha
        discard until the ready queue is empty, when no page of the in-order
        region is in use, and the region and descriptor pool then restored to
        their reset state.
-     - no test yet
+     - applied. The packet is retired unread with its pages returned from a
+       loss record kept in RAM with SECDED in one copy (declared pages of each
+       in-order descriptor, first and last page of each descriptor), and a
+       lost progress word walks its chain. A record word damaged in two bits
+       when it is needed is not specified. Tests egress ``lost_static_*``,
+       ``lost_progress_*`` and ``lost_landing_*``, top ``state_lost_static``
+       and ``state_lost_progress``
    * - F-2
      - Flow 3 to 9, class 1, of the 8x8 build is fenced at node 3 after
        sequence number 40 was sent, while every other flow keeps running.
@@ -1201,7 +1207,10 @@ The last column names the test or run that covers each row, and says where it ha
        Otherwise each end needs a status bit per flow that shows no packet of
        the flow in flight. If stopping the whole fabric is meant, the procedure must say
        so and name the counter values that show the fabric has drained.
-     - no test yet
+     - applied with a count of packets in flight per destination at the
+       source, read as ``DRAINED``, the ``FLOW_FENCE`` command and the
+       procedure of the Flow reset section (rows F-8 and F-10). Tests admit
+       ``drain_*`` and ``reset_edge``, top ``state_drain_*``
    * - F-3
      - Port 9 decides a reserved head of flow 2/1 whose expected number is
        lost in the cycle in which it enters discard, or in which a landing,
@@ -1228,7 +1237,10 @@ The last column names the test or run that covers each row, and says where it ha
        ahead of every other kind of its cycle at its tile, so
        ``fence_stall`` now fails unless every round raises exactly one
        ``FLOW_FENCED`` start. A packet retired because its flow is fenced
-       still raises ``EGRESS_DROP``, not ``FLOW_FENCED``
+       now raises ``FLOW_FENCED`` without the start bit, while the head that
+       starts the fence still raises ``EGRESS_DROP`` beside the start. Tests
+       egress ``fence``, ``fence_cases`` and ``fence_stall``, top
+       ``state_fenced_report``
    * - F-4
      - At node 5 a head of flow 9/3 finds its sent word lost in the same cycle
        as an acknowledgement of flow 12/3 finds its acknowledged word lost.
@@ -1244,7 +1256,11 @@ The last column names the test or run that covers each row, and says where it ha
        start for a cycle and report it then.
      - admission ``fence_pair`` seed 1 reports 1 start for the two flows and
        then a drop report for 12/3. It prints the count and does not fail on
-       it, because the specification allows one event per cycle
+       it, because the specification allows one event per cycle. Applied:
+       the second start is reported a cycle late, and a start is still lost
+       when two pairs of starts fall in two consecutive cycles, as the
+       specification states. ``fence_pair`` now fails unless the starts come
+       in consecutive cycles
    * - F-5
      - Tables 0, 1 and 4 are kept in one RAM per reader, each with two
        copies and the same writes. The expected number of flow 2/1 lost in
@@ -1262,7 +1278,10 @@ The last column names the test or run that covers each row, and says where it ha
        number is held only in the head RAM, so a lost table 0 word at a head
        still fences.
      - egress ``fence`` damages only the selection RAM of 2/1 and expects the
-       fence
+       fence. Applied in the specification only: a word is lost when both
+       copies in its reader's RAM are damaged. The read from the other
+       reader's RAM is not built, because a held acknowledgement or head would
+       wait on traffic without a fixed bound
    * - F-6
      - Node 3 takes 100 frames, drops 2 at the ingress for ``DEST_RANGE`` and
        drops 5 at admission for a fenced flow. ``RX_PACKETS`` is 98,
@@ -1293,7 +1312,10 @@ The last column names the test or run that covers each row, and says where it ha
        value, and report the word lost only when no good value exists. The
        merged text must say that a lost word counts at every read, or the
        reads of a fenced flow must be left unchecked.
-     - no test yet
+     - applied. The read takes the held value and is not reported lost, and
+       the specification says that a lost word counts at every read. Tests
+       prim ``ram_ecc_scrub``, admit ``pending_lost``, top
+       ``state_writeback_lost``
    * - F-8
      - In the 8x8 build node 9 fences flow 2/1 at a reserved head (table 4)
        in a cycle in which node 3 reports ``ECC_SINGLE``. The log captures
