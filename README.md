@@ -27,9 +27,9 @@ Pherkad-NoC is an on-die direct-network switching fabric in SystemVerilog. The 8
 - A VC allocator that offers every free candidate output VC, and a separable request-grant-accept switch allocator with two iterations per slot, class 0 priority under a token bucket, weighted round robin for the other classes, and oldest-first selection by an age level that each sender puts on the link from a 12-bit birth epoch stamped at the ingress.
 - Input buffers that keep the side fields of only the three oldest unsent flits of each VC in registers, read ahead from a protected side RAM, so one VC can send a one-flit packet every cycle.
 - In-order delivery per flow through three admission modes (open, ordered on the escape network, reserved) and an egress reorder store of 32 KiB per port with end-to-end reservations, which writes and reads one flit every cycle.
-- Per-flow admission tables and the egress descriptor and expected-number tables held in RAM as SECDED words in two copies, with single errors corrected, double errors in one copy logged with their table, and the damaged copy written back so that a fault is counted once.
+- Per-flow admission tables and the egress descriptor and expected-number tables held in RAM as SECDED words in two copies, with single errors corrected, double errors in one copy logged with their table, and the damaged copy written back so that a fault is counted once. A word lost in both copies fences its flow (tables 0, 1 and 4) or retires its packet with its store space returned (tables 2 and 3), and every other flow runs on.
 - Ingress checks of destination, class, length, TKEEP, TLAST and idle gaps, with error tails for packets already in the mesh; egress stall timeout and port disable with discard at line rate.
-- APB registers with per-port counters, first-error capture, sticky status and a maskable interrupt. The register map for software is `include/phk_regs.h`.
+- APB registers with per-port counters, first-error capture, sticky status, a maskable interrupt, and a fence command, a drain status per destination and a reset command that recover one fenced flow while the others run. The register map for software is `include/phk_regs.h`.
 
 The ports, formats, ordering rules, error outcomes and registers are specified in `doc/interface.rst`. The microarchitecture is in `doc/design.rst`, the test plan in `doc/verification.rst`, the review findings in `doc/design_review.rst` and the ordering protocol models in `doc/ordering_model.rst`.
 
