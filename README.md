@@ -152,10 +152,10 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The router is 108,105 cells at synthesis, above its 90,000 and 1,360 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,955, meet their 7,000). Holding the top level for every flit of a packet added 1,711 cells and no flop. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 196 ps of slack before placement, below the 250 ps asked, and the output credit counters have 208 ps. The run with the stand-in for heads only had 252 and 263 ps into the output credits and the class pointers, and the run before the stand-in birth 193 and 187 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps before the age change, and the cause has not been traced.
 - `make gate` on the netlists of the merged RTL (before the body-flit stand-in) passes both reset checks, but the Verilator smoke test on the 16-tile netlist fails: 4 beats differ from the frames sent (node 0 frame 2, node 12 frame 4, node 15 frames 0 and 3, cycles 32 to 37). The RTL passes the same smoke test, and the cause has not been traced. The router crossbar layout (first attempt) routes every net without violation but misses BC hold by 1 ps on an output wire.
 - The tile misses its cell budget. `make synth BLOCK=node` on the merged RTL (before the body-flit stand-in of the router) gives 223,714 cells against 200,000: the admission unit grew by 10,612 cells to 20,814 with the fence logic and the drain counts, the egress by 8,165 to 80,772 (above its own 80,000) with the loss record, the chain walk, the held table values and the push registers, and the router by 5,158 to 105,620 with the wider age fields and the stand-in birth. Every unit keeps at least 250 ps of setup slack (router +259 ps, egress +436 ps). Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. `make synth` without `BLOCK`, run as one command on the present RTL in 43 minutes, gives the tile at 224,931 cells (118 macros, 21,165 registers): router 106,791, egress 80,757, admission 20,814, ingress 8,760, tile statistics 5,106, acknowledgement router 2,204, other 499. Its worst WC setup slack is +201 ps (a link header bit into a switch arbiter pointer of the router) and hold is -145 ps before placement. The fabric logic is 12,686 cells with 813 registers, +274 ps of WC setup slack on a tile-to-tile link and -112 ps of hold before placement on the APB path from `penable` to `pready`, so the composed 64-node design is 14,408,270 cells.
-- Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the tile statistics block, the egress reader and descriptor units and the router output unit. The ingress, the acknowledgement router and the egress output and landing units passed only on the port delays before the skew allowance. The egress writer passed on the RTL before the egress interfaces, and on the present RTL and constraints it fails BC hold by 2 ps (total -11 ps) on a payload wire that runs straight through the unit. Its second attempt, with hold repair aiming 20 ps above zero, stopped in global routing at the hold buffer limit after 742 hold buffers, so -2 ps is its best figure. The egress decide unit has no sign-off result. Its first run failed with -9 ps of WC setup slack, and its second and last attempt, with the queues inside the unit, had -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry before it was stopped in detailed routing when the machine ran out of memory (peak 10.1 GB). Push registers in front of both queues now end the decision at a few flops (+630 ps into them before placement, `make synth BLOCK=egress`), but the unit has not been laid out on that RTL. The egress pages unit has no result after two attempts, both stopped by the kernel in detailed routing when the shared machine ran out of memory (the second at +814 ps of WC setup slack after global routing, 7,633 violations after the first pass and a peak of 6.3 GB). The router output unit passed on the router RTL before the change of its age handling. The admission unit has no sign-off result, because its first run was stopped by hand in detailed routing (+143 ps of WC setup slack after global routing, 3,292 violations at 40 % of the first repair iteration). The register block passes on the present RTL at 12% utilization for its 4,786 pins (12,533 cells at synthesis, every one of 22,281 nets routed, 0 violations, WC +911/+44 ps, BC +1,603/+3 ps, peak 10.2 GB). A third run of the egress decide unit, the first on the RTL with the push registers, routed all 32,558 nets with 0 violations and WC +23/+7 ps but fails BC hold by 2 ps (total -5 ps), so -2 ps is its best figure. The router input unit and allocators have not been laid out, and the crossbar has only its first attempt. The router unit wrappers in `syn/flat` have been rebuilt on the unit interfaces of the router and elaborate, and the crossbar now has a flat wrapper of its own.
+- Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the tile statistics block, the egress reader and descriptor units and the router output unit. The ingress, the acknowledgement router and the egress output and landing units passed only on the port delays before the skew allowance. The egress writer passed on the RTL before the egress interfaces, and on the present RTL and constraints it fails BC hold by 2 ps (total -11 ps) on a payload wire that runs straight through the unit. Its second attempt, with hold repair aiming 20 ps above zero, stopped in global routing at the hold buffer limit after 742 hold buffers, so -2 ps is its best figure. The egress decide unit has not passed sign-off. Its first run failed with -9 ps of WC setup slack, and its second and last attempt, with the queues inside the unit, had -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry before it was stopped in detailed routing when the machine ran out of memory (peak 10.1 GB). Push registers in front of both queues now end the decision at a few flops (+630 ps into them before placement, `make synth BLOCK=egress`). The egress pages unit has no result after two attempts, both stopped by the kernel in detailed routing when the shared machine ran out of memory (the second at +814 ps of WC setup slack after global routing, 7,633 violations after the first pass and a peak of 6.3 GB). The router output unit passed on the router RTL before the change of its age handling. The admission unit has no sign-off result, because its first run was stopped by hand in detailed routing (+143 ps of WC setup slack after global routing, 3,292 violations at 40 % of the first repair iteration). The register block passes on the present RTL at 12% utilization for its 4,786 pins (12,533 cells at synthesis, every one of 22,281 nets routed, 0 violations, WC +911/+44 ps, BC +1,603/+3 ps, peak 10.2 GB). A third run of the egress decide unit, the first on the RTL with the push registers, routed all 32,558 nets with 0 violations and WC +23/+7 ps but fails BC hold by 2 ps (total -5 ps), so -2 ps is its best figure. The router input unit and allocators have not been laid out, and the crossbar has only its first attempt. The router unit wrappers in `syn/flat` have been rebuilt on the unit interfaces of the router and elaborate, and the crossbar now has a flat wrapper of its own.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
 - The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 190,000 cells (188,835 in the tile netlist), about 3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
-- The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures. A full `make synth` without `BLOCK` has not been run as one command.
+- The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures.
 - Reset from X is checked in Icarus on one tile netlist, with the bench driving its neighbours and the register block, and on the fabric netlist around a model of the tile, not on the 16-tile netlist fabric: Icarus needs 1.64 GB per tile netlist to compile it, about 26.6 GB for the fabric, and about 11 GB to run it. The smoke test runs in Verilator over the tile netlist built once as a library, not in Icarus, for the same reason (16 tile instances in one Verilator model passed 10 GB).
 - Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The write-back adds a path from the egress decision into the write-back register of the expected-number RAMs, which the tile run above times at +436 ps or more. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops.
 - A word lost in both copies fences its flow at the source (tables 0 and 1) or at the destination (table 4, read for a reserved head) until software writes `FLOW_RESET`. Software fences the flow at its source with `FLOW_FENCE` and resets it once the bit of its destination in the source's `DRAINED` word reads 1 (design review row F-2). That status is kept per destination at the source, so the other classes from the source to that destination must be stopped while the flow drains. The procedure is tested in the admission and register benches (`admit/drain_*`, `csr/*`) and at the top level (`top/state_drain_*`), for flows fenced at the source and at the destination while every other source sends. A second fence start in one cycle at the admission unit is reported a cycle late, and when a head and an acknowledgement both start fences in each of two consecutive cycles, the start of the second acknowledgement is not reported and its flow is named by its next dropped frame (row F-4, now specified). The drain counts add about 6,100 cells and 716 flops to the admission unit (`make synth BLOCK=admit`, 20,069 cells against 13,925), which would take the tile past its 200,000-cell target, and `make synth BLOCK=node` has not been run again. The admission and egress fence a flow when both copies in the RAM of one reader are lost, although the other reader's RAM may still hold the word (row F-5). The specification now states this rule, and a second read from the other reader's RAM before the fence is not built.
