@@ -137,6 +137,10 @@ export MACRO_PLACE_HALO = 2 2
 # die edge holds only 3,896 pin positions.
 UTILIZATION_csr = 12
 
+# The admission unit's first layout at 40 % left 3,292 routing violations after the
+# first repair pass of detailed routing, so it gets a larger core for its wires.
+UTILIZATION_admit = 30
+
 # The crossbar wrapper has five 396-bit flit inputs and five outputs, 3,982 pins, over
 # 1,257 um2 of muxes at the last synthesis. Its pins go on M4 to M7, which holds them on a die at about
 # 22 % utilization. With pins on M4 and M5 alone the die would need about three times
@@ -147,6 +151,9 @@ ifeq ($(BLOCK),router_crossbar)
   export CORE_AREA = 2 2 78 78
   export IO_PLACER_H = M4 M6
   export IO_PLACER_V = M5 M7
+  # Every output bit is a mux behind an input pin, and the first layout left one such
+  # wire 1 ps short of hold at BC, so hold repair aims 10 ps above zero here.
+  export HOLD_SLACK_MARGIN = 10
 else
   export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(BLOCK)),40)
 endif
