@@ -152,7 +152,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The router is 108,105 cells at synthesis, above its 90,000 and 1,360 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,955, meet their 7,000). Holding the top level for every flit of a packet added 1,711 cells and no flop. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 196 ps of slack before placement, below the 250 ps asked, and the output credit counters have 208 ps. The run with the stand-in for heads only had 252 and 263 ps into the output credits and the class pointers, and the run before the stand-in birth 193 and 187 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps before the age change, and the cause has not been traced.
 - `make gate` on the netlists of the merged RTL (before the body-flit stand-in) passes both reset checks, but the Verilator smoke test on the 16-tile netlist fails: 4 beats differ from the frames sent (node 0 frame 2, node 12 frame 4, node 15 frames 0 and 3, cycles 32 to 37). The RTL passes the same smoke test. A rerun on the netlists of the present RTL (`make gate_netlist`, tile 204,804 cells, then `make gate`) gives the same result, and the 4 beats are the last beat of every frame of more than one beat. TDATA, TKEEP and TLAST match the RTL run on those beats, and only the class and source fields of TUSER differ, with values that change with the random initial state seed, so the netlist reads state it never loaded. The wrong value is already in the output register of the egress output stage. It has not been traced further back (beat queue, pending source, reader source), so the cause is not found. The router crossbar layout (first attempt) routes every net without violation but misses BC hold by 1 ps on an output wire.
 - The tile misses its cell budget. `make synth BLOCK=node` on the merged RTL (before the body-flit stand-in of the router) gives 223,714 cells against 200,000: the admission unit grew by 10,612 cells to 20,814 with the fence logic and the drain counts, the egress by 8,165 to 80,772 (above its own 80,000) with the loss record, the chain walk, the held table values and the push registers, and the router by 5,158 to 105,620 with the wider age fields and the stand-in birth. Every unit keeps at least 250 ps of setup slack (router +259 ps, egress +436 ps). Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. `make synth` without `BLOCK`, run as one command on the present RTL in 43 minutes, gives the tile at 224,931 cells (118 macros, 21,165 registers): router 106,791, egress 80,757, admission 20,814, ingress 8,760, tile statistics 5,106, acknowledgement router 2,204, other 499. Its worst WC setup slack is +201 ps (a link header bit into a switch arbiter pointer of the router) and hold is -145 ps before placement. The fabric logic is 12,686 cells with 813 registers, +274 ps of WC setup slack on a tile-to-tile link and -112 ps of hold before placement on the APB path from `penable` to `pready`, so the composed 64-node design is 14,408,270 cells.
-- Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the tile statistics block, the egress reader and descriptor units and the router output unit. The ingress, the acknowledgement router and the egress output and landing units passed only on the port delays before the skew allowance. The egress writer passed on the RTL before the egress interfaces, and on the present RTL and constraints it fails BC hold by 2 ps (total -11 ps) on a payload wire that runs straight through the unit. Its second attempt, with hold repair aiming 20 ps above zero, stopped in global routing at the hold buffer limit after 742 hold buffers, so -2 ps is its best figure. The egress decide unit has not passed sign-off. Its first run failed with -9 ps of WC setup slack, and its second attempt, with the queues inside the unit, had -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry before it was stopped in detailed routing when the machine ran out of memory (peak 10.1 GB). Push registers in front of both queues now end the decision at a few flops (+630 ps into them before placement, `make synth BLOCK=egress`). The egress pages unit has no result after two attempts, both stopped by the kernel in detailed routing when the shared machine ran out of memory (the second at +814 ps of WC setup slack after global routing, 7,633 violations after the first pass and a peak of 6.3 GB). The router output unit passed on the router RTL before the change of its age handling. The admission unit has no sign-off result, because its first run was stopped by hand in detailed routing (+143 ps of WC setup slack after global routing, 3,292 violations at 40 % of the first repair iteration). The register block passes on the present RTL at 12% utilization for its 4,786 pins (12,533 cells at synthesis, every one of 22,281 nets routed, 0 violations, WC +911/+44 ps, BC +1,603/+3 ps, peak 10.2 GB). A third run of the egress decide unit, the first on the RTL with the push registers, routed all 32,558 nets with 0 violations and WC +23/+7 ps but fails BC hold by 2 ps (total -5 ps), so -2 ps is its best figure. The router input unit and allocators have not been laid out, and the crossbar has only its first attempt. The router unit wrappers in `syn/flat` have been rebuilt on the unit interfaces of the router and elaborate, and the crossbar now has a flat wrapper of its own.
+- Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the tile statistics block, the egress reader and descriptor units and the router output unit. The ingress, the acknowledgement router and the egress output and landing units passed only on the port delays before the skew allowance. The egress writer passed on the RTL before the egress interfaces, and on the present RTL and constraints it fails BC hold by 2 ps (total -11 ps) on a payload wire that runs straight through the unit. Its second attempt, with hold repair aiming 20 ps above zero, stopped in global routing at the hold buffer limit after 742 hold buffers, so -2 ps is its best figure. The egress decide unit has not passed sign-off. Its first run failed with -9 ps of WC setup slack, and its second attempt, with the queues inside the unit, had -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry before it was stopped in detailed routing when the machine ran out of memory (peak 10.1 GB). Push registers in front of both queues now end the decision at a few flops (+630 ps into them before placement, `make synth BLOCK=egress`). The egress pages unit has no result after two attempts, both stopped by the kernel in detailed routing when the shared machine ran out of memory (the second at +814 ps of WC setup slack after global routing, 7,633 violations after the first pass and a peak of 6.3 GB). The router output unit passed on the router RTL before the change of its age handling. The admission unit has no sign-off result after two attempts, both stopped in detailed routing: the first at 3,292 violations at 40 % of the first repair iteration (+143 ps of WC setup slack after global routing), the second, on a core at 30 % utilization, at 2,055 violations at 60 % of that iteration (+210 ps after global routing, peak 8.3 GB). The register block passes on the present RTL at 12% utilization for its 4,786 pins (12,533 cells at synthesis, every one of 22,281 nets routed, 0 violations, WC +911/+44 ps, BC +1,603/+3 ps, peak 10.2 GB). A third run of the egress decide unit, the first on the RTL with the push registers, routed all 32,558 nets with 0 violations and WC +23/+7 ps but fails BC hold by 2 ps (total -5 ps), so -2 ps is its best figure. The router input unit and allocators have not been laid out, and the crossbar has only its first attempt. The router unit wrappers in `syn/flat` have been rebuilt on the unit interfaces of the router and elaborate, and the crossbar now has a flat wrapper of its own.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
 - The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 190,000 cells (188,835 in the tile netlist), about 3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures.
