@@ -158,4 +158,10 @@ else
   export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(BLOCK)),40)
 endif
 export CORE_MARGIN ?= 2
+
+# The first input unit layout left a flit input wired into a buffer macro data pin
+# 2 ps short of hold at BC, so hold repair aims 10 ps above zero here too.
+ifeq ($(BLOCK),router_input)
+  export HOLD_SLACK_MARGIN = 10
+endif
 export PLACE_DENSITY ?= 0.60
