@@ -180,8 +180,10 @@ package phk_pkg;
   typedef logic [SIDE_CODE_W-1:0] side_code_t;
 
   // side RAM word, two coded copies as in the flit; counted marks a flit whose
-  // arrival already reported an ecc event
+  // arrival already reported an ecc event, and the two age bits give its link level
   typedef struct packed {
+    logic               arrived_top;
+    logic               arrived_high;
     side_code_t         side_a;
     side_code_t         side_b;
     logic               counted;
@@ -217,6 +219,20 @@ package phk_pkg;
   function automatic logic [AGE_W-1:0] age_level(logic [EPOCH_W-1:0] epoch_now,
                                                  logic [EPOCH_W-1:0] birth);
     return elapsed_level(age_elapsed(epoch_now, birth));
+  endfunction
+
+  // Epochs since birth of a flit read back from a buffer, where the birth may have wrapped
+  // while the flit waited. A flit that arrived at the top level stays there. One that
+  // arrived at level 1024 or more and now reads below 1024 or in the band has wrapped once.
+  function automatic logic [EPOCH_W-1:0] stored_elapsed(logic [EPOCH_W-1:0] epoch_now,
+                                                        logic [EPOCH_W-1:0] birth,
+                                                        logic arrived_top, logic arrived_high);
+    logic [EPOCH_W-1:0] elapsed;
+    elapsed = age_elapsed(epoch_now, birth);
+    if (arrived_top || (arrived_high && (elapsed[EPOCH_W-1] || !elapsed[AGE_W-1]))) begin
+      return AGE_TOP;
+    end
+    return elapsed;
   endfunction
 
   // flit from the ingress to the admission unit: payload already coded

@@ -32,6 +32,8 @@ module phk_input_unit
 
   typedef struct packed {
     side_t              side;
+    logic               arrived_top;
+    logic               arrived_high;
     logic [EPOCH_W-1:0] birth;
   } entry_t;
 
@@ -60,6 +62,8 @@ module phk_input_unit
   side_code_t                                               arrival_side_code;
   side_word_t                                               side_write_word;
   logic          [   EPOCH_W-1:0]                           epoch_next;
+  logic          [   EPOCH_W-1:0]                           arrival_elapsed;
+  logic          [   EPOCH_W-1:0]                           side_elapsed;
   logic                                                     epoch_tick;
   ctrl_code_t                                               unused_ctrl_code;
   header_code_t                                             unused_header_code;
@@ -79,12 +83,13 @@ module phk_input_unit
   logic          [       VCS-1:0]                           packet_top;
   logic          [       VCS-1:0][EPOCH_W-1:0]              elapsed_next;
 
-  // Side fields of the oldest unsent flits of every vc, front first. The front keeps
-  // its age in elapsed_q instead of a birth, which saves 11 flops per vc.
+  // Side fields of the oldest unsent flits of every vc, front first. Every flit held in
+  // the registers keeps its age as a count that stops at the top level instead of a
+  // birth, so its level cannot wrap however long the flits in front of it wait.
   side_t         [       VCS-1:0][  AHEAD-1:0]              side_q;
   side_t         [       VCS-1:0][  AHEAD-1:0]              side_next;
-  logic          [       VCS-1:0][  AHEAD-1:1][EPOCH_W-1:0] birth_q;
-  logic          [       VCS-1:0][  AHEAD-1:1][EPOCH_W-1:0] birth_next;
+  logic          [       VCS-1:0][  AHEAD-1:1][EPOCH_W-1:0] count_q;
+  logic          [       VCS-1:0][  AHEAD-1:1][EPOCH_W-1:0] count_next;
   logic          [       VCS-1:0][ HELD_W-1:0]              held_q;
   logic          [       VCS-1:0][ HELD_W-1:0]              held_next;
 
@@ -183,6 +188,8 @@ module phk_input_unit
   assign arrival_head = ctrl_in.ftype[0];
   assign epoch_next = time_epoch(now + 1'b1);
   assign epoch_tick = now[AGE_SHIFT-1:0] == '1;
+  assign arrival_elapsed = stored_elapsed(epoch_next, in_link.flit.birth,
+                                          arrival_entry.arrived_top, arrival_entry.arrived_high);
 
   // a double payload error or an unreadable header poisons the flit, so both
   // ctrl copies are re-encoded before the write
@@ -229,6 +236,8 @@ module phk_input_unit
     arrival_entry.side.ftype = ctrl_in.ftype;
     arrival_entry.side.ordered = arrival_head && (header_in.mode == MODE_ORDERED);
     arrival_entry.side.route = arrival_head ? header_in.route : '0;
+    arrival_entry.arrived_top = in_link.flit.level == AGE_W'(AGE_TOP);
+    arrival_entry.arrived_high = in_link.flit.level[AGE_W-1];
     arrival_entry.birth = in_link.flit.birth;
   end
 
@@ -240,6 +249,8 @@ module phk_input_unit
   );
 
   assign side_write_word = '{
+          arrived_top: arrival_entry.arrived_top,
+          arrived_high: arrival_entry.arrived_high,
           side_a: arrival_side_code,
           side_b: arrival_side_code,
           counted: ecc.arrival_corrected || ecc.arrival_uncorrected || ecc.arrival_repaired,
@@ -287,21 +298,26 @@ module phk_input_unit
       logic moved;
       logic [HELD_W-1:0] kept;
       logic [HELD_W-1:0] arrival_place;
-      logic [EPOCH_W-1:0] move_birth;
+      logic [EPOCH_W-1:0] move_elapsed;
+      logic [AHEAD-1:1][EPOCH_W-1:0] count_step;
       data_here = side_valid_q && (side_vc_q == VC_INDEX_W'(vc));
       arrival_here = arrive[vc] && (fill[vc] < COUNT_W'(AHEAD)) && !(sent[vc] && !buffered[vc]);
       moved = sent[vc] && buffered[vc];
       kept = moved ? held_q[vc] - 1'b1 : held_q[vc];
       arrival_place = kept + HELD_W'(data_here);
 
+      for (int place = 1; place < AHEAD; place++) begin
+        count_step[place] = epoch_tick ? elapsed_step(count_q[vc][place]) : count_q[vc][place];
+      end
+
       side_next[vc] = side_q[vc];
-      birth_next[vc] = birth_q[vc];
+      count_next[vc] = count_step;
       if (moved) begin
         for (int place = 0; place < AHEAD - 1; place++) begin
           side_next[vc][place] = side_q[vc][place+1];
         end
         for (int place = 1; place < AHEAD - 1; place++) begin
-          birth_next[vc][place] = birth_q[vc][place+1];
+          count_next[vc][place] = count_step[place+1];
         end
       end
       if (data_here) begin
@@ -312,21 +328,21 @@ module phk_input_unit
       end
       for (int place = 1; place < AHEAD; place++) begin
         if (data_here && (kept == HELD_W'(place))) begin
-          birth_next[vc][place] = side_entry.birth;
+          count_next[vc][place] = side_elapsed;
         end
         if (arrival_here && (arrival_place == HELD_W'(place))) begin
-          birth_next[vc][place] = arrival_entry.birth;
+          count_next[vc][place] = arrival_elapsed;
         end
       end
       held_next[vc] = arrival_place + HELD_W'(arrival_here);
 
       // front age one cycle ahead, from whichever flit is at the front next
       if (held_q[vc] > HELD_W'(1)) begin
-        move_birth = birth_q[vc][1];
+        move_elapsed = count_step[1];
       end else if (data_here) begin
-        move_birth = side_entry.birth;
+        move_elapsed = side_elapsed;
       end else begin
-        move_birth = in_link.flit.birth;
+        move_elapsed = arrival_elapsed;
       end
       // The rest of a packet whose flit left at the top level stays at the top. Where no
       // flit comes next the count is cleared, so that a stale link birth is never taken
@@ -334,13 +350,13 @@ module phk_input_unit
       if (sent[vc] && front_top[vc] && !front.tail[vc]) begin
         elapsed_next[vc] = AGE_TOP;
       end else if (moved && (held_q[vc] > HELD_W'(1) || data_here || arrive[vc])) begin
-        elapsed_next[vc] = age_elapsed(epoch_next, move_birth);
+        elapsed_next[vc] = move_elapsed;
       end else if (buffered[vc] && !moved) begin
         elapsed_next[vc] = epoch_tick ? elapsed_step(elapsed_q[vc]) : elapsed_q[vc];
       end else if (!buffered[vc] && packet_top[vc] && !sent[vc]) begin
         elapsed_next[vc] = AGE_TOP;
       end else if (!buffered[vc] && arrive[vc] && !sent[vc]) begin
-        elapsed_next[vc] = age_elapsed(epoch_next, in_link.flit.birth);
+        elapsed_next[vc] = arrival_elapsed;
       end else begin
         elapsed_next[vc] = '0;
       end
@@ -388,7 +404,7 @@ module phk_input_unit
   // entries beyond held_q are don't-care, so the side registers need no reset
   always_ff @(posedge clk) begin
     side_q  <= side_next;
-    birth_q <= birth_next;
+    count_q <= count_next;
   end
 
   // buffer and side RAM read: the second iteration reads at once, the first one a cycle later
@@ -500,10 +516,16 @@ module phk_input_unit
     if (side_forward_q) begin
       side_entry = side_forward_entry_q;
     end else begin
-      side_entry.side  = side_data;
+      side_entry.side = side_data;
+      side_entry.arrived_top = side_read_word.arrived_top;
+      side_entry.arrived_high = side_read_word.arrived_high;
       side_entry.birth = side_read_word.birth;
     end
   end
+
+  // ages for the next cycle of a flit entering the registers from the RAM or the link
+  assign side_elapsed = stored_elapsed(epoch_next, side_entry.birth, side_entry.arrived_top,
+                                       side_entry.arrived_high);
 
   // a side RAM error is reported once per flit, and not at all after an arrival error
   assign side_report = side_valid_q && !side_forward_q && !side_read_word.counted;

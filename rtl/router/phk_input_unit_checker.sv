@@ -28,6 +28,7 @@ module phk_input_unit_checker
     input logic   [ TIME_W-1:0]              now,
     input side_t                             arrival_side,
     input logic   [EPOCH_W-1:0]              arrival_birth,
+    input logic   [  AGE_W-1:0]              arrival_level,
     input logic   [    VCS-1:0][  AGE_W-1:0] front_level,
     input logic   [    VCS-1:0][  PTR_W-1:0] write_ptr,
     input logic   [    VCS-1:0][  PTR_W-1:0] read_ptr,
@@ -38,14 +39,43 @@ module phk_input_unit_checker
     input logic   [    VCS-1:0]              front_ordered
 );
 
-  // side fields and birth as written, by buffer address
-  side_t [VCS-1:0][DEPTH-1:0]              written;
-  logic  [VCS-1:0][DEPTH-1:0][EPOCH_W-1:0] written_birth;
+  // Side fields as written, by buffer address, and the age of the flit from the cycle
+  // after its arrival on a count that neither stops nor wraps. A count in the band
+  // starts below zero.
+  side_t  [VCS-1:0][DEPTH-1:0] written;
+  longint                      written_age  [VCS][DEPTH];
+  longint                      written_epoch[VCS][DEPTH];
+  int                          written_limit[VCS][DEPTH];
+  longint                      epoch_count;
+  logic                        epoch_tick;
+  logic   [  EPOCH_W-1:0]      arrival_elapsed;
 
+  assign epoch_tick = now[AGE_SHIFT-1:0] == '1;
+  assign arrival_elapsed = age_elapsed(time_epoch(now + 1'b1), arrival_birth);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_count <= 0;
+    end else begin
+      epoch_count <= epoch_count + longint'(epoch_tick);
+    end
+  end
+
+  // The level must follow the count until the birth could have wrapped past what the
+  // two arrival bits of the side RAM word show, so no limit applies to a flit that arrived
+  // at the top level.
   always_ff @(posedge clk) begin
     if (write_valid) begin
       written[write_vc][write_ptr[write_vc]] <= arrival_side;
-      written_birth[write_vc][write_ptr[write_vc]] <= arrival_birth;
+      written_epoch[write_vc][write_ptr[write_vc]] <= epoch_count + longint'(epoch_tick);
+      if (arrival_level == AGE_W'(AGE_TOP)) begin
+        written_age[write_vc][write_ptr[write_vc]] <= longint'(AGE_TOP);
+        written_limit[write_vc][write_ptr[write_vc]] <= 0;
+      end else begin
+        written_age[write_vc][write_ptr[write_vc]] <= (arrival_elapsed > AGE_TOP) ?
+            longint'(arrival_elapsed) - 4096 : longint'(arrival_elapsed);
+        written_limit[write_vc][write_ptr[write_vc]] <= arrival_level[AGE_W-1] ? 5120 : 4064;
+      end
     end
   end
 
@@ -100,24 +130,33 @@ module phk_input_unit_checker
     // A buffered front that has reached the top level keeps it until it leaves, and the
     // rest of its packet reads the top level behind it. The front level is already checked
     // when the flit is buffered, and otherwise it is the level of the link.
+    longint           rule_age;
+    logic             rule_checked;
     logic [AGE_W-1:0] rule_level;
     logic             front_topped_q;
 
-    assign rule_level = age_level(time_epoch(now), written_birth[vc][read_ptr[vc]]);
+    always_comb begin
+      rule_age = written_age[vc][read_ptr[vc]] + epoch_count - written_epoch[vc][read_ptr[vc]];
+      rule_checked = written_limit[vc][read_ptr[vc]] == 0 ||
+          rule_age < longint'(written_limit[vc][read_ptr[vc]]);
+      if (rule_age < 0) rule_level = '0;
+      else if (rule_age > longint'(AGE_TOP)) rule_level = AGE_W'(AGE_TOP);
+      else rule_level = AGE_W'(rule_age);
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         front_topped_q <= 1'b0;
       end else if (sent[vc]) begin
         front_topped_q <= front_level[vc] == AGE_W'(AGE_TOP) && !front_tail[vc];
-      end else if (fill[vc] != '0 && rule_level == AGE_W'(AGE_TOP)) begin
+      end else if (fill[vc] != '0 && front_level[vc] == AGE_W'(AGE_TOP)) begin
         front_topped_q <= 1'b1;
       end
     end
 
     side_front_level :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fill[vc] != '0 |->
+        fill[vc] != '0 && (front_topped_q || rule_checked) |->
         front_level[vc] == (front_topped_q ? AGE_W'(AGE_TOP) : rule_level));
 
     // a head waits for allocation, a body follows an allocated head
@@ -148,6 +187,7 @@ bind phk_input_unit phk_input_unit_checker #(
     .now          (now),
     .arrival_side (arrival_entry.side),
     .arrival_birth(arrival_entry.birth),
+    .arrival_level(in_link.flit.level),
     .front_level  (front.level),
     .write_ptr    (write_ptr),
     .read_ptr     (read_ptr),
