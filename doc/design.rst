@@ -207,26 +207,46 @@ write to a read.
 The side RAM word keeps the type and the routing and ordering fields as two
 copies with independent check bits, as the flit does, and is corrected when
 it is read, so a double-bit error in the side RAM neither misroutes nor merges
-packets. The front age is registered a cycle ahead as a 12-bit count of the
-epochs since birth (``elapsed_q``), computed from the birth epoch of the flit
-that will be at the front in the next cycle, whether that flit comes from the
-registers, the side RAM read data or the link. While the front stays, the
-count steps once per epoch and stops at 2047, so the front register keeps no
-birth epoch and only the two registers behind it do. This saves 11 flops per
-VC against a birth and a level for every register. The level is the count,
-or 0 while the count is in the top 32 epochs of its range. A head arriving
-into an empty VC requests in that cycle with the ``level`` field of the link.
+packets. Each of the three side registers of a VC keeps the age of its flit
+as a 12-bit count of the epochs since birth, ``elapsed_q`` at the front and
+``count_q`` behind it, in place of a birth epoch. The count is registered a
+cycle ahead and steps once per epoch. It stops at 2047, and a count in the top
+32 epochs of its range (a birth ahead of the clock) steps through zero. The
+level is the count, or 0 while the count is in the top 32 epochs. A flit that
+enters the registers from the link or the side RAM gets its count from its
+birth epoch, and a flit that moves up takes the count of the register it
+leaves, so a flit held in the registers never wraps, however long the flits in
+front of it wait. A head arriving into an empty VC requests in that cycle with
+the ``level`` field of the link.
 
-===========  ====  ============================================================
-Field        Bits  Content
-===========  ====  ============================================================
-``side_a``   12    type, ordered flag and route (7 data bits), first copy
-``side_b``   12    the same fields, second copy
-``counted``  1     the arrival of the flit already reported an ECC event
-``birth``    12    birth epoch of the flit as it arrived, charged or stand-in
-===========  ====  ============================================================
+A flit held only in the side RAM has no count, and its birth epoch wraps every
+4096 epochs. Two bits of its link level are therefore written beside the
+birth. With ``arrived_top`` the count is 2047 whatever the birth gives. With
+``arrived_high`` the flit was at least 1024 epochs old on arrival, so a birth
+that reads below 1024 or in the top 32 epochs has wrapped once, and the count
+is 2047 as well. A flit that arrived below 2047 still takes a wrapped birth
+for its count when it leaves the side RAM after its age has reached 4,064
+epochs (arrival level below 1024) or 5,120 epochs (1024 to 2046). The shortest
+wait in the side RAM that gives
+this is 3,041 epochs (48,656 cycles), for a flit that arrived at level 1023.
+The count steppers replace the birth subtractor of every VC front, and the
+only new flops are the two bits in the register that holds the forwarded
+arriving side fields, 10 per router.
 
-The side word is 37 bits and the side RAM holds 128 of them per input port.
+================  ====  =======================================================
+Field             Bits  Content
+================  ====  =======================================================
+``arrived_top``   1     the link level of the flit was 2047
+``arrived_high``  1     the link level of the flit was 1024 or more
+``side_a``        12    type, ordered flag and route (7 data bits), first copy
+``side_b``        12    the same fields, second copy
+``counted``       1     the arrival of the flit already reported an ECC event
+``birth``         12    birth epoch of the flit as it arrived, charged or
+                        stand-in
+================  ====  =======================================================
+
+The side word is 39 bits, which still fits one 46-bit register file macro, and
+the side RAM holds 128 of them per input port.
 Errors found in a side word are reported like errors in the flit's own copies,
 but only when ``counted`` is clear, so a flit is counted at most once. The
 route and ordered flag of a body flit are stored as zero. The three side
@@ -304,12 +324,10 @@ the packet flag and no flop is added. In every other empty cycle the count
 is cleared, because a stale birth on the link could otherwise read 2047 and
 be taken for a held packet.
 
-A stand-in head that waits behind other flits of its VC ages from the
-stand-in like any birth. If it has not reached the front within 2,017
-epochs, it reads 0 while ``d`` is in the top 32 epochs of the range and
-afterwards ranks as if it had waited ``d - 4096`` epochs. In an escape VC the
-head can wait behind whole earlier packets as well as the body of one, and
-ordered packets use escape VCs only.
+A head that arrives with the stand-in can wait behind earlier packets in an
+escape VC, and ordered packets use escape VCs only. It arrives at level 2047,
+so its count in the side registers stops at 2047 and its side word carries
+``arrived_top``, and it reads 2047 at its front however long it waited.
 
 Iteration 2 of slot ``S`` runs in the same cycle as iteration 1 of slot
 ``S + 1``. Iteration 1 therefore excludes every input VC, output VC and credit

@@ -176,8 +176,9 @@ Control field  Bits  Meaning
 
 The header is meaningful on head flits and zero on the others. ``birth`` and
 ``level`` are meaningful on head flits. They only steer arbitration, so an
-error in them can delay a packet but never misroute or lose it. ``level`` is
-not stored in router buffers. The sender (an output unit, or the admission unit
+error in them can delay a packet but never misroute or lose it. Router buffers
+keep of ``level`` only whether it is 2047 and whether it is 1024 or more. The
+sender (an output unit, or the admission unit
 on the local link) computes it when it loads the link register, so that a head
 arriving into an empty VC can request with its age without any arithmetic on
 the link.
@@ -265,13 +266,25 @@ tiers. Body and tail flits belong to the class of their packet.
    charged birth, so it arrives at level 2047. Body and tail flits rank by
    their own birth, except that every flit behind a flit of its packet that
    left a front at level 2047 reads 2047 at that front and is sent on with
-   the stand-in as well. A packet that reached 2047 at a VC front therefore
-   keeps that level at every later router. The stand-in ages like a birth. A
-   stand-in head that has not reached the front of its VC within 2,017
-   epochs of its link cycle reads 0 while ``d`` is from 4,064 to 4,095, at
-   most 32 epochs, and afterwards ranks as if it had waited ``d - 4096``
-   epochs. In an escape VC such a head can wait behind any earlier packets,
-   up to 16 one-flit ordered packets, as well as behind the body of one.
+   the stand-in as well. While a flit waits behind the front of its VC, its
+   level goes on from the level it had on the link and stops at 2047, so a
+   flit that arrives at 2047 reads 2047 at its front however long it waited,
+   and a packet that reached 2047 at a VC front keeps that level at every
+   later router. In an escape VC a flit can wait behind any earlier packets,
+   up to 16 one-flit ordered packets, as well as behind the body of one. The
+   exception is a flit that arrives below 2047 and is still three or more
+   places behind its front when its age from birth reaches the limit in the
+   table. It then moves up with the level that its birth gives by the rule
+   above, except that a flit that arrived at 1024 or more reads 2047 while
+   ``d`` is below 1024 or 4,064 or more.
+
+   ===================  ====================================================
+   Level on arrival     Age from which a flit three places back misreads
+   ===================  ====================================================
+   2047                 never
+   1024 to 2046         5,120 epochs (81,920 cycles)
+   0 to 1023            4,064 epochs (65,024 cycles)
+   ===================  ====================================================
 4. Round robin among equal levels.
 
 When every class requests an output port, class ``c > 0`` therefore receives
@@ -1414,17 +1427,22 @@ Known limitations
 * Age levels count 16-cycle epochs and saturate at 2047 (32,752 cycles), and
   the 12-bit birth epoch wraps every 65,536 cycles. Heads that have waited
   32,752 cycles or more tie at level 2047 and are served by round robin,
-  whatever the share of their class, so oldest-first order holds only for
-  waits below 32,752 cycles. A hot spot of 288-flit packets from 63 sources
-  gives a fair wait of 18,144 cycles in one class. With the same hot spot in
-  every class, classes 1 to 3 receive 0.1875 of the port with the reset values
-  and wait up to 96,768 cycles (290,304 with ``C0_RATE`` 192), and most of
-  their heads tie at 2047. A packet that reached 2047 at a VC front keeps it
-  at later routers, every flit of it. A head reads level 0 only after 2,017
-  epochs at level 2047 away from every VC front, which needs a wait at
-  admission or behind earlier packets in its VC (design review row R8-2,
-  open). It then reads 0 for at most 32 epochs and afterwards ranks as if it
-  had waited ``d - 4096`` epochs. Such waits are bounded only by conditions 2
-  and 3 of the progress bound.
+  whatever the share of their class, so oldest-first order holds only for waits
+  below 32,752 cycles. A hot spot of 288-flit packets from 63 sources gives a
+  fair wait of 18,144 cycles in one class. With the same hot spot in every
+  class, classes 1 to 3 receive 0.1875 of the port with the reset values and
+  wait up to 96,768 cycles (290,304 with ``C0_RATE`` 192), and most of their
+  heads tie at 2047. A packet that reached 2047 at a VC front keeps it at later
+  routers, every flit of it, and a flit that arrives at 2047 keeps it however
+  long it waits in its VC. A head held at admission until 4,064 epochs (65,024
+  cycles) after its birth enters its first router at level 0. A flit that
+  arrives below 2047 misreads when it is still three or more places behind its
+  VC front at an age of 4,064 epochs, or 5,120 epochs when it arrived at 1024
+  or more (Classes and arbitration). The shortest wait in the VC that does this
+  is 48,656 cycles, for a flit that arrived at level 1023. An escape VC behind
+  a head of the hot spot above can give such a wait. It then reads 0 for at
+  most 32 epochs, or a level from its wrapped birth, and afterwards ranks as if
+  it had waited ``d - 4096`` epochs. Such waits are bounded only by conditions
+  2 and 3 of the progress bound.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
   the error counters.

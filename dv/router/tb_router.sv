@@ -1558,49 +1558,68 @@ module tb_router;
     if (late != 0) fail($sformatf("old packet finished second in %0d of 2 rounds", late));
   endtask
 
-  // A class 1 head arrives on the west escape vc at level 2047, as a head sent with the
-  // stand-in birth would, behind the last 4 flits of a packet whose north output has no
-  // credits. North is released 2,030 epochs (round 0) or 2,100 epochs (round 1) later,
-  // and the head then meets a class 1 head born 5,000 cycles before it arrived at the
-  // east port. The head that waited at the top level must leave first.
+  // A class 1 ordered head arrives on the west escape vc behind the last flits of a packet
+  // whose north output has no credits, and north is released some epochs after its link
+  // cycle. The head then meets a younger class 1 head at the east port. Rounds 0 and 1
+  // arrive at level 2047 with the stand-in birth behind 4 flits, so that the head waits
+  // in the side RAM until its birth reads 0 or has wrapped. Round 2 waits behind 2 flits
+  // in the side registers, and round 3 arrives at level 1500 and wraps once in the RAM.
+  // The waiting head must read 2047 at its front and leave first.
   task automatic run_age_top_escape();
     int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
-    int behind[2] = '{2030, 2100};
+    int ahead[4] = '{4, 4, 2, 4};
+    int arrival[4] = '{2047, 2047, 2047, 1500};
+    int behind[4] = '{2030, 2100, 2100, 3000};
+    int young_age[4] = '{5000, 5000, 5000, 20000};
     int east;
     int north;
-    int late;
     east = HERE_Y * MESH_X + (MESH_X - 1);
     north = (MESH_Y - 1) * MESH_X + HERE_X;
     cfg.c0_rate = RATE_W'(255);
     cfg.c0_burst = BURST_W'(4095);
-    late = 0;
+    senders[PORT_WEST].idle_percent = 0;
     wait_cycles(3000);
-    for (int round = 0; round < 2; round++) begin
+    for (int round = 0; round < 4; round++) begin
       tb_packet blocker;
       tb_packet top_packet;
       tb_packet young_packet;
       int start;
       int release_north;
+      int link_cycle;
+      logic [TIME_W-1:0] link_now;
       int top_level;
       int young_level;
 
-      // blocker and top head on the west escape vc of class 1
+      // The blocker fills the 16 north credits and leaves its last flits in the west
+      // buffer. The head is released once the blocker is sent, so its link cycle is known.
       receivers[PORT_NORTH].hold = 1;
       start = cycle + 2;
-      blocker = fixed_packet(PORT_WEST, north, 1, MODE_ORDERED, 20, 1);
-      top_packet = fixed_packet(PORT_WEST, east, 1, MODE_ORDERED, 4, 1);
+      blocker = fixed_packet(PORT_WEST, north, 1, MODE_ORDERED, DEPTH + ahead[round], 1);
       blocker.release_cycle = start;
-      top_packet.release_cycle = start;
-      top_packet.birth = now + TIME_W'(start + 24 - cycle) - TIME_W'(2047 * 16);
       send(blocker);
+      top_packet = fixed_packet(PORT_WEST, east, 1, MODE_ORDERED, 4, 1);
+      top_packet.release_cycle = start + 80;
+      top_packet.birth = now + TIME_W'(top_packet.release_cycle + 1 - cycle) -
+          TIME_W'(arrival[round] * 16);
       send(top_packet);
-      wait_cycles(100);
-      if (top_packet.head_sent_cycle == -1 || top_packet.head_out_cycle != -1) begin
-        fail($sformatf("round %0d: the top head is not queued behind the blocker", round));
+      wait_cycles(top_packet.release_cycle + 20 - cycle);
+      link_cycle = top_packet.head_sent_cycle + 1;
+      link_now = now + TIME_W'(link_cycle - cycle);
+      if (top_packet.head_sent_cycle == -1 || top_packet.head_out_cycle != -1 ||
+          blocker.received != DEPTH) begin
+        fail($sformatf("round %0d: the head is not queued behind %0d blocker flits", round,
+                       ahead[round]));
       end
-      release_north = top_packet.head_sent_cycle + 1 + behind[round] * 16;
+      if (rule_level(int'(link_now), int'(time_epoch(top_packet.birth))) != arrival[round] ||
+          (arrival[round] == 2047 && int'(time_epoch(top_packet.birth)) !=
+           ((int'(link_now) / 16 - 2047) % 4096 + 4096) % 4096)) begin
+        fail($sformatf("round %0d: the head arrived at level %0d, not %0d", round,
+                       rule_level(int'(link_now), int'(time_epoch(top_packet.birth))),
+                       arrival[round]));
+      end
+      release_north = link_cycle + behind[round] * 16;
 
-      // class 0 on east holds the young head until the top head is at its front
+      // class 0 on east holds the young head until the waiting head is at its front
       wait_cycles(release_north - 1000 - cycle);
       start = cycle + 2;
       foreach (flood_inputs[index]) begin
@@ -1613,7 +1632,8 @@ module tb_router;
       end
       young_packet = fixed_packet(PORT_SOUTH, east, 1, MODE_OPEN, 4, 0);
       young_packet.release_cycle = start + 20;
-      young_packet.birth = now + TIME_W'(young_packet.release_cycle - cycle) - TIME_W'(5000);
+      young_packet.birth = now + TIME_W'(young_packet.release_cycle - cycle) -
+          TIME_W'(young_age[round]);
       send(young_packet);
 
       wait_cycles(release_north - cycle);
@@ -1622,20 +1642,27 @@ module tb_router;
       top_level = int'(dut.front[PORT_WEST].level[3]);
       young_level = int'(dut.front[PORT_SOUTH].level[2]);
       if (top_packet.head_out_cycle != -1 || young_packet.head_out_cycle != -1 ||
-          !dut.front[PORT_WEST].valid[3] || !dut.front[PORT_SOUTH].valid[2]) begin
+          !dut.front[PORT_WEST].valid[3] || !dut.front[PORT_SOUTH].valid[2] ||
+          !dut.front[PORT_WEST].head[3]) begin
         fail($sformatf("round %0d: the two heads were not both waiting at their fronts", round));
       end
       wait_delivered();
 
-      $display("round %0d: top head %0d epochs behind the blocker, levels %0d and %0d, %s",
-               round, (release_north - top_packet.head_sent_cycle) / 16, top_level,
-               young_level, $sformatf("heads out at %0d and %0d", top_packet.head_out_cycle,
-                                      young_packet.head_out_cycle));
-      if (top_packet.head_out_cycle > young_packet.head_out_cycle) late++;
+      $display("round %0d: head arrived at %0d, %0d epochs behind %0d flits, %s", round,
+               arrival[round], behind[round], ahead[round],
+               $sformatf("levels %0d and %0d, heads out at %0d and %0d", top_level, young_level,
+                         top_packet.head_out_cycle, young_packet.head_out_cycle));
+      if (top_level != 2047) begin
+        fail($sformatf("round %0d: the waiting head reads %0d at its front", round, top_level));
+      end
+      if (young_level >= 2047 || young_level <= 300) begin
+        fail($sformatf("round %0d: the young head reads %0d", round, young_level));
+      end
+      if (top_packet.head_out_cycle > young_packet.head_out_cycle) begin
+        fail($sformatf("round %0d: the waiting head left after the young head", round));
+      end
       wait_cycles(30);
     end
-    if (late != 0) fail($sformatf("head that waited at level 2047 left second in %0d of 2 rounds",
-                                  late));
   endtask
 
   task automatic final_checks();
