@@ -403,9 +403,11 @@ the 4x4 build unless the row says otherwise.
    * - R8-2
      - ``tier_age_top_escape``
      - router
-     - A stand-in head waits 2,030 and 2,100 epochs behind an earlier packet
-       on an escape VC and must leave ahead of a younger head. It fails and is
-       listed in ``dv/known_failures.txt``.
+     - A head that arrives with the stand-in waits 2,030 or 2,100 epochs
+       behind the last 4 flits of an earlier packet on an escape VC, or 2,100
+       behind the last 2, and one that arrives at level 1500 waits 3,000
+       epochs behind 4. Each must read 2047 at its front and leave ahead of a
+       younger head of its class.
    * - F-1
      - ``lost_static_*``, ``lost_progress_*``
      - egress
