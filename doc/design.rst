@@ -227,11 +227,10 @@ that reads below 1024 or in the top 32 epochs has wrapped once, and the count
 is 2047 as well. A flit that arrived below 2047 still takes a wrapped birth
 for its count when it leaves the side RAM after its age has reached 4,064
 epochs (arrival level below 1024) or 5,120 epochs (1024 to 2046). The shortest
-wait in the side RAM that gives
-this is 3,041 epochs (48,656 cycles), for a flit that arrived at level 1023.
-The count steppers replace the birth subtractor of every VC front, and the
-only new flops are the two bits in the register that holds the forwarded
-arriving side fields, 10 per router.
+such wait in the side RAM is 3,041 epoch steps (just over 48,640 cycles), for
+a flit that arrived at level 1023. The count steppers replace the birth
+subtractor of every VC front, and the only new flops are the two bits in the
+register that holds the forwarded arriving side fields, 10 per router.
 
 ================  ====  =======================================================
 Field             Bits  Content

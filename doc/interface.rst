@@ -1427,22 +1427,22 @@ Known limitations
 * Age levels count 16-cycle epochs and saturate at 2047 (32,752 cycles), and
   the 12-bit birth epoch wraps every 65,536 cycles. Heads that have waited
   32,752 cycles or more tie at level 2047 and are served by round robin,
-  whatever the share of their class, so oldest-first order holds only for waits
-  below 32,752 cycles. A hot spot of 288-flit packets from 63 sources gives a
-  fair wait of 18,144 cycles in one class. With the same hot spot in every
-  class, classes 1 to 3 receive 0.1875 of the port with the reset values and
-  wait up to 96,768 cycles (290,304 with ``C0_RATE`` 192), and most of their
-  heads tie at 2047. A packet that reached 2047 at a VC front keeps it at later
-  routers, every flit of it, and a flit that arrives at 2047 keeps it however
-  long it waits in its VC. A head held at admission until 4,064 epochs (65,024
-  cycles) after its birth enters its first router at level 0. A flit that
-  arrives below 2047 misreads when it is still three or more places behind its
-  VC front at an age of 4,064 epochs, or 5,120 epochs when it arrived at 1024
-  or more (Classes and arbitration). The shortest wait in the VC that does this
-  is 48,656 cycles, for a flit that arrived at level 1023. An escape VC behind
-  a head of the hot spot above can give such a wait. It then reads 0 for at
-  most 32 epochs, or a level from its wrapped birth, and afterwards ranks as if
-  it had waited ``d - 4096`` epochs. Such waits are bounded only by conditions
-  2 and 3 of the progress bound.
+  whatever the share of their class, so oldest-first order holds only for
+  waits below 32,752 cycles. A hot spot of 288-flit packets from 63 sources
+  gives a fair wait of 18,144 cycles in one class. With the same hot spot in
+  every class, classes 1 to 3 receive 0.1875 of the port with the reset values
+  and wait up to 96,768 cycles (290,304 with ``C0_RATE`` 192), and most of
+  their heads tie at 2047. A packet that reached 2047 at a VC front keeps it
+  at later routers, every flit of it, and a flit that arrives at 2047 keeps it
+  however long it waits in its VC. A head held at admission until 4,064 epochs
+  (65,024 cycles) after its birth enters its first router at level 0. A flit
+  that arrives below 2047 misreads when it is still three or more places
+  behind its VC front at an age of 4,064 epochs, or 5,120 epochs when it
+  arrived at 1024 or more (Classes and arbitration). The shortest such wait is
+  3,041 epoch steps (just over 48,640 cycles), for a flit that arrived at
+  level 1023. An escape VC behind a head of the hot spot above can give such a
+  wait. It then reads 0 for at most 32 epochs, or a level from its wrapped
+  birth, and afterwards ranks as if it had waited ``d - 4096`` epochs. Such
+  waits are bounded only by conditions 2 and 3 of the progress bound.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
   the error counters.
