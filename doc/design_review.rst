@@ -1467,16 +1467,35 @@ The last column names the test or run that covers each row, and says where it ha
        7,035 flops against 7,000, so flops must be saved elsewhere. Otherwise the age limitation bullet
        must give this case with its numbers, and R7-1 stays open for heads on
        escape VCs.
-     - not fixed, because the proposed flag would take the router to about
-       7,035 flops against 7,000, and no form within 7,000 flops has been
-       built or synthesized. Router ``tier_age_top_escape`` still fails and
-       stays listed as a known failure. A class 1 head arrives on the west
-       escape VC at level 2047 behind the last 4 flits of a 20-flit packet
-       whose north output has no credits, and waits there 2,030 epochs
-       (round 0) or 2,100 (round 1). At its front it reads 0 and 54 against
-       378 and 377 for a class 1 head born 5,000 cycles before it arrived,
-       and it leaves 4 cycles after that head. With waits of 1,000 and 1,500
-       epochs it reads 2047 and leaves first
+     - fixed in another form, with no flag in the flit. The link level
+       already tells the receiving input unit that a flit arrives at 2047, so
+       the side word gains ``arrived_top`` (level 2047) and ``arrived_high``
+       (1024 or more) and is 39 bits, within its 46-bit macro. The two
+       registers behind each VC front keep an epoch count that stops at 2047
+       in place of the birth, as the front already did, so no flag is needed
+       there. A flit read back from the side RAM takes 2047 with
+       ``arrived_top``, and with ``arrived_high`` when its birth reads below
+       1024 or in the band. The new flops are the two bits in each input
+       port's register for the forwarded arriving side fields, 10 per router.
+       A flit that arrives below 2047 still misreads when it leaves the side
+       RAM at an age of 4,064 epochs, or 5,120 after an arrival at 1024 or
+       more, which takes a wait of more than 48,640 cycles three or more
+       places behind its front. The age limitation bullet and Classes and
+       arbitration give these figures. Router ``tier_age_top_escape`` now
+       releases the head after the blocker, checks that it arrives at level
+       2047 with the stand-in of its own link cycle, and checks its front
+       level and its order against a class 1 head of the east port. It
+       passes four rounds (waits of 2,030 and 2,100 epochs behind 4 flits and
+       2,100 behind 2 flits at 2047, and 3,000 epochs behind 4 flits after an
+       arrival at 1500), reading 2047 against 377 to 1,315, and fails all
+       four on the RTL before the change, where the head reads 0, 55, 55 and
+       408 and leaves 4 cycles after the younger head. The checker assertion
+       ``side_front_level`` compares every buffered front with an age count
+       that neither stops nor wraps, within the limits above, and fails in
+       round 0 on the RTL before the change. All 44 router
+       tests pass. The formal tasks of ``router.sby``, ``make synth
+       BLOCK=router``, the top-level suites and the gate-level check were not
+       run on this change
    * - R8-3
      - Classes and arbitration says that a stand-in head that has not reached
        the front of its VC within 2,017 epochs reads 0 from then on. It reads
