@@ -1493,9 +1493,18 @@ The last column names the test or run that covers each row, and says where it ha
        ``side_front_level`` compares every buffered front with an age count
        that neither stops nor wraps, within the limits above, and fails in
        round 0 on the RTL before the change. All 44 router
-       tests pass. The formal tasks of ``router.sby``, ``make synth
-       BLOCK=router``, the top-level suites and the gate-level check were not
-       run on this change
+       tests pass. Of ``router.sby``, ``progress`` and ``routes`` pass at
+       depth 12, ``links`` at 13, ``order`` and ``deep_links`` at 11 and
+       ``framing`` at 10, and ``cover`` reaches all 15 covers by step 7. Eight
+       tests of the 4x4 top level pass: ``bound_weighted``,
+       ``bound_weighted_held``, ``bound_weighted_class3``, ``bound_hotspot``,
+       ``bound_hotspot_mixed``, ``bound_hotspot_long``, ``hotspot_far`` and
+       ``store_full_escape``. In ``bound_weighted`` 10 of the 26 class 1
+       packets wait past the zero band, no packet has a later packet of its
+       path ahead, and the closest comes to 0.171 of its bound. The
+       ``packets``, ``deep_packets`` and ``deep_cover`` tasks, ``make synth
+       BLOCK=router``, the other top-level tests, the 8x8 suite and the
+       gate-level check were not run on this change
    * - R8-3
      - Classes and arbitration says that a stand-in head that has not reached
        the front of its VC within 2,017 epochs reads 0 from then on. It reads
