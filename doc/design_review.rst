@@ -1494,17 +1494,25 @@ The last column names the test or run that covers each row, and says where it ha
        that neither stops nor wraps, within the limits above, and fails in
        round 0 on the RTL before the change. All 44 router
        tests pass. Of ``router.sby``, ``progress`` and ``routes`` pass at
-       depth 12, ``links`` at 13, ``order`` and ``deep_links`` at 11 and
-       ``framing`` at 10, and ``cover`` reaches all 15 covers by step 7. Eight
-       tests of the 4x4 top level pass: ``bound_weighted``,
-       ``bound_weighted_held``, ``bound_weighted_class3``, ``bound_hotspot``,
-       ``bound_hotspot_mixed``, ``bound_hotspot_long``, ``hotspot_far`` and
-       ``store_full_escape``. In ``bound_weighted`` 10 of the 26 class 1
-       packets wait past the zero band, no packet has a later packet of its
-       path ahead, and the closest comes to 0.171 of its bound. The
-       ``packets``, ``deep_packets`` and ``deep_cover`` tasks, ``make synth
-       BLOCK=router``, the other top-level tests, the 8x8 suite and the
-       gate-level check were not run on this change
+       depth 12, ``links`` at 13, ``order``, ``deep_links`` and
+       ``deep_packets`` at 11, ``framing`` and ``packets`` at 10, and
+       ``cover`` reaches all 15 covers by step 7. Eight tests of the 4x4 top
+       level pass: ``bound_weighted``, ``bound_weighted_held``,
+       ``bound_weighted_class3``, ``bound_hotspot``, ``bound_hotspot_mixed``,
+       ``bound_hotspot_long``, ``hotspot_far`` and ``store_full_escape``. In
+       ``bound_weighted`` 10 of the 26 class 1 packets wait past the zero
+       band, no packet has a later packet of its path ahead, and the closest
+       comes to 0.171 of its bound. ``make synth BLOCK=router`` gives 109,721
+       cells with the 40 macros, 6,965 flops and +170 ps of worst setup
+       slack at WC, from ``in_flit[1974]`` to the output 1 arbiter
+       ``pointer_q`` (44 cells), with the output VC credits next at +180 ps.
+       The flops and every group meet their budgets, and the cells are
+       19,721 over the 90,000 of theirs. The run of R8-1 gave 108,105 cells,
+       6,955 flops and +196 ps, so the change adds 1,616 cells and the 10
+       flops and costs 26 ps in the worst group. Hold is still -145 ps at
+       both corners on the same path. The ``deep_cover`` task, the other
+       top-level tests, the 8x8 suite and the gate-level check were not run
+       on this change
    * - R8-3
      - Classes and arbitration says that a stand-in head that has not reached
        the front of its VC within 2,017 epochs reads 0 from then on. It reads
