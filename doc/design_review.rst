@@ -1509,8 +1509,9 @@ The last column names the test or run that covers each row, and says where it ha
        The flops and every group meet their budgets, and the cells are
        19,721 over the 90,000 of theirs. The run of R8-1 gave 108,105 cells,
        6,955 flops and +196 ps, so the change adds 1,616 cells and the 10
-       flops and costs 26 ps in the worst group. Hold is still -145 ps at
-       both corners on the same path. The ``deep_cover`` task, the other
+       flops and costs 26 ps in the worst group. Hold is -145 ps at both
+       corners from ``in_vc[0]`` into a buffer macro ``waddr_in``, as in the
+       runs before. The ``deep_cover`` task, the other
        top-level tests, the 8x8 suite and the gate-level check were not run
        on this change
    * - R8-3
