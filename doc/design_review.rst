@@ -1467,53 +1467,52 @@ The last column names the test or run that covers each row, and says where it ha
        7,035 flops against 7,000, so flops must be saved elsewhere. Otherwise the age limitation bullet
        must give this case with its numbers, and R7-1 stays open for heads on
        escape VCs.
-     - fixed in another form, with no flag in the flit. The link level
-       already tells the receiving input unit that a flit arrives at 2047, so
-       the side word gains ``arrived_top`` (level 2047) and ``arrived_high``
-       (1024 or more) and is 39 bits, within its 46-bit macro. The two
-       registers behind each VC front keep an epoch count that stops at 2047
-       in place of the birth, as the front already did, so no flag is needed
-       there. A flit read back from the side RAM takes 2047 with
-       ``arrived_top``, and with ``arrived_high`` when its birth reads below
-       1024 or in the band. The new flops are the two bits in each input
-       port's register for the forwarded arriving side fields, 10 per router.
-       A flit that arrives below 2047 still misreads when it leaves the side
-       RAM at an age of 4,064 epochs, or 5,120 after an arrival at 1024 or
-       more, which takes a wait of more than 48,640 cycles three or more
-       places behind its front. The age limitation bullet and Classes and
-       arbitration give these figures. Router ``tier_age_top_escape`` now
-       releases the head after the blocker, checks that it arrives at level
-       2047 with the stand-in of its own link cycle, and checks its front
-       level and its order against a class 1 head of the east port. It
-       passes four rounds (waits of 2,030 and 2,100 epochs behind 4 flits and
-       2,100 behind 2 flits at 2047, and 3,000 epochs behind 4 flits after an
-       arrival at 1500), reading 2047 against 377 to 1,315, and fails all
-       four on the RTL before the change, where the head reads 0, 55, 55 and
-       408 and leaves 4 cycles after the younger head. The checker assertion
-       ``side_front_level`` compares every buffered front with an age count
-       that neither stops nor wraps, within the limits above, and fails in
-       round 0 on the RTL before the change. All 44 router
-       tests pass. Of ``router.sby``, ``progress`` and ``routes`` pass at
+     - fixed in another form, with no flag in the flit. The link level already
+       tells the receiving input unit that a flit arrives at 2047, so the side
+       word gains ``arrived_top`` (level 2047) and ``arrived_high`` (1024 or
+       more) and is 39 bits, within its 46-bit macro. The two registers behind
+       each VC front keep an epoch count that stops at 2047 in place of the
+       birth, as the front already did, so no flag is needed there. A flit read
+       back from the side RAM takes 2047 with ``arrived_top``, and with
+       ``arrived_high`` when its birth reads below 1024 or in the band. The new
+       flops are the two bits in each input port's register for the forwarded
+       arriving side fields, 10 per router. A flit that arrives below 2047
+       still misreads when it leaves the side RAM at an age of 4,064 epochs, or
+       5,120 after an arrival at 1024 or more, which takes a wait of more than
+       48,640 cycles three or more places behind its front. The age limitation
+       bullet and Classes and arbitration give these figures. Router
+       ``tier_age_top_escape`` now releases the head after the blocker, checks
+       that it arrives at level 2047 with the stand-in of its own link cycle,
+       and checks its front level and its order against a class 1 head of the
+       east port. It passes four rounds (waits of 2,030 and 2,100 epochs behind
+       4 flits and 2,100 behind 2 flits at 2047, and 3,000 epochs behind 4
+       flits after an arrival at 1500), reading 2047 against 377 to 1,315, and
+       fails all four on the RTL before the change, where the head reads 0, 55,
+       55 and 408 and leaves 4 cycles after the younger head. The checker
+       assertion ``side_front_level`` compares every buffered front with an age
+       count that neither stops nor wraps, within the limits above, and fails
+       in round 0 on the RTL before the change. All 44 router tests pass, and
+       so do all ten tasks of ``router.sby``: ``progress`` and ``routes`` at
        depth 12, ``links`` at 13, ``order``, ``deep_links`` and
-       ``deep_packets`` at 11, ``framing`` and ``packets`` at 10, and
-       ``cover`` reaches all 15 covers by step 7. Eight tests of the 4x4 top
-       level pass: ``bound_weighted``, ``bound_weighted_held``,
-       ``bound_weighted_class3``, ``bound_hotspot``, ``bound_hotspot_mixed``,
-       ``bound_hotspot_long``, ``hotspot_far`` and ``store_full_escape``. In
-       ``bound_weighted`` 10 of the 26 class 1 packets wait past the zero
-       band, no packet has a later packet of its path ahead, and the closest
-       comes to 0.171 of its bound. ``make synth BLOCK=router`` gives 109,721
-       cells with the 40 macros, 6,965 flops and +170 ps of worst setup
-       slack at WC, from ``in_flit[1974]`` to the output 1 arbiter
-       ``pointer_q`` (44 cells), with the output VC credits next at +180 ps.
-       The flops and every group meet their budgets, and the cells are
-       19,721 over the 90,000 of theirs. The run of R8-1 gave 108,105 cells,
-       6,955 flops and +196 ps, so the change adds 1,616 cells and the 10
-       flops and costs 26 ps in the worst group. Hold is -145 ps at both
-       corners from ``in_vc[0]`` into a buffer macro ``waddr_in``, as in the
-       runs before. The ``deep_cover`` task, the other
-       top-level tests, the 8x8 suite and the gate-level check were not run
-       on this change
+       ``deep_packets`` at 11, ``framing`` and ``packets`` at 10, ``cover``
+       with all 15 covers by step 7, and ``deep_cover`` with its three covers
+       at steps 6, 7 and 10. Twelve tests of the 4x4 top level pass:
+       ``bound_weighted``, ``bound_weighted_held``, ``bound_weighted_class3``,
+       ``bound_hotspot``, ``bound_hotspot_mixed``, ``bound_hotspot_long``,
+       ``hotspot_far``, ``hotspot_class0``, ``hotspot_seed1``,
+       ``random_seed1``, ``truncated_wormhole`` and ``store_full_escape``. In
+       ``bound_weighted`` 10 of the 26 class 1 packets wait past the zero band,
+       no packet has a later packet of its path ahead, and the closest comes to
+       0.171 of its bound. ``make synth BLOCK=router`` gives 109,721 cells with
+       the 40 macros, 6,965 flops and +170 ps of worst setup slack at WC, from
+       ``in_flit[1974]`` to the output 1 arbiter ``pointer_q`` (44 cells), with
+       the output VC credits next at +180 ps. The flops and every group meet
+       their budgets, and the cells are 19,721 over the 90,000 of theirs. The
+       run of R8-1 gave 108,105 cells, 6,955 flops and +196 ps, so the change
+       adds 1,616 cells and the 10 flops and costs 26 ps in the worst group.
+       Hold is -145 ps at both corners from ``in_vc[0]`` into a buffer macro
+       ``waddr_in``, as in the runs before. The other 44 top-level tests, the
+       8x8 suite and the gate-level check were not run on this change
    * - R8-3
      - Classes and arbitration says that a stand-in head that has not reached
        the front of its VC within 2,017 epochs reads 0 from then on. It reads
