@@ -1665,6 +1665,158 @@ module tb_router;
     end
   endtask
 
+  // One round of an ordered class 1 head that waits on the west escape vc. The head
+  // arrives at the given level behind the last ahead flits of a packet whose north output
+  // has no credits, and north is released behind epochs after its link cycle. The east
+  // escape vc of class 1 has no credits either, so a younger ordered head from south waits
+  // at its front as well, and east is released once both heads are at their fronts. With
+  // late_epoch set the head arrives in the last cycle of an epoch with 4,063 epochs on its own
+  // birth, so it reads 2047 on the link and would read 0 one cycle later.
+  task automatic age_escape_round(int round, int ahead, int arrival, bit late_epoch, int behind,
+                                  int young_age);
+    tb_packet filler;
+    tb_packet blocker;
+    tb_packet top_packet;
+    tb_packet young_packet;
+    int east;
+    int north;
+    int start;
+    int offset;
+    int link_cycle;
+    int release_north;
+    int raw;
+    int expected;
+    int top_level;
+    int young_level;
+    logic [TIME_W-1:0] link_now;
+    string how;
+    east = HERE_Y * MESH_X + (MESH_X - 1);
+    north = (MESH_Y - 1) * MESH_X + HERE_X;
+
+    // filler takes every east credit, blocker every north credit
+    receivers[PORT_NORTH].hold = 1;
+    receivers[PORT_EAST].hold = 1;
+    start = cycle + 2;
+    filler = fixed_packet(PORT_LOCAL, east, 1, MODE_ORDERED, DEPTH, 1);
+    filler.release_cycle = start;
+    send(filler);
+    blocker = fixed_packet(PORT_WEST, north, 1, MODE_ORDERED, DEPTH + ahead, 1);
+    blocker.release_cycle = start;
+    send(blocker);
+
+    top_packet = fixed_packet(PORT_WEST, east, 1, MODE_ORDERED, 4, 1);
+    top_packet.release_cycle = start + 80;
+    link_now = now + TIME_W'(top_packet.release_cycle + 1 - cycle);
+    if (late_epoch) begin
+      offset = (15 - int'(link_now) % 16 + 16) % 16;
+      top_packet.release_cycle += offset;
+      link_now += TIME_W'(offset);
+      top_packet.birth = link_now - TIME_W'(4063 * 16);
+    end else begin
+      top_packet.birth = link_now - TIME_W'(arrival * 16);
+    end
+    send(top_packet);
+    wait_cycles(top_packet.release_cycle + 20 - cycle);
+    link_cycle = top_packet.release_cycle + 1;
+    if (top_packet.head_sent_cycle != top_packet.release_cycle || top_packet.head_out_cycle != -1 ||
+        blocker.received != DEPTH || filler.received != DEPTH) begin
+      fail($sformatf("round %0d: the head is not queued behind %0d blocker flits", round, ahead));
+    end
+    if (rule_level(int'(link_now), int'(time_epoch(top_packet.birth))) != (late_epoch ? 2047 : arrival) ||
+        (late_epoch && (int'(link_now) % 16 != 15 ||
+                  ((int'(link_now) / 16 - int'(time_epoch(top_packet.birth))) % 4096 + 4096) %
+                  4096 != 4063))) begin
+      fail($sformatf("round %0d: the head arrived at level %0d", round,
+                     rule_level(int'(link_now), int'(time_epoch(top_packet.birth)))));
+    end
+    release_north = link_cycle + behind * 16;
+
+    wait_cycles(release_north - 1000 - cycle);
+    young_packet = fixed_packet(PORT_SOUTH, east, 1, MODE_ORDERED, 4, 1);
+    young_packet.release_cycle = cycle + 2;
+    young_packet.birth = now + TIME_W'(2) - TIME_W'(young_age);
+    send(young_packet);
+
+    wait_cycles(release_north - cycle);
+    receivers[PORT_NORTH].hold = 0;
+    wait_cycles(60);
+
+    // The level the head must read at its front. Only a head that arrived below 2047 and
+    // left the side RAM past its limit takes its level from the birth.
+    raw = ((int'(now) / 16 - int'(time_epoch(top_packet.birth))) % 4096 + 4096) % 4096;
+    if (late_epoch || arrival == 2047 || ahead < 3) begin
+      expected = 2047;
+    end else if (arrival >= 1024) begin
+      expected = (raw < 1024 || raw >= 4064) ? 2047 : rule_level(int'(now),
+                                                                int'(time_epoch(top_packet.birth)));
+    end else begin
+      expected = rule_level(int'(now), int'(time_epoch(top_packet.birth)));
+    end
+    top_level = int'(dut.front[PORT_WEST].level[3]);
+    young_level = int'(dut.front[PORT_SOUTH].level[3]);
+    if (top_packet.head_out_cycle != -1 || young_packet.head_out_cycle != -1 ||
+        !dut.front[PORT_WEST].valid[3] || !dut.front[PORT_WEST].head[3] ||
+        !dut.front[PORT_SOUTH].valid[3] || !dut.front[PORT_SOUTH].head[3]) begin
+      fail($sformatf("round %0d: the two heads were not both waiting at their fronts", round));
+    end
+    // nothing has left since the blocker, so the stall watch starts once the heads are out
+    receivers[PORT_EAST].hold = 0;
+    wait_cycles(100);
+    wait_delivered();
+
+    how = late_epoch ? "2047 from 4063 epochs" : $sformatf("%0d", arrival);
+    $display("round %0d: arrived at %s, %0d epochs behind %0d flits, %s", round, how, behind,
+             ahead,
+             $sformatf("levels %0d (rule %0d, birth reads %0d) and %0d, heads out at %0d and %0d",
+                       top_level, expected, raw, young_level, top_packet.head_out_cycle,
+                       young_packet.head_out_cycle));
+    if (top_level != expected) begin
+      fail($sformatf("round %0d: the waiting head reads %0d at its front, not %0d", round,
+                     top_level, expected));
+    end
+    if (young_level >= 2047 || young_level <= 300) begin
+      fail($sformatf("round %0d: the young head reads %0d", round, young_level));
+    end
+    if ((expected > young_level) != (top_packet.head_out_cycle < young_packet.head_out_cycle)) begin
+      how = (expected > young_level) ? "after" : "before";
+      fail($sformatf("round %0d: the head at level %0d left %s the head at %0d", round,
+                     top_level, how, young_level));
+    end
+    wait_cycles(30);
+  endtask
+
+  // a head that arrives at 2047 with the stand-in, 1 to 4 places behind its front
+  task automatic run_age_escape_place();
+    wait_cycles(3000);
+    for (int round = 0; round < 4; round++) age_escape_round(round, round + 1, 2047, 0, 2100, 5000);
+  endtask
+
+  // heads that arrive just below and at 1024, on both sides of the 4,064-epoch limit
+  task automatic run_age_escape_limit();
+    int ahead[4] = '{4, 4, 2, 3};
+    int behind[4] = '{3000, 3060, 3100, 3100};
+    wait_cycles(3000);
+    for (int round = 0; round < 4; round++) begin
+      age_escape_round(round, ahead[round], 1023, 0, behind[round], 5000);
+    end
+  endtask
+
+  // heads that arrive at 1024 or more, on both sides of the 5,120-epoch limit
+  task automatic run_age_escape_limit_high();
+    int arrival[3] = '{1024, 2046, 2046};
+    int behind[3] = '{3100, 3000, 3100};
+    wait_cycles(3000);
+    for (int round = 0; round < 3; round++) begin
+      age_escape_round(round, 4, arrival[round], 0, behind[round], 5000);
+    end
+  endtask
+
+  // a head that reads 2047 on the link from its own birth, one epoch before the zero band
+  task automatic run_age_top_edge();
+    wait_cycles(3000);
+    for (int round = 0; round < 5; round++) age_escape_round(round, round, 2047, 1, 1000, 5000);
+  endtask
+
   task automatic final_checks();
     scoreboard.final_check();
     for (int port = 0; port < PORTS; port++) begin
@@ -1809,6 +1961,10 @@ module tb_router;
       "ecc_two_kinds": run_two_kinds();
       "tier_age_top_body": run_age_top_body();
       "tier_age_top_escape": run_age_top_escape();
+      "tier_age_escape_place": run_age_escape_place();
+      "tier_age_escape_limit": run_age_escape_limit();
+      "tier_age_escape_limit_high": run_age_escape_limit_high();
+      "tier_age_top_edge": run_age_top_edge();
       "ecc_single": begin
         kinds = '{INJECT_PAYLOAD_SINGLE, INJECT_CTRL_SINGLE, INJECT_HDR_SINGLE};
         run_ecc(kinds, 0);
