@@ -296,6 +296,39 @@ passes at depth 12 and ``order`` at depth 11 on the change. The review did not
 run the other formal tasks, ``formal_sva``, the top-level suites or the
 gate-level check.
 
+Rows R9-1 to R9-5 come from a review of the change that answers row R8-2.
+Each side word gains ``arrived_top`` and ``arrived_high`` from the link level,
+and the two side registers behind each VC front keep a count of epochs that
+stops at 2047 in place of a birth epoch. The review worked from the statement
+of work, the interface specification and the design description, and read the
+age logic of the input unit, its checker, the switch age arbiter, the output
+unit and the synthesis wrapper of the RAMs. It worked a head that arrives at
+2047 and waits 1 to 4 places behind its front, heads that arrive at 1023, 1024
+and 2046 and wait on both sides of their limits in the side RAM and in the
+registers, a head that moves to two places behind in the cycles around its
+limit, a side RAM read of the address written in the same cycle, a stand-in
+birth across the wrap of ``now[15:4]``, two heads at 2047 on the two VCs of
+class 1 at one input port, reset, and the widths and flops that the design
+description states. Outside the rows these showed no fault. A forwarded side
+word takes both bits from the arriving flit, whose birth is at most two cycles
+old, so its count is right. The stand-in always reads 2047 on the link, so the
+wrap of ``now[15:4]`` changes no level. Two heads at 2047 tie in the age
+arbiter, the first one past its round robin pointer goes first and the pointer
+then passes to the other, as tier 4 says. The counts behind the fronts need no
+reset, because entries beyond ``held_q`` are never read, and ``held_q`` and
+``elapsed_q`` are reset. The side word is 39 bits,
+and the only new flops are the two bits of the forwarded side entry of each
+input port, 10 per router. The review added router tests
+``tier_age_escape_place``, ``tier_age_escape_limit``,
+``tier_age_escape_limit_high``, ``tier_age_top_edge`` and
+``tier_age_escape_boundary``, and ran them with ``tier_age_top_escape`` on the
+change. All pass except ``tier_age_escape_boundary`` (R9-3). On a copy with the
+RTL before the change, ``tier_age_escape_place``, ``tier_age_escape_limit`` and
+``tier_age_top_edge`` fail. The review did not run the rest of the router
+suite, synthesis, the formal tasks, ``formal_sva``, the top-level suites or the
+gate-level check, so the cells and timing of the 80 count steppers per router
+are not known.
+
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
 .. list-table::
@@ -1520,3 +1553,78 @@ The last column names the test or run that covers each row, and says where it ha
      - Update the input and output unit parts of the design description, the
        age bullet of the README and the last column of R7-1 to the change.
      - updated, with the body flit hold of R8-1. Documents only, no test
+   * - R9-1
+     - The change removes ``tier_age_top_escape`` from the known failures and
+       restates the age rules, but row R8-2 still reads "not fixed" with the
+       test failing, row R7-1 still calls the case open for heads on escape
+       VCs, row R8-3 still says the test does not check the level, and the
+       README still gives the test as failing, the fix as too large for 7,000
+       flops and the stand-in head as reading 0 after 2,017 epochs away from
+       a front. On the change the test passes, and the head reads 2047 in all
+       four rounds against 377, 378, 377 and 1,315 for the younger head.
+     - minor
+     - The last columns of R7-1, R8-2 and R8-3 and the two README bullets must
+       give the change and its result. Not fixed here, because those texts
+       belong to the change.
+     - router ``tier_age_top_escape``, passing
+   * - R9-2
+     - The design description says that the 39-bit side word still fits one
+       46-bit register file macro. The RAM wrapper takes the macro with the
+       smallest total area, and 128 words need four ``fakeregfile_32x46``
+       (328 um2) or one ``fakeregfile_128x64`` (275 um2). The synthesis
+       results already list one ``fakeregfile_128x64`` per input port for the
+       side RAM, so the word is held in a 64-bit macro with 25 bits spare.
+     - minor
+     - Name the 128-word, 64-bit macro. Not fixed here, the text belongs to
+       the change.
+     - none, the fault is in the text
+   * - R9-3
+     - Classes and arbitration and the age limitation bullet say that a flit
+       that arrived below 2047 misreads when it is still three or more places
+       behind its front when its age reaches the limit. The count is taken
+       from the birth when the side RAM data arrives, for the cycle after it,
+       and the RAM is read a cycle after the grant of the flit three places
+       ahead or in the cycle of that grant. A head that arrives at level 1023
+       three places back and is two places back from 2 or 1 cycles before the
+       cycle in which its age reaches 4,064 epochs reads 0 at its front, where
+       the interface specification gives 2047. From 3 cycles before it reads
+       2047, and from the limit cycle on it reads 0, as specified. The design
+       description states the rule by the cycle the flit leaves the side RAM,
+       which is what the RTL does.
+     - minor
+     - The interface specification must state the limit at the side RAM read,
+       for example as an age reached within 2 cycles after the flit moves to
+       two places behind its front. Not fixed here, the text belongs to the
+       change.
+     - router ``tier_age_escape_boundary``, failing in rounds 2 and 3 of 6 and
+       listed as a known failure
+   * - R9-4
+     - The checker assertion ``side_front_level`` drops its check for every
+       flit that arrived below 2047 once the flit is 4,064 epochs old (5,120
+       from 1024), wherever the flit waited. A flit that passed its limit in
+       the side registers must still read 2047, and one that left the side
+       RAM past its limit must read the level its birth gives, and the
+       assertion checks neither, so a count that wraps in the registers or a
+       wrong misread level would not be reported.
+     - minor
+     - The checker should mark the flits whose side word is read past the
+       limit and check the others at 2047 and those at the level of the
+       birth rule. Not fixed here, the checker belongs to the change.
+     - the new router tests check the front level in the bench instead.
+       ``tier_age_escape_limit`` (1023 with 3,000 and 3,060 epochs behind 4
+       flits, 3,100 behind 2 and 3) reads 2047, 0, 2047 and 31, and
+       ``tier_age_escape_limit_high`` (1024 with 3,100, 2046 with 3,000 and
+       3,100 behind 4) reads 2047, 2047 and 1,054, all as specified and
+       passing
+   * - R9-5
+     - A head whose own birth is 4,063 epochs old in the last cycle of an
+       epoch reads 2047 on the link and would read 0 a cycle later. On the RTL
+       before the change its front count was taken from the birth, so such a
+       head read 0 at the front of an empty VC and 971 after 1,000 epochs
+       there, against the rule that a head keeps 2047 at its front. The side
+       RAM path and the side registers gave the same.
+     - major
+     - Fixed by the change, because ``arrived_top`` holds 2047 on every path.
+     - router ``tier_age_top_edge`` (0 to 4 places behind, 1,000 epochs),
+       passing on the change with 2047 in every round. On a copy with the RTL
+       before the change it fails with 971 in every round
