@@ -7,37 +7,24 @@ module phk_crossbar
           phk_router_slot_if.crossbar slot [NUM_PORTS]
 );
 
-  logic         [NUM_PORTS-1:0]             select_valid;
-  logic         [NUM_PORTS-1:0][PORT_W-1:0] select_source;
   stored_flit_t [NUM_PORTS-1:0]             read_flit;
-  stored_flit_t [NUM_PORTS-1:0]             out_flit;
+  logic         [NUM_PORTS-1:0][PORT_W-1:0] source_q;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
-    assign select_valid[port] = slot[port].valid;
-    assign select_source[port] = slot[port].source;
     assign read_flit[port] = read[port].flit;
-    assign slot[port].flit = out_flit[port];
   end
 
-  logic [NUM_PORTS-1:0][PORT_W-1:0] source_q;
-
-  // select registered with the buffer read
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      source_q <= '0;
-    end else begin
-      for (int out = 0; out < NUM_PORTS; out++) begin
-        if (select_valid[out]) begin
-          source_q[out] <= select_source[out];
-        end
+  for (genvar out = 0; out < NUM_PORTS; out++) begin : gen_output
+    // select registered with the buffer read
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        source_q[out] <= '0;
+      end else if (slot[out].valid) begin
+        source_q[out] <= slot[out].source;
       end
     end
-  end
 
-  always_comb begin
-    for (int out = 0; out < NUM_PORTS; out++) begin
-      out_flit[out] = read_flit[source_q[out]];
-    end
+    assign slot[out].flit = read_flit[source_q[out]];
   end
 
 endmodule

@@ -24,68 +24,6 @@ module phk_output_unit
   localparam int STEP_X = (PORT == int'(PORT_EAST)) ? 1 : (PORT == int'(PORT_WEST)) ? -1 : 0;
   localparam int STEP_Y = (PORT == int'(PORT_NORTH)) ? 1 : (PORT == int'(PORT_SOUTH)) ? -1 : 0;
 
-  // sends decided this cycle on this port
-  logic                          first_valid;
-  logic         [VC_INDEX_W-1:0] first_vc;
-  logic                          first_head;
-  logic                          first_tail;
-  logic         [    PORT_W-1:0] first_source;
-  logic                          second_valid;
-  logic         [VC_INDEX_W-1:0] second_vc;
-  logic                          second_head;
-  logic                          second_tail;
-  logic         [    PORT_W-1:0] second_source;
-
-  // slot in stage 2 and its flit from the crossbar in stage 3
-  logic                          slot_valid;
-  logic         [VC_INDEX_W-1:0] slot_vc;
-  logic                          slot_head;
-  logic                          slot_top;
-  logic         [    PORT_W-1:0] slot_source;
-  logic         [VC_INDEX_W-1:0] slot_in_vc;
-  stored_flit_t                  flit;
-
-  // copy errors of the flit read from the input buffer, a cycle after stage 3
-  logic                          read_corrected;
-  logic                          read_uncorrected;
-  logic                          read_repaired;
-  logic         [    PORT_W-1:0] read_source;
-  logic         [VC_INDEX_W-1:0] read_vc;
-
-  // output vc state for the allocators
-  logic         [       VCS-1:0] head_free;
-  logic         [       VCS-1:0] has_credit;
-  logic         [     SUM_W-1:0] credit_sum;
-
-  assign first_valid = send.first_valid;
-  assign first_vc = send.first_vc;
-  assign first_head = send.first_head;
-  assign first_tail = send.first_tail;
-  assign first_source = send.first_source;
-  assign second_valid = send.second_valid;
-  assign second_vc = send.second_vc;
-  assign second_head = send.second_head;
-  assign second_tail = send.second_tail;
-  assign second_source = send.second_source;
-
-  assign slot_valid = slot.valid;
-  assign slot_vc = slot.vc;
-  assign slot_head = slot.head;
-  assign slot_top = slot.top;
-  assign slot_source = slot.source;
-  assign slot_in_vc = slot.in_vc;
-  assign flit = slot.flit;
-
-  assign slot.read_corrected = read_corrected;
-  assign slot.read_uncorrected = read_uncorrected;
-  assign slot.read_repaired = read_repaired;
-  assign slot.read_source = read_source;
-  assign slot.read_vc = read_vc;
-
-  assign credit.head_free = head_free;
-  assign credit.has_credit = has_credit;
-  assign credit.credit_sum = credit_sum;
-
   // coordinates of the router behind this port
   logic [NODE_W-1:0] here_x;
   logic [NODE_W-1:0] here_y;
@@ -141,15 +79,15 @@ module phk_output_unit
   // output vc availability
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
-      has_credit[vc] = credits[vc] != '0;
+      credit.has_credit[vc] = credits[vc] != '0;
       if (vc % 2 == 0) begin
-        head_free[vc] = !busy[vc] && (credits[vc] == COUNT_W'(DEPTH));
+        credit.head_free[vc] = !busy[vc] && (credits[vc] == COUNT_W'(DEPTH));
       end else begin
-        head_free[vc] = !busy[vc] && has_credit[vc];
+        credit.head_free[vc] = !busy[vc] && credit.has_credit[vc];
       end
       returned[vc] = out_link.credit_valid && (out_link.credit_vc == VC_W'(vc));
-      sent_first[vc] = first_valid && (first_vc == VC_INDEX_W'(vc));
-      sent_second[vc] = second_valid && (second_vc == VC_INDEX_W'(vc));
+      sent_first[vc] = send.first_valid && (send.first_vc == VC_INDEX_W'(vc));
+      sent_second[vc] = send.second_valid && (send.second_vc == VC_INDEX_W'(vc));
     end
   end
 
@@ -164,17 +102,17 @@ module phk_output_unit
         credits[vc] <= credits[vc] + COUNT_W'(returned[vc]) - COUNT_W'(sent_first[vc]) -
             COUNT_W'(sent_second[vc]);
         if (sent_first[vc]) begin
-          if (first_head) begin
-            busy[vc]  <= !first_tail;
-            owner[vc] <= first_source;
-          end else if (first_tail) begin
+          if (send.first_head) begin
+            busy[vc]  <= !send.first_tail;
+            owner[vc] <= send.first_source;
+          end else if (send.first_tail) begin
             busy[vc] <= 1'b0;
           end
         end else if (sent_second[vc]) begin
-          if (second_head) begin
-            busy[vc]  <= !second_tail;
-            owner[vc] <= second_source;
-          end else if (second_tail) begin
+          if (send.second_head) begin
+            busy[vc]  <= !send.second_tail;
+            owner[vc] <= send.second_source;
+          end else if (send.second_tail) begin
             busy[vc] <= 1'b0;
           end
         end
@@ -192,9 +130,9 @@ module phk_output_unit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      credit_sum <= '0;
+      credit.credit_sum <= '0;
     end else begin
-      credit_sum <= sum_next;
+      credit.credit_sum <= sum_next;
     end
   end
 
@@ -208,12 +146,12 @@ module phk_output_unit
       slot_source_q <= '0;
       slot_in_vc_q <= '0;
     end else begin
-      slot_valid_q <= slot_valid;
-      slot_vc_q <= slot_vc;
-      slot_head_q <= slot_head;
-      slot_top_q <= slot_top;
-      slot_source_q <= slot_source;
-      slot_in_vc_q <= slot_in_vc;
+      slot_valid_q <= slot.valid;
+      slot_vc_q <= slot.vc;
+      slot_head_q <= slot.head;
+      slot_top_q <= slot.top;
+      slot_source_q <= slot.source;
+      slot_in_vc_q <= slot.in_vc;
     end
   end
 
@@ -222,8 +160,8 @@ module phk_output_unit
   phk_dual_select #(
       .DATA_BITS(CTRL_W)
   ) u_ctrl_select (
-      .code_a       (flit.ctrl_a),
-      .code_b       (flit.ctrl_b),
+      .code_a       (slot.flit.ctrl_a),
+      .code_b       (slot.flit.ctrl_b),
       .data         (ctrl),
       .code_fixed   (unused_ctrl_fixed),
       .corrected    (unused_ctrl_corrected),
@@ -235,8 +173,8 @@ module phk_output_unit
   phk_dual_select #(
       .DATA_BITS(HEADER_W)
   ) u_header_select (
-      .code_a       (flit.hdr_a),
-      .code_b       (flit.hdr_b),
+      .code_a       (slot.flit.hdr_a),
+      .code_b       (slot.flit.hdr_b),
       .data         (header),
       .code_fixed   (unused_header_fixed),
       .corrected    (unused_header_corrected),
@@ -261,20 +199,20 @@ module phk_output_unit
   // copy errors, registered off the link path
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_corrected <= 1'b0;
-      read_uncorrected <= 1'b0;
-      read_repaired <= 1'b0;
+      slot.read_corrected <= 1'b0;
+      slot.read_uncorrected <= 1'b0;
+      slot.read_repaired <= 1'b0;
     end else begin
-      read_corrected <= slot_valid_q && (ctrl_corrected || (slot_head_q && header_corrected));
-      read_uncorrected <= slot_valid_q && (ctrl_failed || (slot_head_q && header_failed));
-      read_repaired <= slot_valid_q && (ctrl_repaired || (slot_head_q && header_repaired));
+      slot.read_corrected <= slot_valid_q && (ctrl_corrected || (slot_head_q && header_corrected));
+      slot.read_uncorrected <= slot_valid_q && (ctrl_failed || (slot_head_q && header_failed));
+      slot.read_repaired <= slot_valid_q && (ctrl_repaired || (slot_head_q && header_repaired));
     end
   end
 
   always_ff @(posedge clk) begin
     if (slot_valid_q) begin
-      read_source <= slot_source_q;
-      read_vc <= slot_in_vc_q;
+      slot.read_source <= slot_source_q;
+      slot.read_vc <= slot_in_vc_q;
     end
   end
 
@@ -311,15 +249,15 @@ module phk_output_unit
   always_comb begin
     flit_out.ctrl_a  = ctrl_code;
     flit_out.ctrl_b  = ctrl_code;
-    flit_out.hdr_a   = slot_head_q ? header_code : flit.hdr_a;
-    flit_out.hdr_b   = slot_head_q ? header_code : flit.hdr_b;
-    flit_out.payload = flit.payload;
+    flit_out.hdr_a   = slot_head_q ? header_code : slot.flit.hdr_a;
+    flit_out.hdr_b   = slot_head_q ? header_code : slot.flit.hdr_b;
+    flit_out.payload = slot.flit.payload;
     if (slot_top_q) begin
       flit_out.birth = top_birth;
       flit_out.level = AGE_W'(AGE_TOP);
     end else begin
-      flit_out.birth = flit.birth + EPOCH_W'(AGE_HOP);
-      flit_out.level = age_level(time_epoch(now + 1'b1) - EPOCH_W'(AGE_HOP), flit.birth);
+      flit_out.birth = slot.flit.birth + EPOCH_W'(AGE_HOP);
+      flit_out.level = age_level(time_epoch(now + 1'b1) - EPOCH_W'(AGE_HOP), slot.flit.birth);
     end
   end
 

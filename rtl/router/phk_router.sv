@@ -47,10 +47,6 @@ module phk_router
   logic      [NUM_PORTS-1:0]                 read_head;
   logic      [NUM_PORTS-1:0]                 read_top;
   logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] read_vc;
-  logic      [NUM_PORTS-1:0]                 ecc_corrected;
-  logic      [NUM_PORTS-1:0]                 ecc_uncorrected;
-  logic      [NUM_PORTS-1:0]                 hdr_repaired;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] arrival_vc;
   logic      [NUM_PORTS-1:0]                 arrival_corrected_q;
   logic      [NUM_PORTS-1:0]                 arrival_uncorrected_q;
   logic      [NUM_PORTS-1:0]                 arrival_repaired_q;
@@ -70,23 +66,7 @@ module phk_router
   logic      [NUM_PORTS-1:0][    PORT_W-1:0] second_port;
   logic      [NUM_PORTS-1:0]                 second_escape;
 
-  // output side, indexed by output port
-  logic      [NUM_PORTS-1:0]                 first_out_valid;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] first_out_vc;
-  logic      [NUM_PORTS-1:0]                 first_out_head;
-  logic      [NUM_PORTS-1:0]                 first_out_tail;
-  logic      [NUM_PORTS-1:0][    PORT_W-1:0] first_out_source;
-  logic      [NUM_PORTS-1:0]                 second_out_valid;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] second_out_vc;
-  logic      [NUM_PORTS-1:0]                 second_out_head;
-  logic      [NUM_PORTS-1:0]                 second_out_tail;
-  logic      [NUM_PORTS-1:0][    PORT_W-1:0] second_out_source;
-  logic      [NUM_PORTS-1:0]                 slot_valid;
-  logic      [NUM_PORTS-1:0][    PORT_W-1:0] slot_source;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] slot_vc;
-  logic      [NUM_PORTS-1:0][VC_INDEX_W-1:0] slot_in_vc;
-  logic      [NUM_PORTS-1:0]                 slot_head;
-  logic      [NUM_PORTS-1:0]                 slot_top;
+  // copy errors of the buffer reads, indexed by output port
   logic      [NUM_PORTS-1:0]                 read_corrected;
   logic      [NUM_PORTS-1:0]                 read_uncorrected;
   logic      [NUM_PORTS-1:0]                 read_repaired;
@@ -100,12 +80,9 @@ module phk_router
   logic      [BACKLOG_W-1:0]                 uncorrected_backlog_next;
   logic      [BACKLOG_W-1:0]                 repaired_backlog_next;
   stat_inc_t                                 inc_next;
-  stat_inc_t                                 inc_q;
   err_evt_t                                  err_next;
   logic      [NUM_ERR_KINDS-1:0]             err_seen_next;
-  logic      [NUM_ERR_KINDS-1:0]             err_seen_q;
   logic                                      unused_cfg;
-  err_evt_t                                  err_q;
 
   // unit wiring
   phk_router_front_if #(.CLASSES(CLASSES)) front[NUM_PORTS] ();
@@ -154,14 +131,27 @@ module phk_router
     assign read_top[port] = read[port].top;
     assign read_vc[port] = read[port].vc;
 
-    assign ecc_corrected[port] = ecc[port].arrival_corrected;
-    assign ecc_uncorrected[port] = ecc[port].arrival_uncorrected;
-    assign hdr_repaired[port] = ecc[port].arrival_repaired;
-    assign arrival_vc[port] = ecc[port].arrival_vc;
     assign side_corrected[port] = ecc[port].side_corrected;
     assign side_uncorrected[port] = ecc[port].side_uncorrected;
     assign side_repaired[port] = ecc[port].side_repaired;
     assign side_vc[port] = ecc[port].side_vc;
+
+    // arrival errors registered off the link decode
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        arrival_corrected_q[port] <= 1'b0;
+        arrival_uncorrected_q[port] <= 1'b0;
+        arrival_repaired_q[port] <= 1'b0;
+      end else begin
+        arrival_corrected_q[port] <= ecc[port].arrival_corrected;
+        arrival_uncorrected_q[port] <= ecc[port].arrival_uncorrected;
+        arrival_repaired_q[port] <= ecc[port].arrival_repaired;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      arrival_vc_q[port] <= ecc[port].arrival_vc;
+    end
   end
 
   phk_vc_alloc #(
@@ -188,52 +178,6 @@ module phk_router
       .grant       (grant)
   );
 
-  // sends and stage 2 slot regrouped by output port
-  always_comb begin
-    first_out_valid   = '0;
-    first_out_vc      = '0;
-    first_out_head    = '0;
-    first_out_tail    = '0;
-    first_out_source  = '0;
-    second_out_valid  = '0;
-    second_out_vc     = '0;
-    second_out_head   = '0;
-    second_out_tail   = '0;
-    second_out_source = '0;
-    slot_valid        = '0;
-    slot_source       = '0;
-    slot_vc           = '0;
-    slot_in_vc        = '0;
-    slot_head         = '0;
-    slot_top          = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (first_valid[port]) begin
-        first_out_valid[first_port[port]] = 1'b1;
-        first_out_vc[first_port[port]] = (first_vc[port] & ~VC_INDEX_W'(1)) |
-            VC_INDEX_W'(first_escape[port]);
-        first_out_head[first_port[port]] = front_head[port][first_vc[port]];
-        first_out_tail[first_port[port]] = front_tail[port][first_vc[port]];
-        first_out_source[first_port[port]] = PORT_W'(port);
-      end
-      if (second_valid[port]) begin
-        second_out_valid[second_port[port]] = 1'b1;
-        second_out_vc[second_port[port]] = (second_vc[port] & ~VC_INDEX_W'(1)) |
-            VC_INDEX_W'(second_escape[port]);
-        second_out_head[second_port[port]] = front_head[port][second_vc[port]];
-        second_out_tail[second_port[port]] = front_tail[port][second_vc[port]];
-        second_out_source[second_port[port]] = PORT_W'(port);
-      end
-      if (read_valid[port]) begin
-        slot_valid[read_port[port]] = 1'b1;
-        slot_source[read_port[port]] = PORT_W'(port);
-        slot_vc[read_port[port]] = read_out_vc[port];
-        slot_in_vc[read_port[port]] = read_vc[port];
-        slot_head[read_port[port]] = read_head[port];
-        slot_top[read_port[port]] = read_top[port];
-      end
-    end
-  end
-
   phk_crossbar u_crossbar (
       .clk  (clk),
       .rst_n(rst_n),
@@ -241,10 +185,10 @@ module phk_router
       .slot (slot)
   );
 
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_output
+  for (genvar out = 0; out < NUM_PORTS; out++) begin : gen_output
     phk_output_unit #(
         .MESH_X (MESH_X),
-        .PORT   (port),
+        .PORT   (out),
         .CLASSES(CLASSES),
         .DEPTH  (DEPTH)
     ) u_output (
@@ -252,56 +196,66 @@ module phk_router
         .rst_n   (rst_n),
         .node_id (node_id),
         .now     (now),
-        .out_link(out_link[port]),
-        .send    (send[port]),
-        .slot    (slot[port]),
-        .credit  (credit[port])
+        .out_link(out_link[out]),
+        .send    (send[out]),
+        .slot    (slot[out]),
+        .credit  (credit[out])
     );
 
-    assign send[port].first_valid = first_out_valid[port];
-    assign send[port].first_vc = first_out_vc[port];
-    assign send[port].first_head = first_out_head[port];
-    assign send[port].first_tail = first_out_tail[port];
-    assign send[port].first_source = first_out_source[port];
-    assign send[port].second_valid = second_out_valid[port];
-    assign send[port].second_vc = second_out_vc[port];
-    assign send[port].second_head = second_out_head[port];
-    assign send[port].second_tail = second_out_tail[port];
-    assign send[port].second_source = second_out_source[port];
+    // sends and stage 2 slot of this output port
+    always_comb begin
+      send[out].first_valid   = 1'b0;
+      send[out].first_vc      = '0;
+      send[out].first_head    = 1'b0;
+      send[out].first_tail    = 1'b0;
+      send[out].first_source  = '0;
+      send[out].second_valid  = 1'b0;
+      send[out].second_vc     = '0;
+      send[out].second_head   = 1'b0;
+      send[out].second_tail   = 1'b0;
+      send[out].second_source = '0;
+      slot[out].valid         = 1'b0;
+      slot[out].source        = '0;
+      slot[out].vc            = '0;
+      slot[out].in_vc         = '0;
+      slot[out].head          = 1'b0;
+      slot[out].top           = 1'b0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (first_valid[port] && first_port[port] == PORT_W'(out)) begin
+          send[out].first_valid = 1'b1;
+          send[out].first_vc = (first_vc[port] & ~VC_INDEX_W'(1)) | VC_INDEX_W'(first_escape[port]);
+          send[out].first_head = front_head[port][first_vc[port]];
+          send[out].first_tail = front_tail[port][first_vc[port]];
+          send[out].first_source = PORT_W'(port);
+        end
+        if (second_valid[port] && second_port[port] == PORT_W'(out)) begin
+          send[out].second_valid = 1'b1;
+          send[out].second_vc = (second_vc[port] & ~VC_INDEX_W'(1)) |
+              VC_INDEX_W'(second_escape[port]);
+          send[out].second_head = front_head[port][second_vc[port]];
+          send[out].second_tail = front_tail[port][second_vc[port]];
+          send[out].second_source = PORT_W'(port);
+        end
+        if (read_valid[port] && read_port[port] == PORT_W'(out)) begin
+          slot[out].valid = 1'b1;
+          slot[out].source = PORT_W'(port);
+          slot[out].vc = read_out_vc[port];
+          slot[out].in_vc = read_vc[port];
+          slot[out].head = read_head[port];
+          slot[out].top = read_top[port];
+        end
+      end
+    end
 
-    assign slot[port].valid = slot_valid[port];
-    assign slot[port].vc = slot_vc[port];
-    assign slot[port].head = slot_head[port];
-    assign slot[port].top = slot_top[port];
-    assign slot[port].source = slot_source[port];
-    assign slot[port].in_vc = slot_in_vc[port];
-
-    assign read_corrected[port] = slot[port].read_corrected;
-    assign read_uncorrected[port] = slot[port].read_uncorrected;
-    assign read_repaired[port] = slot[port].read_repaired;
-    assign read_source[port] = slot[port].read_source;
-    assign read_source_vc[port] = slot[port].read_vc;
+    assign read_corrected[out] = slot[out].read_corrected;
+    assign read_uncorrected[out] = slot[out].read_uncorrected;
+    assign read_repaired[out] = slot[out].read_repaired;
+    assign read_source[out] = slot[out].read_source;
+    assign read_source_vc[out] = slot[out].read_vc;
   end
 
   // fields used by other units of the tile
   assign unused_cfg = ^{cfg.port_enable, cfg.stall_limit, cfg.gap_limit, cfg.flow_reset};
-
-  // arrival errors registered off the link decode
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      arrival_corrected_q <= '0;
-      arrival_uncorrected_q <= '0;
-      arrival_repaired_q <= '0;
-    end else begin
-      arrival_corrected_q <= ecc_corrected;
-      arrival_uncorrected_q <= ecc_uncorrected;
-      arrival_repaired_q <= hdr_repaired;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    arrival_vc_q <= arrival_vc;
-  end
 
   // ecc statistics, the lowest kind reported when several are found, then the lowest port,
   // and within a port an arrival ahead of a side RAM word ahead of a buffer read
@@ -374,24 +328,20 @@ module phk_router
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      inc_q <= '0;
-      err_q <= '0;
-      err_seen_q <= '0;
+      stat.inc <= '0;
+      stat.err <= '0;
+      stat.err_seen <= '0;
       corrected_backlog_q <= '0;
       uncorrected_backlog_q <= '0;
       repaired_backlog_q <= '0;
     end else begin
-      inc_q <= inc_next;
-      err_q <= err_next;
-      err_seen_q <= err_seen_next;
+      stat.inc <= inc_next;
+      stat.err <= err_next;
+      stat.err_seen <= err_seen_next;
       corrected_backlog_q <= corrected_backlog_next;
       uncorrected_backlog_q <= uncorrected_backlog_next;
       repaired_backlog_q <= repaired_backlog_next;
     end
   end
-
-  assign stat.inc = inc_q;
-  assign stat.err = err_q;
-  assign stat.err_seen = err_seen_q;
 
 endmodule

@@ -91,8 +91,12 @@ bind phk_router phk_router_checker #(
     .second_port     (second_port),
     .exclude_in      (requests.exclude_in),
     .exclude_out     (requests.exclude_out),
-    .first_out_valid (first_out_valid),
-    .first_out_vc    (first_out_vc),
-    .second_out_valid(second_out_valid),
-    .second_out_vc   (second_out_vc)
+    .first_out_valid ({send[4].first_valid, send[3].first_valid, send[2].first_valid,
+                       send[1].first_valid, send[0].first_valid}),
+    .first_out_vc    ({send[4].first_vc, send[3].first_vc, send[2].first_vc, send[1].first_vc,
+                       send[0].first_vc}),
+    .second_out_valid({send[4].second_valid, send[3].second_valid, send[2].second_valid,
+                       send[1].second_valid, send[0].second_valid}),
+    .second_out_vc   ({send[4].second_vc, send[3].second_vc, send[2].second_vc, send[1].second_vc,
+                       send[0].second_vc})
 );

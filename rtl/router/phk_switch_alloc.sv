@@ -1,11 +1,10 @@
 module phk_switch_alloc
   import phk_pkg::*;
 #(
-    parameter  int unsigned CLASSES    = NUM_CLASSES,
-    parameter  int unsigned DEPTH      = VC_DEPTH,
-    localparam int unsigned VCS        = 2 * CLASSES,
-    localparam int unsigned VC_INDEX_W = $clog2(VCS),
-    localparam int unsigned SUM_W      = $clog2(VCS * DEPTH + 1)
+    parameter  int unsigned CLASSES = NUM_CLASSES,
+    parameter  int unsigned DEPTH   = VC_DEPTH,
+    localparam int unsigned VCS     = 2 * CLASSES,
+    localparam int unsigned SUM_W   = $clog2(VCS * DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,44 +17,25 @@ module phk_switch_alloc
     phk_router_grant_if.alloc grant[NUM_PORTS]
 );
 
-  // first iteration requests, already clear of the excluded vcs
-  logic [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] request;
-  logic [NUM_PORTS-1:0][       VCS-1:0][NUM_PORTS-1:0] escape;
-  logic [NUM_PORTS-1:0][       VCS-1:0][    AGE_W-1:0] level;
-  logic [NUM_PORTS-1:0][     SUM_W-1:0]                credit_sum;
+  // front levels and credit sums by port
+  logic [NUM_PORTS-1:0][   VCS-1:0][AGE_W-1:0] level;
+  logic [NUM_PORTS-1:0][ SUM_W-1:0]            credit_sum;
 
   // first iteration of the next slot, indexed by input port
-  logic [NUM_PORTS-1:0]                                first_valid;
-  logic [NUM_PORTS-1:0][VC_INDEX_W-1:0]                first_vc;
-  logic [NUM_PORTS-1:0][    PORT_W-1:0]                first_port;
-  logic [NUM_PORTS-1:0]                                first_escape;
+  logic [NUM_PORTS-1:0]                        first_valid;
+  logic [NUM_PORTS-1:0][PORT_W-1:0]            first_port;
 
   // second iteration of the current slot
-  logic [NUM_PORTS-1:0]                                second_valid;
-  logic [NUM_PORTS-1:0][VC_INDEX_W-1:0]                second_vc;
-  logic [NUM_PORTS-1:0][    PORT_W-1:0]                second_port;
-  logic [NUM_PORTS-1:0]                                second_escape;
-
-  // what the second iteration may still take, kept out of the first
-  logic [NUM_PORTS-1:0][       VCS-1:0]                exclude_in;
-  logic [NUM_PORTS-1:0][       VCS-1:0]                exclude_out;
-
-  assign request = requests.request;
-  assign escape = requests.escape;
-  assign requests.exclude_in = exclude_in;
-  assign requests.exclude_out = exclude_out;
+  logic [NUM_PORTS-1:0]                        second_valid;
+  logic [NUM_PORTS-1:0][PORT_W-1:0]            second_port;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_unit
     assign level[port] = front[port].level;
     assign credit_sum[port] = credit[port].credit_sum;
     assign grant[port].first_valid = first_valid[port];
-    assign grant[port].first_vc = first_vc[port];
     assign grant[port].first_port = first_port[port];
-    assign grant[port].first_escape = first_escape[port];
     assign grant[port].second_valid = second_valid[port];
-    assign grant[port].second_vc = second_vc[port];
     assign grant[port].second_port = second_port[port];
-    assign grant[port].second_escape = second_escape[port];
   end
 
   logic [NUM_PORTS-1:0][        VCS-1:0][  NUM_PORTS-1:0] request_q;
@@ -94,14 +74,14 @@ module phk_switch_alloc
   // the first iteration of the next slot runs in this same cycle, so every input vc and
   // output vc that this second iteration can still take is withheld from it
   always_comb begin
-    exclude_in  = '0;
-    exclude_out = '0;
+    requests.exclude_in  = '0;
+    requests.exclude_out = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int vc = 0; vc < VCS; vc++) begin
-        exclude_in[port][vc] = second_request[port][vc] != '0;
+        requests.exclude_in[port][vc] = second_request[port][vc] != '0;
         for (int out = 0; out < NUM_PORTS; out++) begin
           if (second_request[port][vc][out]) begin
-            exclude_out[out][(vc&~1)|int'(escape_q[port][vc][out])] = 1'b1;
+            requests.exclude_out[out][(vc&~1)|int'(escape_q[port][vc][out])] = 1'b1;
           end
         end
       end
@@ -112,7 +92,7 @@ module phk_switch_alloc
     for (int out = 0; out < NUM_PORTS; out++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         for (int vc = 0; vc < VCS; vc++) begin
-          first_out_request[out][port][vc]  = request[port][vc][out];
+          first_out_request[out][port][vc]  = requests.request[port][vc][out];
           second_out_request[out][port][vc] = second_request[port][vc][out];
         end
       end
@@ -179,12 +159,12 @@ module phk_switch_alloc
         .clk       (clk),
         .rst_n     (rst_n),
         .grant     (first_in_grant[port]),
-        .escape    (escape[port]),
+        .escape    (requests.escape[port]),
         .credit_sum(credit_sum),
         .valid     (first_valid[port]),
-        .vc        (first_vc[port]),
+        .vc        (grant[port].first_vc),
         .out_port  (first_port[port]),
-        .out_escape(first_escape[port])
+        .out_escape(grant[port].first_escape)
     );
 
     phk_switch_accept #(
@@ -197,9 +177,9 @@ module phk_switch_alloc
         .escape    (escape_q[port]),
         .credit_sum(credit_sum),
         .valid     (second_valid[port]),
-        .vc        (second_vc[port]),
+        .vc        (grant[port].second_vc),
         .out_port  (second_port[port]),
-        .out_escape(second_escape[port])
+        .out_escape(grant[port].second_escape)
     );
   end
 
@@ -220,8 +200,8 @@ module phk_switch_alloc
       in_matched_q <= '0;
       out_matched_q <= '0;
     end else begin
-      request_q <= request;
-      escape_q <= escape;
+      request_q <= requests.request;
+      escape_q <= requests.escape;
       in_matched_q <= first_valid;
       out_matched_q <= first_accepted;
     end

@@ -12,30 +12,19 @@ module phk_vc_alloc
 );
 
   // front state of every input vc
-  logic   [NUM_PORTS-1:0][VCS-1:0]                front_valid;
-  logic   [NUM_PORTS-1:0][VCS-1:0]                front_head;
-  route_t [NUM_PORTS-1:0][VCS-1:0]                front_route;
-  logic   [NUM_PORTS-1:0][VCS-1:0]                front_ordered;
-  logic   [NUM_PORTS-1:0][VCS-1:0]                active;
-  logic   [NUM_PORTS-1:0][VCS-1:0][   PORT_W-1:0] alloc_port;
-  logic   [NUM_PORTS-1:0][VCS-1:0]                alloc_escape;
+  logic [NUM_PORTS-1:0][VCS-1:0]             front_valid;
+  logic [NUM_PORTS-1:0][VCS-1:0]             front_head;
+  logic [NUM_PORTS-1:0][VCS-1:0]             active;
+  logic [NUM_PORTS-1:0][VCS-1:0][PORT_W-1:0] alloc_port;
+  logic [NUM_PORTS-1:0][VCS-1:0]             alloc_escape;
 
   // output vc state, indexed by output port
-  logic   [NUM_PORTS-1:0][VCS-1:0]                head_free;
-  logic   [NUM_PORTS-1:0][VCS-1:0]                has_credit;
-
-  // held back for the second iteration of the previous slot
-  logic   [NUM_PORTS-1:0][VCS-1:0]                exclude_in;
-  logic   [NUM_PORTS-1:0][VCS-1:0]                exclude_out;
-
-  logic   [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] request;
-  logic   [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] escape;
+  logic [NUM_PORTS-1:0][VCS-1:0]             head_free;
+  logic [NUM_PORTS-1:0][VCS-1:0]             has_credit;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_unit
     assign front_valid[port] = front[port].valid;
     assign front_head[port] = front[port].head;
-    assign front_route[port] = front[port].route;
-    assign front_ordered[port] = front[port].ordered;
     assign active[port] = front[port].active;
     assign alloc_port[port] = front[port].alloc_port;
     assign alloc_escape[port] = front[port].alloc_escape;
@@ -43,20 +32,15 @@ module phk_vc_alloc
     assign has_credit[port] = credit[port].has_credit;
   end
 
-  assign exclude_in = requests.exclude_in;
-  assign exclude_out = requests.exclude_out;
-  assign requests.request = request;
-  assign requests.escape = escape;
-
   logic [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] adaptive_ports;
   logic [NUM_PORTS-1:0][VCS-1:0][NUM_PORTS-1:0] escape_ports;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
     for (genvar vc = 0; vc < VCS; vc++) begin : gen_vc
       phk_route_compute u_route (
-          .route         (front_route[port][vc]),
+          .route         (front[port].route[vc]),
           .xy_only       (xy_only),
-          .ordered       (front_ordered[port][vc]),
+          .ordered       (front[port].ordered[vc]),
           .adaptive_ports(adaptive_ports[port][vc]),
           .escape_ports  (escape_ports[port][vc])
       );
@@ -79,21 +63,21 @@ module phk_vc_alloc
           escape_index = VC_INDEX_W'(vc) | VC_INDEX_W'(1);
           own_index = alloc_escape[port][vc] ? escape_index : adaptive_index;
           adaptive_ok = adaptive_ports[port][vc][out] && head_free[out][adaptive_index] &&
-              !exclude_out[out][adaptive_index];
+              !requests.exclude_out[out][adaptive_index];
           escape_ok = escape_ports[port][vc][out] && head_free[out][escape_index] &&
-              !exclude_out[out][escape_index];
+              !requests.exclude_out[out][escape_index];
           body_ok = (alloc_port[port][vc] == PORT_W'(out)) && has_credit[out][own_index] &&
-              !exclude_out[out][own_index];
+              !requests.exclude_out[out][own_index];
 
           if (front_head[port][vc] && !active[port][vc]) begin
-            request[port][vc][out] = adaptive_ok || escape_ok;
-            escape[port][vc][out]  = !adaptive_ok;
+            requests.request[port][vc][out] = adaptive_ok || escape_ok;
+            requests.escape[port][vc][out]  = !adaptive_ok;
           end else begin
-            request[port][vc][out] = active[port][vc] && body_ok;
-            escape[port][vc][out]  = alloc_escape[port][vc];
+            requests.request[port][vc][out] = active[port][vc] && body_ok;
+            requests.escape[port][vc][out]  = alloc_escape[port][vc];
           end
-          request[port][vc][out] = request[port][vc][out] && front_valid[port][vc] &&
-              !exclude_in[port][vc];
+          requests.request[port][vc][out] = requests.request[port][vc][out] &&
+              front_valid[port][vc] && !requests.exclude_in[port][vc];
         end
       end
     end
