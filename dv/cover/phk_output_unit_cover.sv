@@ -32,11 +32,11 @@ bind phk_output_unit phk_output_unit_cover #(
 ) u_output_unit_cover (
     .clk         (clk),
     .rst_n       (rst_n),
-    .first_valid (first_valid),
-    .first_vc    (first_vc),
-    .first_head  (first_head),
-    .second_valid(second_valid),
-    .second_vc   (second_vc),
-    .second_head (second_head),
+    .first_valid (send.first_valid),
+    .first_vc    (send.first_vc),
+    .first_head  (send.first_head),
+    .second_valid(send.second_valid),
+    .second_vc   (send.second_vc),
+    .second_head (send.second_head),
     .credits     (credits)
 );
