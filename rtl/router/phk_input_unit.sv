@@ -121,8 +121,6 @@ module phk_input_unit
   logic                                                     first_refill_q;
   logic          [    ADDR_W-1:0]                           read_addr;
   logic                                                     read_refill;
-  logic                                                     credit_valid_q;
-  logic          [VC_INDEX_W-1:0]                           credit_vc_q;
 
   // arriving flit decode, where a single error in the copy that is not used still counts
   phk_dual_select #(
@@ -537,15 +535,12 @@ module phk_input_unit
   // one credit back per flit read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      credit_valid_q <= 1'b0;
-      credit_vc_q <= '0;
+      in_link.credit_valid <= 1'b0;
+      in_link.credit_vc <= '0;
     end else begin
-      credit_valid_q <= read.valid;
-      credit_vc_q <= read.vc;
+      in_link.credit_valid <= read.valid;
+      in_link.credit_vc <= VC_W'(read.vc);
     end
   end
-
-  assign in_link.credit_valid = credit_valid_q;
-  assign in_link.credit_vc = VC_W'(credit_vc_q);
 
 endmodule

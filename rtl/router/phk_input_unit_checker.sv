@@ -186,7 +186,7 @@ bind phk_input_unit phk_input_unit_checker #(
     .active       (front.active),
     .now          (now),
     .arrival_side (arrival_entry.side),
-    .arrival_birth(arrival_entry.birth),
+    .arrival_birth(in_link.flit.birth),
     .arrival_level(in_link.flit.level),
     .front_level  (front.level),
     .write_ptr    (write_ptr),
