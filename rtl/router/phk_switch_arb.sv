@@ -110,10 +110,8 @@ module phk_switch_arb
     first_refill = !first_tier_one && (eligible == '0);
     if (first_tier_one) begin
       first_pick = class_set_t'(1);
-    end else if (eligible != '0) begin
-      first_pick = rotate_pick(eligible, pointer_q);
     end else begin
-      first_pick = rotate_pick(refill_set, pointer_q);
+      first_pick = rotate_pick((first_refill ? refill_set : eligible), pointer_q);
     end
 
     second_tier_one = in_profile_q && second_classes[0];
@@ -123,10 +121,8 @@ module phk_switch_arb
     second_refill = !second_tier_one && (eligible == '0);
     if (second_tier_one) begin
       second_pick = class_set_t'(1);
-    end else if (eligible != '0) begin
-      second_pick = rotate_pick(eligible, pointer_q);
     end else begin
-      second_pick = rotate_pick(refill_set, pointer_q);
+      second_pick = rotate_pick((second_refill ? refill_set : eligible), pointer_q);
     end
   end
 
