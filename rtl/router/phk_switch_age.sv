@@ -41,10 +41,11 @@ module phk_switch_age #(
     end
   end
 
-  // pointer moves to just past the grant
+  // Reset as if the last requester had just won. That order is the same as all ones, and
+  // it leaves bit 0 clear for good, so synthesis drops its flop.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ahead_q <= '1;
+      ahead_q <= '0;
     end else if (update && (req != '0)) begin
       ahead_q <= ~(grant | (grant - ONE));
     end
