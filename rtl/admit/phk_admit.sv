@@ -38,6 +38,20 @@ module phk_admit
   localparam logic [MAX_NODES-1:0] PORTS_PRESENT = (NODES >= MAX_NODES) ? '1 :
       (MAX_NODES'(1) << NODES) - 1'b1;
 
+  // Drain counts step along the maximal sequence of x^10 + x^7 + 1, with the all-zero state
+  // put in after 10'h200 by the term that tests the other nine bits for zero.
+  if (IN_FLIGHT_W != 10) begin : gen_in_flight_check
+    $error("phk_admit: the drain count sequence is written for 10 bits");
+  end
+
+  function automatic logic [IN_FLIGHT_W-1:0] in_flight_up(logic [IN_FLIGHT_W-1:0] count);
+    return {count[8:0], count[9] ^ count[6] ^ (count[8:0] == '0)};
+  endfunction
+
+  function automatic logic [IN_FLIGHT_W-1:0] in_flight_down(logic [IN_FLIGHT_W-1:0] count);
+    return {count[0] ^ count[7] ^ (count[9:1] == '0), count[9:1]};
+  endfunction
+
   typedef struct packed {
     logic [SINGLE_W-1:0]  open;
     logic [ORDERED_W-1:0] ordered;
@@ -699,6 +713,7 @@ module phk_admit
 
   // packets sent to each destination and not yet acknowledged
   logic [ NODES-1:0][IN_FLIGHT_W-1:0] in_flight;
+  logic [ NODES-1:0]                  in_flight_zero;
   logic [ NODES-1:0]                  in_flight_rise;
   logic [ NODES-1:0]                  in_flight_fall;
   logic                               settle_valid;
@@ -717,22 +732,28 @@ module phk_admit
   // a count at zero never falls
   always_comb begin
     for (int node = 0; node < NODES; node++) begin
+      in_flight_zero[node] = (in_flight[node] == '0);
       in_flight_rise[node] = send_valid && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
       in_flight_fall[node] = settle_valid && (settle_dest == DEST_W'(node))
-          && (in_flight[node] != '0);
+          && !in_flight_zero[node];
     end
   end
 
+  // Each count steps through the states of a shift register in place of binary, which saves
+  // the carry chain of 64 adders. The sequence has all 1,024 states, so a count wraps as a
+  // binary one does, and zero is the all-zero state.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_flight <= '0;
       drained   <= PORTS_PRESENT;
     end else begin
       for (int node = 0; node < NODES; node++) begin
-        if (in_flight_rise[node] != in_flight_fall[node]) begin
-          in_flight[node] <= in_flight[node] + (in_flight_fall[node] ? '1 : IN_FLIGHT_W'(1));
+        if (in_flight_rise[node] && !in_flight_fall[node]) begin
+          in_flight[node] <= in_flight_up(in_flight[node]);
+        end else if (in_flight_fall[node] && !in_flight_rise[node]) begin
+          in_flight[node] <= in_flight_down(in_flight[node]);
         end
-        drained[node] <= (in_flight[node] == '0);
+        drained[node] <= in_flight_zero[node];
       end
     end
   end

@@ -25,6 +25,8 @@ module phk_admit_checker
     input logic                   ack_fenced,
     input logic                   flow_reset_hit,
     input logic [MESH_X*MESH_Y-1:0] in_flight_rise,
+    input logic                   settle_valid,
+    input logic [$clog2(MESH_X*MESH_Y)-1:0] settle_dest,
     input logic [MESH_X*MESH_Y-1:0][IN_FLIGHT_W-1:0] in_flight,
     // verilator lint_off UNUSEDSIGNAL
     // the flow number of the smaller mesh leaves the top bits zero
@@ -217,13 +219,40 @@ module phk_admit_checker
   assert property (@(posedge clk) disable iff (!rst_n) !stage_valid |-> inject_ready)
   else $error("phk_admit: empty stage refuses a flit");
 
-  logic [NODES-1:0] in_flight_full;
+  // binary drain counts beside the encoded ones of the unit
+  logic [NODES-1:0][IN_FLIGHT_W-1:0] shadow_count;
+  logic [NODES-1:0]                  shadow_fall;
+  logic [NODES-1:0]                  shadow_zero;
+  logic [NODES-1:0]                  shadow_full;
+  logic [NODES-1:0]                  in_flight_zero;
 
   always_comb begin
-    for (int node = 0; node < NODES; node++) in_flight_full[node] = (in_flight[node] == '1);
+    for (int node = 0; node < NODES; node++) begin
+      shadow_zero[node] = (shadow_count[node] == '0);
+      shadow_full[node] = (shadow_count[node] == '1);
+      shadow_fall[node] = settle_valid && (settle_dest == DEST_W'(node)) && !shadow_zero[node];
+      in_flight_zero[node] = (in_flight[node] == '0);
+    end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) (in_flight_rise & in_flight_full) == '0)
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_count <= '0;
+    end else begin
+      for (int node = 0; node < NODES; node++) begin
+        if (in_flight_rise[node] && !shadow_fall[node]) begin
+          shadow_count[node] <= shadow_count[node] + 1'b1;
+        end else if (shadow_fall[node] && !in_flight_rise[node]) begin
+          shadow_count[node] <= shadow_count[node] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight_zero == shadow_zero)
+  else $error("phk_admit: drain count zero where the binary count is not, or the reverse");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (in_flight_rise & shadow_full) == '0)
   else $error("phk_admit: packets in flight to a destination overflow their count");
 
 endmodule
@@ -249,6 +278,8 @@ bind phk_admit phk_admit_checker #(
     .ack_fenced     (ack_fenced),
     .flow_reset_hit (reset_hit),
     .in_flight_rise (in_flight_rise),
+    .settle_valid   (settle_valid),
+    .settle_dest    (settle_dest),
     .in_flight      (in_flight),
     .flow_reset_flow(8'(reset_flow))
 );
