@@ -35,8 +35,6 @@ module phk_admit
   localparam int unsigned NODE_LIMIT = NODES;
   // four classes of 255 ordered packets, and the one reserved packet of the destination
   localparam int unsigned IN_FLIGHT_W = $clog2(NUM_CLASSES * 255 + 2);
-  localparam logic [MAX_NODES-1:0] PORTS_PRESENT = (NODES >= MAX_NODES) ? '1 :
-      (MAX_NODES'(1) << NODES) - 1'b1;
 
   // Drain counts step along the maximal sequence of x^10 + x^7 + 1, with the all-zero state
   // put in after 10'h200 by the term that tests the other nine bits for zero.
@@ -718,44 +716,62 @@ module phk_admit
   logic [ NODES-1:0]                  in_flight_fall;
   logic                               settle_valid;
   logic [DEST_W-1:0]                  settle_dest;
+  logic                               settle_last;
+  logic [DEST_W-1:0]                  settle_last_dest;
 
   // an acknowledgement counts once it has been checked, so an unexpected one is left out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settle_valid <= 1'b0;
+      settle_last  <= 1'b0;
     end else begin
       settle_valid <= ack_valid && ack_sequenced && !count_underflow;
+      settle_last  <= settle_valid;
     end
-    settle_dest <= ack_flow[FLOW_W-1:CLASS_W];
+    settle_dest      <= ack_flow[FLOW_W-1:CLASS_W];
+    settle_last_dest <= settle_dest;
   end
 
-  // a count at zero never falls
+  // The counts take each send and acknowledgement a cycle late, from the registers of the
+  // cycle before, so their zero flags are the drain status without a register of their own.
+  // A count at zero never falls.
   always_comb begin
     for (int node = 0; node < NODES; node++) begin
       in_flight_zero[node] = (in_flight[node] == '0);
-      in_flight_rise[node] = send_valid && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
-      in_flight_fall[node] = settle_valid && (settle_dest == DEST_W'(node))
+      in_flight_rise[node] = send_last && (send_last_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
+      in_flight_fall[node] = settle_last && (settle_last_dest == DEST_W'(node))
           && !in_flight_zero[node];
     end
   end
 
   // Each count steps through the states of a shift register in place of binary, which saves
   // the carry chain of 64 adders. The sequence has all 1,024 states, so a count wraps as a
-  // binary one does, and zero is the all-zero state.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_flight <= '0;
-      drained   <= PORTS_PRESENT;
-    end else begin
-      for (int node = 0; node < NODES; node++) begin
-        if (in_flight_rise[node] && !in_flight_fall[node]) begin
-          in_flight[node] <= in_flight_up(in_flight[node]);
-        end else if (in_flight_fall[node] && !in_flight_rise[node]) begin
-          in_flight[node] <= in_flight_down(in_flight[node]);
-        end
-        drained[node] <= in_flight_zero[node];
-      end
+  // binary one does, and zero is the all-zero state. The reset clears the three selects
+  // rather than the bits, so that each bit maps to one and-or gate.
+  logic [NODES-1:0] in_flight_up_go;
+  logic [NODES-1:0] in_flight_down_go;
+  logic [NODES-1:0] in_flight_hold;
+
+  always_comb begin
+    for (int node = 0; node < NODES; node++) begin
+      in_flight_up_go[node]   = rst_n && in_flight_rise[node] && !in_flight_fall[node];
+      in_flight_down_go[node] = rst_n && in_flight_fall[node] && !in_flight_rise[node];
+      in_flight_hold[node]    = rst_n && (in_flight_rise[node] == in_flight_fall[node]);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int node = 0; node < NODES; node++) begin
+      in_flight[node] <= ({IN_FLIGHT_W{in_flight_up_go[node]}} & in_flight_up(in_flight[node]))
+          | ({IN_FLIGHT_W{in_flight_down_go[node]}} & in_flight_down(in_flight[node]))
+          | ({IN_FLIGHT_W{in_flight_hold[node]}} & in_flight[node]);
+    end
+  end
+
+  // destinations beyond the mesh read 0
+  always_comb begin
+    drained = '0;
+    drained[NODES-1:0] = in_flight_zero;
   end
 
   // statistics and errors

@@ -278,8 +278,8 @@ bind phk_admit phk_admit_checker #(
     .ack_fenced     (ack_fenced),
     .flow_reset_hit (reset_hit),
     .in_flight_rise (in_flight_rise),
-    .settle_valid   (settle_valid),
-    .settle_dest    (settle_dest),
+    .settle_valid   (settle_last),
+    .settle_dest    (settle_last_dest),
     .in_flight      (in_flight),
     .flow_reset_flow(8'(reset_flow))
 );
