@@ -818,24 +818,50 @@ word, so no drain status can be built from them. Four ways were weighed.
        for the traffic of other sources, so no finite worst case holds while
        other flows run
 
-The count per destination is used. A count rises in the cycle after a head
-to its destination is sent and falls two cycles after a sequenced
-acknowledgement from it arrives, once the acknowledgement has been checked,
-so an unexpected acknowledgement of an unfenced flow leaves it alone. A count
-at zero does not fall, because an unexpected acknowledgement of a fenced flow
-cannot be told from an expected one. Each class can have 255 ordered packets
-outstanding to a destination, and the destination one reserved packet, so
-1,021 packets fit in 10 bits. Each count has its own adder, which adds 1 or
-all ones. A register of one bit per destination holds the zero flags, and the
-tile statistics block returns it on two extra indexes of its read bus (16 and
-17), which the register block maps to ``DRAINED``.
+The count per destination is used. An acknowledgement is counted once it has
+been checked, so an unexpected acknowledgement of an unfenced flow leaves the
+count alone. A count at zero does not fall, because an unexpected
+acknowledgement of a fenced flow cannot be told from an expected one. Each
+class can have 255 ordered packets outstanding to a destination, and the
+destination one reserved packet, so 1,021 packets fit in 10 bits.
 
-The counts, flags and the held fence start cost the admission unit 716 flops
-and about 6,100 cells at 8x8 sizes. ``make synth BLOCK=admit`` gives 20,069
-cells and 2,587 flops, against 13,925 cells and 1,871 flops without them, and
-the worst setup path at the slow corner stays on the table RAM reads (+699 ps,
-against +774 ps before). Two shared adders with a multiplexer per count came
-out larger, at 22,519 cells.
+Each count takes its events from the second register after them, the send
+from ``send_last_flow`` and the checked acknowledgement from
+``settle_last_dest``. A count therefore rises two cycles after a head to its
+destination is sent and falls three cycles after a sequenced acknowledgement
+from it arrives. Its zero flag drives ``DRAINED`` directly, which gives the
+same timing at the port as a register of zero flags behind counts that take
+their events a cycle earlier. The tile statistics block returns the flags on
+two extra indexes of its read bus (16 and 17), which the register block maps
+to ``DRAINED``.
+
+A count is not kept in binary. It steps through the 1,024 states of a 10-bit
+shift register whose feedback is that of x^10 + x^7 + 1, with the all-zero
+state put in after ``10'h200`` by a term that tests the other nine bits for
+zero. A step up shifts the bits towards the top and a step down towards the
+bottom, each with one new bit, so no count needs a carry chain. The sequence
+has every state once, so a count wraps after 1,024 steps as a binary count
+does, and zero is the all-zero state. Each bit is an and-or of the bit below,
+the bit above and itself, picked by the up, down and hold selects of its
+count, and the reset clears the selects instead of the bits. The admission
+checker keeps a binary count beside each one and asserts that the two are
+zero in the same cycles.
+
+The first form of the counts, with a binary adder per count and a register of
+zero flags, cost the admission unit 716 flops and about 6,100 cells at 8x8
+sizes, against 13,925 cells and 1,871 flops without them. Two shared adders
+with a multiplexer per count came out larger, at 22,519 cells. The present
+form was measured with ``make synth BLOCK=admit`` against the first form on
+the same tree.
+
+=====================================  ===========  ==========  ======================
+Drain counts                           Cells        Registers   Worst setup slack (WC)
+=====================================  ===========  ==========  ======================
+binary adders, register of zero flags  20,276       2,663       +819 ps
+shift-register states, flags decoded   19,702       2,600       +835 ps
+=====================================  ===========  ==========  ======================
+
+The registers include the 16 RAM macros.
 
 ``FLOW_FENCE`` travels as a second one-cycle command in the configuration word,
 the fence bit of ``cfg.flow_reset`` with the valid bit low, so the egress,
