@@ -17,7 +17,7 @@ MESH ?= 8
 # sizes, over the file lists named here and the package, interface and primitive lists.
 LISTS_ingress = rtl/ingress/ingress.f
 LISTS_csr = rtl/csr/csr.f
-FILES_admit = rtl/admit/phk_admit.sv
+FILES_admit = rtl/admit/phk_admit_drain.sv rtl/admit/phk_admit.sv
 FILES_ack_router = rtl/admit/phk_ack_router.sv
 FILES_tile_stats = rtl/top/phk_tile_stats.sv
 LISTS_router = rtl/router/router.f

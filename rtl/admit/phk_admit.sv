@@ -36,20 +36,6 @@ module phk_admit
   // four classes of 255 ordered packets, and the one reserved packet of the destination
   localparam int unsigned IN_FLIGHT_W = $clog2(NUM_CLASSES * 255 + 2);
 
-  // Drain counts step along the maximal sequence of x^10 + x^7 + 1, with the all-zero state
-  // put in after 10'h200 by the term that tests the other nine bits for zero.
-  if (IN_FLIGHT_W != 10) begin : gen_in_flight_check
-    $error("phk_admit: the drain count sequence is written for 10 bits");
-  end
-
-  function automatic logic [IN_FLIGHT_W-1:0] in_flight_up(logic [IN_FLIGHT_W-1:0] count);
-    return {count[8:0], count[9] ^ count[6] ^ (count[8:0] == '0)};
-  endfunction
-
-  function automatic logic [IN_FLIGHT_W-1:0] in_flight_down(logic [IN_FLIGHT_W-1:0] count);
-    return {count[0] ^ count[7] ^ (count[9:1] == '0), count[9:1]};
-  endfunction
-
   typedef struct packed {
     logic [SINGLE_W-1:0]  open;
     logic [ORDERED_W-1:0] ordered;
@@ -744,10 +730,7 @@ module phk_admit
     end
   end
 
-  // Each count steps through the states of a shift register in place of binary, which saves
-  // the carry chain of 64 adders. The sequence has all 1,024 states, so a count wraps as a
-  // binary one does, and zero is the all-zero state. The reset clears the three selects
-  // rather than the bits, so that each bit maps to one and-or gate.
+  // a count that is sent to and settled in one cycle holds
   logic [NODES-1:0] in_flight_up_go;
   logic [NODES-1:0] in_flight_down_go;
   logic [NODES-1:0] in_flight_hold;
@@ -760,13 +743,16 @@ module phk_admit
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int node = 0; node < NODES; node++) begin
-      in_flight[node] <= ({IN_FLIGHT_W{in_flight_up_go[node]}} & in_flight_up(in_flight[node]))
-          | ({IN_FLIGHT_W{in_flight_down_go[node]}} & in_flight_down(in_flight[node]))
-          | ({IN_FLIGHT_W{in_flight_hold[node]}} & in_flight[node]);
-    end
-  end
+  phk_admit_drain #(
+      .NODES(NODES),
+      .WIDTH(IN_FLIGHT_W)
+  ) u_drain (
+      .clk  (clk),
+      .up   (in_flight_up_go),
+      .down (in_flight_down_go),
+      .hold (in_flight_hold),
+      .count(in_flight)
+  );
 
   // destinations beyond the mesh read 0
   always_comb begin
