@@ -843,25 +843,35 @@ bottom, each with one new bit, so no count needs a carry chain. The sequence
 has every state once, so a count wraps after 1,024 steps as a binary count
 does, and zero is the all-zero state. Each bit is an and-or of the bit below,
 the bit above and itself, picked by the up, down and hold selects of its
-count, and the reset clears the selects instead of the bits. The admission
-checker keeps a binary count beside each one and asserts that the two are
-zero in the same cycles.
+count, and the reset clears the selects instead of the bits. The counts are
+placed in a module of their own (``phk_admit_drain``) that synthesis keeps as
+a level of hierarchy. With the selects as module inputs most bits map to a
+single and-or cell, while the same counts flat in the admission unit take
+about 1,800 cells more.
+The admission checker keeps a binary count beside each one and asserts that
+the two are zero in the same cycles.
 
 The first form of the counts, with a binary adder per count and a register of
 zero flags, cost the admission unit 716 flops and about 6,100 cells at 8x8
 sizes, against 13,925 cells and 1,871 flops without them. Two shared adders
-with a multiplexer per count came out larger, at 22,519 cells. The present
-form was measured with ``make synth BLOCK=admit`` against the first form on
-the same tree.
+with a multiplexer per count came out larger, at 22,519 cells. The table gives
+``make synth BLOCK=admit`` for the three forms on the same flow. Cells and
+registers include the 16 RAM macros, and the cells of the last form include
+the drain module. The slack is
+that of the worst setup path at the slow corner before placement, which starts
+at the read data of the sent-head RAM in every form.
 
-=====================================  ===========  ==========  ======================
-Drain counts                           Cells        Registers   Worst setup slack (WC)
-=====================================  ===========  ==========  ======================
-binary adders, register of zero flags  20,276       2,663       +819 ps
-shift-register states, flags decoded   19,702       2,600       +835 ps
-=====================================  ===========  ==========  ======================
+=====================================  ======  =========  ==========  =========
+Drain counts                           Cells   Registers  Area (um2)  WC setup
+=====================================  ======  =========  ==========  =========
+binary adders, register of zero flags  20,276  2,663      7,069       +819 ps
+shift-register states, flat            19,702  2,600      6,989       +835 ps
+shift-register states, own module      17,912  2,600      6,884       +890 ps
+=====================================  ======  =========  ==========  =========
 
-The registers include the 16 RAM macros.
+The tile (``make synth BLOCK=node``) has not been synthesized again with the
+last form, so the admission figures in the tile table of the synthesis results
+(Tile by unit) are still those of the first form.
 
 ``FLOW_FENCE`` travels as a second one-cycle command in the configuration word,
 the fence bit of ``cfg.flow_reset`` with the valid bit low, so the egress,
