@@ -869,9 +869,11 @@ shift-register states, flat            19,702  2,600      6,989       +835 ps
 shift-register states, own module      17,912  2,600      6,884       +890 ps
 =====================================  ======  =========  ==========  =========
 
-The tile (``make synth BLOCK=node``) has not been synthesized again with the
-last form, so the admission figures in the tile table of the synthesis results
-(Tile by unit) are still those of the first form.
+In the tile (``make synth BLOCK=node``) the last form gives the admission
+unit 18,042 cells, 2,233 of them in the drain module, and +869 ps of setup
+slack at the slow corner into its registers. The tile table of the synthesis
+results (Tile by unit) gives 20,814 cells for the first form. The whole tile
+comes to 222,574 cells, so it still misses its budget of 200,000 cells.
 
 ``FLOW_FENCE`` travels as a second one-cycle command in the configuration word,
 the fence bit of ``cfg.flow_reset`` with the valid bit low, so the egress,
