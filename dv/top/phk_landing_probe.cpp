@@ -42,4 +42,15 @@ int phk_landing_find(unsigned int node, unsigned int src, unsigned int cls, unsi
   }
   return -1;
 }
+
+// head at this place among those landed at node, 0 when there is none
+int phk_landing_at(unsigned int node, int place, int *src, int *cls, int *seq, int *mode) {
+  if (node >= PHK_PROBE_NODES || place < 0 || (std::size_t)place >= landed[node].size()) return 0;
+  const phk_landing_t &head = landed[node][place];
+  *src = (int)head.src;
+  *cls = (int)head.cls;
+  *seq = (int)head.seq;
+  *mode = (int)head.mode;
+  return 1;
+}
 }

@@ -17,6 +17,8 @@
   bit drain_pair_stopped;
   bit drain_source_paused;
   bit drain_dest_paused;
+  bit drain_blocking;
+  int unsigned drain_blocked;
 
   function automatic logic [31:0] drain_flow_word();
     logic [31:0] word;
@@ -45,7 +47,7 @@
           dest = $urandom_range(env.nodes - 1);
           cls = $urandom_range(NUM_CLASSES - 1);
         end while ((drain_pair(p, dest) && (drain_pair_stopped || cls == drain_cls))
-                   || (drain_dest_paused && dest == drain_dest));
+                   || (drain_dest_paused && dest == drain_dest) || (drain_blocking && dest == drain_blocked));
         frame = env.generators[p].make_directed(p, dest, cls, $urandom_range(DRAIN_MAX_FLITS, 1),
                                                 $urandom_range(KEEP_W, 1));
         env.send(frame);
@@ -343,6 +345,10 @@
     phk_tb_frame restart[$];
     state_ram_e ram;
 
+    if ($test$plusargs("ingress") || $test$plusargs("unacked")) begin
+      drain_pending_case($test$plusargs("ingress"));
+      return;
+    end
     if (!$value$plusargs("table=%d", table_number)) table_number = 0;
     held = $test$plusargs("held");
     if (!(table_number inside {0, 1, 4}) || (held && table_number != 0))
@@ -377,6 +383,7 @@
     drain_pair_stopped = 0;
     drain_source_paused = 0;
     drain_dest_paused = 0;
+    drain_blocking = 0;
     fork
       drain_feed();
     join_none
@@ -457,5 +464,356 @@
              real'(rate_after) / real'(span_after));
     $display("flow %0d -> %0d class %0d delivered %0d frames in order after FLOW_RESET", drain_src, drain_dest,
              drain_cls, restart.size());
+    report_traffic("state_drain");
+  endtask
+
+  // frames of the flow held ahead of admission or unacknowledged across the procedure
+
+  localparam int unsigned DRAIN_LEAD_FRAMES = 3;
+  localparam int unsigned DRAIN_RELEASE = 3000;
+
+  longint drain_released_at;
+  longint drain_first_out;
+
+`ifdef PHK_UNIT_PROBES
+  import "DPI-C" function int phk_landing_at(input int unsigned node, input int place, output int src, output int cls,
+                                             output int seq, output int mode);
+`endif
+
+  // sequence numbers of the heads of one flow landed at its port since the last clear
+  function automatic void landed_numbers(int unsigned src, int unsigned dest, int unsigned cls, ref int numbers[$]);
+    int head_src;
+    int head_cls;
+    int seq;
+    int mode;
+    numbers.delete();
+`ifdef PHK_UNIT_PROBES
+    for (int place = 0; phk_landing_at(dest, place, head_src, head_cls, seq, mode) != 0; place++)
+      if (head_src == int'(src) && head_cls == int'(cls)) numbers.push_back(seq);
+`else
+    tb_fail("this bench is built without the landing probe");
+`endif
+  endfunction
+
+  function automatic void clear_landed();
+`ifdef PHK_UNIT_PROBES
+    phk_landing_clear();
+`else
+    tb_fail("this bench is built without the landing probe");
+`endif
+  endfunction
+
+  // The heads landed since the clear must carry the numbers 0 to count - 1, each once. A
+  // reserved head can land ahead of its predecessor, so the order is not checked here.
+  task automatic expect_numbers(int unsigned src, int unsigned dest, int unsigned cls, int unsigned count, string what);
+    int numbers[$];
+    bit taken[$];
+    string text;
+    landed_numbers(src, dest, cls, numbers);
+    text = "";
+    foreach (numbers[i]) text = {text, $sformatf(" %0d", numbers[i])};
+    $display("%s: flow %0d -> %0d class %0d landed with numbers%s", what, src, dest, cls, text);
+    if (numbers.size() != count)
+      tb_fail($sformatf("%s: %0d heads of the flow landed, expected %0d (numbers%s)", what, numbers.size(), count, text));
+    for (int i = 0; i < count; i++) taken.push_back(0);
+    foreach (numbers[i]) begin
+      if (numbers[i] < 0 || numbers[i] >= int'(count) || taken[numbers[i]])
+        tb_fail($sformatf("%s: heads landed with numbers%s, expected 0 to %0d once each", what, text, count - 1));
+      taken[numbers[i]] = 1;
+    end
+  endtask
+
+  task automatic read_drained_at(int unsigned src, int unsigned dest, output bit drained, output longint setup);
+    phk_tb_apb_request request;
+    logic [APB_ADDR_W-1:0] addr;
+    addr = DRAIN_STATUS_BASE + APB_ADDR_W'(DRAIN_STATUS_STRIDE * src + 4 * (dest / 32));
+    request = new(0, addr);
+    apb_access(request);
+    if (request.slverr) tb_fail($sformatf("DRAINED of node %0d at 0x%04h answered with PSLVERR", src, addr));
+    drained = request.rdata[dest % 32];
+    setup = request.t_start;
+  endtask
+
+  // traffic to the port leaves the fabric and its sink stops
+  task automatic drain_quiet_port(int unsigned port);
+    longint start;
+    for (int p = 0; p < env.nodes; p++) drain_take_back(p, port);
+    start = env.now;
+    for (int p = 0; p < env.nodes; p++) begin
+      while (drain_queued(p, port, 0) || drain_unresolved(p, port, 0)) begin
+        @(posedge clk);
+        if (env.now - start > 20000) tb_fail($sformatf("traffic to port %0d did not leave the fabric", port));
+      end
+    end
+    wait_cycles(200);
+    env.sinks[port].mode = SINK_DEAD;
+    env.scoreboard.draining[port] = 0;
+  endtask
+
+  // fillers of one class from nodes outside avoid take the whole in-order region of the port
+  task automatic drain_fill_region(int unsigned port, int unsigned cls, int unsigned avoid[$]);
+    int unsigned room;
+    int unsigned filler;
+    room = inorder_pages(NODES) * PAGE_FLITS;
+    while (room > 0) begin
+      filler = other_node(avoid);
+      avoid.push_back(filler);
+      env.send(env.generators[filler].make_directed(filler, port, cls, room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS,
+                                                    KEEP_W));
+      room -= room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS;
+    end
+    wait_cycles(400);
+  endtask
+
+  // the stopped sink of the flow's port trickles again after a fixed time
+  task automatic drain_release_later(int unsigned cycles);
+    longint beats;
+    wait_cycles(cycles);
+    env.sinks[drain_dest].mode = SINK_RANDOM;
+    env.sinks[drain_dest].ready_pct = 10;
+    env.sinks[drain_dest].max_low = 7;
+    env.model.drain_interval = env.sinks[drain_dest].drain_interval();
+    env.scoreboard.resume(drain_dest, env.now);
+    drain_released_at = env.now;
+    beats = env.monitors[drain_dest].beats;
+    while (env.monitors[drain_dest].beats == beats) @(posedge clk);
+    drain_first_out = env.now;
+  endtask
+
+  task automatic drain_write_flow(logic [APB_ADDR_W-1:0] addr, string name);
+    apb_write(addr, drain_flow_word());
+    expect_read(addr, drain_flow_word(), name);
+  endtask
+
+  // Frames of the flow to the port, one at a time, so that the flow has numbers behind it.
+  task automatic drain_lead();
+    phk_tb_frame frame;
+    for (int i = 0; i < DRAIN_LEAD_FRAMES; i++) begin
+      frame = drain_frame($urandom_range(8, 1));
+      env.send(frame);
+      drain_wait_delivered(frame, "lead frame");
+      wait_cycles(100);
+    end
+  endtask
+
+  // A one-flit frame of the flow follows a packet of the source that waits at admission for
+  // its reservation at a third port, whose sink is stopped behind a full in-order region, so
+  // the frame is accepted but stays in the ingress buffer through the whole procedure.
+  task automatic drain_hold_ingress(output phk_tb_frame target, output phk_tb_frame blocker);
+    int unsigned avoid[$];
+    int unsigned blocked_cls;
+    longint start;
+    logic [31:0] modes_before[4];
+    logic [31:0] modes_after[4];
+    logic [31:0] packets_before;
+    logic [31:0] packets_after;
+    phk_tb_frame open_frame;
+    phk_tb_frame reserved_frame;
+
+    avoid = '{drain_src, drain_dest};
+    drain_blocked = other_node(avoid);
+    avoid.push_back(drain_blocked);
+    blocked_cls = $urandom_range(NUM_CLASSES - 1);
+    $display("third port %0d, class %0d, stopped behind a full in-order region", drain_blocked, blocked_cls);
+    drain_blocking = 1;
+    drain_source_paused = 1;
+    drain_quiet_port(drain_blocked);
+    drain_settle(drain_src, drain_dest, 1, "traffic of the source");
+    drain_fill_region(drain_blocked, (blocked_cls + 1) % NUM_CLASSES, avoid);
+
+    read_modes(drain_src, modes_before);
+    read_counter(drain_src, CNT_RX_PACKETS, packets_before);
+    open_frame = env.generators[drain_src].make_directed(drain_src, drain_blocked, blocked_cls, VC_DEPTH, KEEP_W);
+    env.send(open_frame);
+    wait_accepted(open_frame, "open packet to the stopped port");
+    wait_cycles(100);
+    reserved_frame = env.generators[drain_src].make_directed(drain_src, drain_blocked, blocked_cls, 2, KEEP_W);
+    env.send(reserved_frame);
+    wait_accepted(reserved_frame, "reserved packet to the stopped port");
+    wait_cycles(100);
+
+    blocker = env.generators[drain_src].make_directed(drain_src, drain_blocked, blocked_cls, 1, KEEP_W);
+    target = drain_frame(1);
+    env.send(blocker);
+    env.send(target);
+    start = env.now;
+    while (target.t_first_in < 0) begin
+      @(posedge clk);
+      if (env.now - start > 50)
+        tb_fail($sformatf("%s was not accepted right behind the waiting packet", target.describe()));
+    end
+    wait_cycles(200);
+
+    read_modes(drain_src, modes_after);
+    read_counter(drain_src, CNT_RX_PACKETS, packets_after);
+    $display("held frame accepted at cycle %0d, %0d cycles after the waiting packet", target.t_first_in,
+             target.t_first_in - blocker.t_first_in);
+    if (open_frame.t_first_out >= 0) tb_fail($sformatf("%s left the stopped sink", open_frame.describe()));
+    if (modes_after[0] - modes_before[0] != 1 || modes_after[1] != modes_before[1]
+        || modes_after[2] - modes_before[2] != 1)
+      tb_fail($sformatf("node %0d sent %0d open, %0d ordered and %0d reserved packets to the stopped port, expected 1 open and 1 reserved",
+                        drain_src, modes_after[0] - modes_before[0], modes_after[1] - modes_before[1],
+                        modes_after[2] - modes_before[2]));
+    // the ingress counts a packet as it hands it to admission
+    if (packets_after - packets_before != 3)
+      tb_fail($sformatf("node %0d handed %0d packets to admission, expected 3 with the held frame still in the ingress",
+                        drain_src, packets_after - packets_before));
+  endtask
+
+  // A packet of the flow waits for region space at the stopped sink of the port, and a short
+  // one right behind it is sent reserved, so neither is acknowledged until the sink runs.
+  task automatic drain_hold_unacked(output phk_tb_frame held, output phk_tb_frame follower);
+    drain_block_port();
+    held = drain_frame(VC_DEPTH);
+    env.send(held);
+    wait_accepted(held, "held packet");
+    wait_cycles(100);
+    follower = drain_frame($urandom_range(4, 1));
+    env.send(follower);
+    wait_accepted(follower, "packet behind the held one");
+    wait_cycles(200);
+    if (held.t_first_out >= 0) tb_fail($sformatf("%s left the stopped sink", held.describe()));
+  endtask
+
+  // Every read of the bit before the sink takes its first beat after the release must give
+  // 0, because no acknowledgement of the held packet can return before its append, and the
+  // read that gives 1 must come after both packets have landed.
+  task automatic drain_poll_unacked(output longint polls, output longint waited);
+    bit drained;
+    longint setup;
+    longint start;
+    int numbers[$];
+    start = env.now;
+    polls = 0;
+    do begin
+      read_drained_at(drain_src, drain_dest, drained, setup);
+      polls++;
+      if (drained && polls == 1)
+        tb_fail($sformatf("DRAINED bit %0d of node %0d reads 1 at the first read with two packets unacknowledged",
+                          drain_dest, drain_src));
+      if (drained && (drain_first_out < 0 || drain_first_out > setup))
+        tb_fail($sformatf("DRAINED bit %0d of node %0d reads 1 at the read set up at cycle %0d, before the stopped sink took a beat",
+                          drain_dest, drain_src, setup));
+      if (drained) begin
+        landed_numbers(drain_src, drain_dest, drain_cls, numbers);
+        if (numbers.size() != 2)
+          tb_fail($sformatf("DRAINED bit %0d of node %0d reads 1 with %0d of the 2 unacknowledged heads landed",
+                            drain_dest, drain_src, numbers.size()));
+      end
+      if (env.now - start > 40000)
+        tb_fail($sformatf("DRAINED bit %0d of node %0d still reads 0 after 40000 cycles", drain_dest, drain_src));
+    end while (!drained);
+    waited = env.now - start;
+  endtask
+
+  task automatic drain_pending_case(bit ingress);
+    int unsigned avoid[$];
+    longint polls;
+    longint waited;
+    phk_tb_frame target;
+    phk_tb_frame blocker;
+    phk_tb_frame follower;
+    phk_tb_frame frame;
+    phk_tb_frame restart[$];
+    int numbers[$];
+
+    apb_write(REG_STALL_LIMIT, 1088 * 963);
+    for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
+    env.model.drain_interval = 1;
+    wait_cycles(100);
+    clear_all_counters();
+    clear_errors();
+
+    drain_src = $urandom_range(env.nodes - 1);
+    avoid = '{drain_src};
+    drain_dest = other_node(avoid);
+    drain_cls = $urandom_range(NUM_CLASSES - 1);
+    $display("flow %0d -> %0d class %0d, %s", drain_src, drain_dest, drain_cls,
+             ingress ? "a frame held ahead of admission" : "two packets unacknowledged at the stopped sink");
+    drain_feeding = 1;
+    drain_pair_stopped = 0;
+    drain_source_paused = 0;
+    drain_dest_paused = 0;
+    drain_blocking = 0;
+    drain_released_at = -1;
+    drain_first_out = -1;
+    fork
+      drain_feed();
+    join_none
+    wait_cycles(2000);
+    drain_lead();
+    clear_landed();
+
+    // the hold
+    if (ingress) drain_hold_ingress(target, blocker);
+    else drain_hold_unacked(target, follower);
+
+    // steps 1 to 4
+    drain_stop_pair();
+    drain_write_flow(DRAIN_FLOW_FENCE, "FLOW_FENCE");
+    env.model.fence(drain_src, drain_dest, drain_cls, 1);
+    if (ingress) begin
+      drain_poll(40000, polls, waited);
+    end else begin
+      fork
+        drain_release_later(DRAIN_RELEASE);
+      join_none
+      drain_poll_unacked(polls, waited);
+    end
+    $display("DRAINED bit %0d of node %0d read 1 after %0d reads over %0d cycles", drain_dest, drain_src, polls, waited);
+    if (!ingress)
+      $display("sink released %0d cycles and its first beat taken %0d cycles after the first read",
+               drain_released_at - (env.now - waited), drain_first_out - (env.now - waited));
+    drain_write_flow(LOST_FLOW_RESET, "FLOW_RESET");
+    env.model.fence(drain_src, drain_dest, drain_cls, 0);
+    if (!ingress && (target.t_first_out >= 0 || follower.t_first_out >= 0))
+      tb_fail("the packets appended before FLOW_RESET were delivered before it, so their order after it is not tested");
+    clear_landed();
+    wait_cycles(16);
+
+    // step 5, the flow restarts behind the held frame
+    apb_write(REG_ERR_LOG0, 0);
+    wait_cycles(10);
+    for (int i = 0; i < DRAIN_RESTART; i++) begin
+      frame = drain_frame(i < 2 ? $urandom_range(4, 1) : $urandom_range(DRAIN_MAX_FLITS, 1));
+      restart.push_back(frame);
+      env.send(frame);
+    end
+    if (ingress) begin
+      wait_cycles(300);
+      if (target.t_first_out >= 0)
+        tb_fail($sformatf("%s was delivered while the packet ahead of it waited", target.describe()));
+      landed_numbers(drain_src, drain_dest, drain_cls, numbers);
+      if (numbers.size() != 0) tb_fail($sformatf("%s landed while the packet ahead of it waited", target.describe()));
+      env.sinks[drain_blocked].mode = SINK_ALWAYS;
+      env.scoreboard.resume(drain_blocked, env.now);
+      // the held frame was ready to go all along, so its bound restarts with the third port
+      env.scoreboard.resume(drain_dest, env.now);
+      drain_wait_delivered(blocker, "waiting packet");
+    end else begin
+      env.sinks[drain_dest].mode = SINK_ALWAYS;
+    end
+    drain_wait_delivered(target, ingress ? "held frame" : "held packet");
+    if (!ingress) drain_wait_delivered(follower, "packet behind the held one");
+    foreach (restart[i]) drain_wait_delivered(restart[i], $sformatf("frame %0d after FLOW_RESET", i));
+    foreach (restart[i])
+      if (restart[i].t_first_out < target.t_first_out || (!ingress && restart[i].t_first_out < follower.t_first_out))
+        tb_fail($sformatf("%s after FLOW_RESET was delivered ahead of a packet sent before it", restart[i].describe()));
+    expect_numbers(drain_src, drain_dest, drain_cls, ingress ? DRAIN_RESTART + 1 : DRAIN_RESTART, "after FLOW_RESET");
+    wait_cycles(500);
+    expect_read(REG_ERR_LOG1, 0, "ERR_LOG1 after FLOW_RESET");
+    drain_pair_stopped = 0;
+    drain_source_paused = 0;
+    drain_dest_paused = 0;
+    drain_blocking = 0;
+
+    // the rest drains, every other flow whole and in order
+    drain_feeding = 0;
+    wait_traffic();
+    drain(40000);
+    lost_counters();
+    lost_kinds(0, 0);
+    $display("flow %0d -> %0d class %0d delivered %0d frames in order after FLOW_RESET", drain_src, drain_dest,
+             drain_cls, restart.size() + (ingress ? 1 : 0));
     report_traffic("state_drain");
   endtask

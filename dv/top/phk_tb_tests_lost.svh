@@ -424,8 +424,30 @@
     end
   endtask
 
+  // Steps 2 and 3 of the reset procedure. The traffic of the test has drained, so the line
+  // card holds no frame of the pair, and DRAINED must reach 1 even with an admission word lost.
+  task automatic lost_fence_drained(logic [31:0] command);
+    bit drained;
+    longint start;
+    longint polls;
+    if (drain_queued(lost_src, lost_dest, 0)) tb_fail("the line card still holds a frame from the source to the port");
+    apb_write(DRAIN_FLOW_FENCE, command);
+    expect_read(DRAIN_FLOW_FENCE, command, "FLOW_FENCE");
+    env.model.fence(lost_src, lost_dest, lost_cls, 1);
+    start = env.now;
+    polls = 0;
+    do begin
+      read_drained(lost_src, lost_dest, drained);
+      polls++;
+      if (env.now - start > 20000)
+        tb_fail($sformatf("DRAINED bit %0d of node %0d still reads 0 after 20000 cycles", lost_dest, lost_src));
+    end while (!drained);
+    $display("DRAINED bit %0d of node %0d read 1 after %0d reads over %0d cycles", lost_dest, lost_src, polls,
+             env.now - start);
+  endtask
+
   // FLOW_RESET once the flow has drained, then the flow starts again from sequence number 0
-  task automatic lost_recover();
+  task automatic lost_recover(bit procedure);
     logic [31:0] command;
     logic [31:0] reports;
     logic [31:0] modes[4];
@@ -436,10 +458,16 @@
     command[5:0] = 6'(lost_src);
     command[13:8] = 6'(lost_dest);
     command[17:16] = 2'(lost_cls);
+    if (procedure) lost_fence_drained(command);
     apb_write(LOST_FLOW_RESET, command);
     expect_read(LOST_FLOW_RESET, command, "FLOW_RESET");
     wait_cycles(16);
     env.model.fence(lost_src, lost_dest, lost_cls, 0);
+    if (procedure) begin
+      apb_write(REG_ERR_LOG0, 0);
+      expect_read(REG_ERR_LOG0, 0, "ERR_LOG0 after its clear");
+      clear_landed();
+    end
     apb_read(REG_ERR_LOG1, reports);
     read_modes(lost_src, modes);
 
@@ -451,6 +479,7 @@
       if (!frame.delivered) tb_fail($sformatf("%s after FLOW_RESET was not delivered", frame.describe()));
     end
     check_modes(lost_src, modes, 3, 0);
+    if (procedure) expect_numbers(lost_src, lost_dest, lost_cls, 3, "after FLOW_RESET");
     expect_read(REG_ERR_LOG1, reports, "ERR_LOG1 after FLOW_RESET");
     lost_counters();
     $display("flow %0d -> %0d class %0d delivers again after FLOW_RESET %08h", lost_src, lost_dest, lost_cls,
@@ -499,7 +528,7 @@
     if (fault_span > plain_span + plain_span / 20 + 16)
       tb_fail($sformatf("the other flow took %0d cycles beside the lost word against %0d without it", fault_span,
                         plain_span));
-    lost_recover();
+    lost_recover($test$plusargs("procedure"));
     report_traffic("state_lost");
   endtask
 
@@ -547,7 +576,7 @@
     if (value !== expected) tb_fail($sformatf("ERR_LOG0 %08h, expected %08h", value, expected));
     if (reports != LOST_REPORTED)
       tb_fail($sformatf("ERR_LOG1 counted %0d reports for %0d retired packets", reports, LOST_REPORTED));
-    lost_recover();
+    lost_recover(0);
     report_traffic("state_fenced_report");
   endtask
 
