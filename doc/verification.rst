@@ -373,7 +373,8 @@ the 4x4 build unless the row says otherwise.
        `State table words lost in both copies`_).
    * - F-2
      - ``state_drain_sent``, ``state_drain_acked``, ``state_drain_expected``,
-       ``state_drain_held``
+       ``state_drain_held``, ``state_drain_ingress``, ``state_drain_unacked``,
+       ``state_lost_*_procedure``
      - top
      - One flow is fenced and reset by the software procedure while every
        other flow runs (see `Flow drain and reset`_).
@@ -766,6 +767,14 @@ the only report (``ERR_LOG1`` one).
 back. Three more frames of the flow must then be delivered, each sent open,
 without a new report.
 
+The ``_procedure`` variants of the table 0, 1 and 4 cases (plusarg
+``procedure``) reset the flow by the full procedure of the interface
+specification. The traffic of the test has drained by then, so the line card
+holds no frame of the pair. ``FLOW_FENCE`` is written and read back, bit ``d``
+of ``DRAINED`` of the source is read until it is 1 (at most 20,000 cycles),
+``FLOW_RESET`` is written, and the error log is cleared and must read 0. The
+heads of the three frames after the reset must land with the numbers 0 to 2.
+
 The table gives the results on main and on main with the changes for review
 rows F-1 to F-3 and F-7 merged, each with these tests. The other flow's time
 is given without and with the fault.
@@ -903,9 +912,56 @@ Test                         Main                            With rows F-1 to F-
 
 In the source cases ``DRAINED`` already reads 1 at the first read after
 ``FLOW_FENCE``, because the packets sent before the fence have long been
-acknowledged, so only ``state_drain_held`` sees the bit at 0. A frame of the
-flow that was accepted before ``FLOW_FENCE`` and reaches admission after the
-reset is not sent by these tests.
+acknowledged, so only ``state_drain_held`` sees the bit at 0.
+
+Packets held across the procedure
+---------------------------------
+
+Two more tests run the procedure on a flow that no lost word has fenced, with
+the same traffic from every other source. Three frames of the flow are
+delivered first, so that its numbering has moved on from 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Held across the procedure
+   * - ``state_drain_ingress``
+     - a one-flit frame of the flow, accepted at the source before
+       ``FLOW_FENCE`` and kept in the ingress until after ``FLOW_RESET``
+   * - ``state_drain_unacked``
+     - a 16-flit packet of the flow waiting for region space at the stopped
+       sink of the port, and a short packet sent reserved right behind it
+
+In ``state_drain_ingress`` a third port is stopped behind fillers that take
+its whole in-order region. The source sends it a 16-flit packet, which is sent
+open and waits for region space, and a 2-flit packet, which is sent reserved.
+A one-flit packet to the third port then waits at admission for the
+reservation, and the frame of the flow follows it at once. The frame must be
+accepted within 50 cycles, and the source must have sent one open and one
+reserved packet and handed three packets to admission (``RX_PACKETS``), so the
+frame is still in the ingress. It must neither land nor be delivered until the
+third port runs again, which happens after step 5. Six frames of the flow are
+restarted behind it. The held frame must be delivered first, and the heads of
+the flow that land at the port after the reset must carry the numbers 0 to 6,
+each once. No port shows the number, so it is read from the landing probe
+(``dv/top/phk_landing_probe.sv``).
+
+In ``state_drain_unacked`` the port of the flow is stopped behind fillers, so
+neither packet is acknowledged. The sink is released 3,000 cycles after
+``FLOW_FENCE`` at a rate of 10%, with at most 7 low cycles in a row, and
+``DRAINED`` is read back to back from the first read until bit ``d`` is 1.
+The bit must read 0 at the first read and at every read set up before the
+sink has taken its first beat, because the held packet cannot be appended
+before then, and both heads must have landed when it reads 1. The two
+packets must not yet have been delivered at the ``FLOW_RESET`` write. They
+must be delivered ahead of the six frames restarted after the reset, whose
+heads must land with the numbers 0 to 5.
+
+Both tests also require ``IRQ_STATUS`` without ``FLOW_FENCED``, ``ERR_LOG1``
+at 0 after the clear of step 5 and ``RX_DROPS`` at 0 at every node, so a
+held frame dropped by the fence of step 2 fails them.
 
 Damage beside a pending write-back
 ----------------------------------

@@ -554,13 +554,23 @@
   task automatic drain_fill_region(int unsigned port, int unsigned cls, int unsigned avoid[$]);
     int unsigned room;
     int unsigned filler;
+    longint start;
+    phk_tb_frame fillers[$];
     room = inorder_pages(NODES) * PAGE_FLITS;
     while (room > 0) begin
       filler = other_node(avoid);
       avoid.push_back(filler);
-      env.send(env.generators[filler].make_directed(filler, port, cls, room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS,
-                                                    KEEP_W));
+      fillers.push_back(env.generators[filler].make_directed(filler, port, cls,
+                                                             room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS, KEEP_W));
+      env.send(fillers[$]);
       room -= room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS;
+    end
+    start = env.now;
+    foreach (fillers[i]) begin
+      while (fillers[i].t_last_in < 0) begin
+        @(posedge clk);
+        if (env.now - start > 5000) tb_fail($sformatf("filler %s was not accepted", fillers[i].describe()));
+      end
     end
     wait_cycles(400);
   endtask
@@ -663,7 +673,11 @@
   // A packet of the flow waits for region space at the stopped sink of the port, and a short
   // one right behind it is sent reserved, so neither is acknowledged until the sink runs.
   task automatic drain_hold_unacked(output phk_tb_frame held, output phk_tb_frame follower);
-    drain_block_port();
+    int unsigned avoid[$];
+    avoid = '{drain_src, drain_dest};
+    drain_dest_paused = 1;
+    drain_quiet_port(drain_dest);
+    drain_fill_region(drain_dest, (drain_cls + 1) % NUM_CLASSES, avoid);
     held = drain_frame(VC_DEPTH);
     env.send(held);
     wait_accepted(held, "held packet");
