@@ -778,6 +778,11 @@
     if (!ingress)
       $display("sink released %0d cycles and its first beat taken %0d cycles after the first read",
                drain_released_at - (env.now - waited), drain_first_out - (env.now - waited));
+    if (ingress) begin
+      landed_numbers(drain_src, drain_dest, drain_cls, numbers);
+      if (numbers.size() != 0 || target.t_first_out >= 0)
+        tb_fail($sformatf("%s reached the port before FLOW_RESET", target.describe()));
+    end
     drain_write_flow(LOST_FLOW_RESET, "FLOW_RESET");
     env.model.fence(drain_src, drain_dest, drain_cls, 0);
     if (!ingress && (target.t_first_out >= 0 || follower.t_first_out >= 0))
@@ -785,7 +790,7 @@
     clear_landed();
     wait_cycles(16);
 
-    // step 5, the flow restarts behind the held frame
+    // step 5
     apb_write(REG_ERR_LOG0, 0);
     wait_cycles(10);
     for (int i = 0; i < DRAIN_RESTART; i++) begin
