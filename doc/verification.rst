@@ -943,10 +943,14 @@ accepted within 50 cycles, and the source must have sent one open and one
 reserved packet and handed three packets to admission (``RX_PACKETS``), so the
 frame is still in the ingress. It must neither land nor be delivered until the
 third port runs again, which happens after step 5. Six frames of the flow are
-restarted behind it. The held frame must be delivered first, and the heads of
-the flow that land at the port after the reset must carry the numbers 0 to 6,
-each once. No port shows the number, so it is read from the landing probe
-(``dv/top/phk_landing_probe.sv``).
+restarted behind it. The held frame must be delivered first. No port shows the
+sequence number, so it is read from the landing probe
+(``dv/top/phk_landing_probe.sv``). Every head of the flow that the probe
+records at the port after the reset must carry a number from 0 to 6, and no
+number twice. The probe does not record every head at a loaded port, so the
+set need not be complete, and the number of recorded heads is printed. A held
+frame whose number differs from the expected number at the port also arrives
+out of sequence and raises ``PROTOCOL``, which fails the ``IRQ_STATUS`` check.
 
 In ``state_drain_unacked`` the port of the flow is stopped behind fillers, so
 neither packet is acknowledged. The sink is released 3,000 cycles after
@@ -957,7 +961,7 @@ sink has taken its first beat, because the held packet cannot be appended
 before then, and both heads must have landed when it reads 1. The two
 packets must not yet have been delivered at the ``FLOW_RESET`` write. They
 must be delivered ahead of the six frames restarted after the reset, whose
-heads must land with the numbers 0 to 5.
+recorded heads must carry numbers from 0 to 5, as above.
 
 Both tests also require ``IRQ_STATUS`` without ``FLOW_FENCED``, ``ERR_LOG1``
 at 0 after the clear of step 5 and ``RX_DROPS`` at 0 at every node, so a
