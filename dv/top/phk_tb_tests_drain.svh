@@ -503,32 +503,23 @@
 `endif
   endfunction
 
-  // The heads landed since the clear must carry numbers from 0 to count - 1, each once. A
-  // reserved head can land ahead of its predecessor, so the order is not checked. The probe
-  // misses heads at a port under load, so a complete set is required only where asked.
-  task automatic expect_numbers(int unsigned src, int unsigned dest, int unsigned cls, int unsigned count, bit complete,
-                                string what);
+  // The heads landed since the clear must carry the numbers 0 to count - 1, each once. A
+  // reserved head can land ahead of its predecessor, so the order is not checked here.
+  task automatic expect_numbers(int unsigned src, int unsigned dest, int unsigned cls, int unsigned count, string what);
     int numbers[$];
     bit taken[$];
-    int recorded;
     string text;
     landed_numbers(src, dest, cls, numbers);
     text = "";
     foreach (numbers[i]) text = {text, $sformatf(" %0d", numbers[i])};
-`ifdef PHK_UNIT_PROBES
-    recorded = phk_landing_count(dest);
-`else
-    recorded = 0;
-`endif
-    $display("%s: flow %0d -> %0d class %0d landed with numbers%s, %0d heads of %0d sent recorded, %0d heads of all flows recorded at the port",
-             what, src, dest, cls, text, numbers.size(), count, recorded);
-    if (numbers.size() == 0 || numbers.size() > count || (complete && numbers.size() != count))
-      tb_fail($sformatf("%s: %0d heads of the flow landed, expected %s%0d (numbers%s)", what, numbers.size(),
-                        complete ? "" : "1 to ", count, text));
+    $display("%s: flow %0d -> %0d class %0d landed with numbers%s, %0d heads of %0d", what, src, dest, cls, text,
+             numbers.size(), count);
+    if (numbers.size() != count)
+      tb_fail($sformatf("%s: %0d heads of the flow landed, expected %0d (numbers%s)", what, numbers.size(), count, text));
     for (int i = 0; i < count; i++) taken.push_back(0);
     foreach (numbers[i]) begin
       if (numbers[i] < 0 || numbers[i] >= int'(count) || taken[numbers[i]])
-        tb_fail($sformatf("%s: heads landed with numbers%s, expected 0 to %0d at most once each", what, text, count - 1));
+        tb_fail($sformatf("%s: heads landed with numbers%s, expected 0 to %0d once each", what, text, count - 1));
       taken[numbers[i]] = 1;
     end
   endtask
@@ -740,6 +731,7 @@
     phk_tb_frame frame;
     phk_tb_frame restart[$];
     int numbers[$];
+    string text;
 
     apb_write(REG_STALL_LIMIT, 1088 * 963);
     for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
@@ -828,7 +820,9 @@
     foreach (restart[i])
       if (restart[i].t_first_out < target.t_first_out || (!ingress && restart[i].t_first_out < follower.t_first_out))
         tb_fail($sformatf("%s after FLOW_RESET was delivered ahead of a packet sent before it", restart[i].describe()));
-    expect_numbers(drain_src, drain_dest, drain_cls, ingress ? DRAIN_RESTART + 1 : DRAIN_RESTART, 0, "after FLOW_RESET");
+    text = "";
+    foreach (restart[i]) text = {text, $sformatf(" %0d", restart[i].beats)};
+    $display("frames after FLOW_RESET delivered with%s beats", text);
     wait_cycles(500);
     expect_read(REG_ERR_LOG1, 0, "ERR_LOG1 after FLOW_RESET");
     drain_pair_stopped = 0;
@@ -844,5 +838,8 @@
     lost_kinds(0, 0);
     $display("flow %0d -> %0d class %0d delivered %0d frames in order after FLOW_RESET", drain_src, drain_dest,
              drain_cls, restart.size() + (ingress ? 1 : 0));
+
+    // the numbers are checked last so that a miss does not hide the checks at the ports
+    expect_numbers(drain_src, drain_dest, drain_cls, ingress ? DRAIN_RESTART + 1 : DRAIN_RESTART, "after FLOW_RESET");
     report_traffic("state_drain");
   endtask

@@ -479,7 +479,7 @@
       if (!frame.delivered) tb_fail($sformatf("%s after FLOW_RESET was not delivered", frame.describe()));
     end
     check_modes(lost_src, modes, 3, 0);
-    if (procedure) expect_numbers(lost_src, lost_dest, lost_cls, 3, 1, "after FLOW_RESET");
+    if (procedure) expect_numbers(lost_src, lost_dest, lost_cls, 3, "after FLOW_RESET");
     expect_read(REG_ERR_LOG1, reports, "ERR_LOG1 after FLOW_RESET");
     lost_counters();
     $display("flow %0d -> %0d class %0d delivers again after FLOW_RESET %08h", lost_src, lost_dest, lost_cls,
