@@ -945,12 +945,13 @@ frame is still in the ingress. It must neither land nor be delivered until the
 third port runs again, which happens after step 5. Six frames of the flow are
 restarted behind it. The held frame must be delivered first. No port shows the
 sequence number, so it is read from the landing probe
-(``dv/top/phk_landing_probe.sv``). Every head of the flow that the probe
-records at the port after the reset must carry a number from 0 to 6, and no
-number twice. The probe does not record every head at a loaded port, so the
-set need not be complete, and the number of recorded heads is printed. A held
-frame whose number differs from the expected number at the port also arrives
-out of sequence and raises ``PROTOCOL``, which fails the ``IRQ_STATUS`` check.
+(``dv/top/phk_landing_probe.sv``), and the heads of the flow that land at the
+port after the reset must carry the numbers 0 to 6, each once. Every packet of
+the flow is delivered, so every head must have landed. A held frame whose
+number differs from the expected number at the port also arrives out of
+sequence and raises ``PROTOCOL``, which fails the ``IRQ_STATUS`` check. The
+numbers are checked after every other check of the test, so a miss at the
+probe does not hide the result at the ports.
 
 In ``state_drain_unacked`` the port of the flow is stopped behind fillers, so
 neither packet is acknowledged. The sink is released 3,000 cycles after
@@ -961,11 +962,42 @@ sink has taken its first beat, because the held packet cannot be appended
 before then, and both heads must have landed when it reads 1. The two
 packets must not yet have been delivered at the ``FLOW_RESET`` write. They
 must be delivered ahead of the six frames restarted after the reset, whose
-recorded heads must carry numbers from 0 to 5, as above.
+heads must land with the numbers 0 to 5.
 
 Both tests also require ``IRQ_STATUS`` without ``FLOW_FENCED``, ``ERR_LOG1``
 at 0 after the clear of step 5 and ``RX_DROPS`` at 0 at every node, so a
 held frame dropped by the fence of step 2 fails them.
+
+Both tests fail at the number check and are listed as known failures. Every
+frame of the flow is delivered in order, without ``PROTOCOL`` or
+``FLOW_FENCED``, but the probe records only some of the heads. The table
+gives the recorded numbers and the beats of the frames restarted after the
+reset, in the order sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 24 30
+
+   * - Test
+     - Numbers recorded
+     - Numbers sent
+     - Beats of the restarted frames
+   * - ``state_drain_ingress``
+     - 2, 4, 5
+     - 0 (held frame) to 6
+     - 4, 1, 16, 4, 17, 15
+   * - ``state_drain_unacked``
+     - 0, 1, 2, 4
+     - 0 to 5
+     - 1, 1, 16, 21, 21, 6
+
+In ``state_drain_unacked`` the probe records no head of another flow at the
+port between the reset and the delivery of the six frames, so the misses do
+not need a loaded port. The procedure runs of the lost-word tests send their
+three frames one at a time, each after the one before has drained, and the
+probe records all three in each of the six. Whether the probe is bound to a signal
+that does not mark every landing head, or the landing unit does not raise it
+for every head, is not yet known.
 
 Damage beside a pending write-back
 ----------------------------------
