@@ -999,6 +999,19 @@ probe records all three in each of the six. Whether the probe is bound to a sign
 that does not mark every landing head, or the landing unit does not raise it
 for every head, is not yet known.
 
+A scratch copy of both tests read ``TX_PACKETS`` and ``TX_DISCARDS`` of every
+port at the reset and after the final drain. The extra reads moved the timing,
+so ``state_drain_unacked`` then recorded all six heads and passed, while
+``state_drain_ingress`` recorded only the numbers 0 and 2. The probe recorded
+fewer heads than the port delivered at 13 of the 16 ports in
+``state_drain_unacked`` and at 14 in ``state_drain_ingress``, with no
+discards, for example 1 against 7 at the third port and 6 against 12 at the
+port of the ``state_drain_unacked`` flow. The counters were read over a few
+hundred cycles after the clear, so a port can show a few more heads than
+packets. The probe therefore misses
+heads across the fabric and not only for the flow under test. The reserved
+overtake tests rely on the same probe for their head count.
+
 Damage beside a pending write-back
 ----------------------------------
 
