@@ -22,7 +22,13 @@ for tool in iverilog vvp verilator /usr/bin/time; do
 done
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
-models="dv/gate/fakeregfile_128x64.v dv/gate/fakeregfile_32x46.v $cells/empty.v $(ls "$cells"/*RVT*.v)"
+macros="dv/gate/fakeregfile_128x64.v dv/gate/fakeregfile_32x46.v $cells/empty.v"
+models="$macros $(ls "$cells"/*RVT*.v)"
+
+# Verilator runs the sequential tables of the cell library as blocking assignments, so a
+# flop can take the value that the flop before it loads on the same edge. Its flops and
+# latches are therefore replaced with models that use nonblocking assignments.
+verilator_models="$macros dv/gate/asap7_seq_verilator.v $(ls "$cells"/*RVT*.v | grep -v _SEQ_)"
 verilator_flags="-Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/10ps
   --x-assign unique --x-initial unique --output-split 20000 -j $jobs"
 
@@ -51,6 +57,25 @@ verdict() {
 
 status=0
 
+# flop chains of the cell library in Icarus, and of the replacement models in Verilator
+# shellcheck disable=SC2086
+if step cells_icarus_compile iverilog -g2012 -gno-specify -o "$out/tb_gate_cells" \
+  -s tb_gate_cells dv/gate/tb_gate_cells.sv $models; then
+  step cells_icarus vvp -n "$out/tb_gate_cells" || true
+  verdict cells_icarus cells || status=1
+else
+  status=1
+fi
+# shellcheck disable=SC2086
+if step cells_verilator_build verilator $verilator_flags --binary --timing \
+  --top-module tb_gate_cells -Mdir "$out/cells" -o tb_gate_cells dv/gate/tb_gate_cells.sv \
+  $verilator_models; then
+  step cells_verilator "$out/cells/tb_gate_cells" +verilator+rand+reset+2 || true
+  verdict cells_verilator cells || status=1
+else
+  status=1
+fi
+
 # Reset from X in Icarus. The 16 tile netlists need about 26 GB there, so one tile is checked
 # with the bench standing in for its neighbours, and the fabric netlist is checked around a
 # model of the tile that gives the same outputs.
@@ -78,10 +103,10 @@ fi
 # shellcheck disable=SC2086
 if step tile_library verilator $verilator_flags --cc --build --lib-create phk_node \
   --output-groups 0 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
-  --top-module phk_node -Mdir "$out/tile" "$tile" $models \
+  --top-module phk_node -Mdir "$out/tile" "$tile" $verilator_models \
   && step fabric_build verilator $verilator_flags --binary --timing --build-jobs "$jobs" \
     --top-module tb_gate -Mdir "$out/fabric" -o tb_gate dv/gate/tb_gate.sv "$fabric" \
-    "$out/tile/phk_node.sv" "$out/tile/libphk_node.a" $models; then
+    "$out/tile/phk_node.sv" "$out/tile/libphk_node.a" $verilator_models; then
   step smoke "$out/fabric/tb_gate" +test=smoke +reset_cycles=4 +verilator+rand+reset+2 \
     +verilator+seed+1 || true
   verdict smoke smoke || status=1
