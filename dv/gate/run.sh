@@ -26,8 +26,8 @@ macros="dv/gate/fakeregfile_128x64.v dv/gate/fakeregfile_32x46.v $cells/empty.v"
 models="$macros $(ls "$cells"/*RVT*.v)"
 
 # Verilator runs the sequential tables of the cell library as blocking assignments, so a
-# flop can take the value that the flop before it loads on the same edge. Its flops and
-# latches are therefore replaced with models that use nonblocking assignments.
+# flop can take the value that the flop before it loads on the same edge. Its flops are
+# therefore replaced with models that use nonblocking assignments.
 verilator_models="$macros dv/gate/asap7_seq_verilator.v $(ls "$cells"/*RVT*.v | grep -v _SEQ_)"
 verilator_flags="-Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/10ps
   --x-assign unique --x-initial unique --output-split 20000 -j $jobs"
@@ -72,6 +72,24 @@ if step cells_verilator_build verilator $verilator_flags --binary --timing \
   $verilator_models; then
   step cells_verilator "$out/cells/tb_gate_cells" +verilator+rand+reset+2 || true
   verdict cells_verilator cells || status=1
+else
+  status=1
+fi
+
+# The library models must fail the same bench in Verilator. If they pass, either the bench
+# has lost the race it looks for or Verilator no longer has it, and the replacements are
+# to be reviewed.
+# shellcheck disable=SC2086
+if step cells_library_build verilator $verilator_flags --binary --timing \
+  --top-module tb_gate_cells -Mdir "$out/cells_library" -o tb_gate_cells \
+  dv/gate/tb_gate_cells.sv $models; then
+  step cells_library "$out/cells_library/tb_gate_cells" +verilator+rand+reset+2 || true
+  if grep -q "^gate cells: FAIL, [1-9]" "$out/cells_library.log"; then
+    echo "gate cells_library: PASS, the library models fail in Verilator"
+  else
+    echo "gate cells_library: FAIL, the library models give no errors in Verilator"
+    status=1
+  fi
 else
   status=1
 fi

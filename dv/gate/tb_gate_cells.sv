@@ -2,16 +2,18 @@
 
 module tb_gate_cells;
 
-  localparam int STAGES = 4;
+  localparam int STAGES = 5;
   localparam int CHAINS = 4;
   localparam int CYCLES = 200;
   // a QN stage inverts, so stages 1 and 3 hold the complement of the bit they delay
-  localparam logic [STAGES-1:0] INVERTED = 4'b1010;
+  localparam logic [STAGES-1:0] INVERTED = 5'b01010;
 
   logic clk;
   logic d;
   logic [CHAINS-1:0][STAGES-1:0] stage;
-  logic [STAGES-1:0] history;
+  logic [STAGES-1:0] rise_history;
+  logic [STAGES-1:0] fall_history;
+  logic [STAGES-1:0] expected;
   int errors;
 
   initial begin
@@ -42,26 +44,30 @@ module tb_gate_cells;
       .q  (stage[3])
   );
 
-  // Every stage must hold the bit of the stage before it from one edge earlier. The checks
-  // start once every stage has loaded a driven bit.
+  // The input changes after both clock edges, so a flop that loads on the wrong edge holds a
+  // different bit from the expected one. Every stage is checked after both edges, once every
+  // stage has loaded a driven bit.
   initial begin
     errors = 0;
     d = 1'b0;
-    history = '0;
-    for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      @(posedge clk);
+    rise_history = '0;
+    fall_history = '0;
+    for (int edge_count = 0; edge_count < 2 * CYCLES; edge_count++) begin
+      @(clk);
+      if (clk) rise_history = {rise_history[STAGES-2:0], d};
+      else fall_history = {fall_history[STAGES-2:0], d};
       #1;
-      if (cycle > STAGES) begin
+      if (edge_count > 2 * STAGES) begin
         for (int chain = 0; chain < CHAINS; chain++) begin
-          if (stage[chain] !== (history ^ INVERTED)) begin
-            $display("cycle %0d: chain %0d holds %b, expected %b", cycle, chain, stage[chain],
-                     history ^ INVERTED);
+          expected = (chain < CHAINS / 2 ? rise_history : fall_history) ^ INVERTED;
+          if (stage[chain] !== expected) begin
+            $display("edge %0d: chain %0d holds %b, expected %b", edge_count, chain,
+                     stage[chain], expected);
             errors++;
           end
         end
       end
       d = 1'($urandom);
-      history = {history[STAGES-2:0], d};
     end
     $display("gate cells: %s, %0d errors, %0d cycles", errors ? "FAIL" : "PASS", errors, CYCLES);
     $finish;
@@ -74,10 +80,11 @@ module gate_cells_rise #(
 ) (
     input  logic       clk,
     input  logic       d,
-    output logic [3:0] q
+    output logic [4:0] q
 );
 
   if (BACKWARD) begin : gen_backward
+    DFFHQNx1_ASAP7_75t_R u_stage4 (.QN(q[4]), .D(q[3]), .CLK(clk));
     DFFHQNx3_ASAP7_75t_R u_stage3 (.QN(q[3]), .D(q[2]), .CLK(clk));
     DFFHQNx2_ASAP7_75t_R u_stage2 (.QN(q[2]), .D(q[1]), .CLK(clk));
     DFFHQNx1_ASAP7_75t_R u_stage1 (.QN(q[1]), .D(q[0]), .CLK(clk));
@@ -87,6 +94,7 @@ module gate_cells_rise #(
     DFFHQNx1_ASAP7_75t_R u_stage1 (.QN(q[1]), .D(q[0]), .CLK(clk));
     DFFHQNx2_ASAP7_75t_R u_stage2 (.QN(q[2]), .D(q[1]), .CLK(clk));
     DFFHQNx3_ASAP7_75t_R u_stage3 (.QN(q[3]), .D(q[2]), .CLK(clk));
+    DFFHQNx1_ASAP7_75t_R u_stage4 (.QN(q[4]), .D(q[3]), .CLK(clk));
   end
 
 endmodule
@@ -96,10 +104,11 @@ module gate_cells_fall #(
 ) (
     input  logic       clk,
     input  logic       d,
-    output logic [3:0] q
+    output logic [4:0] q
 );
 
   if (BACKWARD) begin : gen_backward
+    DFFLQNx1_ASAP7_75t_R u_stage4 (.QN(q[4]), .D(q[3]), .CLK(clk));
     DFFLQNx3_ASAP7_75t_R u_stage3 (.QN(q[3]), .D(q[2]), .CLK(clk));
     DFFLQNx2_ASAP7_75t_R u_stage2 (.QN(q[2]), .D(q[1]), .CLK(clk));
     DFFLQNx1_ASAP7_75t_R u_stage1 (.QN(q[1]), .D(q[0]), .CLK(clk));
@@ -109,6 +118,7 @@ module gate_cells_fall #(
     DFFLQNx1_ASAP7_75t_R u_stage1 (.QN(q[1]), .D(q[0]), .CLK(clk));
     DFFLQNx2_ASAP7_75t_R u_stage2 (.QN(q[2]), .D(q[1]), .CLK(clk));
     DFFLQNx3_ASAP7_75t_R u_stage3 (.QN(q[3]), .D(q[2]), .CLK(clk));
+    DFFLQNx1_ASAP7_75t_R u_stage4 (.QN(q[4]), .D(q[3]), .CLK(clk));
   end
 
 endmodule
