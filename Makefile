@@ -85,6 +85,8 @@ pnr:
 
 # gate level, outside CI: the 4x4 tile and fabric netlists, then the reset check of one tile in
 # Icarus and the smoke test of the fabric in Verilator
+gate_netlist gate: export WORK_HOME ?= $(abspath $(BUILD))/syn
+
 gate_netlist:
 	nice -n 10 sh syn/run.sh netlist BLOCK=node MESH=4 NUM_CORES=$(NUM_CORES)
 	nice -n 10 sh syn/run.sh netlist BLOCK=fabric MESH=4 NUM_CORES=$(NUM_CORES)
