@@ -150,7 +150,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A stand-in head that waits more than 2,017 epochs away from every VC front reads level 0 for up to 32 epochs and then ranks as if it had waited 4,096 epochs less. Such a wait needs admission or a place behind earlier flits in an escape VC, either the stalled body of one packet or whole earlier packets (design review row R8-2). With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the RTL with the stand-in birth (longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), with the same figures as before it, because their longest waits stay below the 65,008 cycles from which the stand-in changes a level. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head).
 - Router test `tier_age_top_escape` fails (design review row R8-2). A head that arrived at 2047 and waited 2,030 or 2,100 epochs behind an earlier packet on an escape VC reads 0 or 54 at its front and leaves after a younger head. The fix the row proposes, a top flag in the flit, the side word and each of the 80 birth registers behind the VC fronts, would take the router to about 7,035 flops against its 7,000, so it has not been built. No form that fits within 7,000 flops has been built or synthesized.
 - The router is 108,105 cells at synthesis, above its 90,000 and 1,360 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,955, meet their 7,000). Holding the top level for every flit of a packet added 1,711 cells and no flop. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 196 ps of slack before placement, below the 250 ps asked, and the output credit counters have 208 ps. The run with the stand-in for heads only had 252 and 263 ps into the output credits and the class pointers, and the run before the stand-in birth 193 and 187 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, against -25 ps before the age change, and the cause has not been traced.
-- `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER class and source fields change with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
+- `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
 - The router crossbar layout (first attempt) routes every net without violation but misses BC hold by 1 ps on an output wire.
 - The tile misses its cell budget. `make synth BLOCK=node` on the merged RTL (before the body-flit stand-in of the router) gives 223,714 cells against 200,000: the admission unit grew by 10,612 cells to 20,814 with the fence logic and the drain counts, the egress by 8,165 to 80,772 (above its own 80,000) with the loss record, the chain walk, the held table values and the push registers, and the router by 5,158 to 105,620 with the wider age fields and the stand-in birth. Every unit keeps at least 250 ps of setup slack (router +259 ps, egress +436 ps). Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. `make synth` without `BLOCK`, run as one command on the present RTL in 43 minutes, gives the tile at 224,931 cells (118 macros, 21,165 registers): router 106,791, egress 80,757, admission 20,814, ingress 8,760, tile statistics 5,106, acknowledgement router 2,204, other 499. Its worst WC setup slack is +201 ps (a link header bit into a switch arbiter pointer of the router) and hold is -145 ps before placement. The fabric logic is 12,686 cells with 813 registers, +274 ps of WC setup slack on a tile-to-tile link and -112 ps of hold before placement on the APB path from `penable` to `pready`, so the composed 64-node design is 14,408,270 cells.
 - Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the tile statistics block, the egress reader and descriptor units and the router output unit. The ingress, the acknowledgement router and the egress output and landing units passed only on the port delays before the skew allowance. The egress writer passed on the RTL before the egress interfaces, and on the present RTL and constraints it fails BC hold by 2 ps (total -11 ps) on a payload wire that runs straight through the unit. Its second attempt, with hold repair aiming 20 ps above zero, stopped in global routing at the hold buffer limit after 742 hold buffers, so -2 ps is its best figure. The egress decide unit has not passed sign-off. Its first run failed with -9 ps of WC setup slack, and its second attempt, with the queues inside the unit, had -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry before it was stopped in detailed routing when the machine ran out of memory (peak 10.1 GB). Push registers in front of both queues now end the decision at a few flops (+630 ps into them before placement, `make synth BLOCK=egress`). The egress pages unit has no result after two attempts, both stopped by the kernel in detailed routing when the shared machine ran out of memory (the second at +814 ps of WC setup slack after global routing, 7,633 violations after the first pass and a peak of 6.3 GB). The router output unit passed on the router RTL before the change of its age handling. The admission unit has no sign-off result, because its first run was stopped by hand in detailed routing (+143 ps of WC setup slack after global routing, 3,292 violations at 40 % of the first repair iteration). The register block passes on the present RTL at 12% utilization for its 4,786 pins (12,533 cells at synthesis, every one of 22,281 nets routed, 0 violations, WC +911/+44 ps, BC +1,603/+3 ps, peak 10.2 GB). A third run of the egress decide unit, the first on the RTL with the push registers, routed all 32,558 nets with 0 violations and WC +23/+7 ps but fails BC hold by 2 ps (total -5 ps), so -2 ps is its best figure. The router input unit and allocators have not been laid out, and the crossbar has only its first attempt. The router unit wrappers in `syn/flat` have been rebuilt on the unit interfaces of the router and elaborate, and the crossbar now has a flat wrapper of its own.
