@@ -5,7 +5,8 @@ module phk_landing_probe
 (
     input logic           clk,
     input logic           rst_n,
-    input logic           arrival_head,
+    input logic           flit_valid,
+    input logic           flit_head,
     // verilator lint_off UNUSEDSIGNAL
     // the control word and page count are not reported
     input landing_entry_t arrival
@@ -21,15 +22,18 @@ module phk_landing_probe
   );
 
   always @(posedge clk)
-    if (rst_n && arrival_head)
+    if (rst_n && flit_valid && flit_head)
       phk_landing_seen(32'(arrival.hdr.dest), 32'(arrival.hdr.src), 32'(arrival.hdr.cls),
                        32'(arrival.hdr.seq), 32'(arrival.hdr.mode));
 
 endmodule
 
+// The landing unit raises arrival_head only for a head that finds its VC empty, because
+// that head is a bypass candidate. Every head on the link is taken here instead.
 bind phk_egress_landing phk_landing_probe u_landing_probe (
     .clk(clk),
     .rst_n(rst_n),
-    .arrival_head(arrival_head),
+    .flit_valid(from_router.valid),
+    .flit_head(is_head),
     .arrival(arrival)
 );
