@@ -970,49 +970,15 @@ Both tests also require ``IRQ_STATUS`` without ``FLOW_FENCED``, ``ERR_LOG1``
 at 0 after the clear of step 5 and ``RX_DROPS`` at 0 at every node, so a
 held frame dropped by the fence of step 2 fails them.
 
-Both tests fail at the number check and are listed as known failures. Every
-frame of the flow is delivered in order, without ``PROTOCOL`` or
-``FLOW_FENCED``, but the probe records only some of the heads. The table
-gives the recorded numbers and the beats of the frames restarted after the
-reset, in the order sent.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 20 24 30
-
-   * - Test
-     - Numbers recorded
-     - Numbers sent
-     - Beats of the restarted frames
-   * - ``state_drain_ingress``
-     - 2, 4, 5
-     - 0 (held frame) to 6
-     - 4, 1, 16, 4, 17, 15
-   * - ``state_drain_unacked``
-     - 0, 1, 2, 4
-     - 0 to 5
-     - 1, 1, 16, 21, 21, 6
-
-In ``state_drain_unacked`` the probe records no head of another flow at the
-port between the reset and the delivery of the six frames, so the misses do
-not need a loaded port. The procedure runs of the lost-word tests send their
-three frames one at a time, each after the one before has drained, and the
-probe records all three in each of the six. Whether the probe is bound to a signal
-that does not mark every landing head, or the landing unit does not raise it
-for every head, is not yet known.
-
-A scratch copy of both tests read ``TX_PACKETS`` and ``TX_DISCARDS`` of every
-port at the reset and after the final drain. The extra reads moved the timing,
-so ``state_drain_unacked`` then recorded all six heads and passed, while
-``state_drain_ingress`` recorded only the numbers 0 and 2. The probe recorded
-fewer heads than the port delivered at 13 of the 16 ports in
-``state_drain_unacked`` and at 14 in ``state_drain_ingress``, with no
-discards, for example 1 against 7 at the third port and 6 against 12 at the
-port of the ``state_drain_unacked`` flow. The counters were read over a few
-hundred cycles after the clear, so a port can show a few more heads than
-packets. The probe therefore misses
-heads across the fabric and not only for the flow under test. The reserved
-overtake tests rely on the same probe for their head count.
+The probe takes every valid head flit on the link into the landing unit. It
+was first bound to ``arrival_head``, which the landing unit asserts only for
+a head that finds its VC empty, because only that head is a bypass candidate
+for the egress decision, so a head landing behind buffered flits of its VC was
+not recorded. Both tests then failed at the number check (``state_drain_ingress``
+recorded 2, 4 and 5, ``state_drain_unacked`` recorded 0, 1, 2 and 4) although
+every frame was delivered in order. With the probe on the link both record
+every number, and the reserved overtake tests record the same three heads at
+the same cycles.
 
 Damage beside a pending write-back
 ----------------------------------
