@@ -979,9 +979,8 @@ recorded 2, 4 and 5, ``state_drain_unacked`` recorded 0, 1, 2 and 4) although
 every frame was delivered in order. A scratch build of the probe that also
 printed ``arrival_head`` found it low for exactly the missed numbers, and for
 901 of the 7,864 heads landed at all ports in ``state_drain_unacked``. With
-the probe on the link both tests record
-every number, and the reserved overtake tests record the same three heads at
-the same cycles.
+the probe on the link both tests record every number, and the reserved
+overtake tests record the same three heads at the same cycles.
 
 Damage beside a pending write-back
 ----------------------------------
