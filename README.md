@@ -172,4 +172,4 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
 - The 48-pair layout of the 8x8 malformed-load measurement in `make test8` has not been run. The figure in the results table was summed over 27 pairs with the same method on the RTL before this round.
-- The `state_drain` tests do not send a frame of the flow that reaches admission after the reset although it was accepted before `FLOW_FENCE`, and in their source cases `DRAINED` already reads 1 at the first poll. The `state_lost_*` tests of tables 0, 1 and 4 still reset their flow with `FLOW_RESET` alone, without `FLOW_FENCE` or a `DRAINED` poll, which the specification leaves unspecified, although they pass.
+- In the source cases of `state_drain_sent`, `state_drain_acked` and `state_drain_expected`, `DRAINED` already reads 1 at the first poll, so of those four tests only `state_drain_held` sees the bit at 0. The `state_lost_*` tests of tables 0, 1 and 4 still reset their flow with `FLOW_RESET` alone, without `FLOW_FENCE` or a `DRAINED` poll, which the specification leaves unspecified, although they pass.
