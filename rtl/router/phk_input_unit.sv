@@ -30,6 +30,9 @@ module phk_input_unit
     return (vc & ~VC_INDEX_W'(1)) | VC_INDEX_W'(escape_kind);
   endfunction
 
+  localparam logic [EPOCH_W-1:0] AGE_BAND_START = '1 << AGE_BAND_W;
+  localparam logic [EPOCH_W-1:0] AGE_HIGH = EPOCH_W'(1 << (AGE_W - 1));
+
   typedef struct packed {
     side_t              side;
     logic               arrived_top;
@@ -64,6 +67,9 @@ module phk_input_unit
   logic          [   EPOCH_W-1:0]                           epoch_next;
   logic          [   EPOCH_W-1:0]                           arrival_elapsed;
   logic          [   EPOCH_W-1:0]                           side_elapsed;
+  logic          [   EPOCH_W-1:0]                           side_count;
+  logic                                                     side_stepped;
+  logic                                                     side_left_top;
   logic                                                     epoch_tick;
   ctrl_code_t                                               unused_ctrl_code;
   header_code_t                                             unused_header_code;
@@ -99,6 +105,7 @@ module phk_input_unit
   logic                                                     side_forward;
   side_word_t                                               side_read_word;
   logic                                                     side_valid_q;
+  logic                                                     side_late_q;
   logic          [VC_INDEX_W-1:0]                           side_vc_q;
   logic                                                     side_forward_q;
   entry_t                                                   side_forward_entry_q;
@@ -490,6 +497,7 @@ module phk_input_unit
 
   always_ff @(posedge clk) begin
     if (side_read) begin
+      side_late_q <= !grant.second_valid;
       side_vc_q <= read.vc;
       side_forward_q <= side_forward;
       side_forward_entry_q <= arrival_entry;
@@ -522,8 +530,16 @@ module phk_input_unit
   end
 
   // ages for the next cycle of a flit entering the registers from the RAM or the link
-  assign side_elapsed = stored_elapsed(epoch_next, side_entry.birth, side_entry.arrived_top,
-                                       side_entry.arrived_high);
+  assign side_count = stored_elapsed(epoch_next, side_entry.birth, side_entry.arrived_top,
+                                     side_entry.arrived_high);
+
+  // The flit became two places behind its front one cycle before the data of a second
+  // iteration read, and two before that of a first iteration read. Its count is owed from
+  // that cycle, so a count that left the top level at an epoch step since then is put back.
+  assign side_stepped = epoch_tick || (side_late_q && (now[AGE_SHIFT-1:0] == '0));
+  assign side_left_top = side_stepped && ((side_count == AGE_BAND_START) ||
+      (side_entry.arrived_high && (side_count == AGE_HIGH)));
+  assign side_elapsed = side_left_top ? AGE_TOP : side_count;
 
   // a side RAM error is reported once per flit, and not at all after an arrival error
   assign side_report = side_valid_q && !side_forward_q && !side_read_word.counted;
