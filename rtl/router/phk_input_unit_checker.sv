@@ -43,9 +43,10 @@ module phk_input_unit_checker
   // after its arrival on a count that neither stops nor wraps. A count in the band
   // starts below zero.
   side_t  [VCS-1:0][DEPTH-1:0] written;
-  longint                      written_age  [VCS][DEPTH];
-  longint                      written_epoch[VCS][DEPTH];
-  int                          written_limit[VCS][DEPTH];
+  longint                      written_age    [VCS][DEPTH];
+  longint                      written_epoch  [VCS][DEPTH];
+  int                          written_limit  [VCS][DEPTH];
+  logic                        written_misread[VCS][DEPTH];
   longint                      epoch_count;
   logic                        epoch_tick;
   logic   [  EPOCH_W-1:0]      arrival_elapsed;
@@ -61,12 +62,30 @@ module phk_input_unit_checker
     end
   end
 
-  // The level must follow the count until the birth could have wrapped past what the
-  // two arrival bits of the side RAM word show, so no limit applies to a flit that arrived
-  // at the top level.
+  // A flit misreads when its age has reached its limit by the first cycle in which it is
+  // two places behind its front, because its birth may then have wrapped past what the two
+  // arrival bits of the side RAM word show. No limit applies to a flit that arrived at the
+  // top level.
+  logic [VCS-1:0][PTR_W-1:0] limit_place;
+  logic [VCS-1:0]            limit_reached;
+
+  always_comb begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      limit_place[vc] = read_ptr[vc] + PTR_W'(AHEAD);
+      limit_reached[vc] = fill[vc] > COUNT_W'(AHEAD) &&
+          written_limit[vc][limit_place[vc]] != 0 &&
+          written_age[vc][limit_place[vc]] + epoch_count + longint'(epoch_tick) -
+          written_epoch[vc][limit_place[vc]] >= longint'(written_limit[vc][limit_place[vc]]);
+    end
+  end
+
   always_ff @(posedge clk) begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (limit_reached[vc]) written_misread[vc][limit_place[vc]] <= 1'b1;
+    end
     if (write_valid) begin
       written[write_vc][write_ptr[write_vc]] <= arrival_side;
+      written_misread[write_vc][write_ptr[write_vc]] <= 1'b0;
       written_epoch[write_vc][write_ptr[write_vc]] <= epoch_count + longint'(epoch_tick);
       if (arrival_level == AGE_W'(AGE_TOP)) begin
         written_age[write_vc][write_ptr[write_vc]] <= longint'(AGE_TOP);
@@ -129,16 +148,16 @@ module phk_input_unit_checker
 
     // A buffered front that has reached the top level keeps it until it leaves, and the
     // rest of its packet reads the top level behind it. The front level is already checked
-    // when the flit is buffered, and otherwise it is the level of the link.
+    // when the flit is buffered, and otherwise it is the level of the link. A flit that
+    // misread goes on from the level of its wrapped birth, which is its age less 4,096
+    // epochs, and stops at the top level as any other.
     longint           rule_age;
-    logic             rule_checked;
     logic [AGE_W-1:0] rule_level;
     logic             front_topped_q;
 
     always_comb begin
       rule_age = written_age[vc][read_ptr[vc]] + epoch_count - written_epoch[vc][read_ptr[vc]];
-      rule_checked = written_limit[vc][read_ptr[vc]] == 0 ||
-          rule_age < longint'(written_limit[vc][read_ptr[vc]]);
+      if (written_misread[vc][read_ptr[vc]]) rule_age -= longint'(1) << EPOCH_W;
       if (rule_age < 0) rule_level = '0;
       else if (rule_age > longint'(AGE_TOP)) rule_level = AGE_W'(AGE_TOP);
       else rule_level = AGE_W'(rule_age);
@@ -156,7 +175,7 @@ module phk_input_unit_checker
 
     side_front_level :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fill[vc] != '0 && (front_topped_q || rule_checked) |->
+        fill[vc] != '0 |->
         front_level[vc] == (front_topped_q ? AGE_W'(AGE_TOP) : rule_level));
 
     // a head waits for allocation, a body follows an allocated head
