@@ -224,13 +224,24 @@ A flit held only in the side RAM has no count, and its birth epoch wraps every
 birth. With ``arrived_top`` the count is 2047 whatever the birth gives. With
 ``arrived_high`` the flit was at least 1024 epochs old on arrival, so a birth
 that reads below 1024 or in the top 32 epochs has wrapped once, and the count
-is 2047 as well. A flit that arrived below 2047 still takes a wrapped birth
-for its count when it leaves the side RAM after its age has reached 4,064
-epochs (arrival level below 1024) or 5,120 epochs (1024 to 2046). The shortest
-such wait in the side RAM is 3,041 epoch steps (just over 48,640 cycles), for
-a flit that arrived at level 1023. The count steppers replace the birth
-subtractor of every VC front, and the only new flops are the two bits in the
-register that holds the forwarded arriving side fields, 10 per router.
+is 2047 as well.
+
+The side RAM data arrives one cycle after the flit has moved to two places
+behind its front when the read comes from the second iteration, and two cycles
+after when it comes from the first, because that read is issued a cycle after
+the grant. The count is due from the cycle of the move, so the input unit
+records the iteration of each side RAM read (``side_late_q``). When an epoch
+step falls between the move and the cycle for which the count is taken, and
+the count from the birth has just left 2047 at that step (4,064 epochs, or a
+wrapped 1,024 with ``arrived_high``), the count is set to 2047. A flit that
+arrived below 2047 therefore takes a wrapped birth for its count only when its
+age has reached 4,064 epochs (arrival level below 1024) or 5,120 epochs (1024
+to 2046) by the first cycle in which it is two places behind its front. The
+shortest such wait in the side RAM is 3,041 epoch steps (just over 48,640
+cycles), for a flit that arrived at level 1023. The count steppers replace
+the birth subtractor of every VC front. The age adds three flops per input
+port, 15 per router, which are the two arrival bits in the register that holds
+the forwarded arriving side fields and ``side_late_q``.
 
 ================  ====  =======================================================
 Field             Bits  Content
@@ -244,8 +255,10 @@ Field             Bits  Content
                         stand-in
 ================  ====  =======================================================
 
-The side word is 39 bits, which still fits one 46-bit register file macro, and
-the side RAM holds 128 of them per input port.
+The side word is 39 bits, and the side RAM of each input port holds 128 of
+them in one ``fakeregfile_128x64`` macro, which the RAM wrapper takes because
+its area is below that of four 32-word macros. The upper 25 bits of the macro
+are not used.
 Errors found in a side word are reported like errors in the flit's own copies,
 but only when ``counted`` is clear, so a flit is counted at most once. The
 route and ordered flag of a body flit are stored as zero. The three side

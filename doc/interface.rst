@@ -272,14 +272,17 @@ tiers. Body and tail flits belong to the class of their packet.
    and a packet that reached 2047 at a VC front keeps that level at every
    later router. In an escape VC a flit can wait behind any earlier packets,
    up to 16 one-flit ordered packets, as well as behind the body of one. The
-   exception is a flit that arrives below 2047 and is still three or more
-   places behind its front when its age from birth reaches the limit in the
-   table. It then moves up with the level that its birth gives by the rule
-   above, except that a flit that arrived at 1024 or more reads 2047 while
-   ``d`` is below 1024 or 4,064 or more.
+   exception is a flit that arrives below 2047 and whose age from birth has
+   reached the limit in the table by the first cycle in which it is two places
+   behind its front, which is the cycle after the grant of the flit three
+   places ahead of it. A flit that comes to two places behind one cycle before
+   its limit reads 2047 at its front, and one that comes there in the cycle of
+   its limit misreads. A flit that misreads moves up with the level that its
+   birth gives by the rule above, except that a flit that arrived at 1024 or
+   more reads 2047 while ``d`` is below 1024 or 4,064 or more.
 
    ===================  ====================================================
-   Level on arrival     Age from which a flit three places back misreads
+   Level on arrival     Age at two places behind from which a flit misreads
    ===================  ====================================================
    2047                 never
    1024 to 2046         5,120 epochs (81,920 cycles)
@@ -1436,9 +1439,9 @@ Known limitations
   at later routers, every flit of it, and a flit that arrives at 2047 keeps it
   however long it waits in its VC. A head held at admission until 4,064 epochs
   (65,024 cycles) after its birth enters its first router at level 0. A flit
-  that arrives below 2047 misreads when it is still three or more places
-  behind its VC front at an age of 4,064 epochs, or 5,120 epochs when it
-  arrived at 1024 or more (Classes and arbitration). The shortest such wait is
+  that arrives below 2047 misreads when it first comes to two places behind
+  its VC front at an age of 4,064 epochs or more, or 5,120 epochs or more when
+  it arrived at 1024 or more (Classes and arbitration). The shortest such wait is
   3,041 epoch steps (just over 48,640 cycles), for a flit that arrived at
   level 1023. An escape VC behind a head of the hot spot above can give such a
   wait. It then reads 0 for at most 32 epochs, or a level from its wrapped
