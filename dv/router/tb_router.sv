@@ -1911,6 +1911,99 @@ module tb_router;
     end
   endtask
 
+  // The same for a head that arrives at level 1024, whose limit is 5,120 epochs. Its birth
+  // has wrapped once by then and reads 1,023 epochs in the last cycle below the limit.
+  task automatic run_age_escape_boundary_high();
+    int offsets[5] = '{-40, -2, -1, 0, 1};
+    int east;
+    int north;
+    int latency;
+    east = HERE_Y * MESH_X + (MESH_X - 1);
+    north = (MESH_Y - 1) * MESH_X + HERE_X;
+    latency = 2;
+    wait_cycles(3000);
+    for (int round = 0; round < 5; round++) begin
+      tb_packet filler;
+      tb_packet blocker;
+      tb_packet top_packet;
+      int start;
+      int link_cycle;
+      int limit_cycle;
+      int release_north;
+      int grant_cycle;
+      int grant_now;
+      int place_raw;
+      int birth_epoch;
+      int expected;
+      int top_level;
+      logic [TIME_W-1:0] link_now;
+
+      receivers[PORT_NORTH].hold = 1;
+      receivers[PORT_EAST].hold = 1;
+      start = cycle + 2;
+      filler = fixed_packet(PORT_LOCAL, east, 1, MODE_ORDERED, DEPTH, 1);
+      filler.release_cycle = start;
+      send(filler);
+      blocker = fixed_packet(PORT_WEST, north, 1, MODE_ORDERED, DEPTH + 3, 1);
+      blocker.release_cycle = start;
+      send(blocker);
+      top_packet = fixed_packet(PORT_WEST, east, 1, MODE_ORDERED, 4, 1);
+      top_packet.release_cycle = start + 80;
+      link_now = now + TIME_W'(top_packet.release_cycle + 1 - cycle);
+      top_packet.birth = link_now - TIME_W'(1024 * 16);
+      birth_epoch = int'(time_epoch(top_packet.birth));
+      send(top_packet);
+      wait_cycles(top_packet.release_cycle + 20 - cycle);
+      link_cycle = top_packet.release_cycle + 1;
+      if (top_packet.head_sent_cycle != top_packet.release_cycle ||
+          top_packet.head_out_cycle != -1 || blocker.received != DEPTH ||
+          rule_level(int'(link_now), birth_epoch) != 1024) begin
+        fail($sformatf("round %0d: the head is not queued at level 1024 behind 3 flits", round));
+      end
+
+      // first cycle at 5,120 epochs, 4,096 epoch steps after the link cycle
+      limit_cycle = link_cycle + (int'(link_now) / 16 + 4096) * 16 - int'(link_now);
+      release_north = limit_cycle + offsets[round] - 1 - latency;
+      wait_cycles(release_north - cycle);
+      receivers[PORT_NORTH].hold = 0;
+      grant_cycle = -1;
+      for (int count = 0; count < 40 && grant_cycle < 0; count++) begin
+        @(posedge clk);
+        if (dut.gen_input[PORT_WEST].u_input.sent[3]) begin
+          grant_cycle = cycle;
+          grant_now = int'(now);
+        end
+      end
+      if (grant_cycle < 0) begin
+        fail($sformatf("round %0d: the front of the west escape vc was never granted", round));
+        grant_now = int'(now);
+      end
+      if (round == 0) latency = grant_cycle - release_north;
+
+      // the birth reading in the first cycle at two places behind the front
+      place_raw = (((grant_now + 1) % 65536 / 16 - birth_epoch) % 4096 + 4096) % 4096;
+      wait_cycles(60);
+      expected = (place_raw >= 1024 && place_raw < 4064) ? rule_level(int'(now), birth_epoch) :
+          2047;
+      top_level = int'(dut.front[PORT_WEST].level[3]);
+      if (top_packet.head_out_cycle != -1 || !dut.front[PORT_WEST].valid[3] ||
+          !dut.front[PORT_WEST].head[3]) begin
+        fail($sformatf("round %0d: the head is not waiting at its front", round));
+      end
+      $display("round %0d: two places back %0d cycles from the limit, birth reads %0d, %s", round,
+               grant_cycle + 1 - limit_cycle, place_raw,
+               $sformatf("front level %0d, rule %0d", top_level, expected));
+      if (top_level != expected) begin
+        fail($sformatf("round %0d: the head reads %0d at its front, not %0d", round, top_level,
+                       expected));
+      end
+      receivers[PORT_EAST].hold = 0;
+      wait_cycles(100);
+      wait_delivered();
+      wait_cycles(30);
+    end
+  endtask
+
   task automatic final_checks();
     scoreboard.final_check();
     for (int port = 0; port < PORTS; port++) begin
@@ -2060,6 +2153,7 @@ module tb_router;
       "tier_age_escape_limit_high": run_age_escape_limit_high();
       "tier_age_top_edge": run_age_top_edge();
       "tier_age_escape_boundary": run_age_escape_boundary();
+      "tier_age_escape_boundary_high": run_age_escape_boundary_high();
       "ecc_single": begin
         kinds = '{INJECT_PAYLOAD_SINGLE, INJECT_CTRL_SINGLE, INJECT_HDR_SINGLE};
         run_ecc(kinds, 0);
