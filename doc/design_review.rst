@@ -328,6 +328,8 @@ RTL before the change, ``tier_age_escape_place``, ``tier_age_escape_limit`` and
 suite, synthesis, the formal tasks, ``formal_sva``, the top-level suites or the
 gate-level check, so the cells and timing of the 80 count steppers per router
 are not known.
+The fixes of rows R9-1 to R9-4 are applied. The fix of R9-3 is made in the
+RTL, and the interface specification keeps its rule, now stated by cycle.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -1105,9 +1107,10 @@ The last column names the test or run that covers each row, and says where it ha
        with the reset values, and drop the claim that the hot spot is
        covered.
      - applied with the stand-in birth, for every flit of a packet after
-       R8-1, and open for heads that wait on an escape VC (R8-2). Router
-       ``tier_age_top_hold``, ``tier_age_top_next`` and ``tier_age_top_body``
-       pass. ``top8/bound_hotspot_mixed8`` runs this hot spot in all four
+       R8-1, and with the arrival bits of the side word for flits that wait
+       behind earlier packets in an escape VC after R8-2. Router
+       ``tier_age_top_hold``, ``tier_age_top_next``, ``tier_age_top_body``
+       and ``tier_age_top_escape`` pass. ``top8/bound_hotspot_mixed8`` runs this hot spot in all four
        classes and checks the progress bound only (longest wait 40,930
        cycles, within the bound), not the order of the heads
    * - R7-2
@@ -1503,16 +1506,18 @@ The last column names the test or run that covers each row, and says where it ha
      - fixed in another form, with no flag in the flit. The link level already
        tells the receiving input unit that a flit arrives at 2047, so the side
        word gains ``arrived_top`` (level 2047) and ``arrived_high`` (1024 or
-       more) and is 39 bits, within its 46-bit macro. The two registers behind
+       more) and is 39 bits, within its 64-bit ``fakeregfile_128x64``
+       macro. The two registers behind
        each VC front keep an epoch count that stops at 2047 in place of the
        birth, as the front already did, so no flag is needed there. A flit read
        back from the side RAM takes 2047 with ``arrived_top``, and with
        ``arrived_high`` when its birth reads below 1024 or in the band. The new
        flops are the two bits in each input port's register for the forwarded
        arriving side fields, 10 per router. A flit that arrives below 2047
-       still misreads when it leaves the side RAM at an age of 4,064 epochs, or
-       5,120 after an arrival at 1024 or more, which takes a wait of more than
-       48,640 cycles three or more places behind its front. The age limitation
+       still misreads when its age has reached 4,064 epochs, or 5,120 after
+       an arrival at 1024 or more, by the first cycle in which it is two
+       places behind its front (R9-3), which takes a wait of more than 48,640
+       cycles three or more places behind its front. The age limitation
        bullet and Classes and arbitration give these figures. Router
        ``tier_age_top_escape`` now releases the head after the blocker, checks
        that it arrives at level 2047 with the stand-in of its own link cycle,
@@ -1559,10 +1564,11 @@ The last column names the test or run that covers each row, and says where it ha
        afterwards ranks as if it had waited ``d - 4096`` epochs, and say in
        the bullet that the wait can be behind any earlier packets in an
        escape VC.
-     - Classes and arbitration is corrected as proposed. The age limitation
-       bullet of the specification is not changed yet. Router
-       ``tier_age_top_escape`` prints the level at the front (0 in round 0,
-       54 in round 1) but does not check it
+     - Classes and arbitration and the age limitation bullet are corrected
+       as proposed. After R8-2 a head that arrives with the stand-in reads
+       2047 at its front however long it waits, and the text applies only to
+       flits that arrive below 2047 (R9-3). Router ``tier_age_top_escape``
+       checks the front level and reads 2047 in all four rounds, passing
    * - R8-4
      - At one input port a class 1 head at level 2047 is granted east and a
        young head of any class is granted north in the same iteration. The
@@ -1602,7 +1608,11 @@ The last column names the test or run that covers each row, and says where it ha
      - The last columns of R7-1, R8-2 and R8-3 and the two README bullets must
        give the change and its result. Not fixed here, because those texts
        belong to the change.
-     - router ``tier_age_top_escape``, passing
+     - fixed. R7-1, R8-2 and R8-3 give the change and its result, the README
+       bullet that gave the test as failing is removed, and the age bullet
+       gives the side RAM limit in place of the 2,017-epoch wait. Router
+       ``tier_age_top_escape`` passes, with 2047 at the front in all four
+       rounds against 377, 378, 377 and 1,315 for the younger head
    * - R9-2
      - The design description says that the 39-bit side word still fits one
        46-bit register file macro. The RAM wrapper takes the macro with the
@@ -1613,7 +1623,9 @@ The last column names the test or run that covers each row, and says where it ha
      - minor
      - Name the 128-word, 64-bit macro. Not fixed here, the text belongs to
        the change.
-     - none, the fault is in the text
+     - fixed in the design description and in R8-2, which name one
+       ``fakeregfile_128x64`` per input port with 25 bits unused. Documents
+       only, no test
    * - R9-3
      - Classes and arbitration and the age limitation bullet say that a flit
        that arrived below 2047 misreads when it is still three or more places
@@ -1632,8 +1644,28 @@ The last column names the test or run that covers each row, and says where it ha
        for example as an age reached within 2 cycles after the flit moves to
        two places behind its front. Not fixed here, the text belongs to the
        change.
-     - router ``tier_age_escape_boundary``, failing in rounds 2 and 3 of 6 and
-       listed as a known failure
+     - fixed in the RTL, so that the interface specification holds as it
+       stood, and its text now states the limit by the first cycle two places
+       behind the front. The input unit records whether each side RAM read
+       came from the first iteration (``side_late_q``). When an epoch step
+       falls between that cycle and the cycle for which the count is taken,
+       a count from the birth that has just left 2047 (4,064, or a wrapped
+       1,024 with ``arrived_high``) is set to 2047. Router
+       ``tier_age_escape_boundary`` passes, reading 2047 when the head moves
+       40, 3, 2 and 1 cycles before the limit and 0 in the limit cycle and
+       the one after, and is no longer a known failure. The new router test
+       ``tier_age_escape_boundary_high`` does the same for a head that arrives
+       at 1024, reading 2047 at 40, 2 and 1 cycles before its 5,120-epoch
+       limit and 1,027 in the limit cycle and the one after. On a copy with
+       the RTL before the fix it fails in round 1. All 49 router tests that
+       were in the suite pass, and the ``progress`` (depth 12) and
+       ``order`` (depth 11) tasks of ``router.sby`` pass. ``make synth
+       BLOCK=router`` gives 108,058 cells with the 40 macros, 6,970 flops and
+       +214 ps of worst setup slack at WC (a link header bit into an output 2
+       arbiter pointer), and hold is -145 ps at both corners into a buffer
+       macro ``waddr_in`` as before. The change adds 5 flops (one per input
+       port) to the 6,965 of the run of R8-2. Its cells cannot be told apart
+       from the other changes merged since that run, which gave 109,721
    * - R9-4
      - The checker assertion ``side_front_level`` drops its check for every
        flit that arrived below 2047 once the flit is 4,064 epochs old (5,120
@@ -1646,12 +1678,21 @@ The last column names the test or run that covers each row, and says where it ha
      - The checker should mark the flits whose side word is read past the
        limit and check the others at 2047 and those at the level of the
        birth rule. Not fixed here, the checker belongs to the change.
-     - the new router tests check the front level in the bench instead.
-       ``tier_age_escape_limit`` (1023 with 3,000 and 3,060 epochs behind 4
-       flits, 3,100 behind 2 and 3) reads 2047, 0, 2047 and 31, and
-       ``tier_age_escape_limit_high`` (1024 with 3,100, 2046 with 3,000 and
-       3,100 behind 4) reads 2047, 2047 and 1,054, all as specified and
-       passing
+     - fixed as proposed. Every cycle the checker marks the flit three places
+       behind each front when its age for the next cycle has reached its
+       limit, and ``side_front_level`` now checks every buffered front, a
+       marked flit at the level of its age less 4,096 epochs and every other
+       at its age, both stopping at 2047. ``tier_age_escape_limit`` (1023
+       with 3,000 and 3,060 epochs behind 4 flits, 3,100 behind 2 and 3)
+       reads 2047, 0, 2047 and 30, and ``tier_age_escape_limit_high`` (1024
+       with 3,100, 2046 with 3,000 and 3,100 behind 4) reads 2047, 2047 and
+       1,053, all passing with the assertion. On copies that are not
+       committed the assertion fails where the old one did not: with a
+       misread count put at 0 in place of its value in the top 32 epochs
+       (``tier_age_escape_limit`` round 1), and with the RTL before the fix
+       of R9-3 (``tier_age_escape_boundary`` round 2). It also fails in round
+       0 of ``tier_age_escape_place`` with side register counts that do not
+       stop at 2047
    * - R9-5
      - A head whose own birth is 4,063 epochs old in the last cycle of an
        epoch reads 2047 on the link and would read 0 a cycle later. On the RTL
@@ -1662,5 +1703,6 @@ The last column names the test or run that covers each row, and says where it ha
      - major
      - Fixed by the change, because ``arrived_top`` holds 2047 on every path.
      - router ``tier_age_top_edge`` (0 to 4 places behind, 1,000 epochs),
-       passing on the change with 2047 in every round. On a copy with the RTL
-       before the change it fails with 971 in every round
+       passing on the change and after the fix of R9-3 with 2047 in every
+       round. On a copy with the RTL before the change it fails with 971 in
+       every round

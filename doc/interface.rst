@@ -1443,8 +1443,9 @@ Known limitations
   its VC front at an age of 4,064 epochs or more, or 5,120 epochs or more when
   it arrived at 1024 or more (Classes and arbitration). The shortest such wait is
   3,041 epoch steps (just over 48,640 cycles), for a flit that arrived at
-  level 1023. An escape VC behind a head of the hot spot above can give such a
-  wait. It then reads 0 for at most 32 epochs, or a level from its wrapped
+  level 1023. In an escape VC a flit waits behind any earlier packets as well
+  as behind the body of one, so an escape VC behind a head of the hot spot
+  above can give such a wait. It then reads 0 for at most 32 epochs, or a level from its wrapped
   birth, and afterwards ranks as if it had waited ``d - 4096`` epochs. Such
   waits are bounded only by conditions 2 and 3 of the progress bound.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
