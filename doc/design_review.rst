@@ -1657,8 +1657,9 @@ The last column names the test or run that covers each row, and says where it ha
        ``tier_age_escape_boundary_high`` does the same for a head that arrives
        at 1024, reading 2047 at 40, 2 and 1 cycles before its 5,120-epoch
        limit and 1,027 in the limit cycle and the one after. On a copy with
-       the RTL before the fix it fails in round 1. All 50 router tests pass, and the ``progress`` (depth 12) and
-       ``order`` (depth 11) tasks of ``router.sby`` pass. ``make synth
+       the RTL before the fix it fails in round 1. All 50 router tests pass,
+       and the ``progress`` (depth 12) and ``order`` (depth 11) tasks of
+       ``router.sby`` pass. ``make synth
        BLOCK=router`` gives 108,058 cells with the 40 macros, 6,970 flops and
        +214 ps of worst setup slack at WC (a link header bit into an output 2
        arbiter pointer), and hold is -145 ps at both corners into a buffer
