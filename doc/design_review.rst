@@ -1660,12 +1660,12 @@ The last column names the test or run that covers each row, and says where it ha
        the RTL before the fix it fails in round 1. All 50 router tests pass,
        and the ``progress`` (depth 12) and ``order`` (depth 11) tasks of
        ``router.sby`` pass. ``make synth
-       BLOCK=router`` gives 108,058 cells with the 40 macros, 6,970 flops and
+       BLOCK=router`` gives 108,058 cells with the 40 macros, 6,930 flops and
        +214 ps of worst setup slack at WC (a link header bit into an output 2
        arbiter pointer), and hold is -145 ps at both corners into a buffer
        macro ``waddr_in`` as before. The change adds 5 flops (one per input
-       port) to the 6,965 of the run of R8-2. Its cells cannot be told apart
-       from the other changes merged since that run, which gave 109,721
+       port) to the 6,925 of the run before it, which also held the arbiter
+       reset change of the switch allocator and gave 107,733 cells.
    * - R9-4
      - The checker assertion ``side_front_level`` drops its check for every
        flit that arrived below 2047 once the flit is 4,064 epochs old (5,120
