@@ -843,3 +843,222 @@
     expect_numbers(drain_src, drain_dest, drain_cls, ingress ? DRAIN_RESTART + 1 : DRAIN_RESTART, "after FLOW_RESET");
     report_traffic("state_drain");
   endtask
+
+  // deep drain counts at a stopped sink
+
+  localparam int unsigned DEEP_DESCRIPTORS = 64;
+  localparam int unsigned DEEP_BURST_LEAD = 40;
+  localparam int unsigned DEEP_FILL_FRAMES = 800;
+  localparam int unsigned DEEP_BLOCKED = 1500;
+  localparam int unsigned DEEP_SETTLE = 100;
+  localparam int unsigned DEEP_HOLD_READS = 8;
+  localparam int unsigned DEEP_ACK_LIMIT = 2000;
+
+  int unsigned deep_src;
+  int unsigned deep_dest;
+  longint deep_sent_base;
+  longint deep_reserved_base;
+  longint deep_frames_base;
+  int unsigned deep_extra;
+
+  task automatic deep_sent(output longint sent, output longint reserved);
+    logic [31:0] modes[4];
+    read_modes(deep_src, modes);
+    sent = longint'(modes[0]) + longint'(modes[1]) + longint'(modes[2]) - deep_sent_base;
+    reserved = longint'(modes[2]) - deep_reserved_base;
+  endtask
+
+  function automatic longint deep_delivered();
+    return env.monitors[deep_dest].frames - deep_frames_base;
+  endfunction
+
+  // One cycle of TREADY at a time until the stopped sink takes one frame. Every frame of the
+  // test is one beat, so a pulse takes at most one.
+  task automatic deep_take_one();
+    longint frames;
+    longint start;
+    frames = env.monitors[deep_dest].frames;
+    start = env.now;
+    while (env.monitors[deep_dest].frames == frames) begin
+      if (env.now - start > 1000) tb_fail($sformatf("port %0d presented no frame within 1000 cycles", deep_dest));
+      if (!m_axis_tvalid[deep_dest]) begin
+        @(posedge clk);
+        continue;
+      end
+      @(negedge clk);
+      env.sinks[deep_dest].mode = SINK_ALWAYS;
+      @(negedge clk);
+      env.sinks[deep_dest].mode = SINK_DEAD;
+      wait_cycles(2);
+    end
+    if (env.monitors[deep_dest].frames != frames + 1)
+      tb_fail($sformatf("port %0d took %0d frames on one pulse", deep_dest, env.monitors[deep_dest].frames - frames));
+  endtask
+
+  // Reads of bit d while a sent packet cannot have been appended must give 0. Appended
+  // packets that are not delivered hold one of the in-order descriptors or the single slot
+  // of the source, so with sent - delivered above that number at least one is unacknowledged.
+  task automatic deep_expect_held(longint sent, longint reserved, string when);
+    bit drained;
+    longint slack;
+    slack = DEEP_DESCRIPTORS + (reserved > 0 ? 1 : 0) + deep_extra;
+    if (sent - deep_delivered() <= slack) return;
+    read_drained(deep_src, deep_dest, drained);
+    if (drained)
+      tb_fail($sformatf("DRAINED bit %0d of node %0d reads 1 %s, with %0d packets sent, %0d delivered, at least %0d unacknowledged",
+                        deep_dest, deep_src, when, sent, deep_delivered(), sent - deep_delivered() - slack));
+  endtask
+
+  // Once every sent packet fits the descriptors, all of them are appended and acknowledged.
+  task automatic deep_expect_drained(string when, output longint waited);
+    bit drained;
+    longint start;
+    start = env.now;
+    do begin
+      read_drained(deep_src, deep_dest, drained);
+      if (env.now - start > DEEP_ACK_LIMIT)
+        tb_fail($sformatf("DRAINED bit %0d of node %0d still reads 0 %0d cycles %s", deep_dest, deep_src,
+                          DEEP_ACK_LIMIT, when));
+    end while (!drained);
+    waited = env.now - start;
+  endtask
+
+  // A burst of one-beat frames in the four classes in turn, sent back to back so that each
+  // class is in ordered mode before the in-order region of the stopped port fills. A target of
+  // zero keeps frames coming until the source stops accepting them.
+  task automatic deep_stage(int unsigned target);
+    int unsigned count;
+    longint total;
+    longint sent;
+    longint reserved;
+    longint start;
+    longint last_taken;
+    longint taken;
+    longint waited;
+    longint worst_wait;
+    longint depth;
+    longint first_one;
+    longint reads;
+    logic [31:0] modes[4];
+    phk_tb_frame frames[$];
+    phk_tb_frame kept[$];
+
+    // stage start, fabric idle
+    wait_cycles(200);
+    read_modes(deep_src, modes);
+    deep_sent_base = longint'(modes[0]) + longint'(modes[1]) + longint'(modes[2]);
+    deep_reserved_base = modes[2];
+    deep_frames_base = env.monitors[deep_dest].frames;
+    env.sinks[deep_dest].mode = SINK_DEAD;
+    env.scoreboard.draining[deep_dest] = 0;
+    wait_cycles(10);
+
+    // burst
+    count = target == 0 ? DEEP_FILL_FRAMES : DEEP_DESCRIPTORS + 1 + target;
+    for (int i = 0; i < int'(count); i++) begin
+      frames.push_back(env.generators[deep_src].make_directed(deep_src, deep_dest, i % NUM_CLASSES, 1,
+                                                              $urandom_range(KEEP_W, 1)));
+      env.send(frames[$]);
+    end
+    start = env.now;
+    last_taken = env.now;
+    taken = 0;
+    while (env.drivers[deep_src].busy()) begin
+      @(posedge clk);
+      if (env.drivers[deep_src].frames_done != taken) begin
+        taken = env.drivers[deep_src].frames_done;
+        last_taken = env.now;
+      end
+      if (env.now - last_taken > DEEP_BLOCKED) break;
+    end
+    if (target != 0 && env.drivers[deep_src].busy())
+      tb_fail($sformatf("node %0d stopped accepting after %0d of %0d frames", deep_src,
+                        count - env.drivers[deep_src].pending.size() - 1, count));
+
+    // the frame being presented stays, the rest go back to the line card
+    drain_take_back(deep_src, deep_dest);
+    foreach (frames[i]) if (frames[i].t_first_in >= 0 || frames[i] == env.drivers[deep_src].current) kept.push_back(frames[i]);
+    frames = kept;
+    total = frames.size();
+    wait_cycles(DEEP_SETTLE);
+
+    // hold at depth
+    deep_sent(sent, reserved);
+    read_modes(deep_src, modes);
+    depth = sent - DEEP_DESCRIPTORS - (reserved > 0 ? 1 : 0);
+    $display("stage %0d: %0d frames, %0d sent (%0d open, %0d ordered, %0d reserved, %0d waits), at least %0d unacknowledged",
+             target, total, sent, modes[0], modes[1], modes[2], modes[3], depth);
+    if (target != 0 && depth < target)
+      tb_fail($sformatf("only %0d packets are held unacknowledged, %0d wanted", depth, target));
+    for (int i = 0; i < DEEP_HOLD_READS; i++) begin
+      deep_expect_held(sent, reserved, "at the stopped sink");
+      wait_cycles($urandom_range(50));
+    end
+
+    // one frame at a time
+    first_one = -1;
+    worst_wait = 0;
+    reads = 0;
+    while (deep_delivered() < total) begin
+      deep_take_one();
+      wait_cycles(DEEP_SETTLE);
+      if (sent < total) deep_sent(sent, reserved);
+      if (sent == total && total - deep_delivered() <= DEEP_DESCRIPTORS) begin
+        deep_expect_drained($sformatf("with %0d of %0d packets delivered", deep_delivered(), total), waited);
+        if (waited > worst_wait) worst_wait = waited;
+        if (first_one < 0) first_one = deep_delivered();
+        break;
+      end
+      deep_expect_held(sent, reserved, $sformatf("after %0d deliveries", deep_delivered()));
+      reads++;
+    end
+    if (first_one < 0) tb_fail("the stage ended before every packet fitted the descriptors");
+
+    // the rest at full rate
+    env.sinks[deep_dest].mode = SINK_ALWAYS;
+    env.scoreboard.resume(deep_dest, env.now);
+    start = env.now;
+    while (deep_delivered() < total) begin
+      @(posedge clk);
+      if (env.now - start > 20000) tb_fail($sformatf("%0d of %0d frames delivered", deep_delivered(), total));
+    end
+    foreach (frames[i]) if (!frames[i].delivered) tb_fail($sformatf("%s was not delivered", frames[i].describe()));
+    deep_expect_drained("after every frame was delivered", waited);
+    $display("stage %0d: %0d steps of one frame, read 1 at %0d frames undelivered, %0d cycles after the step",
+             target, reads + 1, total - first_one, worst_wait);
+  endtask
+
+  // The flow runs corner to corner, the longest escape path of the mesh, and all four classes
+  // share the count of the destination.
+  task automatic test_drain_deep();
+    int unsigned corners[4];
+    int unsigned pick;
+    int unsigned targets[4];
+    logic [31:0] word;
+    longint waited;
+
+    // A positive extra only weakens the check that reads must give 0.
+    if (!$value$plusargs("extra=%d", deep_extra)) deep_extra = 0;
+    corners = '{0, env.mesh_x - 1, env.nodes - env.mesh_x, env.nodes - 1};
+    pick = $urandom_range(3);
+    deep_src = corners[pick];
+    deep_dest = corners[3 - pick];
+    $display("flow %0d -> %0d, %0d hops", deep_src, deep_dest, env.model.hops(deep_src, deep_dest));
+
+    // no discard at the stopped sink
+    apb_write(REG_STALL_LIMIT, 0);
+    for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
+    env.model.drain_interval = 1;
+    wait_cycles(100);
+    read_drained_word(deep_src, 0, word);
+    if (word !== (env.nodes >= 32 ? 32'hFFFF_FFFF : (32'd1 << env.nodes) - 1))
+      tb_fail($sformatf("DRAINED of node %0d reads %08h after reset", deep_src, word));
+
+    targets = '{40, 100, 200, 0};
+    foreach (targets[i]) deep_stage(targets[i]);
+
+    drain(40000);
+    check_counters();
+    check_kinds();
+    report_traffic("drain_deep");
+  endtask

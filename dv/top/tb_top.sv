@@ -184,6 +184,7 @@ module tb_top #(
       "state_two_kinds": test_state_two_kinds();
       "state_lost": test_state_lost();
       "state_drain": test_state_drain();
+      "drain_deep": test_drain_deep();
       "state_fenced_report": test_state_fenced_report();
       "state_writeback_lost": test_state_writeback_lost();
       "reserved_overtake": test_reserved_overtake();
