@@ -1014,6 +1014,77 @@ packets. The probe therefore misses
 heads across the fabric and not only for the flow under test. The reserved
 overtake tests rely on the same probe for their head count.
 
+Deep drain counts
+-----------------
+
+The ``drain_deep`` test holds many packets from one source unacknowledged at
+one destination and reads bit ``d`` of ``DRAINED`` as the count falls one
+packet at a time. The flow runs between opposite corners of the mesh
+(6 hops), ``STALL_LIMIT`` is 0 so that the stopped sink never enters discard,
+and no other traffic runs. The corner pair is drawn from the seed.
+
+Each stage stops the sink and sends a burst of one-beat frames in the four
+classes in turn, back to back, so that every class is in ordered mode before
+the in-order region of the port fills. Appended packets are acknowledged, so
+the region takes 64 packets (one per descriptor) and every later packet waits
+in the escape VCs of the path, unacknowledged. The first three stages send
+``65 + k`` frames for ``k`` of 40, 100 and 200. The last stage sends frames
+until the source has accepted none for 1,500 cycles, which is the deepest
+count the 4x4 build can hold. Each class holds at most ``16 * (H + 2)``, or
+128, one-flit packets in the escape VCs of the path, 512 in all.
+
+The packets sent are the sum of ``OPEN_SENT``, ``ORDERED_SENT`` and
+``RESERVED_SENT`` of the source. A packet that is appended and not delivered
+holds an in-order descriptor or the single slot of the source, so at most 64
+such packets exist, or 65 when a reserved packet was sent in the stage. The
+checks are:
+
+* While the packets sent less the frames delivered exceed that number, at
+  least one packet is unacknowledged, and every read must give 0.
+* Once every frame has been sent and at most 64 are undelivered, every packet
+  is appended, and the bit must read 1 within 2,000 cycles.
+
+The bit is read 8 times at full depth. The sink then takes one frame at a time
+(one cycle of TREADY until a frame is taken), and 100 cycles after each frame
+the bit is read and checked. When it has read 1, the sink runs at full rate
+and the bit must read 1 again after the last frame. Every frame must be
+delivered in order, and the counters and ``IRQ_STATUS`` are checked at the end
+as in the other top-level tests.
+
+``drain_deep_relaxed`` runs the same stages with ``+extra=8``, which allows 8
+more acknowledged packets before a read of 1 fails. It is weaker than the rule
+above, so it still follows from the specification, and it lets the stages run
+to the end past the failure below.
+
+The table gives ``make test`` for seed 134, flow 3 to 12, with
+``+extra=8``. In every stage the bit read 1 at the first read after the step
+that left 64 frames undelivered.
+
+==========  ===========  ========================  ======================  ===========
+Stage       Frames sent  Open, ordered, reserved   Unacknowledged at hold  Frame steps
+==========  ===========  ========================  ======================  ===========
+40          105          6, 97, 2                  at least 40             41
+100         165          6, 157, 2                 at least 100            101
+200         265          6, 257, 2                 at least 200            201
+until full  573          6, 565, 2                 at least 508            515
+==========  ===========  ========================  ======================  ===========
+
+In the last stage 579 frames were accepted or presented, and the other 6 were
+sent during the steps. All 1,114 frames were delivered in order, and the
+counters agree. The run took 69 s.
+
+``drain_deep`` fails in the first stage and is listed as a known failure.
+Before any frame was delivered, the source sent two of its 105 packets
+reserved, although a reservation returns only after its packet is delivered
+or retired. After 36 single-frame steps, with 69 frames undelivered, the bit
+reads 1, where at most 65 of them can have been appended. The bit read 0 at
+every earlier step. Both results fit an egress that frees descriptors and the
+reservation before the frame is taken at the port, and the second also fits a
+count that falls early. The ports cannot tell the two apart. Note that the
+relaxed run reads the bit only while more than 73 frames are undelivered, that
+is with at least 9 packets unacknowledged, so the last 8 counts above zero are
+read only by the strict test, which fails there.
+
 Damage beside a pending write-back
 ----------------------------------
 
