@@ -409,6 +409,17 @@ the 4x4 build unless the row says otherwise.
        behind the last 2, and one that arrives at level 1500 waits 3,000
        epochs behind 4. Each must read 2047 at its front and leave ahead of a
        younger head of its class.
+   * - R9-3, R9-5
+     - ``tier_age_escape_place``, ``tier_age_escape_limit``,
+       ``tier_age_escape_limit_high``, ``tier_age_top_edge``,
+       ``tier_age_escape_boundary``, ``tier_age_escape_boundary_high``
+     - router
+     - Heads on an escape VC arrive at levels 1023, 1024, 2046 and 2047, wait
+       1 to 4 places behind their front, and reach it before, at and after
+       the age limit of Classes and arbitration (4,064 epochs, or 5,120 after
+       an arrival at 1024 or more), including moves to two places 1 or 2
+       cycles before the limit and a birth that reads 4,063 epochs old in the
+       last cycle of an epoch. Each must read the level that section gives.
    * - F-1
      - ``lost_static_*``, ``lost_progress_*``
      - egress
