@@ -35,16 +35,24 @@ def bench_of(row):
     return row[6].split("/")[0]
 
 
+def locate(lines, row):
+    # the line that holds exactly the old text, nearest the recorded one
+    recorded = int(row[2]) - 1
+    matches = [index for index, text in enumerate(lines) if text.strip() == row[4]]
+    if not matches:
+        return None
+    return min(matches, key=lambda candidate: abs(candidate - recorded))
+
+
 def apply(copy, row):
     target = copy / row[1]
     if not target.exists():
         return "line gone: file removed"
     lines = target.read_text().splitlines(keepends=True)
     recorded = int(row[2]) - 1
-    matches = [index for index, text in enumerate(lines) if text.strip() == row[4]]
-    if not matches:
+    index = locate(lines, row)
+    if index is None:
         return "line gone: old text not in file"
-    index = min(matches, key=lambda candidate: abs(candidate - recorded))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row[5] + "\n"
     target.write_text("".join(lines))
@@ -288,6 +296,28 @@ def run_one(row, build, jobs, timeout, eqy_timeout, keep, bases, product):
     return name, outcome, detail, time.time() - started
 
 
+def check(rows):
+    # every row's old text on its recorded line, without building anything
+    stale = 0
+    for row in rows:
+        target = ROOT / row[1]
+        lines = target.read_text().splitlines() if target.exists() else []
+        index = locate(lines, row)
+        copies = sum(text.strip() == row[4] for text in lines)
+        if index is None:
+            verdict = "line gone"
+        elif index != int(row[2]) - 1:
+            verdict = f"moved from line {row[2]} to line {index + 1}"
+        else:
+            verdict = f"on line {row[2]}"
+        if copies > 1:
+            verdict += f", old text on {copies} lines"
+        stale += not verdict.startswith("on line")
+        print(f"{row[0]}: {verdict}")
+    print(f"{len(rows) - stale} rows in place, {stale} to update")
+    return 0 if stale == 0 else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
@@ -299,6 +329,8 @@ def main():
     parser.add_argument("--eqy-timeout", type=int, default=2400,
                         help="wall-clock limit per equivalence proof")
     parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
+    parser.add_argument("--check", action="store_true",
+                        help="only check that each row's old text is on its recorded line")
     parser.add_argument("--tally", default="build/sim/tally.txt",
                         help="test step tally whose PASS lines stand for the product's verdicts")
     options = parser.parse_args()
@@ -312,6 +344,8 @@ def main():
     if not rows:
         print("no mutant rows selected")
         return 1
+    if options.check:
+        return check(rows)
     if options.row:
         rows.sort(key=lambda row: options.row.index(row[0]))
     else:
