@@ -15,6 +15,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
+CONTROLS = EQUIV / "controls.tsv"
 RELATIVE = re.compile(r"(?<![^\s:])\.\.(?:/[^\s\\]*)?")
 
 # benches whose build takes minutes go first, so they overlap the short ones
@@ -104,6 +105,59 @@ def prove_one(row, place, copy, jobs, eqy_timeout):
     outcome = "proved equivalent" if proved else "equivalence not proved"
     return name, outcome, f"by eqy, see {(place / 'eqy.log').relative_to(ROOT)}", \
         time.time() - started
+
+
+def run_sby(name, place, gate, limit):
+    """Run the miter of proof name with gate as the mutated module, and return its sby status.
+
+    The mutated file keeps its module under the name with _gate added, so the miter can hold
+    it beside the product's module.
+    """
+    module = pathlib.Path(gate[0]).stem
+    place.mkdir(parents=True, exist_ok=True)
+    (place / "gate.sv").write_text(re.sub(rf"^module {module}\b", f"module {module}_gate",
+                                          gate[1], count=1, flags=re.MULTILINE))
+    try:
+        result = subprocess.run(["sby", "-f", "-d", "sby", str(EQUIV / f"{name}.sby")],
+                                cwd=place, env=dict(os.environ, PHK_ROOT=str(ROOT)),
+                                capture_output=True, text=True, timeout=limit,
+                                stdin=subprocess.DEVNULL)
+        output = result.stdout + result.stderr
+        found = re.findall(r"DONE \(([A-Z]+)", output)
+        status = found[-1] if found else "ERROR"
+    except subprocess.TimeoutExpired:
+        output, status = "wall-clock time-out\n", "TIMEOUT"
+    (place / "sby.log").write_text(output)
+    return status
+
+
+def prove_sby(row, place, copy, limit):
+    """Prove a row equivalent with its SymbiYosys miter, and check that the miter rejects
+    every control of the row, a copy with a real difference in the same file.
+
+    A proof whose controls pass as well cannot see a difference, so it proves nothing.
+    """
+    name = row[0]
+    started = time.time()
+    status = run_sby(name, place / "proof", (row[1], (copy / row[1]).read_text()), limit)
+    caught, escaped = [], []
+    for control in [line for line in load(CONTROLS) if line[6] == name]:
+        text = (ROOT / control[1]).read_text()
+        lines = text.splitlines(keepends=True)
+        index = locate(lines, control)
+        if control[1] != row[1] or index is None:
+            escaped.append(f"{control[0]} (not applied)")
+            continue
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + control[5] + "\n"
+        verdict = run_sby(name, place / control[0], (row[1], "".join(lines)), limit)
+        (caught if verdict == "FAIL" else escaped).append(f"{control[0]} ({verdict})")
+    proved = status == "PASS" and caught and not escaped
+    outcome = "proved equivalent" if proved else "equivalence not proved"
+    detail = f"by SymbiYosys ({status}), controls failing as they must: {' '.join(caught) or 'none'}"
+    if escaped:
+        detail += f", controls not failing: {' '.join(escaped)}"
+    return name, outcome, f"{detail}, see {place.relative_to(ROOT)}", time.time() - started
 
 
 def in_tile_only(copy, bench, path):
@@ -247,6 +301,8 @@ def run_one(row, build, jobs, timeout, eqy_timeout, keep, bases, product):
         return name, "line gone", note, 0.0
     if (EQUIV / f"{name}.eqy").exists():
         return prove_one(row, place, copy, jobs, eqy_timeout)
+    if (EQUIV / f"{name}.sby").exists():
+        return prove_sby(row, place, copy, eqy_timeout)
 
     runner = load_runner(copy, name)
     started = time.time()
@@ -327,7 +383,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, help="compile jobs per row")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per test")
     parser.add_argument("--eqy-timeout", type=int, default=2400,
-                        help="wall-clock limit per equivalence proof")
+                        help="wall-clock limit per equivalence proof or control")
     parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
     parser.add_argument("--check", action="store_true",
                         help="only check that each row's old text is on its recorded line")
@@ -379,6 +435,9 @@ def main():
             print(f"{name}: killed although waived, the waiver can go")
         else:
             print(f"{name}: waived, {waived[name]}")
+    if len(waived) > 2:
+        print(f"{len(waived)} rows waived ({' '.join(sorted(waived))}), more than the two the "
+              "specification allows")
     print(f"mutant rows took {time.time() - started:.0f} s with {options.parallel} at once")
     print(f"{killed} passed, {len(failed)} failed")
     return 0 if not failed else 1
