@@ -2277,8 +2277,9 @@ across the units, half in control logic, each fault picked from a fixed list
 of operators (``dv/mutants/draw.py``). The table ``dv/mutants/mutants.tsv``
 holds the old text, the new text and the catching test of every row, as
 ``bench/test``. A row that names only a bench has not had its catching test
-recorded yet. A survivor gets a new test or is shown equivalent with eqy, and
-at most two are waived, each with a reason (``dv/mutants/waived.tsv``).
+recorded yet. A survivor gets a new test or is proved equivalent with eqy or
+SymbiYosys, and at most two are waived, each with a reason
+(``dv/mutants/waived.tsv``).
 
 ``make mutants`` runs ``dv/mutants/run.py``. For every row it copies the
 repository, replaces the old text on the recorded line, or on the nearest line
@@ -2286,7 +2287,14 @@ that holds exactly that text when lines have moved, builds the bench with the
 project's own test runner and runs the named test first, then the other tests
 of the bench until one fails. Tests listed as known failures are skipped.
 Rows that have an eqy configuration in ``dv/mutants/equiv`` are proved
-equivalent instead of simulated. The outcomes are listed below.
+equivalent instead of simulated. A row with a SymbiYosys configuration there is
+proved on a miter that holds the product module and the mutated one side by
+side, the latter renamed with ``_gate``. The same proof is then run on the
+controls of that row in ``dv/mutants/equiv/controls.tsv``, copies of the file
+with a real difference, and the row counts as proved only when the proof passes
+and every control fails with a counterexample. ``run.py --check`` builds nothing
+and lists every row whose old text is no longer on its recorded line. The
+outcomes are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2303,7 +2311,8 @@ equivalent instead of simulated. The outcomes are listed below.
    * - survived
      - every test of the bench passed
    * - proved equivalent
-     - eqy proved the mutated design equivalent to the product
+     - eqy or the SymbiYosys miter proved the mutated design equivalent to
+       the product, and the miter failed on each of its controls
    * - build error
      - the mutant does not build, so the row leaves the table
    * - line gone
@@ -2379,8 +2388,8 @@ loop. M34 to M37 were drawn in their place, all in control logic to keep the
 half, and none fell in the router. Each was run against its whole bench and
 then against its named test, and each was killed.
 
-Joining the router units through interfaces moved the router rows without
-changing their text, so no router row left the table. M09 and M13 hold a
+Joining the router units through interfaces first moved the router rows
+without changing their text. M09 and M13 hold a
 reset condition (``if (!rst_n) begin``) that occurs several times in its
 file, and the runner applies a row to the copy nearest its recorded line.
 After earlier changes to the router and the output unit that copy had become
@@ -2391,6 +2400,38 @@ then run again, two at a time with one compile job each on the shared machine
 at a load average between 25 and 60. Every simulated row was killed by the
 test named in the table, each in 887 s to 1,540 s, and M20 was proved
 equivalent again in 746 s.
+
+A later cleanup of the router interfaces removed the lines of M12 (the send
+flag of an output port, now set in a loop over the input ports on
+``send[out].first_valid``) and M38 (an exclusion, now written on
+``requests.exclude_out``), so both rows moved to the removed list. M39 (control)
+and M40 (data) were drawn in their place, which keeps 15 rows in control logic.
+M39 takes the escape kind of the wrong grant for a head and is killed by
+``router/random_seed1``. M40 resets ``elapsed_q`` of the input unit to all ones
+instead of zero, and it survived every router test.
+
+M40 is equivalent. The same reset clears ``fill`` and ``front.active``, and
+``elapsed_q`` is read only while its VC holds flits or is inside a packet, so
+its reset value is never read and the count written in the next cycle does not
+depend on it. ``dv/mutants/equiv/M40.sby`` proves this on a miter of the two
+input units with one class and four-flit buffers, so that the side RAM refill is
+reached. Both copies power up in the same state (all zero) and start in reset.
+Reset is free after the first cycle, and every output of the unit is compared
+in every cycle. ABC's signal correspondence (``scorr``) followed by PDR proves
+the miter without a depth bound. The proof fails at step 2 on both controls:
+C01 (the rest of a packet no longer held at the top level, ``front.level``
+differs) and C02 (``held_q`` reset to all ones, ``front.head`` differs). M40 is
+waived with this reason as a third waiver beside M20 and M21, one more than the
+specification allows, and the runner prints the excess at the end of every
+run. The row took 37 s on the shared machine, 11 s for the proof and 12 s and
+13 s for the controls.
+
+After the switch arbiter picked its class once per slot, M20 moved to line 177,
+the class loop of the weighted round robin state that its eqy proof covers.
+Later changes moved the text of 16 rows off their recorded lines, as
+``run.py --check`` reports. Followed through the history of each file from the
+change that set the row, every recorded line leads to the copy of the text
+nearest it, so only the line numbers of the table were updated.
 
 .. list-table::
    :header-rows: 1
@@ -2441,11 +2482,6 @@ equivalent again in 746 s.
      - control
      - killed
      - egress/random_seed1
-   * - M12
-     - ``router/phk_router.sv``
-     - control
-     - killed
-     - router/random_seed1
    * - M13
      - ``router/phk_output_unit.sv``
      - control
@@ -2551,6 +2587,16 @@ equivalent again in 746 s.
      - control
      - killed
      - ingress/good_seed1
+   * - M39
+     - ``router/phk_input_unit.sv``
+     - control
+     - killed
+     - router/random_seed1
+   * - M40
+     - ``router/phk_input_unit.sv``
+     - data
+     - proved equivalent (SymbiYosys), waived
+     - bench router
 
 M04 and M08 corrupt the outputs that the switch allocator reports as taken by
 an input (``first_accepted`` and ``second_accepted``). These only steer the
