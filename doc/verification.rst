@@ -2431,7 +2431,11 @@ the class loop of the weighted round robin state that its eqy proof covers.
 Later changes moved the text of 16 rows off their recorded lines, as
 ``run.py --check`` reports. Followed through the history of each file from the
 change that set the row, every recorded line leads to the copy of the text
-nearest it, so only the line numbers of the table were updated.
+nearest it, so only the line numbers of the table were updated. M39 and M20
+were then run alone, two at a time with one compile job each on the shared
+machine. M39 was killed by ``router/random_seed1`` in 308 s, on a test that the
+product passes, and M20 was proved equivalent again in 256 s. The whole table
+has not been run since M39 and M40 were drawn.
 
 .. list-table::
    :header-rows: 1

@@ -136,7 +136,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the router crossbar, 8x8 sizes, through its flat wrapper on an 80 by 80 um die with pins on M4 to M7, merged RTL | as above | 17,624 cells, 1,548 um2, 18,642 of 18,642 nets routed, 0 violations, WC +1,256 ps setup and +49 ps hold, BC +1,669 ps and +5 ps (second attempt, hold repair aimed 10 ps above zero; the first failed BC hold by 1 ps) | `make pnr BLOCK=router_crossbar` |
 | Place and route of the router input unit and allocators, 8x8 sizes | as above | not laid out. Synthesis gives 8,070 cells for one input unit (8 macros) and 29,491 for the allocators | `make pnr BLOCK=router_input`, `router_alloc`, `router_crossbar` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (360 s), `routes` 12 (249 s), `progress` 12 (31 s), `order` 11 (138 s), `packets` 10 (304 s), `framing` 10 (192 s) and `cover` 10 (104 s), and with four-deep buffers `deep_links` (304 s), `deep_packets` (1,334 s) and `deep_cover` (1,220 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
-| Deliberate test bugs | 30 rows caught, at most two waivers | 28 of 30 killed (M19 and M32 by `top/reset_config`, M33 by `top/hotspot_far`, M25 replaced by M38 because its line is gone), M20 proved equivalent with eqy and M21 argued equivalent (the two waivers), in the last `.ci/run` | `make mutants` |
+| Deliberate test bugs | 30 rows caught, at most two waivers | missed: 27 of 30 killed and three waived. M39 was killed by `router/random_seed1` in 308 s and M20 proved equivalent again with eqy in 256 s, run alone on the present RTL, and M40 was proved equivalent with SymbiYosys in 37 s with both controls failing. The other 26 kills are from the last `.ci/run`, made before M12 and M38 left the table (M19 and M32 by `top/reset_config`, M33 by `top/hotspot_far`). M21 is argued equivalent | `make mutants` (`dv/mutants/run.py --row` for the single rows) |
 | Ordering protocol models | no error or deadlock, and the packets of a flow retired in one discard period consecutive | message model 2,471,120 states, pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
 
 Every tile takes its node number on its `node_id` port, and no unit of the tile has the node number or its coordinates as a parameter, so one layout of each block stands for all 64 nodes of the 8x8 build. The blocks that use the node number (the ingress, the acknowledgement router, the egress decide and reader units and the router output units) are laid out with `node_id` as a port. Synthesis detail per unit and per pipeline stage and the layout of each block are in `syn/results.rst`.
@@ -163,6 +163,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The cycle-level Murphi model lets its sources see the egress decision of the same cycle. The admission unit sees acknowledgements a cycle later through its stage register, and that a later view can only remove sends is argued in the ordering model document, not checked by a model.
 - The egress class tiers act per packet. The class 0 floor of the interface specification holds only while `C0_BURST` is at least L + C0_RATE/256 (L + 4) and no reserved packet is sent, and it is not proven for a head chosen in the cycle after a class 0 charge. The floor of classes 1 to 3 carries a term R_c for reserved packets charged before they are sent, up to 720 flits in the 4x4 build and 504 in the 8x8 build. Egress `large_head_class0_priority` and `large_head` check each 288-flit head against the progress bound only, because the specification gives class 3 0.0625 of the port at `C0_RATE` 192 with classes 0 to 2 backlogged, and the 2,475-cycle bound the test used before came from the oldest-first admission of review row DR-2. Their worst waits are 3,851 and 1,934 cycles.
 - Most formal tasks keep two-flit buffers, and CI runs `packets` at depth 10 and `order` at depth 11, one step below their earlier depths. With four-flit buffers the same-address fault of review row R3-4, planted in a copy (`dv/formal/side_fault.sh`), still passes at depth 11 and needs depth 12, which does not fit the 2,400 s limit per task. Only the router tests `side_ram_same_address` and `escape_stream_deep` and the input unit checker catch it. Every proof is bounded and none converged under induction.
+- The mutant table holds three equivalent rows against the two waivers allowed: M20 (proved with eqy), M21 (argued, with no eqy or SymbiYosys proof) and M40 (proved with SymbiYosys on the input unit at one class and four-flit buffers). A row leaves the table only when it does not build or its line is gone, so the third waiver stays. `make mutants` prints the excess and does not fail on it. `make mutants` has not been run whole since M39 and M40 were drawn.
 - Mutants M19 and M32 change the reset value of the tile's configuration register, which holds only while `rst_n` is low and shows at no port, so `top/reset_config` reads that register through a probe bound into each tile.
 - The flat Verilator lint of the whole 8x8 fabric (`make lint8`, over half an hour and about 9 GB) and its Yosys elaboration (`make elab8`) stay outside CI. `make lint` covers the 8x8 build as the tile at 8x8 sizes plus the fabric over the tile's wrapper.
 - `phk_fabric` has no line or branch counted as hit, and `phk_egress` has its protocol-error report uncovered. Both are inside the overall figures.
