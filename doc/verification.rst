@@ -2424,7 +2424,9 @@ differs) and C02 (``held_q`` reset to all ones, ``front.head`` differs). M40 is
 waived with this reason as a third waiver beside M20 and M21, one more than the
 specification allows, and the runner prints the excess at the end of every
 run. The row took 37 s on the shared machine, 11 s for the proof and 12 s and
-13 s for the controls.
+13 s for the controls. A run of the same miter at product sizes (four classes
+and 16-flit buffers) was stopped after 30 minutes in ``scorr`` without a
+result.
 
 After the switch arbiter picked its class once per slot, M20 moved to line 177,
 the class loop of the weighted round robin state that its eqy proof covers.
@@ -2434,8 +2436,10 @@ change that set the row, every recorded line leads to the copy of the text
 nearest it, so only the line numbers of the table were updated. M39 and M20
 were then run alone, two at a time with one compile job each on the shared
 machine. M39 was killed by ``router/random_seed1`` in 308 s, on a test that the
-product passes, and M20 was proved equivalent again in 256 s. The whole table
-has not been run since M39 and M40 were drawn.
+product passes, and M20 was proved equivalent again in 256 s. The other router
+rows (M04, M08, M09, M13, M23 and M24) were then run the same way, and each was
+killed by the test named in the table in 122 s to 148 s, on tests that the
+product passes. The whole table has not been run since M39 and M40 were drawn.
 
 .. list-table::
    :header-rows: 1
