@@ -2439,7 +2439,11 @@ machine. M39 was killed by ``router/random_seed1`` in 308 s, on a test that the
 product passes, and M20 was proved equivalent again in 256 s. The other router
 rows (M04, M08, M09, M13, M23 and M24) were then run the same way, and each was
 killed by the test named in the table in 122 s to 148 s, on tests that the
-product passes. The whole table has not been run since M39 and M40 were drawn.
+product passes. The egress, primitive and ingress rows followed, and each was
+killed in 33 s to 151 s (413 s for the ten, two at a time), which recorded
+``ingress/good_seed1`` and ``ingress/errors_seed1`` as the catching tests of M14
+and M16. The register block, admission and top-level rows and the whole table
+have not been run since M39 and M40 were drawn.
 
 .. list-table::
    :header-rows: 1
@@ -2498,13 +2502,13 @@ product passes. The whole table has not been run since M39 and M40 were drawn.
    * - M14
      - ``ingress/phk_ingress_queue.sv``
      - control
-     - killed (earlier run)
-     - bench ingress
+     - killed
+     - ingress/good_seed1
    * - M16
      - ``ingress/phk_ingress.sv``
      - data
-     - killed (earlier run)
-     - bench ingress
+     - killed
+     - ingress/errors_seed1
    * - M17
      - ``admit/phk_admit.sv``
      - data

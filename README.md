@@ -136,7 +136,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the router crossbar, 8x8 sizes, through its flat wrapper on an 80 by 80 um die with pins on M4 to M7, merged RTL | as above | 17,624 cells, 1,548 um2, 18,642 of 18,642 nets routed, 0 violations, WC +1,256 ps setup and +49 ps hold, BC +1,669 ps and +5 ps (second attempt, hold repair aimed 10 ps above zero; the first failed BC hold by 1 ps) | `make pnr BLOCK=router_crossbar` |
 | Place and route of the router input unit and allocators, 8x8 sizes | as above | not laid out. Synthesis gives 8,070 cells for one input unit (8 macros) and 29,491 for the allocators | `make pnr BLOCK=router_input`, `router_alloc`, `router_crossbar` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (360 s), `routes` 12 (249 s), `progress` 12 (31 s), `order` 11 (138 s), `packets` 10 (304 s), `framing` 10 (192 s) and `cover` 10 (104 s), and with four-deep buffers `deep_links` (304 s), `deep_packets` (1,334 s) and `deep_cover` (1,220 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
-| Deliberate test bugs | 30 rows caught, at most two waivers | missed: 27 of 30 killed and three waived. M39 was killed by `router/random_seed1` in 308 s and M20 proved equivalent again with eqy in 256 s, run alone on the present RTL, and M40 was proved equivalent with SymbiYosys in 37 s with both controls failing. On the present RTL the other six router rows were also killed by their named tests (122 s to 148 s each). The other 20 kills are from the last `.ci/run`, made before M12 and M38 left the table (M19 and M32 by `top/reset_config`, M33 by `top/hotspot_far`). M21 is argued equivalent | `make mutants` (`dv/mutants/run.py --row` for the single rows) |
+| Deliberate test bugs | 30 rows caught, at most two waivers | missed: 27 of 30 killed and three waived. M39 was killed by `router/random_seed1` in 308 s and M20 proved equivalent again with eqy in 256 s, run alone on the present RTL, and M40 was proved equivalent with SymbiYosys in 37 s with both controls failing. On the present RTL the other six router rows and the ten egress, primitive and ingress rows were also killed (33 s to 151 s each). The other 10 kills are from the last `.ci/run`, made before M12 and M38 left the table (M19 and M32 by `top/reset_config`, M33 by `top/hotspot_far`). M21 is argued equivalent | `make mutants` (`dv/mutants/run.py --row` for the single rows) |
 | Ordering protocol models | no error or deadlock, and the packets of a flow retired in one discard period consecutive | message model 2,471,120 states, pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
 
 Every tile takes its node number on its `node_id` port, and no unit of the tile has the node number or its coordinates as a parameter, so one layout of each block stands for all 64 nodes of the 8x8 build. The blocks that use the node number (the ingress, the acknowledgement router, the egress decide and reader units and the router output units) are laid out with `node_id` as a port. Synthesis detail per unit and per pipeline stage and the layout of each block are in `syn/results.rst`.
