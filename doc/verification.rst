@@ -2331,9 +2331,9 @@ with ``N passed, N failed``, where waived rows count as neither, and exits
 nonzero when a row fails. Rows run four at a time with two compile jobs each
 (``MUTANT_PARALLEL`` and ``MUTANT_JOBS``), slow benches first.
 
-The table gives the last run of every row. The admission, register block and
-ingress rows were run earlier against their whole benches, so their catching
-tests are not recorded yet and the runner still searches their bench in test
+The table gives the last run of every row. The admission and register block
+rows were run earlier against their whole benches, so their catching tests are
+not recorded yet and the runner still searches their bench in test
 order. The router, egress and primitive rows were run on a shared eight-core
 machine with one compile job each. Two rows at a time took 914 s for eight
 router and egress rows, the primitive row and the M20 proof, and M04 and M08
