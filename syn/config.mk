@@ -164,4 +164,11 @@ export CORE_MARGIN ?= 2
 ifeq ($(BLOCK),router_input)
   export HOLD_SLACK_MARGIN = 10
 endif
+
+# The first allocator layout missed WC setup by 27 ps after detailed routing on a
+# switch allocator path that global routing had left at -5 ps, so timing repair aims
+# 40 ps above zero here to cover the loss to detailed routing.
+ifeq ($(BLOCK),router_alloc)
+  export SETUP_SLACK_MARGIN = 40
+endif
 export PLACE_DENSITY ?= 0.60
