@@ -133,7 +133,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the egress writer, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | fails (second attempt): first attempt 4,077 cells (582 hold buffers), 472 um2, 4,102 of 4,102 nets, 0 violations, WC +965 and +37 ps, BC +1,526 and -2 ps (total -11 ps) on a payload wire straight through the unit; the second, with a 20 ps hold repair margin, stopped in global routing at the hold buffer limit | `make pnr BLOCK=egress_writer` |
 | Place and route of the egress pages unit, 8x8 sizes | as above | no result after two attempts, both stopped in detailed routing when the machine ran out of memory: 19,172 cells at synthesis, on the present RTL and constraints +814 ps WC setup and +10 ps WC hold after global routing, 7,633 violations after the first detailed routing pass (peak 6.3 GB) | `make pnr BLOCK=egress_pages` |
 | Place and route of the router output unit (east port), 8x8 sizes, on the router RTL before the change of its age handling | as above | 4,232 cells, 529 um2, 4,344 of 4,344 nets, 0 violations, WC +945 and +15 ps, BC +1,629 and +9 ps | `make pnr BLOCK=router_output` |
-| Place and route of the router crossbar, 8x8 sizes, through its flat wrapper on an 80 by 80 um die with pins on M4 to M7, merged RTL | as above | 17,624 cells, 1,548 um2, 18,642 of 18,642 nets routed, 0 violations, WC +1,256 ps setup and +49 ps hold, BC +1,669 ps and +5 ps (second attempt, hold repair aimed 10 ps above zero; the first failed BC hold by 1 ps) | `make pnr BLOCK=router_crossbar` |
+| Place and route of the router crossbar, 8x8 sizes, through its flat wrapper on an 80 by 80 um die with pins on M4 to M7, on the RTL before the router units dropped their interface copies | as above | 17,624 cells, 1,548 um2, 18,642 of 18,642 nets routed, 0 violations, WC +1,256 ps setup and +49 ps hold, BC +1,669 ps and +5 ps (second attempt, hold repair aimed 10 ps above zero; the first failed BC hold by 1 ps) | `make pnr BLOCK=router_crossbar` |
 | Place and route of the router input unit (one port) and allocators, 8x8 sizes | as above | first attempts on the router RTL before the escape VC age fix: input unit 10,942 cells, every net routed, 0 violations, WC +909/+49 ps, BC +1,492 ps setup but -2 ps hold; allocators 33,201 cells, every net routed, 0 violations, BC +1,021/+34 ps, WC hold +70 ps but WC setup -27 ps (total -283 ps) on a switch allocator path | `make pnr BLOCK=router_input`, `make pnr BLOCK=router_alloc` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (360 s), `routes` 12 (249 s), `progress` 12 (31 s), `order` 11 (138 s), `packets` 10 (304 s), `framing` 10 (192 s) and `cover` 10 (104 s), and with four-deep buffers `deep_links` (304 s), `deep_packets` (1,334 s) and `deep_cover` (1,220 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
 | Deliberate test bugs | 30 rows caught, at most two waivers | missed: 27 of 30 killed and three waived. M39 was killed by `router/random_seed1` in 308 s and M20 proved equivalent again with eqy in 256 s, run alone on the present RTL, and M40 was proved equivalent with SymbiYosys in 37 s with both controls failing. On the present RTL the other six router rows and the ten egress, primitive and ingress rows were also killed (33 s to 151 s each). The other 10 kills are from the last `.ci/run`, made before M12 and M38 left the table (M19 and M32 by `top/reset_config`, M33 by `top/hotspot_far`). M21 is argued equivalent | `make mutants` (`dv/mutants/run.py --row` for the single rows) |
