@@ -396,6 +396,15 @@ returns the reservation when a reserved packet has been delivered or retired.
 When both fall together they travel as one message. Every message names the
 acknowledging node, the class and the mode of the packet.
 
+For the release, and wherever a descriptor or slot is held until delivery, a
+packet counts as delivered when its last flit is read from the reorder store,
+or, for a one-flit packet sent past the store, when the reader takes it. Its
+descriptor or slot is freed in that cycle and its release is queued, before
+the frame is taken at the master port. The output stage behind the store holds at most 5
+beats (4 in the beat queue, counting the beat returning from the store read,
+and 1 in the output register), so at most 5 packets of a port have been
+counted as delivered and not yet taken at the port.
+
 An acknowledgement that the source does not expect can only come from a fault
 of the destination or of the acknowledgement mesh. A sequenced part is
 unexpected when no packet of the named flow is outstanding in the named mode,
@@ -535,8 +544,12 @@ numbers. They do, by a wide margin.
   8x8 build and 128 in the 4x4 build.
 * Packets past the decision stage and not yet delivered hold one of the 64
   in-order descriptors or the source's single slot, at most 65 packets.
+  Delivery here is the read of the last flit from the store (see
+  Acknowledgements), and the output stage holds at most 5 more packets, so at
+  most 70 packets of a flow are past the decision stage and not yet taken at
+  the master port.
 
-At most 321 packets of one flow (193 in the 4x4 build) are therefore in the
+At most 326 packets of one flow (198 in the 4x4 build) are therefore in the
 fabric at any time.
 
 Progress bound
@@ -1028,7 +1041,10 @@ nothing, and a write that names a source or a destination not below
 Bit ``d`` of ``DRAINED`` of node ``n`` is 1 when the sequenced
 acknowledgement of every packet that source ``n`` has sent to destination
 ``d``, in any class, has reached the admission unit of ``n``. A packet counts
-as sent when its head enters the local router. The bit does not depend on the
+as sent when its head enters the local router. Because a packet is
+acknowledged when it is appended, the bit can read 1 while packets of the
+flow still wait at ``d``, up to the count given under Sequence number range
+for packets not yet taken at the master port. The bit does not depend on the
 admission words of the flows, so it holds for a flow whose words are lost. It
 follows a send or an acknowledgement within 8 cycles, and a read of
 ``DRAINED`` reflects every ``FLOW_FENCE`` write that completed before its
