@@ -675,6 +675,14 @@ payload RAM. The
 output sets TUSER from the header and the error flag from the control word
 of any flit of the packet (error tail or poison).
 
+The reader frees the descriptor or slot of a packet, returns its last pages
+and queues its release in the cycle it reads the last flit from the store.
+Store reads return into a beat queue of ``BEAT_DEPTH`` (4) beats ahead of the
+output register, and a read is issued only while the queue and the read in
+flight hold fewer than 4 beats. At most 5 beats therefore wait behind the
+store, and with one-beat frames a stopped sink holds 5 packets whose
+descriptors are already free.
+
 Lost descriptor words
 ~~~~~~~~~~~~~~~~~~~~~
 
