@@ -1706,3 +1706,29 @@ The last column names the test or run that covers each row, and says where it ha
        passing on the change and after the fix of R9-3 with 2047 in every
        round. On a copy with the RTL before the change it fails with 971 in
        every round
+   * - E-1
+     - Found by tracing a failure of the top-level test ``drain_deep`` (seed
+       134), not by a review. Flow 3 to 12 of the 4x4 build with
+       ``STALL_LIMIT`` at 0 and the sink stopped sends 105 one-beat frames in
+       the four classes. Bit 12 of ``DRAINED`` of node 3 reads 1 after 36
+       single-frame steps with 69 frames undelivered, and two reserved packets
+       are sent before any frame is taken. The interface specification counted
+       at most 65 undelivered packets past the decision stage and returned a
+       reservation only after delivery, without saying where delivery falls.
+     - minor
+     - The RTL is kept and the specification is corrected. The reader frees
+       the descriptor or slot and queues the release when it reads the last
+       flit from the store, and the output stage behind it holds at most 5
+       beats (4 in the beat queue with the read in flight, 1 in the output
+       register). This meets the requirement that no state of the store
+       blocks the packet it waits for, because the freed space is in the
+       store and the output stage drains at the sink. The interface
+       specification now defines delivery for descriptors, slots and releases
+       as that read (End-to-end ordering, Acknowledgements) and bounds the
+       packets of a flow not yet taken at the port at 70, and 326 (198 in the
+       4x4 build) in the fabric (Sequence number range). The 69 frames match 64
+       descriptors and 5 beats, which the test does not probe.
+     - top ``drain_deep``, which still fails as above (69 undelivered after
+       36 steps, read 1) because it checks against 65, and stays a known
+       failure. ``drain_deep_relaxed`` allows 73, above the corrected bound,
+       and no test reads the bit at exactly 70
