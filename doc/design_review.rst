@@ -1727,8 +1727,9 @@ The last column names the test or run that covers each row, and says where it ha
        as that read (End-to-end ordering, Acknowledgements) and bounds the
        packets of a flow not yet taken at the port at 70, and 326 (198 in the
        4x4 build) in the fabric (Sequence number range). The 69 frames match 64
-       descriptors and 5 beats, which the test does not probe.
+       descriptors and 5 beats, which no probe has confirmed.
      - top ``drain_deep``, which still fails as above (69 undelivered after
        36 steps, read 1) because it checks against 65, and stays a known
        failure. ``drain_deep_relaxed`` allows 73, above the corrected bound,
-       and no test reads the bit at exactly 70
+       and passes (93 s, the bit read 1 at 64 undelivered in each of the first
+       three stages). No test reads the bit at exactly 70
