@@ -1731,5 +1731,5 @@ The last column names the test or run that covers each row, and says where it ha
      - top ``drain_deep``, which still fails as above (69 undelivered after
        36 steps, read 1) because it checks against 65, and stays a known
        failure. ``drain_deep_relaxed`` allows 73, above the corrected bound,
-       and passes (93 s, the bit read 1 at 64 undelivered in each of the first
-       three stages). No test reads the bit at exactly 70
+       and passes (93 s, the bit read 1 at 64 undelivered in all four stages).
+       No test reads the bit at exactly 70
