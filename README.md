@@ -172,4 +172,5 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
 - The 48-pair layout of the 8x8 malformed-load measurement in `make test8` has not been run. The figure in the results table was summed over 27 pairs with the same method on the RTL before this round.
+- `top/drain_deep` checks `DRAINED` against at most 65 packets appended and not yet taken at the port, and fails: the bit reads 1 with 69 frames untaken, because the reader frees a descriptor or slot and sends its release when it reads the last flit from the store, and up to 5 such frames wait in the output stage. The interface specification was corrected to that rule (70 packets of a flow not yet taken, design review row E-1), and `top/drain_deep_output_stage` checks it and passes. The failing test stays listed.
 - In the source cases of `state_drain_sent`, `state_drain_acked` and `state_drain_expected`, `DRAINED` already reads 1 at the first poll, so of those four tests only `state_drain_held` sees the bit at 0. The `state_lost_*` tests of tables 0, 1 and 4 still reset their flow with `FLOW_RESET` alone, without `FLOW_FENCE` or a `DRAINED` poll, which the specification leaves unspecified, although they pass.
