@@ -120,7 +120,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 79,336 cells (59 macros), 8,808 registers, +465 ps (worst group, landing front count into the head decision) with the decide push registers and before the loss record; in the tile run of the merged RTL the egress is 80,772 cells (62 macros), 8,942 registers and +436 ps | `make synth BLOCK=egress`, `make synth BLOCK=node` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the fix of design review row R9-3 (which adds 325 router cells): 223,992 cells (118 macros), 21,072 registers, over its budget; router 107,827 cells at +221 ps, egress 81,383 at +546 ps, admission 18,298 at +881 ps, ingress 8,760 at +698 ps, the rest above +1,400 ps | `make synth` |
 | 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | same run: 14,348,174 cells composed (64 tiles of 223,992 and 12,686 in the fabric logic, 813 registers), worst setup +221 ps at WC in the tile; the fabric, timed over liberty models of the tile, +289 ps at WC on a tile-to-tile link, hold -112 ps at WC and -126 ps at BC on the APB path from `penable` to `pready` before placement | `make synth` |
-| Gate level, 4x4 tile netlist (204,804 cells) with the ASAP7 cell models and the project's macro models | leaves reset from X with every control output known, and passes one top-level test | reset from X in Icarus: 10 control outputs of one tile netlist known and idle in the 64 cycles after reset (its neighbours and register block driven by the bench), and `pready`, `pslverr`, `irq` and the port handshakes of the fabric netlist known around a model of the tile; smoke test in Verilator on the fabric netlist with 16 tile netlist instances: 6 frames in order, 0 errors, 37 cycles after reset on initial state seeds 1 to 5, with nonblocking flop models in place of the library flop tables | `make gate_netlist`, `make gate` |
+| Gate level, 4x4 tile netlist (204,006 cells) with the ASAP7 cell models and the project's macro models | leaves reset from X with every control output known, and passes one top-level test | reset from X in Icarus: 10 control outputs of one tile netlist known and idle in the 64 cycles after reset (its neighbours and register block driven by the bench), and `pready`, `pslverr`, `irq` and the port handshakes of the fabric netlist known around a model of the tile; smoke test in Verilator on the fabric netlist with 16 tile netlist instances: 6 frames in order, 0 errors, 37 cycles after reset (initial state seeds 2 to 5 also pass on the netlist before the escape VC age fix), with nonblocking flop models in place of the library flop tables | `make gate_netlist`, `make gate` |
 | Place and route of the ingress, 8x8 sizes, whole | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 9,715 cells, 1,260 um2, 9,455 of 9,455 nets routed, 0 violations, WC +753 ps setup and +45 ps hold, BC +1,555 ps and +32 ps | `make pnr BLOCK=ingress` |
 | Place and route of the acknowledgement router, 8x8 sizes, whole | as above | 2,343 cells, 307 um2, 2,187 of 2,187 nets, 0 violations, WC +1,416 and +47 ps, BC +1,866 and +34 ps | `make pnr BLOCK=ack_router` |
 | Place and route of the egress output stage, 8x8 sizes, unit by unit because the egress is past 40,000 cells | as above | 9,602 cells, 1,314 um2, 9,491 of 9,491 nets, 0 violations, WC +1,099 and +14 ps, BC +1,595 and +20 ps | `make pnr BLOCK=egress_output` |
@@ -153,7 +153,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The tile misses its cell budget. `make synth`, run as one command on the RTL before the fix of design review row R9-3, gives the tile at 223,992 cells against 200,000 (118 macros, 21,072 registers): router 107,827, egress 81,383 (above its own 80,000), admission 18,298, ingress 8,760, tile statistics 5,057, acknowledgement router 2,168, other 499. The R9-3 fix adds 325 cells to the router. Rebuilding the admission drain counts as shift registers saved 2,516 cells and the arbiter cuts with the removal of the router interface copies 1,988, against growth in the router's age handling, so two rounds of cuts leave the tile 23,992 cells over. Every unit keeps at least 220 ps of WC setup slack (router +221 ps, egress +546 ps), below the 250 ps asked for the router only. Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. The fabric logic is 12,686 cells with 813 registers, +289 ps of WC setup slack on a tile-to-tile link and -112 ps of hold before placement on the APB path from `penable` to `pready`, so the composed 64-node design is 14,348,174 cells.
 - Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the tile statistics block, the egress reader and descriptor units, the router output unit and the router crossbar. The ingress, the acknowledgement router and the egress output and landing units passed only on the port delays before the skew allowance. The egress writer passed on the RTL before the egress interfaces, and on the present RTL and constraints it fails BC hold by 2 ps (total -11 ps) on a payload wire that runs straight through the unit. Its second attempt, with hold repair aiming 20 ps above zero, stopped in global routing at the hold buffer limit after 742 hold buffers, so -2 ps is its best figure. The egress decide unit has not passed sign-off. Its first run failed with -9 ps of WC setup slack, and its second attempt, with the queues inside the unit, had -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry before it was stopped in detailed routing when the machine ran out of memory (peak 10.1 GB). Push registers in front of both queues now end the decision at a few flops (+630 ps into them before placement, `make synth BLOCK=egress`). The egress pages unit has no result after two attempts, both stopped by the kernel in detailed routing when the shared machine ran out of memory (the second at +814 ps of WC setup slack after global routing, 7,633 violations after the first pass and a peak of 6.3 GB). The router output unit passed on the router RTL before the change of its age handling. The admission unit has no sign-off result after two attempts, both stopped in detailed routing: the first at 3,292 violations at 40 % of the first repair iteration (+143 ps of WC setup slack after global routing), the second, on a core at 30 % utilization, at 2,055 violations at 60 % of that iteration (+210 ps after global routing, peak 8.3 GB). The register block passes on the present RTL at 12% utilization for its 4,786 pins (12,533 cells at synthesis, every one of 22,281 nets routed, 0 violations, WC +911/+44 ps, BC +1,603/+3 ps, peak 10.2 GB). A third run of the egress decide unit, the first on the RTL with the push registers, routed all 32,558 nets with 0 violations and WC +23/+7 ps but fails BC hold by 2 ps (total -5 ps), so -2 ps is its best figure. The router input unit fails BC hold by 2 ps on a flit input wired into a buffer macro data pin, and the allocators fail WC setup by 27 ps, each in its first attempt. The router unit wrappers in `syn/flat` have been rebuilt on the unit interfaces of the router and elaborate, and the crossbar now has a flat wrapper of its own.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
-- The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 205,000 cells (204,804 in the tile netlist), about 3.3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
+- The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 204,000 cells (204,006 in the tile netlist), about 3.3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures.
 - Reset from X is checked in Icarus on one tile netlist, with the bench driving its neighbours and the register block, and on the fabric netlist around a model of the tile, not on the 16-tile netlist fabric: Icarus needs 1.64 GB per tile netlist to compile it, about 26.6 GB for the fabric, and about 11 GB to run it. The smoke test runs in Verilator over the tile netlist built once as a library, not in Icarus, for the same reason (16 tile instances in one Verilator model passed 10 GB).
 - Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The write-back adds a path from the egress decision into the write-back register of the expected-number RAMs, which the tile run above times at +436 ps or more. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops.
