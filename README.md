@@ -71,19 +71,19 @@ make lint elab test coverage formal mutants
 
 Both top-level benches build the tile once as a Verilator library (`--lib-create`, file list `tile.f` in the bench folder) and the fabric and testbench over the wrapper that Verilator writes for it, which `dv/top8/tile_wrapper.py` reworks as described in `doc/verification.rst`. The 4x4 library is built with coverage. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here. A mutant in a tile unit rebuilds only the tile library on its copy and relinks the fabric objects of the product bench.
 
-The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, with no layout beside it.
+The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, with a router layout and the gate-level netlist build beside it, so every step ran slower than on an idle machine.
 
 | Step | Wall time | Result |
 | --- | --- | --- |
-| `make lint` (beside `make test`) | 237 s | pass |
-| `make elab` (beside `make test`) | 323 s | pass |
-| `make test` | 1,423 s | 259 passed, 0 failed (8x8 bench built in 604 s) |
+| `make lint` (beside `make test`) | 288 s | pass |
+| `make elab` (beside `make test`) | 272 s | pass |
+| `make test` | 1,441 s | 275 passed, 0 failed |
 | `make coverage` | 4 s | 98.8% of lines, 97.2% of branches, 77 checks pass |
-| `make mutants` | 874 s | 28 killed, each by a test the product passes in the test step, 2 waived |
-| `make formal` (three cores, beside the rest) | 1,297 s | 10 tasks pass |
-| whole run | about 2,300 s (38 minutes) | 376 passed, 0 failed |
+| `make mutants` | 1,005 s | 27 killed, each by a test the product passes in the test step, 3 waived |
+| `make formal` (three cores, beside the rest) | 681 s | 10 tasks pass |
+| whole run | about 2,450 s (41 minutes) | 391 passed, 0 failed |
 
-The slowest tests of that run were `top/dead_sink` (212 s), `top/dead_flows` (205 s) and the `top/random_long_*` runs (up to 175 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
+The slowest tests of that run were `top/dead_sink` (173 s), `top/dead_flows` (172 s) and `top/bound_weighted` (171 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
 
 ## Measured results
 
