@@ -1817,12 +1817,11 @@ module tb_router;
     for (int round = 0; round < 5; round++) age_escape_round(round, round, 2047, 1, 1000, 5000);
   endtask
 
-  // A head arrives at level 1023 three places behind its front, and the flit in front of
-  // it is granted in the cycles around the one in which its age reaches 4,064 epochs. The
-  // head must misread only when it is still three places back in that cycle. Round 0 is
-  // well before the limit and measures the cycles from the north release to the grant.
-  task automatic run_age_escape_boundary();
-    int offsets[6] = '{-40, -3, -2, -1, 0, 1};
+  // A head arrives three places behind its front, and the flit in front of it is granted in
+  // the cycles around the one in which its age reaches its limit. The head must misread only
+  // when it is still three places back in that cycle. Round 0 is well before the limit and
+  // measures the cycles from the north release to the grant.
+  task automatic age_escape_boundary(int arrival, int limit_steps, int offsets[$]);
     int east;
     int north;
     int latency;
@@ -1830,99 +1829,7 @@ module tb_router;
     north = (MESH_Y - 1) * MESH_X + HERE_X;
     latency = 2;
     wait_cycles(3000);
-    for (int round = 0; round < 6; round++) begin
-      tb_packet filler;
-      tb_packet blocker;
-      tb_packet top_packet;
-      int start;
-      int link_cycle;
-      int limit_cycle;
-      int release_north;
-      int grant_cycle;
-      int grant_now;
-      int place_age;
-      int birth_epoch;
-      int expected;
-      int top_level;
-      logic [TIME_W-1:0] link_now;
-
-      receivers[PORT_NORTH].hold = 1;
-      receivers[PORT_EAST].hold = 1;
-      start = cycle + 2;
-      filler = fixed_packet(PORT_LOCAL, east, 1, MODE_ORDERED, DEPTH, 1);
-      filler.release_cycle = start;
-      send(filler);
-      blocker = fixed_packet(PORT_WEST, north, 1, MODE_ORDERED, DEPTH + 3, 1);
-      blocker.release_cycle = start;
-      send(blocker);
-      top_packet = fixed_packet(PORT_WEST, east, 1, MODE_ORDERED, 4, 1);
-      top_packet.release_cycle = start + 80;
-      link_now = now + TIME_W'(top_packet.release_cycle + 1 - cycle);
-      top_packet.birth = link_now - TIME_W'(1023 * 16);
-      birth_epoch = int'(time_epoch(top_packet.birth));
-      send(top_packet);
-      wait_cycles(top_packet.release_cycle + 20 - cycle);
-      link_cycle = top_packet.release_cycle + 1;
-      if (top_packet.head_sent_cycle != top_packet.release_cycle ||
-          top_packet.head_out_cycle != -1 || blocker.received != DEPTH ||
-          rule_level(int'(link_now), birth_epoch) != 1023) begin
-        fail($sformatf("round %0d: the head is not queued at level 1023 behind 3 flits", round));
-      end
-
-      // first cycle at 4,064 epochs, and the north release that puts the grant before it
-      limit_cycle = link_cycle + (int'(link_now) / 16 + 3041) * 16 - int'(link_now);
-      release_north = limit_cycle + offsets[round] - 1 - latency;
-      wait_cycles(release_north - cycle);
-      receivers[PORT_NORTH].hold = 0;
-      grant_cycle = -1;
-      for (int count = 0; count < 40 && grant_cycle < 0; count++) begin
-        @(posedge clk);
-        if (dut.gen_input[PORT_WEST].u_input.sent[3]) begin
-          grant_cycle = cycle;
-          grant_now = int'(now);
-        end
-      end
-      if (grant_cycle < 0) begin
-        fail($sformatf("round %0d: the front of the west escape vc was never granted", round));
-        grant_now = int'(now);
-      end
-      if (round == 0) latency = grant_cycle - release_north;
-
-      // the age in the first cycle at two places behind the front
-      place_age = (((grant_now + 1) % 65536 / 16 - birth_epoch) % 4096 + 4096) % 4096;
-      wait_cycles(60);
-      expected = (place_age >= 4064) ? rule_level(int'(now), birth_epoch) : 2047;
-      top_level = int'(dut.front[PORT_WEST].level[3]);
-      if (top_packet.head_out_cycle != -1 || !dut.front[PORT_WEST].valid[3] ||
-          !dut.front[PORT_WEST].head[3]) begin
-        fail($sformatf("round %0d: the head is not waiting at its front", round));
-      end
-      $display("round %0d: two places back %0d cycles from the limit at age %0d, %s", round,
-               grant_cycle + 1 - limit_cycle, place_age,
-               $sformatf("front level %0d, rule %0d", top_level, expected));
-      if (top_level != expected) begin
-        fail($sformatf("round %0d: the head reads %0d at its front, not %0d", round, top_level,
-                       expected));
-      end
-      receivers[PORT_EAST].hold = 0;
-      wait_cycles(100);
-      wait_delivered();
-      wait_cycles(30);
-    end
-  endtask
-
-  // The same for a head that arrives at level 1024, whose limit is 5,120 epochs. Its birth
-  // has wrapped once by then and reads 1,023 epochs in the last cycle below the limit.
-  task automatic run_age_escape_boundary_high();
-    int offsets[5] = '{-40, -2, -1, 0, 1};
-    int east;
-    int north;
-    int latency;
-    east = HERE_Y * MESH_X + (MESH_X - 1);
-    north = (MESH_Y - 1) * MESH_X + HERE_X;
-    latency = 2;
-    wait_cycles(3000);
-    for (int round = 0; round < 5; round++) begin
+    for (int round = 0; round < offsets.size(); round++) begin
       tb_packet filler;
       tb_packet blocker;
       tb_packet top_packet;
@@ -1950,19 +1857,20 @@ module tb_router;
       top_packet = fixed_packet(PORT_WEST, east, 1, MODE_ORDERED, 4, 1);
       top_packet.release_cycle = start + 80;
       link_now = now + TIME_W'(top_packet.release_cycle + 1 - cycle);
-      top_packet.birth = link_now - TIME_W'(1024 * 16);
+      top_packet.birth = link_now - TIME_W'(arrival * 16);
       birth_epoch = int'(time_epoch(top_packet.birth));
       send(top_packet);
       wait_cycles(top_packet.release_cycle + 20 - cycle);
       link_cycle = top_packet.release_cycle + 1;
       if (top_packet.head_sent_cycle != top_packet.release_cycle ||
           top_packet.head_out_cycle != -1 || blocker.received != DEPTH ||
-          rule_level(int'(link_now), birth_epoch) != 1024) begin
-        fail($sformatf("round %0d: the head is not queued at level 1024 behind 3 flits", round));
+          rule_level(int'(link_now), birth_epoch) != arrival) begin
+        fail($sformatf("round %0d: the head is not queued at level %0d behind 3 flits", round,
+                       arrival));
       end
 
-      // first cycle at 5,120 epochs, 4,096 epoch steps after the link cycle
-      limit_cycle = link_cycle + (int'(link_now) / 16 + 4096) * 16 - int'(link_now);
+      // first cycle at the limit, and the north release that puts the grant before it
+      limit_cycle = link_cycle + (int'(link_now) / 16 + limit_steps) * 16 - int'(link_now);
       release_north = limit_cycle + offsets[round] - 1 - latency;
       wait_cycles(release_north - cycle);
       receivers[PORT_NORTH].hold = 0;
@@ -1980,10 +1888,12 @@ module tb_router;
       end
       if (round == 0) latency = grant_cycle - release_north;
 
-      // the birth reading in the first cycle at two places behind the front
+      // The birth reading in the first cycle at two places behind the front. A head that
+      // arrived at 1024 or more has wrapped once by then, so it misreads below 4,064.
       place_raw = (((grant_now + 1) % 65536 / 16 - birth_epoch) % 4096 + 4096) % 4096;
       wait_cycles(60);
-      expected = (place_raw >= 1024 && place_raw < 4064) ? rule_level(int'(now), birth_epoch) :
+      if (arrival < 1024) expected = (place_raw >= 4064) ? rule_level(int'(now), birth_epoch) : 2047;
+      else expected = (place_raw >= 1024 && place_raw < 4064) ? rule_level(int'(now), birth_epoch) :
           2047;
       top_level = int'(dut.front[PORT_WEST].level[3]);
       if (top_packet.head_out_cycle != -1 || !dut.front[PORT_WEST].valid[3] ||
@@ -2002,6 +1912,16 @@ module tb_router;
       wait_delivered();
       wait_cycles(30);
     end
+  endtask
+
+  // arrival at 1023, limit 4,064 epochs
+  task automatic run_age_escape_boundary();
+    age_escape_boundary(1023, 3041, '{-40, -3, -2, -1, 0, 1});
+  endtask
+
+  // arrival at 1024, limit 5,120 epochs, 4,096 epoch steps after the link cycle
+  task automatic run_age_escape_boundary_high();
+    age_escape_boundary(1024, 4096, '{-40, -2, -1, 0, 1});
   endtask
 
   task automatic final_checks();
