@@ -147,7 +147,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
 - The fairness spread arises at the source router. With adaptive routing every edge source is above the mean (1.017 to 1.324) and the ring next to the edge is lowest (0.841 to 0.958). A local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decides 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design. An accept that takes the oldest granted VC gave 0.831 to 1.316 with adaptive routing (dimension order 0.866 to 1.160), and local heads ranked `AGE_HOP` epochs older gave 0.811 to 1.265 (dimension order 0.885 to 1.094), both with lower accepted throughput. The maps and probe counts are in the verification plan, section Fairness map.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
-- Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A flit that arrives at 2047 keeps it however long it waits in its VC, because its side RAM word carries its arrival level (design review row R8-2). A flit that arrives below 2047 misreads only when its age reaches 4,064 epochs (5,120 after an arrival at 1024 or more) while it is held in the side RAM, three or more places behind its front, which takes a wait of just over 48,640 cycles behind earlier flits in an escape VC or behind a stalled body. It then reads 0 for up to 32 epochs and ranks as if it had waited 4,096 epochs less. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the RTL with the stand-in birth (longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), with the same figures as before it, because their longest waits stay below the 65,008 cycles from which the stand-in changes a level. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head, and `tier_age_top_escape`, `tier_age_escape_place`, `tier_age_escape_limit`, `tier_age_escape_limit_high`, `tier_age_top_edge`, `tier_age_escape_boundary` and `tier_age_escape_boundary_high` for flits that wait behind earlier packets in an escape VC).
+- Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A flit that arrives at 2047 keeps it however long it waits in its VC, because its side RAM word carries its arrival level (design review row R8-2). A flit that arrives below 2047 misreads only when its age reaches 4,064 epochs (5,120 after an arrival at 1024 or more) while it is held in the side RAM, three or more places behind its front, which takes a wait of just over 48,640 cycles behind earlier flits in an escape VC or behind a stalled body. It then reads 0 for up to 32 epochs and ranks as if it had waited 4,096 epochs less. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the present RTL (run alone with the runner of `make test8`, 373 s and 384 s), with every one of 314 and 308 packets within its bound (closest 0.227 and 0.322 of it, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), the same figures as on the RTL before the stand-in birth, because their longest waits stay below the 65,008 cycles from which the stand-in changes a level. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head, and `tier_age_top_escape`, `tier_age_escape_place`, `tier_age_escape_limit`, `tier_age_escape_limit_high`, `tier_age_top_edge`, `tier_age_escape_boundary` and `tier_age_escape_boundary_high` for flits that wait behind earlier packets in an escape VC).
 - The router is 108,058 cells at synthesis, above its 90,000 and 1,313 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,930, meet their 7,000). The escape VC age fix alone gave 109,721 cells. Cuts in the switch allocator's arbiters (pair sharing in the age arbiter, one class pick, a reset value that lets synthesis drop a pointer bit) and the removal of the interface copies brought that to 107,733 cells and 6,925 flops, and the fix of design review row R9-3 added 325 cells and 5 flops. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 214 ps of slack before placement, below the 250 ps asked, and the output credit counters have 215 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, which is left to clock tree synthesis and hold repair.
 - `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
 - The tile misses its cell budget. `make synth`, run as one command on the RTL before the fix of design review row R9-3, gives the tile at 223,992 cells against 200,000 (118 macros, 21,072 registers): router 107,827, egress 81,383 (above its own 80,000), admission 18,298, ingress 8,760, tile statistics 5,057, acknowledgement router 2,168, other 499. The R9-3 fix adds 325 cells to the router. Rebuilding the admission drain counts as shift registers saved 2,516 cells and the arbiter cuts with the removal of the router interface copies 1,988, against growth in the router's age handling, so two rounds of cuts leave the tile 23,992 cells over. Every unit keeps at least 220 ps of WC setup slack (router +221 ps, egress +546 ps), below the 250 ps asked for the router only. Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. The fabric logic is 12,686 cells with 813 registers, +289 ps of WC setup slack on a tile-to-tile link and -112 ps of hold before placement on the APB path from `penable` to `pready`, so the composed 64-node design is 14,348,174 cells.
