@@ -141,6 +141,14 @@ UTILIZATION_csr = 12
 # first repair pass of detailed routing, so it gets a larger core for its wires.
 UTILIZATION_admit = 30
 
+# The pages unit is a 256-entry next-page table in flops behind two 256-to-1 read
+# muxes. At 40 % its first detailed routing pass left over 7,600 violations in the
+# mux trees, so it gets a larger core and a lower placement density.
+UTILIZATION_egress_pages = 25
+ifeq ($(BLOCK),egress_pages)
+  export PLACE_DENSITY = 0.40
+endif
+
 # The crossbar wrapper has five 396-bit flit inputs and five outputs, 3,982 pins, over
 # 1,257 um2 of muxes at the last synthesis. Its pins go on M4 to M7, which holds them on a die at about
 # 22 % utilization. With pins on M4 and M5 alone the die would need about three times
