@@ -2484,6 +2484,27 @@ run. The row took 37 s on the shared machine, 11 s for the proof and 12 s and
 and 16-flit buffers) was stopped after 30 minutes in ``scorr`` without a
 result.
 
+M21 resets ``packet_vc`` of the admission unit to all ones instead of zero, and
+it is equivalent. ``packet_vc`` is read only while ``in_packet`` is set, the
+same reset clears ``in_packet``, and only a head that is sent sets it, in the
+cycle that loads ``packet_vc`` with the VC of that head.
+``dv/mutants/equiv/M21.sby`` proves this on a miter of the two admission units
+(``phk_admit_miter``) of a 2x2 mesh, which keeps every flow table, reservation
+and drain count, because the mesh size sets only how many there are. Both
+copies power up in the same state (all zero) and start in reset, and reset is
+free after the first cycle. Every input is free in every cycle, including
+``node_id``, ``now`` and the configuration, and every output of the unit is
+compared in every cycle. ABC's ``scorr`` proves every output equal without a
+depth bound, and PDR is left with nothing to prove. The proof fails at step 4
+on both controls: C03 (a head loads all ones into ``packet_vc``,
+``to_router.vc`` differs) and C04 (``in_packet`` set by reset,
+``to_router.valid``, the flit and the statistics differ). The row took 180 s on
+the shared machine through ``run.py --row M21``, 21 s for the proof and 125 s
+and 32 s for the controls. The same proof with the mesh set to 4x4
+(``-G MESH_X=4 -G MESH_Y=4`` on the ``read_slang`` line) passed in 108 s. M21
+stays waived with this reason, so three rows are still waived against the two
+the specification allows.
+
 After the switch arbiter picked its class once per slot, M20 moved to line 177,
 the class loop of the weighted round robin state that its eqy proof covers.
 Later changes moved the text of 16 rows off their recorded lines, as
@@ -2588,7 +2609,7 @@ have not been run since M39 and M40 were drawn.
    * - M21
      - ``admit/phk_admit.sv``
      - data
-     - waived, equivalent by argument
+     - proved equivalent (SymbiYosys), waived
      - bench admit
    * - M22
      - ``csr/phk_csr.sv``
