@@ -2500,10 +2500,10 @@ on both controls: C03 (a head loads all ones into ``packet_vc``,
 ``to_router.vc`` differs) and C04 (``in_packet`` set by reset,
 ``to_router.valid``, the flit and the statistics differ). The row took 180 s on
 the shared machine through ``run.py --row M21``, 21 s for the proof and 125 s
-and 32 s for the controls. The same proof with the mesh set to 4x4
-(``-G MESH_X=4 -G MESH_Y=4`` on the ``read_slang`` line) passed in 108 s. M21
-stays waived with this reason, so three rows are still waived against the two
-the specification allows.
+and 32 s for the controls. The same proof with the mesh set to 4x4 and to 8x8
+(``-G MESH_X=4 -G MESH_Y=4`` on the ``read_slang`` line, run by hand) passed in
+108 s and 1,858 s. M21 stays waived with this reason, so three rows are still
+waived against the two the specification allows.
 
 After the switch arbiter picked its class once per slot, M20 moved to line 177,
 the class loop of the weighted round robin state that its eqy proof covers.
