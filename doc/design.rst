@@ -211,8 +211,8 @@ packets. Each of the three side registers of a VC keeps the age of its flit
 as a 12-bit count of the epochs since birth, ``elapsed_q`` at the front and
 ``count_q`` behind it, in place of a birth epoch. The count is registered a
 cycle ahead and steps once per epoch. It stops at 2047, and a count in the top
-32 epochs of its range (a birth ahead of the clock) steps through zero. The
-level is the count, or 0 while the count is in the top 32 epochs. A flit that
+128 epochs of its range (a birth ahead of the clock) steps through zero. The
+level is the count, or 0 while the count is in the top 128 epochs. A flit that
 enters the registers from the link or the side RAM gets its count from its
 birth epoch, and a flit that moves up takes the count of the register it
 leaves, so a flit held in the registers never wraps, however long the flits in
@@ -223,7 +223,7 @@ A flit held only in the side RAM has no count, and its birth epoch wraps every
 4096 epochs. Two bits of its link level are therefore written beside the
 birth. With ``arrived_top`` the count is 2047 whatever the birth gives. With
 ``arrived_high`` the flit was at least 1024 epochs old on arrival, so a birth
-that reads below 1024 or in the top 32 epochs has wrapped once, and the count
+that reads below 1024 or in the top 128 epochs has wrapped once, and the count
 is 2047 as well.
 
 The side RAM data arrives one cycle after the flit has moved to two places
@@ -232,13 +232,14 @@ after when it comes from the first, because that read is issued a cycle after
 the grant. The count is due from the cycle of the move, so the input unit
 records the iteration of each side RAM read (``side_late_q``). When an epoch
 step falls between the move and the cycle for which the count is taken, and
-the count from the birth has just left 2047 at that step (4,064 epochs, or a
+the count from the birth has just left 2047 at that step (3,968 epochs, or a
 wrapped 1,024 with ``arrived_high``), the count is set to 2047. A flit that
 arrived below 2047 therefore takes a wrapped birth for its count only when its
-age has reached 4,064 epochs (arrival level below 1024) or 5,120 epochs (1024
+age has reached 3,968 epochs (arrival level below 1024) or 5,120 epochs (1024
 to 2046) by the first cycle in which it is two places behind its front. The
-shortest such wait in the side RAM is 3,041 epoch steps (just over 48,640
-cycles), for a flit that arrived at level 1023. The count steppers replace
+shortest such wait in the side RAM is 2,945 epoch steps (just over 47,104
+cycles), for a flit that arrived at level 1023. The first of these limits and
+the start of the band are both derived from ``AGE_BAND_W`` (7). The count steppers replace
 the birth subtractor of every VC front. The age adds three flops per input
 port, 15 per router, which are the two arrival bits in the register that holds
 the forwarded arriving side fields and ``side_late_q``.
@@ -309,9 +310,10 @@ largest shares. Round robin alone has the opposite fault and halves a
 source's share at every merge. The hop charge takes back part of the travel
 time that oldest-first rewards. The output unit subtracts the charge from
 its epoch count when it computes the link level, so no adder sits between
-the buffer read and the level. Because the charge can move a birth epoch
-ahead of the clock by up to 28 epochs in the 8x8 build, a difference in the
-top 32 epochs of the 4096-epoch range reads as level 0. The switch allocator
+the buffer read and the level. The hop charges and the source lead of the
+fair share rule can move a birth epoch ahead of the clock by up to 93 epochs
+in the 8x8 build, so a difference in the top 128 epochs of the 4096-epoch
+range reads as level 0. The switch allocator
 compares the levels of every pair of input VCs of a class once, and takes the
 reverse order from the same comparison.
 

@@ -252,16 +252,21 @@ tiers. Body and tail flits belong to the class of their packet.
    work conserving. A class of weight 0 is served only when no class of
    nonzero weight requests, and classes of weight 0 share by round robin.
 3. Within the chosen class, the oldest head. With ``d = (now[15:4] - birth)
-   mod 4096``, the age level is ``min(2047, d)``, or 0 when ``d`` is 4064 or
+   mod 4096``, the age level is ``min(2047, d)``, or 0 when ``d`` is 3968 or
    more, where ``now`` is the tile's 16-bit cycle counter. The ingress sets
    ``birth`` to bits [15:4] of ``now`` when the frame's first beat was
-   presented, and every router adds ``AGE_HOP`` (2) to it as the flit leaves
-   on a link, so a packet is charged 32 cycles of age for every hop. All
-   tiles leave reset together, so their counters agree. The level of a head
-   on a link is the level for the cycle it is on the link. A head that waits
-   at the front of a router input VC keeps level 2047 from the cycle it
-   reaches it until it leaves, even when ``d`` moves into the range that
-   reads 0. A flit that leaves such a front is sent with a stand-in birth of
+   presented, later by the source lead of the fair share rule, and every
+   router adds ``AGE_HOP`` (2) to it as the flit leaves on a link, so a
+   packet is charged 32 cycles of age for every hop. All tiles leave reset
+   together, so their counters agree. A birth can lead the clock by up to
+   ``WINDOW + 2*D + 1`` epochs, where ``D`` is the mesh diameter in hops (93
+   epochs in the 8x8 build with the largest ``WINDOW``), and the 128 values
+   of ``d`` that read 0 keep such a birth from reading as an old one. The
+   level of a head on a link is the level for the cycle it is on the link.
+   A head that waits at the front of a router input VC keeps level 2047 from
+   the cycle it reaches it until it leaves, even when ``d`` moves into the
+   range that reads 0. A flit that leaves such a front is sent with a
+   stand-in birth of
    ``now[15:4] - 2047`` for the cycle it is on the link, in place of the
    charged birth, so it arrives at level 2047. Body and tail flits rank by
    their own birth, except that every flit behind a flit of its packet that
@@ -279,14 +284,14 @@ tiers. Body and tail flits belong to the class of their packet.
    its limit reads 2047 at its front, and one that comes there in the cycle of
    its limit misreads. A flit that misreads moves up with the level that its
    birth gives by the rule above, except that a flit that arrived at 1024 or
-   more reads 2047 while ``d`` is below 1024 or 4,064 or more.
+   more reads 2047 while ``d`` is below 1024 or 3,968 or more.
 
    ===================  ====================================================
    Level on arrival     Age at two places behind from which a flit misreads
    ===================  ====================================================
    2047                 never
    1024 to 2046         5,120 epochs (81,920 cycles)
-   0 to 1023            4,064 epochs (65,024 cycles)
+   0 to 1023            3,968 epochs (63,488 cycles)
    ===================  ====================================================
 4. Round robin among equal levels.
 
@@ -1453,15 +1458,15 @@ Known limitations
   and wait up to 96,768 cycles (290,304 with ``C0_RATE`` 192), and most of
   their heads tie at 2047. A packet that reached 2047 at a VC front keeps it
   at later routers, every flit of it, and a flit that arrives at 2047 keeps it
-  however long it waits in its VC. A head held at admission until 4,064 epochs
-  (65,024 cycles) after its birth enters its first router at level 0. A flit
+  however long it waits in its VC. A head held at admission until 3,968 epochs
+  (63,488 cycles) after its birth enters its first router at level 0. A flit
   that arrives below 2047 misreads when it first comes to two places behind
-  its VC front at an age of 4,064 epochs or more, or 5,120 epochs or more when
+  its VC front at an age of 3,968 epochs or more, or 5,120 epochs or more when
   it arrived at 1024 or more (Classes and arbitration). The shortest such wait is
-  3,041 epoch steps (just over 48,640 cycles), for a flit that arrived at
+  2,945 epoch steps (just over 47,104 cycles), for a flit that arrived at
   level 1023. In an escape VC a flit waits behind any earlier packets as well
   as behind the body of one, so an escape VC behind a head of the hot spot
-  above can give such a wait. It then reads 0 for at most 32 epochs, or a level from its wrapped
+  above can give such a wait. It then reads 0 for at most 128 epochs, or a level from its wrapped
   birth, and afterwards ranks as if it had waited ``d - 4096`` epochs. Such
   waits are bounded only by conditions 2 and 3 of the progress bound.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of

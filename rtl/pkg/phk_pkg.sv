@@ -42,7 +42,7 @@ package phk_pkg;
   localparam int unsigned AGE_HOP = 2;
   localparam int unsigned AGE_W = 11;
   localparam int unsigned EPOCH_W = TIME_W - AGE_SHIFT;
-  localparam int unsigned AGE_BAND_W = 5;
+  localparam int unsigned AGE_BAND_W = 7;
   localparam logic [EPOCH_W-1:0] AGE_TOP = EPOCH_W'((1 << AGE_W) - 1);
 
   // reorder store
@@ -196,9 +196,9 @@ package phk_pkg;
     return EPOCH_W'(time_value >> AGE_SHIFT);
   endfunction
 
-  // Epochs since birth, held at AGE_TOP. Hop charges can put the birth up to 28 epochs
-  // ahead of the clock in the 8x8 build, so the top 2**AGE_BAND_W epochs of the range are
-  // kept as they are and read as level 0.
+  // Epochs since birth, held at AGE_TOP. Hop charges and the source lead of the fairness
+  // rule can put the birth up to 93 epochs ahead of the clock in the 8x8 build, so the top
+  // 2**AGE_BAND_W epochs of the range are kept as they are and read as level 0.
   function automatic logic [EPOCH_W-1:0] age_elapsed(logic [EPOCH_W-1:0] epoch_now,
                                                      logic [EPOCH_W-1:0] birth);
     logic [EPOCH_W-1:0] elapsed;

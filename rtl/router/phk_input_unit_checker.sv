@@ -39,6 +39,10 @@ module phk_input_unit_checker
     input logic   [    VCS-1:0]              front_ordered
 );
 
+  localparam longint EPOCH_RANGE = 1 << EPOCH_W;
+  localparam int LIMIT_LOW = int'(EPOCH_RANGE) - (1 << AGE_BAND_W);
+  localparam int LIMIT_HIGH = int'(EPOCH_RANGE) + (1 << (AGE_W - 1));
+
   // Side fields as written, by buffer address, and the age of the flit from the cycle
   // after its arrival on a count that neither stops nor wraps. A count in the band
   // starts below zero.
@@ -92,8 +96,9 @@ module phk_input_unit_checker
         written_limit[write_vc][write_ptr[write_vc]] <= 0;
       end else begin
         written_age[write_vc][write_ptr[write_vc]] <= (arrival_elapsed > AGE_TOP) ?
-            longint'(arrival_elapsed) - 4096 : longint'(arrival_elapsed);
-        written_limit[write_vc][write_ptr[write_vc]] <= arrival_level[AGE_W-1] ? 5120 : 4064;
+            longint'(arrival_elapsed) - EPOCH_RANGE : longint'(arrival_elapsed);
+        written_limit[write_vc][write_ptr[write_vc]] <=
+            arrival_level[AGE_W-1] ? LIMIT_HIGH : LIMIT_LOW;
       end
     end
   end
