@@ -343,6 +343,24 @@ escape VC, and ordered packets use escape VCs only. It arrives at level 2047,
 so its count in the side registers stops at 2047 and its side word carries
 ``arrived_top``, and it reads 2047 at its front however long it waited.
 
+Each network output unit applies the escape bound of the source fair share
+rule while the ``fair_on`` bit of the configuration is set. The register block
+sets the bit when both fields of ``FAIR`` are non-zero, and the tile passes it
+to the router beside the other configuration fields. The hop count ``h`` of a
+head is the Manhattan distance from the source field of its decoded header to
+the neighbour behind the port. It is kept per escape output VC in a 4-bit
+register (8x8 build), reset to 0, for the body and tail flits of the packet.
+The bound is the epoch of ``now + 1`` plus ``1 + AGE_HOP * h``, and a flit
+sent with the bound is written with level 0.
+
+The header decode already feeds the header encoder on the way to the link
+register, so the clamp adds no adder behind it. The lead of the charged birth
+over the link epoch is computed from the buffer read and the tile counter
+alone, and the decoded source reaches only the hop count and two 12-bit
+comparisons of that lead with ``AGE_HOP * h``. The bound itself is the link
+epoch plus a term of at most 5 bits. With the bit clear the clamp select is
+0, and the birth and level written are those of the design without the rule.
+
 Iteration 2 of slot ``S`` runs in the same cycle as iteration 1 of slot
 ``S + 1``. Iteration 1 therefore excludes every input VC, output VC and credit
 that the overlapping iteration 2 can still take, using the registered stage 1

@@ -255,7 +255,7 @@ tiers. Body and tail flits belong to the class of their packet.
    mod 4096``, the age level is ``min(2047, d)``, or 0 when ``d`` is 3968 or
    more, where ``now`` is the tile's 16-bit cycle counter. The ingress sets
    ``birth`` to bits [15:4] of ``now`` when the frame's first beat was
-   presented, later by the source lead of the fair share rule, and every
+   presented, later by the source lead of `Source fair share`_, and every
    router adds ``AGE_HOP`` (2) to it as the flit leaves on a link, so a
    packet is charged 32 cycles of age for every hop. All tiles leave reset
    together, so their counters agree. A birth can lead the clock by up to
@@ -355,6 +355,61 @@ packets sent during the wait add to the gain, and a head chosen in the cycle
 after a class 0 charge starts its wait with the bucket of that cycle, so the
 class 0 floor is not guaranteed while reserved packets are sent at the port
 and is not proven for the second case.
+
+Source fair share
+~~~~~~~~~~~~~~~~~
+
+Ranking by waiting time equalizes delay, not throughput, and a source at the
+edge of the mesh, whose first link carries only its own packets, would take
+more than its share of a loaded fabric. Each tile therefore charges its source
+for the flits it injects. A source that has injected more than its share
+recently stamps its next head later than the present, so that head loses
+contests downstream and the injection of the source slows. A source at or
+below its share is stamped with the present.
+
+The rule is set by the ``FAIR`` register. ``PERIOD`` is the fair flit period
+in 1/16 cycle per flit, and ``WINDOW`` is the largest lead in epochs, where
+values above 64 act as 64. The rule is on when both fields are non-zero.
+While it is off, the fabric behaves exactly as it does without the rule,
+bit for bit on the links.
+
+The admission unit of each tile keeps one lead ``L``, in 1/16 cycle, for all
+classes and destinations of its source. ``L`` is 0 after reset, falls by 16
+in every cycle without going below 0, and never exceeds ``WINDOW*256``. When
+the admission unit sends the head of a packet of ``n`` flits (its declared
+length), the stamp lead of that head is ``s``, the value of ``L`` in that
+cycle, and ``L`` becomes ``min(WINDOW*256, s + n*PERIOD)``, falling again
+from the next cycle. Every packet counts, whatever its mode, class or VC.
+
+A packet sent on an adaptive VC gets the birth epoch bits [15:4] of
+``max(t_p, t_s + floor(s/16))``, where ``t_p`` is the cycle at which the first
+beat of its frame was presented and ``t_s`` the cycle in which the admission
+unit sends the head, compared as 16-bit times modulo 2^16. With ``s = 0`` the
+birth is that of `Classes and arbitration`_. A packet sent on an escape VC
+(ordered mode) gets no lead. Body and tail flits carry the birth epoch of
+their head. A source that sends ``n`` flits no more often than every
+``n*PERIOD/16`` cycles is therefore always stamped with the present, and a
+source that saturates alone stamps at most ``WINDOW`` epochs ahead of the
+present, however long it saturates.
+
+Escape VCs are shared by every source, and a packet with a lead would make
+the packets of other sources queued behind it pay for that lead. While the
+rule is on, a router that sends a flit on an escape VC of a network port (the
+local ejection port is excluded) limits its charged birth ``birth + AGE_HOP``
+to the bound::
+
+  e + 1 + AGE_HOP * h
+
+where ``e`` is bits [15:4] of ``now`` in the cycle the flit is on the link and
+``h`` is the Manhattan distance in hops from the source of the packet to the
+receiving router. The bound replaces the charged birth when the charged birth
+is 1 to 128 epochs after it modulo 4096, that is when the bound would read it
+in the band of ``d`` that reads 0, and the flit then reads level 0 on the link.
+A flit sent with the stand-in birth keeps the stand-in. Without a lead the
+charged birth of a packet is at most its presentation epoch plus ``AGE_HOP``
+for every hop, so the bound never applies. With a lead, a packet in an escape
+VC is never ranked younger than a packet presented from its source in the
+cycle it is sent.
 
 End-to-end ordering
 -------------------

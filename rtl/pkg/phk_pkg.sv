@@ -279,6 +279,7 @@ package phk_pkg;
     logic [STALL_W-1:0]                   stall_limit;
     logic [GAP_W-1:0]                     gap_limit;
     flow_reset_t                          flow_reset;
+    logic                                 fair_on;
   } cfg_t;
 
   localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = 8'd4;

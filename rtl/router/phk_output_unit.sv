@@ -14,6 +14,7 @@ module phk_output_unit
     input logic rst_n,
     input logic [NODE_W-1:0] node_id,
     input logic [TIME_W-1:0] now,
+    input logic fair_on,
     phk_link_if.tx out_link,
     phk_router_send_if.unit send,
     phk_router_slot_if.unit slot,
@@ -21,6 +22,9 @@ module phk_output_unit
 );
 
   localparam int unsigned X_W = $clog2(MESH_X);
+  localparam int unsigned DISTANCE_W = $clog2(2 * MESH_X);
+  localparam int unsigned BAND = 1 << AGE_BAND_W;
+  localparam int unsigned CLASS_INDEX_W = (CLASSES > 1) ? $clog2(CLASSES) : 1;
   localparam int STEP_X = (PORT == int'(PORT_EAST)) ? 1 : (PORT == int'(PORT_WEST)) ? -1 : 0;
   localparam int STEP_Y = (PORT == int'(PORT_NORTH)) ? 1 : (PORT == int'(PORT_SOUTH)) ? -1 : 0;
 
@@ -75,6 +79,10 @@ module phk_output_unit
   logic                                       link_valid_q;
   logic         [VC_INDEX_W-1:0]              link_vc_q;
   flit_t                                      link_flit_q;
+  logic         [   EPOCH_W-1:0]              link_epoch;
+  logic         [   EPOCH_W-1:0]              charged_birth;
+  logic         [   EPOCH_W-1:0]              escape_bound;
+  logic                                       escape_clamp;
 
   // output vc availability
   always_comb begin
@@ -241,7 +249,54 @@ module phk_output_unit
 
   // A head that left its front at the top level gets a stand-in birth that reads exactly
   // AGE_TOP on the link, because its own birth may already read 0 or have wrapped.
-  assign top_birth = time_epoch(now + 1'b1) - AGE_TOP;
+  assign link_epoch = time_epoch(now + 1'b1);
+  assign top_birth = link_epoch - AGE_TOP;
+  assign charged_birth = slot.flit.birth + EPOCH_W'(AGE_HOP);
+
+  // escape clamp of the fairness rule
+  if (PORT != int'(PORT_LOCAL)) begin : gen_clamp
+    logic [DISTANCE_W-1:0] head_distance;
+    logic [DISTANCE_W-1:0] distance;
+    logic [CLASSES-1:0][DISTANCE_W-1:0] distance_q;
+    logic [CLASS_INDEX_W-1:0] slot_class;
+    logic [EPOCH_W-1:0] charged_lead;
+
+    // hops from the source of the packet to the neighbour
+    always_comb begin
+      int source_x;
+      int source_y;
+      int span_x;
+      int span_y;
+      source_x = int'(header.src[X_W-1:0]);
+      source_y = int'(header.src[NODE_W-1:X_W]);
+      span_x = (source_x > next_x) ? source_x - next_x : next_x - source_x;
+      span_y = (source_y > next_y) ? source_y - next_y : next_y - source_y;
+      head_distance = DISTANCE_W'(span_x + span_y);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        distance_q <= '0;
+      end else if (slot_valid_q && slot_head_q && slot_vc_q[0]) begin
+        distance_q[slot_class] <= head_distance;
+      end
+    end
+
+    assign slot_class = CLASS_INDEX_W'(slot_vc_q >> 1);
+    assign distance = slot_head_q ? head_distance : distance_q[slot_class];
+    assign escape_bound = link_epoch + EPOCH_W'(1) + EPOCH_W'(AGE_HOP * distance);
+
+    // The charged birth is later than the bound when it leads it by 1 to BAND epochs, the
+    // range that reads as level 0. Its lead over the link epoch is taken from the buffer
+    // read alone and compared with the hop term, so the header decode meets only a compare.
+    assign charged_lead = charged_birth - link_epoch - EPOCH_W'(1);
+    assign escape_clamp = fair_on && slot_vc_q[0] &&
+        (charged_lead > EPOCH_W'(AGE_HOP * distance)) &&
+        (charged_lead <= EPOCH_W'(AGE_HOP * distance) + EPOCH_W'(BAND));
+  end else begin : gen_no_clamp
+    assign escape_bound = '0;
+    assign escape_clamp = 1'b0;
+  end
 
   // Every hop moves the birth epoch AGE_HOP epochs later, so that a far packet does not
   // outrank near ones by its travel time alone. The level takes the hop off the clock
@@ -255,9 +310,12 @@ module phk_output_unit
     if (slot_top_q) begin
       flit_out.birth = top_birth;
       flit_out.level = AGE_W'(AGE_TOP);
+    end else if (escape_clamp) begin
+      flit_out.birth = escape_bound;
+      flit_out.level = '0;
     end else begin
-      flit_out.birth = slot.flit.birth + EPOCH_W'(AGE_HOP);
-      flit_out.level = age_level(time_epoch(now + 1'b1) - EPOCH_W'(AGE_HOP), slot.flit.birth);
+      flit_out.birth = charged_birth;
+      flit_out.level = age_level(link_epoch - EPOCH_W'(AGE_HOP), slot.flit.birth);
     end
   end
 

@@ -196,6 +196,7 @@ module phk_router
         .rst_n   (rst_n),
         .node_id (node_id),
         .now     (now),
+        .fair_on (cfg.fair_on),
         .out_link(out_link[out]),
         .send    (send[out]),
         .slot    (slot[out]),

@@ -79,6 +79,7 @@ module phk_node
       cfg.stall_limit <= STALL_LIMIT_RESET;
       cfg.gap_limit <= GAP_LIMIT_RESET;
       cfg.flow_reset <= '0;
+      cfg.fair_on <= 1'b1;
     end else begin
       cfg <= csr.cfg;
     end
