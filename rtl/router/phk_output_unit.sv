@@ -253,6 +253,48 @@ module phk_output_unit
   assign top_birth = link_epoch - AGE_TOP;
   assign charged_birth = slot.flit.birth + EPOCH_W'(AGE_HOP);
 
+  // Every hop moves the birth epoch AGE_HOP epochs later, so that a far packet does not
+  // outrank near ones by its travel time alone. The level takes the hop off the clock
+  // instead of the birth, so the level does not wait for the birth adder.
+  always_comb begin
+    flit_out.ctrl_a  = ctrl_code;
+    flit_out.ctrl_b  = ctrl_code;
+    flit_out.hdr_a   = slot_head_q ? header_code : slot.flit.hdr_a;
+    flit_out.hdr_b   = slot_head_q ? header_code : slot.flit.hdr_b;
+    flit_out.payload = slot.flit.payload;
+    if (slot_top_q) begin
+      flit_out.birth = top_birth;
+      flit_out.level = AGE_W'(AGE_TOP);
+    end else if (escape_clamp) begin
+      flit_out.birth = escape_bound;
+      flit_out.level = '0;
+    end else begin
+      flit_out.birth = charged_birth;
+      flit_out.level = age_level(link_epoch - EPOCH_W'(AGE_HOP), slot.flit.birth);
+    end
+  end
+
+  // output register onto the link
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_valid_q <= 1'b0;
+      link_vc_q <= '0;
+    end else begin
+      link_valid_q <= slot_valid_q;
+      link_vc_q <= slot_vc_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_valid_q) begin
+      link_flit_q <= flit_out;
+    end
+  end
+
+  assign out_link.valid = link_valid_q;
+  assign out_link.vc = VC_W'(link_vc_q);
+  assign out_link.flit = link_flit_q;
+
   // escape clamp of the fairness rule
   if (PORT != int'(PORT_LOCAL)) begin : gen_clamp
     logic [DISTANCE_W-1:0] head_distance;
@@ -297,47 +339,5 @@ module phk_output_unit
     assign escape_bound = '0;
     assign escape_clamp = 1'b0;
   end
-
-  // Every hop moves the birth epoch AGE_HOP epochs later, so that a far packet does not
-  // outrank near ones by its travel time alone. The level takes the hop off the clock
-  // instead of the birth, so the level does not wait for the birth adder.
-  always_comb begin
-    flit_out.ctrl_a  = ctrl_code;
-    flit_out.ctrl_b  = ctrl_code;
-    flit_out.hdr_a   = slot_head_q ? header_code : slot.flit.hdr_a;
-    flit_out.hdr_b   = slot_head_q ? header_code : slot.flit.hdr_b;
-    flit_out.payload = slot.flit.payload;
-    if (slot_top_q) begin
-      flit_out.birth = top_birth;
-      flit_out.level = AGE_W'(AGE_TOP);
-    end else if (escape_clamp) begin
-      flit_out.birth = escape_bound;
-      flit_out.level = '0;
-    end else begin
-      flit_out.birth = charged_birth;
-      flit_out.level = age_level(link_epoch - EPOCH_W'(AGE_HOP), slot.flit.birth);
-    end
-  end
-
-  // output register onto the link
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      link_valid_q <= 1'b0;
-      link_vc_q <= '0;
-    end else begin
-      link_valid_q <= slot_valid_q;
-      link_vc_q <= slot_vc_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (slot_valid_q) begin
-      link_flit_q <= flit_out;
-    end
-  end
-
-  assign out_link.valid = link_valid_q;
-  assign out_link.vc = VC_W'(link_vc_q);
-  assign out_link.flit = link_flit_q;
 
 endmodule
