@@ -252,16 +252,21 @@ tiers. Body and tail flits belong to the class of their packet.
    work conserving. A class of weight 0 is served only when no class of
    nonzero weight requests, and classes of weight 0 share by round robin.
 3. Within the chosen class, the oldest head. With ``d = (now[15:4] - birth)
-   mod 4096``, the age level is ``min(2047, d)``, or 0 when ``d`` is 4064 or
+   mod 4096``, the age level is ``min(2047, d)``, or 0 when ``d`` is 3968 or
    more, where ``now`` is the tile's 16-bit cycle counter. The ingress sets
    ``birth`` to bits [15:4] of ``now`` when the frame's first beat was
-   presented, and every router adds ``AGE_HOP`` (2) to it as the flit leaves
-   on a link, so a packet is charged 32 cycles of age for every hop. All
-   tiles leave reset together, so their counters agree. The level of a head
-   on a link is the level for the cycle it is on the link. A head that waits
-   at the front of a router input VC keeps level 2047 from the cycle it
-   reaches it until it leaves, even when ``d`` moves into the range that
-   reads 0. A flit that leaves such a front is sent with a stand-in birth of
+   presented, later by the source lead of `Source fair share`_, and every
+   router adds ``AGE_HOP`` (2) to it as the flit leaves on a link, so a
+   packet is charged 32 cycles of age for every hop. All tiles leave reset
+   together, so their counters agree. A birth can lead the clock by up to
+   ``WINDOW + 2*D + 1`` epochs, where ``D`` is the mesh diameter in hops (93
+   epochs in the 8x8 build with the largest ``WINDOW``), and the 128 values
+   of ``d`` that read 0 keep such a birth from reading as an old one. The
+   level of a head on a link is the level for the cycle it is on the link.
+   A head that waits at the front of a router input VC keeps level 2047 from
+   the cycle it reaches it until it leaves, even when ``d`` moves into the
+   range that reads 0. A flit that leaves such a front is sent with a
+   stand-in birth of
    ``now[15:4] - 2047`` for the cycle it is on the link, in place of the
    charged birth, so it arrives at level 2047. Body and tail flits rank by
    their own birth, except that every flit behind a flit of its packet that
@@ -279,14 +284,14 @@ tiers. Body and tail flits belong to the class of their packet.
    its limit reads 2047 at its front, and one that comes there in the cycle of
    its limit misreads. A flit that misreads moves up with the level that its
    birth gives by the rule above, except that a flit that arrived at 1024 or
-   more reads 2047 while ``d`` is below 1024 or 4,064 or more.
+   more reads 2047 while ``d`` is below 1024 or 3,968 or more.
 
    ===================  ====================================================
    Level on arrival     Age at two places behind from which a flit misreads
    ===================  ====================================================
    2047                 never
    1024 to 2046         5,120 epochs (81,920 cycles)
-   0 to 1023            4,064 epochs (65,024 cycles)
+   0 to 1023            3,968 epochs (63,488 cycles)
    ===================  ====================================================
 4. Round robin among equal levels.
 
@@ -350,6 +355,61 @@ packets sent during the wait add to the gain, and a head chosen in the cycle
 after a class 0 charge starts its wait with the bucket of that cycle, so the
 class 0 floor is not guaranteed while reserved packets are sent at the port
 and is not proven for the second case.
+
+Source fair share
+~~~~~~~~~~~~~~~~~
+
+Ranking by waiting time equalizes delay, not throughput, and a source at the
+edge of the mesh, whose first link carries only its own packets, would take
+more than its share of a loaded fabric. Each tile therefore charges its source
+for the flits it injects. A source that has injected more than its share
+recently stamps its next head later than the present, so that head loses
+contests downstream and the injection of the source slows. A source at or
+below its share is stamped with the present.
+
+The rule is set by the ``FAIR`` register. ``PERIOD`` is the fair flit period
+in 1/16 cycle per flit, and ``WINDOW`` is the largest lead in epochs, where
+values above 64 act as 64. The rule is on when both fields are non-zero.
+While it is off, the fabric behaves exactly as it does without the rule,
+bit for bit on the links.
+
+The admission unit of each tile keeps one lead ``L``, in 1/16 cycle, for all
+classes and destinations of its source. ``L`` is 0 after reset, falls by 16
+in every cycle without going below 0, and never exceeds ``WINDOW*256``. When
+the admission unit sends the head of a packet of ``n`` flits (its declared
+length), the stamp lead of that head is ``s``, the value of ``L`` in that
+cycle, and ``L`` becomes ``min(WINDOW*256, s + n*PERIOD)``, falling again
+from the next cycle. Every packet counts, whatever its mode, class or VC.
+
+A packet sent on an adaptive VC gets the birth epoch bits [15:4] of
+``max(t_p, t_s + floor(s/16))``, where ``t_p`` is the cycle at which the first
+beat of its frame was presented and ``t_s`` the cycle in which the admission
+unit sends the head, compared as 16-bit times modulo 2^16. With ``s = 0`` the
+birth is that of `Classes and arbitration`_. A packet sent on an escape VC
+(ordered mode) gets no lead. Body and tail flits carry the birth epoch of
+their head. A source that sends ``n`` flits no more often than every
+``n*PERIOD/16`` cycles is therefore always stamped with the present, and a
+source that saturates alone stamps at most ``WINDOW`` epochs ahead of the
+present, however long it saturates.
+
+Escape VCs are shared by every source, and a packet with a lead would make
+the packets of other sources queued behind it pay for that lead. While the
+rule is on, a router that sends a flit on an escape VC of a network port (the
+local ejection port is excluded) limits its charged birth ``birth + AGE_HOP``
+to the bound::
+
+  e + 1 + AGE_HOP * h
+
+where ``e`` is bits [15:4] of ``now`` in the cycle the flit is on the link and
+``h`` is the Manhattan distance in hops from the source of the packet to the
+receiving router. The bound replaces the charged birth when the charged birth
+is 1 to 128 epochs after it modulo 4096, that is when the bound would read it
+in the band of ``d`` that reads 0, and the flit then reads level 0 on the link.
+A flit sent with the stand-in birth keeps the stand-in. Without a lead the
+charged birth of a packet is at most its presentation epoch plus ``AGE_HOP``
+for every hop, so the bound never applies. With a lead, a packet in an escape
+VC is never ranked younger than a packet presented from its source in the
+cycle it is sent.
 
 End-to-end ordering
 -------------------
@@ -1453,15 +1513,15 @@ Known limitations
   and wait up to 96,768 cycles (290,304 with ``C0_RATE`` 192), and most of
   their heads tie at 2047. A packet that reached 2047 at a VC front keeps it
   at later routers, every flit of it, and a flit that arrives at 2047 keeps it
-  however long it waits in its VC. A head held at admission until 4,064 epochs
-  (65,024 cycles) after its birth enters its first router at level 0. A flit
+  however long it waits in its VC. A head held at admission until 3,968 epochs
+  (63,488 cycles) after its birth enters its first router at level 0. A flit
   that arrives below 2047 misreads when it first comes to two places behind
-  its VC front at an age of 4,064 epochs or more, or 5,120 epochs or more when
+  its VC front at an age of 3,968 epochs or more, or 5,120 epochs or more when
   it arrived at 1024 or more (Classes and arbitration). The shortest such wait is
-  3,041 epoch steps (just over 48,640 cycles), for a flit that arrived at
+  2,945 epoch steps (just over 47,104 cycles), for a flit that arrived at
   level 1023. In an escape VC a flit waits behind any earlier packets as well
   as behind the body of one, so an escape VC behind a head of the hot spot
-  above can give such a wait. It then reads 0 for at most 32 epochs, or a level from its wrapped
+  above can give such a wait. It then reads 0 for at most 128 epochs, or a level from its wrapped
   birth, and afterwards ranks as if it had waited ``d - 4096`` epochs. Such
   waits are bounded only by conditions 2 and 3 of the progress bound.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
