@@ -48,6 +48,12 @@ module phk_csr
   logic      [       BURST_W-1:0]                    c0_burst;
   logic      [       STALL_W-1:0]                    stall_limit;
   logic      [         GAP_W-1:0]                    gap_limit;
+  logic      [ FAIR_PERIOD_W-1:0]                    fair_period;
+  logic      [ FAIR_WINDOW_W-1:0]                    fair_window;
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved bits of FAIR are dropped
+  logic      [        WORD_W-1:0]                    merged_fair;
+  // verilator lint_on UNUSEDSIGNAL
   logic      [ NUM_ERR_KINDS-1:0]                    irq_status;
   logic      [ NUM_ERR_KINDS-1:0]                    irq_mask;
   logic                                              log_valid;
@@ -111,6 +117,7 @@ module phk_csr
   assign access = apb.psel && apb.penable;
   assign merged_flow = merge(flow_reset_word, apb.pwdata, apb.pstrb) & FLOW_RESET_MASK;
   assign merged_fence = merge(flow_fence_word, apb.pwdata, apb.pstrb) & FLOW_RESET_MASK;
+  assign merged_fair = merge(register_data, apb.pwdata, apb.pstrb);
   assign word_address = {apb.paddr[APB_ADDR_W-1:2], 2'b00};
   assign counter_space = (apb.paddr[APB_ADDR_W-1:12] == REG_COUNTER_BASE[APB_ADDR_W-1:12]) &&
       (32'(apb.paddr[11:6]) < NODES);
@@ -158,6 +165,14 @@ module phk_csr
       end
       REG_FLOW_RESET: register_data = flow_reset_word;
       REG_FLOW_FENCE: register_data = flow_fence_word;
+      REG_VERSION: begin
+        register_data = VERSION_VALUE;
+        read_only = 1'b1;
+      end
+      REG_FAIR: begin
+        register_data[FAIR_PERIOD+:FAIR_PERIOD_W] = fair_period;
+        register_data[FAIR_WINDOW+:FAIR_WINDOW_W] = fair_window;
+      end
       default: register_hit = 1'b0;
     endcase
     if (tile_space) begin
@@ -185,6 +200,8 @@ module phk_csr
       c0_burst <= C0_BURST_RESET;
       stall_limit <= STALL_LIMIT_RESET;
       gap_limit <= GAP_LIMIT_RESET;
+      fair_period <= FAIR_PERIOD_RESET;
+      fair_window <= FAIR_WINDOW_RESET;
       irq_mask <= '0;
       clear_counters <= 1'b0;
       flow_reset_word <= '0;
@@ -222,6 +239,10 @@ module phk_csr
           end
           REG_FLOW_FENCE: begin
             flow_fence_word <= merged_fence;
+          end
+          REG_FAIR: begin
+            fair_period <= merged_fair[FAIR_PERIOD+:FAIR_PERIOD_W];
+            fair_window <= merged_fair[FAIR_WINDOW+:FAIR_WINDOW_W];
           end
           default: ;
         endcase
@@ -275,6 +296,8 @@ module phk_csr
     assign tiles[node].cfg.c0_burst = c0_burst;
     assign tiles[node].cfg.stall_limit = stall_limit;
     assign tiles[node].cfg.gap_limit = gap_limit;
+    assign tiles[node].cfg.fair_period = fair_period;
+    assign tiles[node].cfg.fair_window = fair_window;
     assign tiles[node].cfg.flow_reset = '{
             valid: flow_reset_valid,
             src: flow_reset_src,

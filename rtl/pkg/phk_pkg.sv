@@ -64,6 +64,8 @@ package phk_pkg;
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned INC_W = 3;
   localparam int unsigned DETAIL_W = 16;
+  localparam int unsigned FAIR_PERIOD_W = 12;
+  localparam int unsigned FAIR_WINDOW_W = 7;
 
   function automatic int unsigned secded_check_w(int unsigned data_bits);
     int unsigned hamming;
@@ -278,6 +280,8 @@ package phk_pkg;
     logic [BURST_W-1:0]                   c0_burst;
     logic [STALL_W-1:0]                   stall_limit;
     logic [GAP_W-1:0]                     gap_limit;
+    logic [FAIR_PERIOD_W-1:0]             fair_period;
+    logic [FAIR_WINDOW_W-1:0]             fair_window;
     flow_reset_t                          flow_reset;
   } cfg_t;
 
@@ -286,6 +290,8 @@ package phk_pkg;
   localparam logic [BURST_W-1:0] C0_BURST_RESET = 12'd64;
   localparam logic [STALL_W-1:0] STALL_LIMIT_RESET = 20'd4096;
   localparam logic [GAP_W-1:0] GAP_LIMIT_RESET = 8'd16;
+  localparam logic [FAIR_PERIOD_W-1:0] FAIR_PERIOD_RESET = 12'd48;
+  localparam logic [FAIR_WINDOW_W-1:0] FAIR_WINDOW_RESET = 7'd32;
 
   // per-port counters
   typedef enum logic [COUNTER_IDX_W-1:0] {
@@ -357,6 +363,8 @@ package phk_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_LOG1 = 16'h0030;
   localparam logic [APB_ADDR_W-1:0] REG_FLOW_RESET = 16'h0034;
   localparam logic [APB_ADDR_W-1:0] REG_FLOW_FENCE = 16'h0038;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION = 16'h003C;
+  localparam logic [APB_ADDR_W-1:0] REG_FAIR = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 16'h1000;
   localparam int unsigned COUNTER_NODE_STRIDE = 64;
   localparam logic [APB_ADDR_W-1:0] REG_DRAINED_BASE = 16'h2000;
@@ -367,6 +375,7 @@ package phk_pkg;
   localparam logic [COUNTER_IDX_W-1:0] READ_DRAINED_HI = 5'd17;
 
   localparam logic [15:0] ID_MAGIC = 16'h504B;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // CTRL register bits
   localparam int unsigned CTRL_XY_ONLY = 0;
@@ -377,6 +386,10 @@ package phk_pkg;
   localparam int unsigned FLOW_RESET_DEST = 8;
   localparam int unsigned FLOW_RESET_CLASS = 16;
   localparam logic [31:0] FLOW_RESET_MASK = 32'h0003_3F3F;
+
+  // FAIR register fields
+  localparam int unsigned FAIR_PERIOD = 0;
+  localparam int unsigned FAIR_WINDOW = 16;
 
   // tuser layouts at the fabric ports
   localparam int unsigned S_TUSER_W = BYTE_LEN_W + TUSER_CLASS_W + TUSER_DEST_W;

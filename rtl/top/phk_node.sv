@@ -78,6 +78,8 @@ module phk_node
       cfg.c0_burst <= C0_BURST_RESET;
       cfg.stall_limit <= STALL_LIMIT_RESET;
       cfg.gap_limit <= GAP_LIMIT_RESET;
+      cfg.fair_period <= FAIR_PERIOD_RESET;
+      cfg.fair_window <= FAIR_WINDOW_RESET;
       cfg.flow_reset <= '0;
     end else begin
       cfg <= csr.cfg;
