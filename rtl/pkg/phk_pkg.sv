@@ -42,7 +42,7 @@ package phk_pkg;
   localparam int unsigned AGE_HOP = 2;
   localparam int unsigned AGE_W = 11;
   localparam int unsigned EPOCH_W = TIME_W - AGE_SHIFT;
-  localparam int unsigned AGE_BAND_W = 5;
+  localparam int unsigned AGE_BAND_W = 7;
   localparam logic [EPOCH_W-1:0] AGE_TOP = EPOCH_W'((1 << AGE_W) - 1);
 
   // reorder store
