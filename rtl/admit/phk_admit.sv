@@ -9,7 +9,7 @@ module phk_admit
     input  logic            [   NODE_W-1:0] node_id,
     input  logic            [   TIME_W-1:0] now,
     // verilator lint_off UNUSEDSIGNAL
-    // admission reads only the flow reset command
+    // admission reads only the flow reset command and the fairness fields
     input  cfg_t                            cfg,
     // verilator lint_on UNUSEDSIGNAL
            phk_inject_if.rx                 inject,
@@ -35,6 +35,12 @@ module phk_admit
   localparam int unsigned NODE_LIMIT = NODES;
   // four classes of 255 ordered packets, and the one reserved packet of the destination
   localparam int unsigned IN_FLIGHT_W = $clog2(NUM_CLASSES * 255 + 2);
+
+  // lead in 1/16 cycle, up to 64 epochs of 256
+  localparam int unsigned LEAD_W = 15;
+  localparam int unsigned WINDOW_MAX = 64;
+  localparam int unsigned CHARGE_W = LEN_W + FAIR_PERIOD_W;
+  localparam logic [LEAD_W-1:0] LEAD_CYCLE = LEAD_W'(16);
 
   typedef struct packed {
     logic [SINGLE_W-1:0]  open;
@@ -372,6 +378,87 @@ module phk_admit
     if (load) in_flit <= inject.flit;
   end
 
+  // fair share lead
+  logic                     fair_on;
+  logic [FAIR_WINDOW_W-1:0] window_epochs;
+  logic [       LEAD_W-1:0] lead_cap;
+  logic [     CHARGE_W-1:0] charge_product;
+  logic [       LEAD_W-1:0] charge;
+  logic [       LEAD_W-1:0] lead;
+  logic [         LEAD_W:0] lead_sum;
+  logic [       LEAD_W-1:0] lead_decayed;
+  logic [       LEAD_W-1:0] lead_next;
+
+  assign fair_on = (cfg.fair_period != '0) && (cfg.fair_window != '0);
+  assign window_epochs = (32'(cfg.fair_window) > WINDOW_MAX) ? FAIR_WINDOW_W'(WINDOW_MAX) :
+      cfg.fair_window;
+  assign lead_cap = LEAD_W'({window_epochs, 8'd0});
+
+  // The charge of a head is multiplied out as it loads, so the send cycle only adds.
+  assign charge_product = CHARGE_W'(inject.flit.hdr.len) * CHARGE_W'(cfg.fair_period);
+
+  always_ff @(posedge clk) begin
+    if (load && next_head) begin
+      charge <= (charge_product >= CHARGE_W'(lead_cap)) ? lead_cap : LEAD_W'(charge_product);
+    end
+  end
+
+  assign lead_sum = (LEAD_W + 1)'(lead) + (LEAD_W + 1)'(charge);
+  assign lead_decayed = (lead > LEAD_CYCLE) ? lead - LEAD_CYCLE : '0;
+
+  always_comb begin
+    if (head_go) begin
+      lead_next = (lead_sum >= (LEAD_W + 1)'(lead_cap)) ? lead_cap : LEAD_W'(lead_sum);
+    end else begin
+      lead_next = (lead_decayed > lead_cap) ? lead_cap : lead_decayed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !fair_on) begin
+      lead <= '0;
+    end else begin
+      lead <= lead_next;
+    end
+  end
+
+  // A head sent with a lead is stamped that far past its send cycle. Without one it keeps its
+  // presentation time, and ordered packets always do, because they cannot leave the escape vc.
+  // The rest of a stamped packet carries the stamp of its head. Flits of any other packet carry
+  // their own birth, which the ingress gives every beat of a frame.
+  logic [ TIME_W-1:0] head_birth;
+  logic [ TIME_W-1:0] lead_birth;
+  logic               head_stamped;
+  logic               packet_stamped;
+  logic [EPOCH_W-1:0] packet_birth;
+  logic [EPOCH_W-1:0] flit_birth;
+
+  assign lead_birth   = now + TIME_W'(lead[LEAD_W-1:4]);
+  assign head_stamped = fair_on && (lead != '0) && (head_mode != MODE_ORDERED);
+  assign head_birth   = head_stamped ? lead_birth : in_flit.birth;
+
+  always_comb begin
+    if (!in_packet) begin
+      flit_birth = time_epoch(head_birth);
+    end else if (packet_stamped) begin
+      flit_birth = packet_birth;
+    end else begin
+      flit_birth = time_epoch(in_flit.birth);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_stamped <= 1'b0;
+    end else if (head_go) begin
+      packet_stamped <= head_stamped;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_go) packet_birth <= time_epoch(head_birth);
+  end
+
   // packet and wait state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -471,8 +558,8 @@ module phk_admit
       to_router.flit.ctrl_b  <= ctrl_code;
       to_router.flit.hdr_a   <= hdr_code;
       to_router.flit.hdr_b   <= hdr_code;
-      to_router.flit.birth   <= time_epoch(in_flit.birth);
-      to_router.flit.level   <= age_level(time_epoch(now + 1'b1), time_epoch(in_flit.birth));
+      to_router.flit.birth   <= flit_birth;
+      to_router.flit.level   <= age_level(time_epoch(now + 1'b1), flit_birth);
       to_router.flit.payload <= in_flit.payload;
     end
   end
@@ -555,18 +642,18 @@ module phk_admit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      send_valid  <= 1'b0;
-      send_last   <= 1'b0;
+      send_valid <= 1'b0;
+      send_last <= 1'b0;
       acked_write <= 1'b0;
-      acked_last  <= 1'b0;
-      send_mode   <= MODE_OPEN;
+      acked_last <= 1'b0;
+      send_mode <= MODE_OPEN;
       send_last_mode <= MODE_OPEN;
     end else begin
-      send_valid  <= head_go;
-      send_last   <= send_valid;
+      send_valid <= head_go;
+      send_last <= send_valid;
       acked_write <= ack_valid && ack_sequenced && !count_underflow && !ack_fenced;
-      acked_last  <= acked_write;
-      send_mode   <= head_mode;
+      acked_last <= acked_write;
+      send_mode <= head_mode;
       send_last_mode <= send_mode;
     end
   end

@@ -5,32 +5,39 @@ module phk_admit_checker
     parameter int unsigned MESH_Y = 4,
     localparam int unsigned IN_FLIGHT_W = $clog2(phk_pkg::NUM_CLASSES * 255 + 2)
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic      [NODE_W-1:0] node_id,
-    input logic                   inject_ready,
-    input logic                   stage_valid,
-    input logic                   link_valid,
-    input logic      [  VC_W-1:0] link_vc,
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic     [               NODE_W-1:0]                  node_id,
+    input logic                                                  inject_ready,
+    input logic                                                  stage_valid,
+    input logic                                                  link_valid,
+    input logic     [                 VC_W-1:0]                  link_vc,
     // verilator lint_off UNUSEDSIGNAL
     // only the control and header copies are checked here
-    input flit_t                  link_flit,
+    input flit_t                                                 link_flit,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                   credit_valid,
-    input logic      [  VC_W-1:0] credit_vc,
-    input logic                   ack_valid,
-    input logic                   ack_ready,
-    input ack_msg_t               ack_msg,
-    input logic                   err_protocol,
-    input logic                   ack_fenced,
-    input logic                   flow_reset_hit,
-    input logic [MESH_X*MESH_Y-1:0] in_flight_rise,
-    input logic                   settle_valid,
-    input logic [$clog2(MESH_X*MESH_Y)-1:0] settle_dest,
-    input logic [MESH_X*MESH_Y-1:0][IN_FLIGHT_W-1:0] in_flight,
+    input logic                                                  credit_valid,
+    input logic     [                 VC_W-1:0]                  credit_vc,
+    input logic                                                  ack_valid,
+    input logic                                                  ack_ready,
+    input ack_msg_t                                              ack_msg,
+    input logic                                                  err_protocol,
+    input logic                                                  ack_fenced,
+    input logic                                                  flow_reset_hit,
+    input logic     [        MESH_X*MESH_Y-1:0]                  in_flight_rise,
+    input logic                                                  settle_valid,
+    input logic     [$clog2(MESH_X*MESH_Y)-1:0]                  settle_dest,
+    input logic     [        MESH_X*MESH_Y-1:0][IN_FLIGHT_W-1:0] in_flight,
+    input logic     [               TIME_W-1:0]                  now,
+    input logic                                                  load_head,
+    input logic     [                LEN_W-1:0]                  load_len,
+    input logic     [               TIME_W-1:0]                  presented,
+    input logic     [        FAIR_PERIOD_W-1:0]                  fair_period,
+    input logic     [        FAIR_WINDOW_W-1:0]                  fair_window,
+    input logic     [                     14:0]                  lead,
     // verilator lint_off UNUSEDSIGNAL
     // the flow number of the smaller mesh leaves the top bits zero
-    input logic      [       7:0] flow_reset_flow
+    input logic     [                      7:0]                  flow_reset_flow
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -195,8 +202,7 @@ module phk_admit_checker
       sequenced_report || release_report |=> err_protocol)
   else $error("phk_admit: unexpected acknowledgement not reported");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      err_protocol |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) err_protocol |-> $past(
       sequenced_report || release_report
   ))
   else $error("phk_admit: protocol error reported for an expected acknowledgement");
@@ -255,6 +261,96 @@ module phk_admit_checker
   assert property (@(posedge clk) disable iff (!rst_n) (in_flight_rise & shadow_full) == '0)
   else $error("phk_admit: packets in flight to a destination overflow their count");
 
+  // fair share lead, rebuilt from the heads on the link a cycle late
+  localparam int unsigned WINDOW_MAX = 64;
+
+  int unsigned lead_cap;
+  int unsigned staged_charge;
+  int unsigned staged_charge_q;
+  int unsigned lead_cap_q;
+  int unsigned model_lead;
+  logic [TIME_W-1:0] presented_q;
+  logic [EPOCH_W-1:0] packet_birth;
+  logic [EPOCH_W-1:0] stamp_want;
+  logic fair_on;
+  logic fair_on_q;
+
+  assign fair_on  = (fair_period != '0) && (fair_window != '0);
+  assign lead_cap = 256 * ((int'(fair_window) > WINDOW_MAX) ? WINDOW_MAX : int'(fair_window));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_charge <= 0;
+      model_lead    <= 0;
+      fair_on_q     <= 1'b0;
+    end else begin
+      if (load_head) staged_charge <= int'(load_len) * int'(fair_period);
+      fair_on_q <= fair_on;
+      if (!fair_on_q) begin
+        model_lead <= 0;
+      end else if (link_head) begin
+        model_lead <= (model_lead + staged_charge_q > lead_cap_q) ? lead_cap_q :
+            model_lead + staged_charge_q;
+      end else begin
+        model_lead <= (model_lead > 16) ? model_lead - 16 : 0;
+        if (model_lead > 16 && model_lead - 16 > lead_cap_q) model_lead <= lead_cap_q;
+      end
+    end
+    presented_q <= presented;
+    if (link_head) packet_birth <= link_flit.birth;
+  end
+
+  // the charge and cap of the send cycle, one cycle behind as the link is
+  always_ff @(posedge clk) begin
+    staged_charge_q <= staged_charge;
+    lead_cap_q      <= lead_cap;
+  end
+
+  assign stamp_want = (fair_on_q && (model_lead != 0) && (link_hdr.mode != MODE_ORDERED)) ?
+      time_epoch(
+      now - 1'b1 + TIME_W'(model_lead / 16)
+  ) : time_epoch(
+      presented_q
+  );
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'($past(lead)) == model_lead)
+  else
+    $error("phk_admit: fair share lead %0d where the heads sent give %0d", $past(lead), model_lead);
+
+  assert property (@(posedge clk) disable iff (!rst_n) int'(lead) <= lead_cap_q)
+  else $error("phk_admit: lead above the window");
+
+  assert property (@(posedge clk) disable iff (!rst_n) link_head |-> link_flit.birth == stamp_want)
+  else $error("phk_admit: head stamped %0d, expected %0d", link_flit.birth, stamp_want);
+
+  // the stamp lies between the presentation and the send cycle plus the window
+  logic [EPOCH_W-1:0] stamp_since;
+  logic [EPOCH_W-1:0] send_since;
+
+  assign stamp_since = link_flit.birth - time_epoch(presented_q);
+  assign send_since  = time_epoch(now - 1'b1) - time_epoch(presented_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_head |-> int'(stamp_since) <= int'(send_since) + lead_cap_q / 256)
+  else $error("phk_admit: head stamped outside its presentation and window");
+
+  logic packet_stamped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_stamped <= 1'b0;
+    end else if (link_head) begin
+      packet_stamped <= link_flit.birth != time_epoch(presented_q);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_valid && !link_ctrl.ftype[0] |->
+      link_flit.birth == (packet_stamped ? packet_birth : time_epoch(
+      presented_q
+  )))
+  else $error("phk_admit: body flit birth differs from its head");
+
 endmodule
 
 bind phk_admit phk_admit_checker #(
@@ -281,5 +377,12 @@ bind phk_admit phk_admit_checker #(
     .settle_valid   (settle_last),
     .settle_dest    (settle_last_dest),
     .in_flight      (in_flight),
+    .now            (now),
+    .load_head      (load && next_head),
+    .load_len       (inject.flit.hdr.len),
+    .presented      (in_flit.birth),
+    .fair_period    (cfg.fair_period),
+    .fair_window    (cfg.fair_window),
+    .lead           (lead),
     .flow_reset_flow(8'(reset_flow))
 );
