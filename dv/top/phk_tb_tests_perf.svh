@@ -258,6 +258,15 @@
     $display("warm-up %0d cycles, window %0d cycles", warmup, window);
   endtask
 
+  // +fair= programs the FAIR register before the run
+  task automatic perf_fair();
+    logic [31:0] value;
+    if ($value$plusargs("fair=%h", value)) apb_write(REG_FAIR, value);
+    apb_read(REG_FAIR, value);
+    $display("FAIR 0x%08h: period %0.4f cycles per flit, window %0d epochs", value,
+             real'(value[FAIR_PERIOD+:FAIR_PERIOD_W]) / 16.0, value[FAIR_WINDOW+:FAIR_WINDOW_W]);
+  endtask
+
   // accepted throughput against offered load
 
   // The step at offered load 1.0 gives the verdict, so it has a window of its own.
@@ -279,6 +288,7 @@
     string line;
 
     perf_plusargs(1000, 3000, seed, warmup, window);
+    perf_fair();
     if (!$value$plusargs("final_window=%d", final_window)) final_window = 10000;
     if (!$value$plusargs("mixed=%d", mixed)) mixed = 1;
     $display("window at offered load 1.0: %0d cycles", final_window);
@@ -359,6 +369,7 @@
     bit pass;
 
     perf_plusargs(2000, 40000, seed, warmup, window);
+    perf_fair();
     names = '{"adaptive", "xy_only"};
     perf_setup();
     for (int mode = 0; mode < 2; mode++) begin
@@ -410,6 +421,7 @@
     string names[2];
 
     perf_plusargs(2000, 20000, seed, warmup, window);
+    perf_fair();
     names = '{"adaptive", "xy_only"};
     perf_setup();
     perf_dest = 0;
