@@ -426,26 +426,21 @@ module phk_admit
   // presentation time, and ordered packets always do, because they cannot leave the escape vc.
   // The rest of a stamped packet carries the stamp of its head. Flits of any other packet carry
   // their own birth, which the ingress gives every beat of a frame.
-  logic [ TIME_W-1:0] head_birth;
   logic [ TIME_W-1:0] lead_birth;
   logic               head_stamped;
   logic               packet_stamped;
   logic [EPOCH_W-1:0] packet_birth;
+  logic               flit_stamped;
+  logic [EPOCH_W-1:0] stamp_epoch;
+  logic [EPOCH_W-1:0] own_epoch;
+  logic [EPOCH_W-1:0] link_epoch;
   logic [EPOCH_W-1:0] flit_birth;
+  logic [  AGE_W-1:0] stamp_level;
+  logic [  AGE_W-1:0] own_level;
+  logic [  AGE_W-1:0] flit_level;
 
   assign lead_birth   = now + TIME_W'(lead[LEAD_W-1:4]);
   assign head_stamped = fair_on && (lead != '0) && (head_mode != MODE_ORDERED);
-  assign head_birth   = head_stamped ? lead_birth : in_flit.birth;
-
-  always_comb begin
-    if (!in_packet) begin
-      flit_birth = time_epoch(head_birth);
-    end else if (packet_stamped) begin
-      flit_birth = packet_birth;
-    end else begin
-      flit_birth = time_epoch(in_flit.birth);
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -456,8 +451,18 @@ module phk_admit
   end
 
   always_ff @(posedge clk) begin
-    if (head_go) packet_birth <= time_epoch(head_birth);
+    if (head_go) packet_birth <= time_epoch(lead_birth);
   end
+
+  // both levels are worked out ahead of the admission mode, which only selects
+  assign flit_stamped = in_packet ? packet_stamped : head_stamped;
+  assign stamp_epoch = in_packet ? packet_birth : time_epoch(lead_birth);
+  assign own_epoch = time_epoch(in_flit.birth);
+  assign link_epoch = time_epoch(now + 1'b1);
+  assign flit_birth = flit_stamped ? stamp_epoch : own_epoch;
+  assign stamp_level = age_level(link_epoch, stamp_epoch);
+  assign own_level = age_level(link_epoch, own_epoch);
+  assign flit_level = flit_stamped ? stamp_level : own_level;
 
   // packet and wait state
   always_ff @(posedge clk) begin
@@ -559,7 +564,7 @@ module phk_admit
       to_router.flit.hdr_a   <= hdr_code;
       to_router.flit.hdr_b   <= hdr_code;
       to_router.flit.birth   <= flit_birth;
-      to_router.flit.level   <= age_level(time_epoch(now + 1'b1), flit_birth);
+      to_router.flit.level   <= flit_level;
       to_router.flit.payload <= in_flit.payload;
     end
   end
