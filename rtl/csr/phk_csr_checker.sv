@@ -1,16 +1,21 @@
-module phk_csr_checker #(
+module phk_csr_checker
+  import phk_pkg::*;
+#(
     parameter int unsigned NODES = 16
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             psel,
-    input logic             penable,
-    input logic             pready,
-    input logic             pslverr,
-    input logic [NODES-1:0] read_request,
-    input logic             read_busy,
-    input logic             read_done,
-    input logic [NODES-1:0] tile_ack
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pready,
+    input logic                  pslverr,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic                  pwrite,
+    input logic [          31:0] prdata,
+    input logic [     NODES-1:0] read_request,
+    input logic                  read_busy,
+    input logic                  read_done,
+    input logic [     NODES-1:0] tile_ack
 );
 
   pready_low_in_reset :
@@ -37,6 +42,25 @@ module phk_csr_checker #(
   not_busy_and_done :
   assert property (@(posedge clk) disable iff (!rst_n) !(read_busy && read_done));
 
+  // version and fair share registers
+  logic version_access;
+  logic fair_access;
+
+  assign version_access = pready && (paddr == REG_VERSION);
+  assign fair_access = pready && (paddr == REG_FAIR);
+
+  version_reads_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      version_access && !pwrite |-> !pslverr && prdata == VERSION_VALUE);
+
+  version_refuses_write :
+  assert property (@(posedge clk) disable iff (!rst_n) version_access && pwrite |-> pslverr);
+
+  fair_reserved_bits_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fair_access && !pwrite |-> !pslverr && prdata[31:FAIR_WINDOW+FAIR_WINDOW_W] == '0
+      && prdata[FAIR_WINDOW-1:FAIR_PERIOD+FAIR_PERIOD_W] == '0);
+
 endmodule
 
 bind phk_csr phk_csr_checker #(
@@ -48,6 +72,9 @@ bind phk_csr phk_csr_checker #(
     .penable(apb.penable),
     .pready(apb.pready),
     .pslverr(apb.pslverr),
+    .paddr(apb.paddr),
+    .pwrite(apb.pwrite),
+    .prdata(apb.prdata),
     .read_request(read_request),
     .read_busy(read_busy),
     .read_done(read_done),
