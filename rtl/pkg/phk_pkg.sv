@@ -290,7 +290,7 @@ package phk_pkg;
   localparam logic [BURST_W-1:0] C0_BURST_RESET = 12'd64;
   localparam logic [STALL_W-1:0] STALL_LIMIT_RESET = 20'd4096;
   localparam logic [GAP_W-1:0] GAP_LIMIT_RESET = 8'd16;
-  localparam logic [FAIR_PERIOD_W-1:0] FAIR_PERIOD_RESET = 12'd48;
+  localparam logic [FAIR_PERIOD_W-1:0] FAIR_PERIOD_RESET = 12'd40;
   localparam logic [FAIR_WINDOW_W-1:0] FAIR_WINDOW_RESET = 7'd32;
 
   // per-port counters
