@@ -19,6 +19,8 @@
 #define PHK_REG_ERR_LOG1        0x0030u
 #define PHK_REG_FLOW_RESET      0x0034u
 #define PHK_REG_FLOW_FENCE      0x0038u
+#define PHK_REG_VERSION         0x003Cu
+#define PHK_REG_FAIR            0x0040u
 #define PHK_REG_COUNTER_BASE    0x1000u
 #define PHK_REG_DRAINED_BASE    0x2000u
 
@@ -45,6 +47,12 @@
 #define PHK_ID_MAGIC_SHIFT      16u
 #define PHK_ID_MAGIC_MASK       0xFFFF0000u
 
+/* VERSION */
+#define PHK_VERSION_MINOR_SHIFT 0u
+#define PHK_VERSION_MINOR_MASK  0x0000FFFFu
+#define PHK_VERSION_MAJOR_SHIFT 16u
+#define PHK_VERSION_MAJOR_MASK  0xFFFF0000u
+
 /* CTRL */
 #define PHK_CTRL_XY_ONLY_SHIFT        0u
 #define PHK_CTRL_XY_ONLY_MASK         0x00000001u
@@ -64,6 +72,13 @@
 #define PHK_STALL_LIMIT_MASK    0x000FFFFFu
 #define PHK_GAP_LIMIT_SHIFT     0u
 #define PHK_GAP_LIMIT_MASK      0x000000FFu
+
+/* FAIR, period in 1/16 cycle per flit and window in 16-cycle epochs, either 0 turns it off */
+#define PHK_FAIR_PERIOD_SHIFT   0u
+#define PHK_FAIR_PERIOD_MASK    0x00000FFFu
+#define PHK_FAIR_WINDOW_SHIFT   16u
+#define PHK_FAIR_WINDOW_MASK    0x007F0000u
+#define PHK_FAIR_WINDOW_MAX     64u
 
 /* IRQ_STATUS and IRQ_MASK, one bit per error kind */
 #define PHK_IRQ_MASK_ALL        0x0001FFFFu
@@ -138,6 +153,8 @@ enum phk_place {
 #define PHK_C0_BURST_RESET      64u
 #define PHK_STALL_LIMIT_RESET   4096u
 #define PHK_GAP_LIMIT_RESET     16u
+#define PHK_FAIR_RESET          0x00200028u
+#define PHK_VERSION_RESET       0x00010000u
 
 enum phk_counter {
     PHK_CNT_RX_PACKETS = 0,
