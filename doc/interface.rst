@@ -255,7 +255,9 @@ tiers. Body and tail flits belong to the class of their packet.
    mod 4096``, the age level is ``min(2047, d)``, or 0 when ``d`` is 4064 or
    more, where ``now`` is the tile's 16-bit cycle counter. The ingress sets
    ``birth`` to bits [15:4] of ``now`` when the frame's first beat was
-   presented, and every router adds ``AGE_HOP`` (2) to it as the flit leaves
+   presented, the admission unit moves it later for a source ahead of its
+   fair share (see `Source fair share`_), and every router adds ``AGE_HOP``
+   (2) to it as the flit leaves
    on a link, so a packet is charged 32 cycles of age for every hop. All
    tiles leave reset together, so their counters agree. The level of a head
    on a link is the level for the cycle it is on the link. A head that waits
@@ -350,6 +352,59 @@ packets sent during the wait add to the gain, and a head chosen in the cycle
 after a class 0 charge starts its wait with the bucket of that cycle, so the
 class 0 floor is not guaranteed while reserved packets are sent at the port
 and is not proven for the second case.
+
+Source fair share
+~~~~~~~~~~~~~~~~~
+
+Oldest-first ranking shares waiting time between sources, not throughput. At
+saturation the sources at the edge of the mesh, whose first link carries only
+their own packets, would take the most. Every tile therefore keeps a lead
+``L`` for its own source in its admission unit, counted in 1/16 cycle. A
+source that has sent more than one flit per ``FAIR.PERIOD / 16`` cycles
+recently has a positive lead, and its next adaptive head is stamped with a
+birth later than the present, so it loses contests downstream and its
+injection slows. A source at or below that rate keeps a lead of 0 and its
+heads are stamped as described above.
+
+Let ``WINDOW`` be ``FAIR.WINDOW``, read as 64 when it is larger, and
+``PERIOD`` be ``FAIR.PERIOD``. The rule is on when both are nonzero. The lead
+follows these rules:
+
+1. It is 0 after reset and while the rule is off, and never exceeds
+   ``256 * WINDOW``.
+2. In every cycle in which the admission unit sends no head it falls by 16,
+   down to 0.
+3. In the cycle in which the unit sends the head of a packet of ``n`` flits
+   (its declared length), the head takes the lead ``s`` of that cycle, and the
+   lead becomes ``min(256 * WINDOW, s + n * PERIOD)``. Every packet sent
+   counts, whatever its mode, class and VC. A packet dropped at admission does
+   not.
+
+A packet sent on an adaptive VC with ``s`` = 0 takes its birth from the cycle
+``t_p`` in which its first beat was presented, as any packet does with the
+rule off. With ``s`` above 0 its birth is bits [15:4] of
+``t_s + floor(s / 16)``, where ``t_s`` is the cycle in which the head is sent,
+which is never earlier than ``t_p``. A packet sent on an escape VC (ordered mode)
+takes its birth from ``t_p`` whatever the lead. Body and tail flits carry the
+birth of their head. A source that sends ``n`` flits no more often than every
+``n * PERIOD / 16`` cycles is therefore always stamped with ``t_p``, and a
+source that saturates alone is stamped at most ``16 * WINDOW`` cycles after
+the send cycle, however long it saturates.
+
+When the rule is on, a router that sends a flit on an escape VC of a network
+port, not the local port, sends it with the earlier, modulo 4096, of
+``birth + AGE_HOP`` and ``now[15:4] + 1 + AGE_HOP * h``, where ``h`` is the
+Manhattan distance from the packet's source to the receiving router. Without
+a lead this is always ``birth + AGE_HOP``, because a charged birth is at most
+the presentation epoch plus ``AGE_HOP`` per hop. With a lead it cuts the stamp
+back, so a packet in an escape VC never ranks younger than one presented at
+its source in its send cycle, and packets of other sources queued behind it
+in that VC do not pay for its lead. Stand-in births are not changed.
+
+With the rule off every link carries exactly the flits it carries without the
+rule. A write to ``FAIR`` applies from the cycle it reaches the tile. Turning
+the rule off clears the lead, and a lead above a smaller new window is cut to
+that window in the next cycle.
 
 End-to-end ordering
 -------------------
@@ -568,19 +623,22 @@ flits and ``H`` hops. Its first beat is presented at the ingress at cycle
 neither delivered nor retired at ``t_in``, and meets one of these
 conditions:
 
-1. Its first beat was presented before ``t_p + 16 + 32*D``, where ``D`` is the
-   mesh diameter in hops (14 in the 8x8 build, 6 in the 4x4 build).
+1. Its first beat was presented before ``t_p + 16 + 32*D + 16*F``, where
+   ``D`` is the mesh diameter in hops (14 in the 8x8 build, 6 in the 4x4
+   build) and ``F`` is ``WINDOW`` with the source fair share rule on and 0
+   with it off (see `Source fair share`_).
 2. It is neither delivered nor retired at some cycle ``t`` at least 32,737
    cycles after its first beat was presented, in which ``P`` is neither
    delivered nor retired. Only such a packet can hold the top age level
    (2047).
-3. ``P`` is neither delivered nor retired at ``t_p + 65008``, and the
+3. ``P`` is neither delivered nor retired at ``t_p + 63472 + 16*F``, and the
    packet's first beat was presented before ``P`` is delivered or retired.
 
 Condition 1 covers every packet that can rank above or level with ``P`` while
 both levels are below the top. A packet presented ``16 + 32*D`` cycles after
 ``P`` is at least one epoch younger than ``P`` even when ``P`` has taken
-``D`` more hops, because each hop charges 32 cycles. Condition 2 covers the
+``D`` more hops, because each hop charges 32 cycles, and the term ``16*F``
+allows for the lead of ``P``. Condition 2 covers the
 ties at the top level, which a head keeps at every later router. Condition 3
 covers a ``P`` that reads level 0 or a wrapped level after a long wait away
 from every VC front (see `Classes and arbitration`_), for example at
@@ -1234,6 +1292,9 @@ Address     Name                    Access  Reset                             Co
                                                                               ``[17:16]`` class, every write resets that flow
 0x0038      ``FLOW_FENCE``          RW      0x00000000                        fields as ``FLOW_RESET``, every write fences that
                                                                               flow at its source
+0x003C      ``VERSION``             RO      0x00010000                        ``[31:16]`` major version, ``[15:0]`` minor version
+0x0040      ``FAIR``                RW      0x00200028                        ``[11:0]`` fair flit period in 1/16 cycle per flit,
+                                                                              ``[22:16]`` largest lead in 16-cycle epochs
 0x1000      ``COUNTER``             RO      0x00000000                        counter ``i`` of node ``n`` at
                                                                               ``0x1000 + 64*n + 4*i``
 0x2000      ``DRAINED``             RO      0x0000FFFF or 0xFFFFFFFF          drain status of source ``n`` at ``0x2000 + 8*n``
