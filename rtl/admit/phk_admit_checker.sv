@@ -274,6 +274,7 @@ module phk_admit_checker
   logic [EPOCH_W-1:0] stamp_want;
   logic fair_on;
   logic fair_on_q;
+  logic head_stamped;
 
   assign fair_on  = (fair_period != '0) && (fair_window != '0);
   assign lead_cap = 256 * ((int'(fair_window) > WINDOW_MAX) ? WINDOW_MAX : int'(fair_window));
@@ -306,8 +307,8 @@ module phk_admit_checker
     lead_cap_q      <= lead_cap;
   end
 
-  assign stamp_want = (fair_on_q && (model_lead != 0) && (link_hdr.mode != MODE_ORDERED)) ?
-      time_epoch(
+  assign head_stamped = fair_on_q && (model_lead != 0) && (link_hdr.mode != MODE_ORDERED);
+  assign stamp_want = head_stamped ? time_epoch(
       now - 1'b1 + TIME_W'(model_lead / 16)
   ) : time_epoch(
       presented_q
@@ -340,7 +341,7 @@ module phk_admit_checker
     if (!rst_n) begin
       packet_stamped <= 1'b0;
     end else if (link_head) begin
-      packet_stamped <= link_flit.birth != time_epoch(presented_q);
+      packet_stamped <= head_stamped;
     end
   end
 
