@@ -23,7 +23,6 @@ module phk_output_unit
 
   localparam int unsigned X_W = $clog2(MESH_X);
   localparam int unsigned DISTANCE_W = $clog2(2 * MESH_X);
-  localparam int unsigned BAND = 1 << AGE_BAND_W;
   localparam int unsigned CLASS_INDEX_W = (CLASSES > 1) ? $clog2(CLASSES) : 1;
   localparam int STEP_X = (PORT == int'(PORT_EAST)) ? 1 : (PORT == int'(PORT_WEST)) ? -1 : 0;
   localparam int STEP_Y = (PORT == int'(PORT_NORTH)) ? 1 : (PORT == int'(PORT_SOUTH)) ? -1 : 0;
@@ -326,15 +325,16 @@ module phk_output_unit
 
     assign slot_class = CLASS_INDEX_W'(slot_vc_q >> 1);
     assign distance = slot_head_q ? head_distance : distance_q[slot_class];
-    assign escape_bound = link_epoch + EPOCH_W'(1) + EPOCH_W'(AGE_HOP * distance);
+    assign escape_bound = link_epoch + EPOCH_W'(AGE_HOP * distance);
 
-    // The charged birth is later than the bound when it leads it by 1 to BAND epochs, the
-    // range that reads as level 0. Its lead over the link epoch is taken from the buffer
-    // read alone and compared with the hop term, so the header decode meets only a compare.
-    assign charged_lead = charged_birth - link_epoch - EPOCH_W'(1);
+    // A source lead puts the charged birth 1 to FAIR_WINDOW_MAX epochs past the bound. Only
+    // that range is cut, so a flit without a lead that has waited into the band keeps its
+    // birth. The lead over the link epoch is taken from the buffer read alone and compared
+    // with the hop term, so the header decode meets only a compare.
+    assign charged_lead = charged_birth - link_epoch;
     assign escape_clamp = fair_on && slot_vc_q[0] &&
         (charged_lead > EPOCH_W'(AGE_HOP * distance)) &&
-        (charged_lead <= EPOCH_W'(AGE_HOP * distance) + EPOCH_W'(BAND));
+        (charged_lead <= EPOCH_W'(AGE_HOP * distance) + EPOCH_W'(FAIR_WINDOW_MAX));
   end else begin : gen_no_clamp
     assign escape_bound = '0;
     assign escape_clamp = 1'b0;

@@ -70,8 +70,6 @@ module phk_output_unit_checker
   localparam int STEP_X = (PORT == int'(PORT_EAST)) ? 1 : (PORT == int'(PORT_WEST)) ? -1 : 0;
   localparam int STEP_Y = (PORT == int'(PORT_NORTH)) ? 1 : (PORT == int'(PORT_SOUTH)) ? -1 : 0;
 
-  localparam logic [EPOCH_W-1:0] BAND_START = '1 << AGE_BAND_W;
-
   logic [EPOCH_W-1:0] charged_q;
   logic               top_q;
   logic               fair_on_q;
@@ -110,7 +108,7 @@ module phk_output_unit_checker
     end
     link_epoch = time_epoch(now);
     birth_level = age_level(link_epoch, link_birth);
-    bound = link_epoch + EPOCH_W'(1) + EPOCH_W'(AGE_HOP * link_hops);
+    bound = link_epoch + EPOCH_W'(AGE_HOP * link_hops);
     escape_link = link_vc[0] && (PORT != int'(PORT_LOCAL));
   end
 
@@ -134,7 +132,7 @@ module phk_output_unit_checker
       link_birth == (top_q ? link_epoch - AGE_TOP : charged_q));
 
   // A charged birth is cut back to the bound, never moved later, and the result never
-  // leads the bound, which would put the bound in the top band of its elapsed range.
+  // leads the bound by as much as a source lead can.
   escape_birth_choice :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_valid && fair_on_q && escape_link |->
@@ -144,7 +142,7 @@ module phk_output_unit_checker
   escape_birth_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_valid && fair_on_q && escape_link && !top_q |->
-      EPOCH_W'(bound - link_birth) < BAND_START);
+      !(EPOCH_W'(link_birth - bound) inside {[1 : FAIR_WINDOW_MAX]}));
 
   for (genvar vc = 0; vc < VCS; vc++) begin : gen_vc
     credits_in_range :

@@ -256,7 +256,8 @@ module phk_router
   end
 
   // fields used by other units of the tile
-  assign unused_cfg = ^{cfg.port_enable, cfg.stall_limit, cfg.gap_limit, cfg.flow_reset};
+  assign unused_cfg = ^{cfg.port_enable, cfg.stall_limit, cfg.gap_limit, cfg.flow_reset,
+                       cfg.fair_period, cfg.fair_window};
 
   // ecc statistics, the lowest kind reported when several are found, then the lowest port,
   // and within a port an arrival ahead of a side RAM word ahead of a buffer read
