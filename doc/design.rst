@@ -469,13 +469,40 @@ Egress
 
 The egress is built from the landing buffers (``phk_egress_landing``), the
 head decision (``phk_egress_decide``), the writer, the page list, the
-descriptor tables, the ready FIFO, the reader and the output stage. The
-writer's progress word reaches the descriptor tables and the reader through
-``phk_egress_progress_if``, the reader takes the table words of its next
-packet through ``phk_egress_lookup_if``, and the store read meets the output
-stage through ``phk_egress_read_if``, which carries the read beat's side
-fields and the store data one way and the beat room, discard state and store
-idle flag the other.
+descriptor tables, the ready FIFO, the reader and the output stage. The ready
+FIFO and the acknowledgement queue belong to the decision unit, which drives
+the acknowledgement port of the egress. The units meet through the interfaces
+in the table. The configuration fields, the error reports and the page list
+signals stay flat ports.
+
+=============================  ====================================  ==========================================
+Interface                      Modports                              Content
+=============================  ====================================  ==========================================
+``phk_egress_heads_if``        ``landing``, ``decide``, ``writer``   front two entries of every landing VC,
+                                                                     and the head on the link with its VC
+``phk_egress_admit_if``        ``decide``, ``writer``                taken head (VC, descriptor, store or
+                                                                     drop), and the idle and lookahead flags
+                                                                     of every landing VC
+``phk_egress_init_if``         ``decide``, ``tables``                static descriptor word written at the
+                                                                     decision
+``phk_egress_ready_if``        ``queue`` (decision), ``reader``,     ready FIFO head, empty flag, pop and
+                               ``tables``                            count, and the entry behind the head
+``phk_egress_retire_if``       ``reader``, ``decide``                descriptor, region pages, slot and
+                                                                     release acknowledgement of a retired
+                                                                     packet, the slot class query and the
+                                                                     acknowledgement room
+``phk_egress_port_if``         ``decide``, ``output_stage``          bypass valid and beat, head wait, and the
+                                                                     idle, flit and discard state of the port
+``phk_egress_progress_if``     ``tx`` (writer), ``rx``               progress word of each stored flit
+``phk_egress_lookup_if``       ``reader``, ``tables``                table words of the reader's next packet
+``phk_egress_read_if``         ``tx`` (reader), ``rx`` (output)      store read with its side fields and data,
+                                                                     and the beat room, discard state and
+                                                                     store idle flag
+=============================  ====================================  ==========================================
+
+The bypass beat is built in ``phk_egress`` itself, from the arrival payload
+and the side fields of the arrival entry, so the payload crosses no port of
+the decision unit.
 
 Landing buffers
 ~~~~~~~~~~~~~~~

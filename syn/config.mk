@@ -36,7 +36,6 @@ PARAMS_fabric = MESH_X $(MESH) MESH_Y $(MESH)
 # them in the 8x8 build.
 EGRESS_UNITS = landing decide writer pages desc reader output
 $(foreach unit,$(EGRESS_UNITS),$(eval LISTS_egress_$(unit) = rtl/egress/egress.f))
-TOP_egress_decide = phk_egress_decide
 PARAMS_egress_decide = NODES 64
 TOP_egress_pages = phk_egress_pages
 PARAMS_egress_desc = DESCS 128

@@ -470,7 +470,7 @@ module tb_egress_bench
         decided[int'(u_dut.u_decide.hdr.seq)] = cycle - 1;
       if (u_dut.u_decide.promote && u_dut.u_decide.hdr.src == NODE_W'(1))
         promoted.push_back(cycle - 1);
-      if (u_dut.slot_release_valid && u_dut.slot_release_src == NODE_W'(1))
+      if (u_dut.retire.slot_valid && u_dut.retire.slot_src == NODE_W'(1))
         slot_released.push_back(cycle - 1);
       if (discard_seen && !u_dut.discard) discard_left = cycle - 1;
       discard_seen = u_dut.discard;

@@ -23,8 +23,8 @@
       lost_retirements++;
       lost_retire_cycle = cycle;
     end
-    if (rst_n && u_dut.init_valid)
-      last_init_desc[tb_model::key(u_dut.init_src, u_dut.init_cls)] = u_dut.admit_desc;
+    if (rst_n && u_dut.init.valid)
+      last_init_desc[tb_model::key(u_dut.init.src, u_dut.init.cls)] = u_dut.admit.desc;
   end
 
   localparam int unsigned STATIC_W = PAGE_W + NODE_W + CLASS_W;

@@ -14,7 +14,7 @@
 
   always @(posedge clk) begin
     if (rst_n && lost_watch_desc >= 0) begin
-      if (u_dut.u_reader.head_pop && int'(u_dut.u_reader.head.desc) == lost_watch_desc &&
+      if (u_dut.ready.pop && int'(u_dut.ready.head.desc) == lost_watch_desc &&
           lost_take_cycle < 0)
         lost_take_cycle = cycle;
       if (u_dut.progress.valid && int'(u_dut.progress.desc) == lost_watch_desc)

@@ -20,8 +20,6 @@ module phk_egress
           phk_stat_if.unit                stat
 );
 
-  localparam int unsigned ACK_COUNT_W = $clog2(ACK_DEPTH + 1);
-  localparam int unsigned READY_COUNT_W = $clog2(READY_DEPTH + 1);
   localparam logic [2:0] ECC_PLACE_LANDING = 3'd5;
   localparam logic [2:0] ECC_PLACE_STORE = 3'd6;
   localparam logic [2:0] ECC_PLACE_TABLE = 3'd7;
@@ -30,22 +28,24 @@ module phk_egress
   localparam logic [2:0] TABLE_EXPECTED = 3'd4;
 
   // unit bundles
+  phk_egress_heads_if heads ();
+  phk_egress_admit_if admit ();
+  phk_egress_init_if init ();
+  phk_egress_ready_if ready ();
+  phk_egress_retire_if retire ();
+  phk_egress_port_if port ();
   phk_egress_progress_if progress ();
   phk_egress_lookup_if lookup ();
   phk_egress_read_if read ();
   logic discard;
 
   // landing buffers
-  logic [NUM_VCS-1:0] front_valid;
-  landing_entry_t [NUM_VCS-1:0] front;
-  logic [NUM_VCS-1:0] second_valid;
-  landing_entry_t [NUM_VCS-1:0] second;
   logic pop_valid;
   logic [VC_W-1:0] pop_vc;
-  logic arrival_head;
-  logic [VC_W-1:0] arrival_vc;
-  landing_entry_t arrival;
+  // verilator lint_off UNUSEDSIGNAL
+  // the check bits of a bypassed payload stop here
   payload_code_t arrival_payload;
+  // verilator lint_on UNUSEDSIGNAL
   payload_code_t popped_payload;
   logic payload_corrected;
   logic payload_uncorrected;
@@ -59,19 +59,6 @@ module phk_egress
   logic [VC_W-1:0] refill_vc;
 
   // head decision
-  logic [NUM_VCS-1:0] vc_idle;
-  logic [NUM_VCS-1:0] vc_lookahead;
-  logic admit_valid;
-  logic [VC_W-1:0] admit_vc;
-  logic [DESC_W-1:0] admit_desc;
-  logic admit_store;
-  logic init_valid;
-  logic [PAGE_W-1:0] init_pages;
-  logic [NODE_W-1:0] init_src;
-  logic [CLASS_W-1:0] init_cls;
-  logic bypass_valid;
-  beat_t bypass_beat;
-  logic head_wait;
   logic protocol_error;
   logic decide_discarded;
   logic decide_fenced;
@@ -100,15 +87,6 @@ module phk_egress
   logic [STORE_ADDR_W-1:0] store_read_addr;
 
   // reader
-  logic ready_empty;
-  ready_entry_t ready_head;
-  logic ready_next_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  // only the descriptor of the next head is read ahead
-  ready_entry_t ready_next;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [READY_COUNT_W-1:0] ready_count;
-  logic ready_pop;
   logic reader_busy;
   logic [1:0] desc_corrected;
   logic [1:0] desc_double;
@@ -120,13 +98,6 @@ module phk_egress
   logic [PAGE_W-1:0] release_first;
   logic [PAGE_W-1:0] release_last;
   logic [PAGE_COUNT_W-1:0] release_count;
-  logic [PAGE_W-1:0] region_release;
-  logic pool_release_valid;
-  logic [POOL_W-1:0] pool_release_id;
-  logic slot_release_valid;
-  logic [NODE_W-1:0] slot_release_src;
-  logic reader_ack_valid;
-  ack_msg_t reader_ack_msg;
   logic abandon_valid;
   logic [DESC_W-1:0] abandon_desc;
   logic reader_dropped;
@@ -137,12 +108,8 @@ module phk_egress
   logic [PAGE_W-1:0] record_pages;
   logic [PAGE_W-1:0] record_first;
   logic [PAGE_W-1:0] record_last;
-  logic [NODE_W-1:0] slot_query_src;
-  logic [CLASS_W-1:0] slot_query_cls;
 
   // output
-  logic output_idle;
-  logic tx_flit;
   logic tx_packet;
   logic tx_error_packet;
   logic [1:0] beat_dropped;
@@ -158,26 +125,13 @@ module phk_egress
   logic fenced_dropped;
   logic [DETAIL_W-1:4] fenced_detail;
 
-  // acknowledgements
-  ack_msg_t ack_head;
-  logic ack_pop;
-  logic ack_empty;
-  logic [ACK_COUNT_W-1:0] ack_count;
-  logic ack_room;
-
   phk_egress_landing u_landing (
       .clk                (clk),
       .rst_n              (rst_n),
       .from_router        (from_router),
-      .front_valid        (front_valid),
-      .front              (front),
-      .second_valid       (second_valid),
-      .second             (second),
+      .heads              (heads),
       .pop_valid          (pop_valid),
       .pop_vc             (pop_vc),
-      .arrival_head       (arrival_head),
-      .arrival_vc         (arrival_vc),
-      .arrival            (arrival),
       .arrival_payload    (arrival_payload),
       .popped_payload     (popped_payload),
       .ecc_corrected      (landing_corrected),
@@ -198,55 +152,18 @@ module phk_egress
       .clk               (clk),
       .rst_n             (rst_n),
       .node_id           (node_id),
-      .front_valid       (front_valid),
-      .front             (front),
-      .second_valid      (second_valid),
-      .second            (second),
-      .vc_idle           (vc_idle),
-      .vc_lookahead      (vc_lookahead),
-      .arrival_head      (arrival_head),
-      .arrival_vc        (arrival_vc),
-      .arrival           (arrival),
-      .arrival_payload   (arrival_payload),
-      .discard           (discard),
-      .output_idle       (output_idle),
-      .port_flit         (tx_flit),
       .class_weight      (cfg.class_weight),
       .c0_rate           (cfg.c0_rate),
       .c0_burst          (cfg.c0_burst),
-      .pool_release_valid(pool_release_valid),
-      .pool_release_id   (pool_release_id),
-      .region_release    (region_release),
-      .slot_release_valid(slot_release_valid),
-      .slot_release_src  (slot_release_src),
-      .slot_query_src    (slot_query_src),
-      .slot_query_cls    (slot_query_cls),
       .flow_reset_valid  (flow_reset_hit),
       .flow_reset_flow   (flow_reset_flow),
-      .admit_valid       (admit_valid),
-      .admit_vc          (admit_vc),
-      .admit_desc        (admit_desc),
-      .admit_store       (admit_store),
-      .init_valid        (init_valid),
-      .init_pages        (init_pages),
-      .init_src          (init_src),
-      .init_cls          (init_cls),
-      .ready_pop         (ready_pop),
-      .ready_head        (ready_head),
-      .ready_empty       (ready_empty),
-      .ready_next_valid  (ready_next_valid),
-      .ready_next        (ready_next),
-      .ready_count       (ready_count),
-      .bypass_valid      (bypass_valid),
-      .bypass_beat       (bypass_beat),
-      .release_ack_valid (reader_ack_valid),
-      .release_ack       (reader_ack_msg),
-      .ack_pop           (ack_pop),
-      .ack_head          (ack_head),
-      .ack_empty         (ack_empty),
-      .ack_count         (ack_count),
-      .ack_room          (ack_room),
-      .head_wait         (head_wait),
+      .heads             (heads),
+      .admit             (admit),
+      .init              (init),
+      .ready             (ready),
+      .retire            (retire),
+      .port              (port),
+      .ack_out           (ack_out),
       .protocol_error    (protocol_error),
       .discarded         (decide_discarded),
       .discarded_fenced  (decide_fenced),
@@ -258,19 +175,25 @@ module phk_egress
       .fence_start       (fence_start)
   );
 
+  // The bypass beat is taken from the arrival at this level, so the payload does not pass
+  // through the decide unit.
+  assign port.bypass_beat = '{
+          data: arrival_payload[DATA_W-1:0],
+          bytes: arrival_payload[DATA_W+:BYTES_W],
+          last: heads.arrival.ctrl.ftype[1],
+          error: heads.arrival.ctrl.error || heads.arrival.ctrl.poison,
+          src: heads.arrival.hdr.src,
+          cls: heads.arrival.hdr.cls
+      };
+  assign port.discard = discard;
+
   phk_egress_writer u_writer (
       .clk           (clk),
       .rst_n         (rst_n),
-      .front_valid   (front_valid),
-      .front         (front),
+      .heads         (heads),
+      .admit         (admit),
       .pop_valid     (pop_valid),
       .pop_vc        (pop_vc),
-      .vc_idle       (vc_idle),
-      .vc_lookahead  (vc_lookahead),
-      .admit_valid   (admit_valid),
-      .admit_vc      (admit_vc),
-      .admit_desc    (admit_desc),
-      .admit_store   (admit_store),
       .abandon_valid (abandon_valid),
       .abandon_desc  (abandon_desc),
       .free_page     (free_page),
@@ -306,23 +229,18 @@ module phk_egress
   phk_egress_desc #(
       .DESCS(DESCS)
   ) u_desc (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .init_valid       (init_valid),
-      .init_desc        (admit_desc),
-      .init_pages       (init_pages),
-      .init_src         (init_src),
-      .init_cls         (init_cls),
-      .progress         (progress),
-      .lookup_next_valid(ready_next_valid),
-      .lookup_next_desc (ready_next.desc),
-      .lookup           (lookup),
-      .table_corrected  (desc_corrected),
-      .table_double     (desc_double),
-      .table_lost       (desc_lost),
-      .record_pages     (record_pages),
-      .record_first     (record_first),
-      .record_last      (record_last)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init           (init),
+      .progress       (progress),
+      .ready          (ready),
+      .lookup         (lookup),
+      .table_corrected(desc_corrected),
+      .table_double   (desc_double),
+      .table_lost     (desc_lost),
+      .record_pages   (record_pages),
+      .record_first   (record_first),
+      .record_last    (record_last)
   );
 
   // reorder store, one write and one read every cycle
@@ -340,46 +258,35 @@ module phk_egress
   );
 
   phk_egress_reader u_reader (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .node_id           (node_id),
-      .head_valid        (!ready_empty),
-      .head              (ready_head),
-      .head_pop          (ready_pop),
-      .lookup            (lookup),
-      .lookup_lost       (desc_lost),
-      .record_pages      (record_pages),
-      .record_first      (record_first),
-      .record_last       (record_last),
-      .slot_query_src    (slot_query_src),
-      .slot_query_cls    (slot_query_cls),
-      .progress          (progress),
-      .next_lookup       (next_lookup),
-      .next_page         (next_page),
-      .link_valid        (link_valid),
-      .link_from         (link_from),
-      .link_to           (link_to),
-      .ack_room          (ack_room),
-      .busy              (reader_busy),
-      .read              (read),
-      .store_addr        (store_read_addr),
-      .release_valid     (release_valid),
-      .release_first     (release_first),
-      .release_last      (release_last),
-      .release_count     (release_count),
-      .region_release    (region_release),
-      .pool_release_valid(pool_release_valid),
-      .pool_release_id   (pool_release_id),
-      .slot_release_valid(slot_release_valid),
-      .slot_release_src  (slot_release_src),
-      .ack_valid         (reader_ack_valid),
-      .ack_msg           (reader_ack_msg),
-      .abandon_valid     (abandon_valid),
-      .abandon_desc      (abandon_desc),
-      .dropped           (reader_dropped),
-      .dropped_fenced    (reader_fenced),
-      .lost_retired      (reader_lost),
-      .detail            (reader_detail)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .node_id       (node_id),
+      .ready         (ready),
+      .lookup        (lookup),
+      .lookup_lost   (desc_lost),
+      .record_pages  (record_pages),
+      .record_first  (record_first),
+      .record_last   (record_last),
+      .progress      (progress),
+      .next_lookup   (next_lookup),
+      .next_page     (next_page),
+      .link_valid    (link_valid),
+      .link_from     (link_from),
+      .link_to       (link_to),
+      .busy          (reader_busy),
+      .read          (read),
+      .store_addr    (store_read_addr),
+      .release_valid (release_valid),
+      .release_first (release_first),
+      .release_last  (release_last),
+      .release_count (release_count),
+      .retire        (retire),
+      .abandon_valid (abandon_valid),
+      .abandon_desc  (abandon_desc),
+      .dropped       (reader_dropped),
+      .dropped_fenced(reader_fenced),
+      .lost_retired  (reader_lost),
+      .detail        (reader_detail)
   );
 
   phk_egress_output u_output (
@@ -388,12 +295,8 @@ module phk_egress
       .port_enable    (cfg.port_enable[node_id]),
       .stall_limit    (cfg.stall_limit),
       .read           (read),
-      .bypass_valid   (bypass_valid),
-      .bypass_beat    (bypass_beat),
-      .head_wait      (head_wait),
+      .port           (port),
       .m_axis         (m_axis),
-      .output_idle    (output_idle),
-      .tx_flit        (tx_flit),
       .tx_packet      (tx_packet),
       .tx_error_packet(tx_error_packet),
       .beat_dropped   (beat_dropped),
@@ -404,17 +307,13 @@ module phk_egress
       .drop_detail    (output_drop_detail)
   );
 
-  assign read.store_idle = ready_empty && !reader_busy;
+  assign read.store_idle = ready.empty && !reader_busy;
   assign discard = read.discard;
-
-  assign ack_pop = ack_out.valid && ack_out.ready;
-  assign ack_out.valid = !ack_empty;
-  assign ack_out.msg = ack_head;
 
   // ecc event found at the link, in a landing buffer refill or payload read, or in the store
   function automatic logic [DETAIL_W-1:0] ecc_detail(logic at_link, logic at_refill,
                                                      logic at_payload);
-    if (at_link) return {10'(0), ECC_PLACE_LANDING, 3'(arrival_vc)};
+    if (at_link) return {10'(0), ECC_PLACE_LANDING, 3'(heads.arrival_vc)};
     if (at_refill) return {10'(0), ECC_PLACE_LANDING, 3'(refill_vc)};
     if (at_payload) return {10'(0), ECC_PLACE_LANDING, 3'(payload_vc)};
     return {10'(0), ECC_PLACE_STORE, 3'(0)};
@@ -467,7 +366,7 @@ module phk_egress
     end else begin
       stat.inc <= '0;
       stat.inc[CNT_TX_PACKETS] <= INC_W'(tx_packet);
-      stat.inc[CNT_TX_FLITS] <= INC_W'(tx_flit);
+      stat.inc[CNT_TX_FLITS] <= INC_W'(port.flit);
       stat.inc[CNT_TX_ERROR_PACKETS] <= INC_W'(tx_error_packet);
       stat.inc[CNT_TX_DISCARDS] <= INC_W'(decide_discarded) + INC_W'(reader_dropped) +
           INC_W'(reader_lost) + INC_W'(beat_dropped);

@@ -289,14 +289,20 @@ module phk_egress_checker
 
   // the cap of the cycle before applies, because C0_BURST can be lowered at any time
   bucket_within_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $signed(bucket) <= $signed({2'b00, $past(c0_burst), 8'd0}));
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      bucket
+  ) <= $signed(
+      {2'b00, $past(c0_burst), 8'd0}
+  ));
 
   // a packet is charged to the bucket only while the bucket is above zero, so the debt stays
   // under one packet
   bucket_debt_below_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $signed(bucket) > -$signed((BURST_W + 10)'(MAX_FLITS * 256)));
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      bucket
+  ) > -$signed(
+      (BURST_W + 10)'(MAX_FLITS * 256)
+  ));
 
   discard_stores_only_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -342,11 +348,11 @@ bind phk_egress phk_egress_checker #(
     .slot_valid        (u_decide.slot_valid_q),
     .protocol_error    (protocol_error),
     .region_used       (region_used),
-    .init_valid        (init_valid),
-    .init_desc         (admit_desc),
-    .init_pages        (init_pages),
-    .init_src          (init_src),
-    .init_cls          (init_cls),
+    .init_valid        (init.valid),
+    .init_desc         (init.desc),
+    .init_pages        (init.pages),
+    .init_src          (init.src),
+    .init_cls          (init.cls),
     .lookup_used       (lookup.used),
     .lookup_desc       (lookup.desc),
     .lookup_pages      (lookup.pages),
@@ -355,10 +361,10 @@ bind phk_egress phk_egress_checker #(
     .lookup_lost       (desc_lost),
     .record_pages      (record_pages),
     .record_double     (u_desc.record_double),
-    .pool_release_valid(pool_release_valid),
-    .pool_release_id   (pool_release_id),
-    .slot_release_valid(slot_release_valid),
-    .slot_release_src  (slot_release_src),
+    .pool_release_valid(retire.pool_valid),
+    .pool_release_id   (retire.pool_id),
+    .slot_release_valid(retire.slot_valid),
+    .slot_release_src  (retire.slot_src),
     .alloc_valid       (alloc_valid),
     .alloc_page        (free_page),
     .alloc_desc        (u_writer.write_desc),
@@ -371,8 +377,8 @@ bind phk_egress phk_egress_checker #(
     .walking           (u_reader.walking),
     .walk_end          (u_reader.walk_end),
     .reader_desc       (u_reader.desc_q),
-    .ready_count       (ready_count),
-    .ack_count         (ack_count),
+    .ready_count       (ready.count),
+    .ack_count         (u_decide.ack_count_q),
     .page_start        (u_writer.page_start_q),
     .index             (u_writer.index_q)
 );

@@ -10,75 +10,30 @@ module phk_egress_decide
     localparam int unsigned READY_COUNT_W = $clog2(READY_DEPTH + 1),
     localparam int unsigned ACK_COUNT_W = $clog2(ACK_DEPTH + 1)
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic           [     NODE_W-1:0]               node_id,
-    input  logic           [    NUM_VCS-1:0]               front_valid,
-    input  landing_entry_t [    NUM_VCS-1:0]               front,
-    input  logic           [    NUM_VCS-1:0]               second_valid,
-    input  landing_entry_t [    NUM_VCS-1:0]               second,
-    input  logic           [    NUM_VCS-1:0]               vc_idle,
-    input  logic           [    NUM_VCS-1:0]               vc_lookahead,
-    input  logic                                           arrival_head,
-    input  logic           [       VC_W-1:0]               arrival_vc,
-    input  landing_entry_t                                 arrival,
-    // verilator lint_off UNUSEDSIGNAL
-    // the check bits of a bypassed payload stop here
-    input  payload_code_t                                  arrival_payload,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic                                           discard,
-    input  logic                                           output_idle,
-    input  logic                                           port_flit,
-    input  logic           [NUM_CLASSES-1:0][WEIGHT_W-1:0] class_weight,
-    input  logic           [     RATE_W-1:0]               c0_rate,
-    input  logic           [    BURST_W-1:0]               c0_burst,
-    input  logic                                           pool_release_valid,
-    input  logic           [     POOL_W-1:0]               pool_release_id,
-    input  logic           [     PAGE_W-1:0]               region_release,
-    input  logic                                           slot_release_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // source numbers never exceed the mesh, so only the low bits index the slots
-    input  logic           [     NODE_W-1:0]               slot_release_src,
-    // verilator lint_on UNUSEDSIGNAL
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic           [     NODE_W-1:0]               slot_query_src,
-    // verilator lint_on UNUSEDSIGNAL
-    output logic           [    CLASS_W-1:0]               slot_query_cls,
-    input  logic                                           flow_reset_valid,
-    input  logic           [     FLOW_W-1:0]               flow_reset_flow,
-    output logic                                           admit_valid,
-    output logic           [       VC_W-1:0]               admit_vc,
-    output logic           [     DESC_W-1:0]               admit_desc,
-    output logic                                           admit_store,
-    output logic                                           init_valid,
-    output logic           [     PAGE_W-1:0]               init_pages,
-    output logic           [     NODE_W-1:0]               init_src,
-    output logic           [    CLASS_W-1:0]               init_cls,
-    input  logic                                           ready_pop,
-    output ready_entry_t                                   ready_head,
-    output logic                                           ready_empty,
-    output logic                                           ready_next_valid,
-    output ready_entry_t                                   ready_next,
-    output logic           [READY_COUNT_W-1:0]             ready_count,
-    output logic                                           bypass_valid,
-    output beat_t                                          bypass_beat,
-    input  logic                                           release_ack_valid,
-    input  ack_msg_t                                       release_ack,
-    input  logic                                           ack_pop,
-    output ack_msg_t                                       ack_head,
-    output logic                                           ack_empty,
-    output logic           [  ACK_COUNT_W-1:0]             ack_count,
-    output logic                                           ack_room,
-    output logic                                           head_wait,
-    output logic                                           protocol_error,
-    output logic                                           discarded,
-    output logic                                           discarded_fenced,
-    output logic           [   DETAIL_W-1:0]               detail,
-    output logic           [   DETAIL_W-1:0]               protocol_detail,
-    output logic           [     PAGE_W-1:0]               region_used,
-    output logic           [            1:0]               expected_corrected,
-    output logic           [            1:0]               expected_double,
-    output logic                                           fence_start
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic                       [     NODE_W-1:0]               node_id,
+    input  logic                       [NUM_CLASSES-1:0][WEIGHT_W-1:0] class_weight,
+    input  logic                       [     RATE_W-1:0]               c0_rate,
+    input  logic                       [    BURST_W-1:0]               c0_burst,
+    input  logic                                                       flow_reset_valid,
+    input  logic                       [     FLOW_W-1:0]               flow_reset_flow,
+           phk_egress_heads_if.decide                                  heads,
+           phk_egress_admit_if.decide                                  admit,
+           phk_egress_init_if.decide                                   init,
+           phk_egress_ready_if.queue                                   ready,
+           phk_egress_retire_if.decide                                 retire,
+           phk_egress_port_if.decide                                   port,
+           phk_ack_if.tx                                               ack_out,
+    output logic                                                       protocol_error,
+    output logic                                                       discarded,
+    output logic                                                       discarded_fenced,
+    output logic                       [   DETAIL_W-1:0]               detail,
+    output logic                       [   DETAIL_W-1:0]               protocol_detail,
+    output logic                       [     PAGE_W-1:0]               region_used,
+    output logic                       [            1:0]               expected_corrected,
+    output logic                       [            1:0]               expected_double,
+    output logic                                                       fence_start
 );
 
   // ordering state, with the expected numbers in RAM behind a flag per flow
@@ -250,11 +205,11 @@ module phk_egress_decide
   // waiting heads, either at the front or right behind the tail being written
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      head[v] = vc_idle[v] ? front[v] : second[v];
+      head[v] = admit.vc_idle[v] ? heads.front[v] : heads.second[v];
       head_fenced[v] = fenced_q[{head[v].hdr.src[SOURCE_W-1:0], head[v].hdr.cls}];
-      pending[v] = front_valid[v] && (vc_idle[v] ? front[v].ctrl.ftype[0] :
-          (vc_lookahead[v] && front[v].ctrl.ftype[1] && second_valid[v] &&
-           second[v].ctrl.ftype[0]));
+      pending[v] = heads.front_valid[v] && (admit.vc_idle[v] ? heads.front[v].ctrl.ftype[0] :
+          (admit.vc_lookahead[v] && heads.front[v].ctrl.ftype[1] && heads.second_valid[v] &&
+           heads.second[v].ctrl.ftype[0]));
       pending_inorder[v] = pending[v] && (head[v].hdr.mode != MODE_RESERVED);
       pending_reserved[v] = pending[v] && (head[v].hdr.mode == MODE_RESERVED);
       rise[v] = pending[v] && !pending_q[v];
@@ -281,8 +236,8 @@ module phk_egress_decide
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       class_request[c] = pending_inorder[2*c] || pending_inorder[2*c+1];
-      class_active[c] = class_request[c] || (front_valid[2*c+:2] != '0) ||
-          (vc_idle[2*c+:2] != 2'b11);
+      class_active[c] = class_request[c] || (heads.front_valid[2*c+:2] != '0) ||
+          (admit.vc_idle[2*c+:2] != 2'b11);
       weight_set[c] = (class_weight[c] != '0);
     end
     candidates = loaded ? class_active : class_request;
@@ -406,7 +361,7 @@ module phk_egress_decide
       .clk   (clk),
       .rst_n (rst_n),
       .req   (discard_request),
-      .update(take && discard && take_front && !take_reserved),
+      .update(take && port.discard && take_front && !take_reserved),
       .grant (pending_grant)
   );
 
@@ -431,11 +386,11 @@ module phk_egress_decide
   assign region_free = PAGE_W'(INORDER_PAGES) - region_used_q;
   assign chosen_head = head[chosen_vc];
   assign chosen_fits = pool_available && (chosen_head.pages <= region_free);
-  assign arrival_reserved = (arrival.hdr.mode == MODE_RESERVED);
-  assign arrival_fits = pool_available && (arrival.pages <= region_free);
+  assign arrival_reserved = (heads.arrival.hdr.mode == MODE_RESERVED);
+  assign arrival_fits = pool_available && (heads.arrival.pages <= region_free);
 
   // in-order and reserved heads take turns when both are ready, so neither starves
-  assign contended = reserved_ready && (discard ? (|discard_request) : (chosen_valid && chosen_fits));
+  assign contended = reserved_ready && (port.discard ? (|discard_request) : (chosen_valid && chosen_fits));
 
   // Candidate choice, one head per cycle. A reserved head arriving on the link waits in
   // its landing buffer for the selection, because its expected number is not read yet.
@@ -443,9 +398,9 @@ module phk_egress_decide
     take = 1'b0;
     take_front = 1'b0;
     take_reserved = 1'b0;
-    take_vc = arrival_vc;
-    if (ack_room) begin
-      if (discard) begin
+    take_vc = heads.arrival_vc;
+    if (retire.ack_room) begin
+      if (port.discard) begin
         if ((|discard_request) && !(contended && prefer_reserved_q)) begin
           take = 1'b1;
           take_front = 1'b1;
@@ -455,7 +410,7 @@ module phk_egress_decide
           take_front = 1'b1;
           take_vc = select_vc_q;
           take_reserved = 1'b1;
-        end else if (arrival_head && !arrival_reserved) begin
+        end else if (heads.arrival_head && !arrival_reserved) begin
           take = 1'b1;
         end
       end else if (chosen_valid && chosen_fits && !(contended && prefer_reserved_q)) begin
@@ -467,26 +422,26 @@ module phk_egress_decide
         take_front = 1'b1;
         take_vc = select_vc_q;
         take_reserved = 1'b1;
-      end else if (arrival_head && !arrival_reserved && !(|pending_inorder) && arrival_fits &&
-                   !hold_q && (class0_wait ? (arrival.hdr.cls == '0) :
-                   ((pick == '0) || pick[arrival.hdr.cls]))) begin
+      end else if (heads.arrival_head && !arrival_reserved && !(|pending_inorder) && arrival_fits &&
+                   !hold_q && (class0_wait ? (heads.arrival.hdr.cls == '0) :
+                   ((pick == '0) || pick[heads.arrival.hdr.cls]))) begin
         take = 1'b1;
       end
     end
   end
 
-  assign head_wait = chosen_valid && !chosen_fits && !discard;
+  assign port.head_wait = chosen_valid && !chosen_fits && !port.discard;
 
   // The taken head is selected from the three it can be before the take is known, so
   // only the last choice waits for the room check. A head from the selection register is
   // taken whenever one is ready and the decision takes neither the chosen nor a discarded
   // head, so that choice needs no take.
-  assign front_head = discard ? head[pending_vc] : chosen_head;
-  assign other_head = (ack_room && reserved_ready) ? head[select_vc_q] : arrival;
+  assign front_head = port.discard ? head[pending_vc] : chosen_head;
+  assign other_head = (retire.ack_room && reserved_ready) ? head[select_vc_q] : heads.arrival;
   assign candidate = (take_front && !take_reserved) ? front_head : other_head;
-  assign arrival_fenced = fenced_q[{arrival.hdr.src[SOURCE_W-1:0], arrival.hdr.cls}];
-  assign front_fenced = discard ? head_fenced[pending_vc] : head_fenced[chosen_vc];
-  assign other_fenced = (ack_room && reserved_ready) ? head_fenced[select_vc_q] : arrival_fenced;
+  assign arrival_fenced = fenced_q[{heads.arrival.hdr.src[SOURCE_W-1:0], heads.arrival.hdr.cls}];
+  assign front_fenced = port.discard ? head_fenced[pending_vc] : head_fenced[chosen_vc];
+  assign other_fenced = (retire.ack_room && reserved_ready) ? head_fenced[select_vc_q] : arrival_fenced;
   assign candidate_fenced = (take_front && !take_reserved) ? front_fenced : other_fenced;
   assign hdr = candidate.hdr;
   assign source = hdr.src[SOURCE_W-1:0];
@@ -527,7 +482,7 @@ module phk_egress_decide
     head_ack.acker = node_id;
     head_ack.cls = hdr.cls;
     head_ack.mode = hdr.mode;
-    head_ack.kind = (reserved && (discard || fence_retire)) ? ACK_BOTH : ACK_SEQUENCED;
+    head_ack.kind = (reserved && (port.discard || fence_retire)) ? ACK_BOTH : ACK_SEQUENCED;
     slot_ack = head_ack;
     slot_ack.mode = MODE_RESERVED;
     slot_ack.kind = ACK_SEQUENCED;
@@ -535,31 +490,32 @@ module phk_egress_decide
 
   // decision outputs
   always_comb begin
-    admit_valid = take;
-    admit_vc = take_vc;
-    admit_desc = reserved ? slot_desc : pool_desc;
-    admit_store = (!discard && !fence_retire) || to_slot;
-    init_valid = take && admit_store;
-    init_pages = candidate.pages;
-    init_src = hdr.src;
-    init_cls = hdr.cls;
+    admit.valid = take;
+    admit.vc = take_vc;
+    admit.desc = reserved ? slot_desc : pool_desc;
+    admit.store = (!port.discard && !fence_retire) || to_slot;
+    init.valid = take && admit.store;
+    init.desc = admit.desc;
+    init.pages = candidate.pages;
+    init.src = hdr.src;
+    init.cls = hdr.cls;
 
     ready_push = '0;
     ready_data = '0;
-    ready_data[0].desc = admit_desc;
-    ready_data[0].bypass = !take_front && !reserved && output_idle && !arrival_fenced;
+    ready_data[0].desc = admit.desc;
+    ready_data[0].bypass = !take_front && !reserved && port.idle && !arrival_fenced;
     ready_data[0].drop = candidate_fenced;
     ready_data[1].desc = slot_desc;
     // A slot promoted in discard is queued as a drop, so the reader retires it and frees its
     // pages even when the port has left discard by then.
-    ready_data[1].drop = discard;
+    ready_data[1].drop = port.discard;
     ack_push = '0;
     ack_data[0] = head_ack;
     ack_data[1] = slot_ack;
     discarded = 1'b0;
 
     if (take) begin
-      if (!discard && !fence_retire && (!reserved || in_sequence)) begin
+      if (!port.discard && !fence_retire && (!reserved || in_sequence)) begin
         ready_push[0] = 1'b1;
       end
       if (!reserved || in_sequence) begin
@@ -569,21 +525,15 @@ module phk_egress_decide
         ack_push[1]   = 1'b1;
         ready_push[1] = 1'b1;
       end
-      if ((discard && !to_slot) || fence_retire) begin
+      if ((port.discard && !to_slot) || fence_retire) begin
         discarded = 1'b1;
       end
     end
 
     // only a head straight off the link goes past the store, since a landed payload is
     // read a cycle late
-    bypass_valid = take && !take_front && !discard && !reserved && output_idle && !arrival_fenced;
-    bypass_beat.data = arrival_payload[DATA_W-1:0];
-    bypass_beat.bytes = arrival_payload[DATA_W+:BYTES_W];
-    // a bypassed head is always the arrival, so its fields skip the candidate choice
-    bypass_beat.last = arrival.ctrl.ftype[1];
-    bypass_beat.error = arrival.ctrl.error || arrival.ctrl.poison;
-    bypass_beat.src = arrival.hdr.src;
-    bypass_beat.cls = arrival.hdr.cls;
+    port.bypass_valid = take && !take_front && !port.discard && !reserved && port.idle &&
+        !arrival_fenced;
   end
 
   assign detail = {8'(hdr.src), 4'(hdr.cls), hdr.seq[3:0]};
@@ -591,7 +541,7 @@ module phk_egress_decide
   // A head retired for a flow fenced before its decision reports the fence, while the head
   // that starts the fence reports its drop as well.
   assign discarded_fenced = discarded && candidate_fenced;
-  assign slot_query_cls = slot_cls_q[slot_query_src[SOURCE_W-1:0]];
+  assign retire.query_cls = slot_cls_q[retire.query_src[SOURCE_W-1:0]];
 
   // Expected numbers. Both possible selections are looked up before the decision picks
   // one, to keep the table reads off the end of the decision path. The tables are written a
@@ -644,7 +594,7 @@ module phk_egress_decide
   // forwarding hits
   assign select_last_hit = write_last_q && (write_last_flow_q == select_flow_q);
   assign select_prev_hit = write_prev_q && (write_prev_flow_q == select_flow_q);
-  assign check_prev_hit  = write_prev_q && (write_prev_flow_q == write_last_flow_q);
+  assign check_prev_hit = write_prev_q && (write_prev_flow_q == write_last_flow_q);
 
   // Read errors count only for words taken from the RAM. The selection copy is read every
   // cycle, so its errors count only in a reserved decision.
@@ -719,14 +669,14 @@ module phk_egress_decide
       pool_free_q <= '1;
       region_used_q <= '0;
     end else begin
-      if (slot_release_valid) begin
-        slot_valid_q[slot_release_src[SOURCE_W-1:0]] <= 1'b0;
+      if (retire.slot_valid) begin
+        slot_valid_q[retire.slot_src[SOURCE_W-1:0]] <= 1'b0;
       end
-      if (pool_release_valid) begin
-        pool_free_q[pool_release_id] <= 1'b1;
+      if (retire.pool_valid) begin
+        pool_free_q[retire.pool_id] <= 1'b1;
       end
-      region_used_q <= region_used_q - region_release +
-          ((take && !discard && !reserved) ? candidate.pages : '0);
+      region_used_q <= region_used_q - retire.region +
+          ((take && !port.discard && !reserved) ? candidate.pages : '0);
 
       if (expected_write) begin
         expected_known_q[flow] <= 1'b1;
@@ -743,14 +693,14 @@ module phk_egress_decide
 
       if (take) begin
         if (reserved) begin
-          if (!fence_retire && (!in_sequence || !discard)) begin
+          if (!fence_retire && (!in_sequence || !port.discard)) begin
             slot_valid_q[source] <= 1'b1;
             slot_waiting_q[source] <= !in_sequence;
             slot_cls_q[source] <= hdr.cls;
             slot_seq_q[source] <= hdr.seq;
           end
         end else begin
-          if (!discard) begin
+          if (!port.discard) begin
             pool_free_q[pool_pick] <= 1'b0;
           end
           if (promote) begin
@@ -795,7 +745,7 @@ module phk_egress_decide
     logic signed [BUCKET_W-1:0] filled;
     logic signed [BUCKET_W-1:0] gain;
     logic signed [BUCKET_W-1:0] cost;
-    gain   = port_flit ? BUCKET_W'(c0_rate) : '0;
+    gain   = port.flit ? BUCKET_W'(c0_rate) : '0;
     cost   = (charge_q && charge_bucket_q) ? BUCKET_W'({charge_len_q, 8'd0}) : '0;
     filled = bucket_q + gain;
     if (filled > bucket_cap) filled = bucket_cap;
@@ -821,8 +771,8 @@ module phk_egress_decide
       positive_q <= positive_next;
       refill_positive_q <= refill_positive_next;
       pointer_q <= pointer_next;
-      charge_q <= take && !discard && !fence_retire;
-      hold_q <= hold_keep && !discard && (overtake || !(take && !take_reserved));
+      charge_q <= take && !port.discard && !fence_retire;
+      hold_q <= hold_keep && !port.discard && (overtake || !(take && !take_reserved));
     end
   end
 
@@ -884,16 +834,16 @@ module phk_egress_decide
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_push_q <= '0;
-      ack_push_q <= '0;
+      ack_push_q   <= '0;
     end else begin
       ready_push_q <= ready_push;
-      ack_push_q <= {release_ack_valid, ack_push};
+      ack_push_q   <= {retire.ack_valid, ack_push};
     end
   end
 
   always_ff @(posedge clk) begin
     ready_data_q <= ready_data;
-    ack_data_q <= {release_ack, ack_data};
+    ack_data_q   <= {retire.ack, ack_data};
   end
 
   // ready queue behind its push register
@@ -911,8 +861,8 @@ module phk_egress_decide
   logic [READY_COUNT_W-1:0] ready_held_count;
 
   always_comb begin
-    ready_pushed_count = '0;
-    ready_pushed_first = ready_data_q[0];
+    ready_pushed_count  = '0;
+    ready_pushed_first  = ready_data_q[0];
     ready_pushed_second = ready_data_q[1];
     for (int i = 1; i >= 0; i--) begin
       if (ready_push_q[i]) ready_pushed_first = ready_data_q[i];
@@ -923,13 +873,13 @@ module phk_egress_decide
   end
 
   assign ready_pushed_valid = |ready_push_q;
-  assign ready_empty = ready_held_empty && !ready_pushed_valid;
-  assign ready_head = ready_held_empty ? ready_pushed_first : ready_held_head;
-  assign ready_count = ready_held_count + READY_COUNT_W'(ready_pushed_count);
+  assign ready.empty = ready_held_empty && !ready_pushed_valid;
+  assign ready.head = ready_held_empty ? ready_pushed_first : ready_held_head;
+  assign ready.count = ready_held_count + READY_COUNT_W'(ready_pushed_count);
 
   // A head popped straight from the push register is never written into the queue.
-  assign ready_held_pop = ready_pop && !ready_held_empty;
-  assign ready_pop_pushed = ready_pop && ready_held_empty && ready_pushed_valid;
+  assign ready_held_pop = ready.pop && !ready_held_empty;
+  assign ready_pop_pushed = ready.pop && ready_held_empty && ready_pushed_valid;
   always_comb begin
     ready_drain = ready_push_q;
     if (ready_pop_pushed) begin
@@ -941,14 +891,14 @@ module phk_egress_decide
   // The read-ahead entry may come from the push register too, because it is held there and
   // so stays off the decision path.
   always_comb begin
-    ready_next_valid = ready_held_next_valid;
-    ready_next = ready_held_next;
+    ready.next_valid = ready_held_next_valid;
+    ready.next = ready_held_next;
     if (ready_held_empty) begin
-      ready_next_valid = (ready_pushed_count > 2'(ready_pop_pushed));
-      ready_next = ready_pop_pushed ? ready_pushed_second : ready_pushed_first;
+      ready.next_valid = (ready_pushed_count > 2'(ready_pop_pushed));
+      ready.next = ready_pop_pushed ? ready_pushed_second : ready_pushed_first;
     end else if (ready_held_pop && (ready_held_count == READY_COUNT_W'(1))) begin
-      ready_next_valid = ready_pushed_valid;
-      ready_next = ready_pushed_first;
+      ready.next_valid = ready_pushed_valid;
+      ready.next = ready_pushed_first;
     end
   end
 
@@ -970,6 +920,9 @@ module phk_egress_decide
   );
 
   // acknowledgement queue behind its push register, in the same order as the pushes
+  logic ack_pop;
+  logic ack_empty;
+  ack_msg_t ack_head;
   logic [2:0] ack_first_onehot;
   ack_msg_t ack_pushed_first;
   logic ack_pushed_valid;
@@ -994,9 +947,12 @@ module phk_egress_decide
   assign ack_pushed_valid = |ack_push_q;
   assign ack_empty = ack_held_empty && !ack_pushed_valid;
   assign ack_head = ack_held_empty ? ack_pushed_first : ack_held_head;
+  assign ack_pop = ack_out.valid && ack_out.ready;
+  assign ack_out.valid = !ack_empty;
+  assign ack_out.msg = ack_head;
   assign ack_held_pop = ack_pop && !ack_held_empty;
   assign ack_pop_pushed = ack_pop && ack_held_empty && ack_pushed_valid;
-  assign ack_drain = ack_push_q & ~(ack_first_onehot & {3{ack_pop_pushed}});
+  assign ack_drain = ack_push_q & ~(ack_first_onehot &{3{ack_pop_pushed}});
 
   // The count of the queue and its push register is kept in one register, so the room check
   // needs no adder ahead of the decision.
@@ -1004,13 +960,11 @@ module phk_egress_decide
     if (!rst_n) begin
       ack_count_q <= '0;
     end else begin
-      ack_count_q <= ack_count_q + ACK_COUNT_W'(release_ack_valid) +
+      ack_count_q <= ack_count_q + ACK_COUNT_W'(retire.ack_valid) +
           ACK_COUNT_W'(ack_push[0]) + ACK_COUNT_W'(ack_push[1]) -
           ACK_COUNT_W'(ack_pop && !ack_empty);
     end
   end
-
-  assign ack_count = ack_count_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // acknowledgements are never read ahead, and the room check keeps its own count
@@ -1038,6 +992,6 @@ module phk_egress_decide
       .count     (ack_held_count)
   );
 
-  assign ack_room = (ack_count_q <= ACK_COUNT_W'(ACK_DEPTH - 3));
+  assign retire.ack_room = (ack_count_q <= ACK_COUNT_W'(ACK_DEPTH - 3));
 
 endmodule

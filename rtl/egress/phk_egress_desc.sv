@@ -4,23 +4,18 @@ module phk_egress_desc
 #(
     parameter int unsigned DESCS = 80
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     init_valid,
-    input  logic                       [ DESC_W-1:0] init_desc,
-    input  logic                       [ PAGE_W-1:0] init_pages,
-    input  logic                       [ NODE_W-1:0] init_src,
-    input  logic                       [CLASS_W-1:0] init_cls,
-           phk_egress_progress_if.rx                 progress,
-    input  logic                                     lookup_next_valid,
-    input  logic                       [ DESC_W-1:0] lookup_next_desc,
-           phk_egress_lookup_if.tables               lookup,
-    output logic                       [        1:0] table_corrected,
-    output logic                       [        1:0] table_double,
-    output logic                       [        1:0] table_lost,
-    output logic                       [ PAGE_W-1:0] record_pages,
-    output logic                       [ PAGE_W-1:0] record_first,
-    output logic                       [ PAGE_W-1:0] record_last
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+           phk_egress_init_if.tables                init,
+           phk_egress_progress_if.rx                progress,
+           phk_egress_ready_if.tables               ready,
+           phk_egress_lookup_if.tables              lookup,
+    output logic                       [       1:0] table_corrected,
+    output logic                       [       1:0] table_double,
+    output logic                       [       1:0] table_lost,
+    output logic                       [PAGE_W-1:0] record_pages,
+    output logic                       [PAGE_W-1:0] record_first,
+    output logic                       [PAGE_W-1:0] record_last
 );
 
   typedef struct packed {
@@ -56,7 +51,7 @@ module phk_egress_desc
   logic progress_hit;
   logic progress_now;
 
-  assign init_word = '{pages: init_pages, src: init_src, cls: init_cls};
+  assign init_word = '{pages: init.pages, src: init.src, cls: init.cls};
   assign progress_word = '{
           first_page: progress.first_page,
           last_page: progress.page,
@@ -100,11 +95,11 @@ module phk_egress_desc
   ) u_static (
       .clk         (clk),
       .rst_n       (rst_n),
-      .wr_en       (rst_n && init_valid),
-      .wr_addr     (init_desc),
+      .wr_en       (rst_n && init.valid),
+      .wr_addr     (init.desc),
       .wr_data     (init_word),
-      .rd_en       (rst_n && lookup_next_valid),
-      .rd_addr     (lookup_next_desc),
+      .rd_en       (rst_n && ready.next_valid),
+      .rd_addr     (ready.next.desc),
       .rd_data     (static_read),
       .rd_check    (read_checked[0]),
       .rd_corrected(read_corrected[0]),
@@ -122,8 +117,8 @@ module phk_egress_desc
       .wr_en       (rst_n && progress.valid),
       .wr_addr     (progress.desc),
       .wr_data     (progress_word),
-      .rd_en       (rst_n && lookup_next_valid),
-      .rd_addr     (lookup_next_desc),
+      .rd_en       (rst_n && ready.next_valid),
+      .rd_addr     (ready.next.desc),
       .rd_data     (progress_read),
       .rd_check    (read_checked[1]),
       .rd_corrected(read_corrected[1]),
@@ -136,7 +131,7 @@ module phk_egress_desc
       init_last_q <= 1'b0;
       progress_last_valid_q <= 1'b0;
     end else begin
-      init_last_q <= init_valid;
+      init_last_q <= init.valid;
       progress_last_valid_q <= progress.valid;
     end
   end
@@ -145,13 +140,13 @@ module phk_egress_desc
     if (!rst_n) begin
       read_last_valid_q <= 1'b0;
     end else begin
-      read_last_valid_q <= lookup_next_valid;
+      read_last_valid_q <= ready.next_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    read_last_desc_q <= lookup_next_desc;
-    init_last_desc_q <= init_desc;
+    read_last_desc_q <= ready.next.desc;
+    init_last_desc_q <= init.desc;
     static_last_q <= init_word;
     progress_last_desc_q <= progress.desc;
     progress_last_q <= progress_word;
@@ -172,8 +167,8 @@ module phk_egress_desc
       if (progress.valid) begin
         written_q[progress.desc] <= 1'b1;
       end
-      if (init_valid) begin
-        written_q[init_desc] <= 1'b0;
+      if (init.valid) begin
+        written_q[init.desc] <= 1'b0;
       end
     end
   end
@@ -204,7 +199,7 @@ module phk_egress_desc
   phk_secded_enc #(
       .DATA_BITS(PAGE_W)
   ) u_declared_enc (
-      .data(init_pages),
+      .data(init.pages),
       .code(declared_code)
   );
 
@@ -214,11 +209,11 @@ module phk_egress_desc
       .FLOP_MAX_BITS(0)
   ) u_declared (
       .clk    (clk),
-      .wr_en  (rst_n && init_valid && (init_desc < DESC_W'(INORDER_DESCRIPTORS))),
-      .wr_addr(init_desc[POOL_W-1:0]),
+      .wr_en  (rst_n && init.valid && (init.desc < DESC_W'(INORDER_DESCRIPTORS))),
+      .wr_addr(init.desc[POOL_W-1:0]),
       .wr_data(declared_code),
-      .rd_en  (rst_n && lookup_next_valid),
-      .rd_addr(lookup_next_desc[POOL_W-1:0]),
+      .rd_en  (rst_n && ready.next_valid),
+      .rd_addr(ready.next.desc[POOL_W-1:0]),
       .rd_data(declared_read)
   );
 
@@ -240,8 +235,8 @@ module phk_egress_desc
       .wr_en  (rst_n && progress.valid),
       .wr_addr(progress.desc),
       .wr_data(chain_code),
-      .rd_en  (rst_n && lookup_next_valid),
-      .rd_addr(lookup_next_desc),
+      .rd_en  (rst_n && ready.next_valid),
+      .rd_addr(ready.next.desc),
       .rd_data(chain_read)
   );
 

@@ -2,30 +2,24 @@ module phk_egress_landing
   import phk_pkg::*;
   import phk_egress_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-           phk_link_if.rx                from_router,
-    output logic           [NUM_VCS-1:0] front_valid,
-    output landing_entry_t [NUM_VCS-1:0] front,
-    output logic           [NUM_VCS-1:0] second_valid,
-    output landing_entry_t [NUM_VCS-1:0] second,
-    input  logic                         pop_valid,
-    input  logic           [   VC_W-1:0] pop_vc,
-    output logic                         arrival_head,
-    output logic           [   VC_W-1:0] arrival_vc,
-    output landing_entry_t               arrival,
-    output payload_code_t                arrival_payload,
-    output payload_code_t                popped_payload,
-    output logic                         ecc_corrected,
-    output logic                         ecc_uncorrected,
-    output logic                         hdr_repaired,
-    output logic                         ram_corrected,
-    output logic                         ram_uncorrected,
-    output logic                         ram_repaired,
-    output logic           [   VC_W-1:0] ram_vc,
-    output logic                         payload_corrected,
-    output logic                         payload_uncorrected,
-    output logic           [   VC_W-1:0] payload_vc
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+           phk_link_if.rx                         from_router,
+           phk_egress_heads_if.landing            heads,
+    input  logic                                  pop_valid,
+    input  logic                       [VC_W-1:0] pop_vc,
+    output payload_code_t                         arrival_payload,
+    output payload_code_t                         popped_payload,
+    output logic                                  ecc_corrected,
+    output logic                                  ecc_uncorrected,
+    output logic                                  hdr_repaired,
+    output logic                                  ram_corrected,
+    output logic                                  ram_uncorrected,
+    output logic                                  ram_repaired,
+    output logic                       [VC_W-1:0] ram_vc,
+    output logic                                  payload_corrected,
+    output logic                                  payload_uncorrected,
+    output logic                       [VC_W-1:0] payload_vc
 );
 
   localparam int unsigned RAM_W = $bits(landing_word_t);
@@ -103,27 +97,27 @@ module phk_egress_landing
   phk_dual_select #(
       .DATA_BITS(CTRL_W)
   ) u_ctrl_select (
-      .code_a    (from_router.flit.ctrl_a),
-      .code_b    (from_router.flit.ctrl_b),
-      .data      (ctrl),
-      .code_fixed(ctrl_fixed_unused),
-      .corrected (ctrl_corrected),
+      .code_a       (from_router.flit.ctrl_a),
+      .code_b       (from_router.flit.ctrl_b),
+      .data         (ctrl),
+      .code_fixed   (ctrl_fixed_unused),
+      .corrected    (ctrl_corrected),
       .corrected_any(ctrl_any_unused),
-      .repaired  (ctrl_repaired),
-      .failed    (ctrl_failed)
+      .repaired     (ctrl_repaired),
+      .failed       (ctrl_failed)
   );
 
   phk_dual_select #(
       .DATA_BITS(HEADER_W)
   ) u_header_select (
-      .code_a    (from_router.flit.hdr_a),
-      .code_b    (from_router.flit.hdr_b),
-      .data      (hdr),
-      .code_fixed(hdr_fixed),
-      .corrected (hdr_corrected),
+      .code_a       (from_router.flit.hdr_a),
+      .code_b       (from_router.flit.hdr_b),
+      .data         (hdr),
+      .code_fixed   (hdr_fixed),
+      .corrected    (hdr_corrected),
       .corrected_any(hdr_any_unused),
-      .repaired  (hdr_repaired_raw),
-      .failed    (hdr_failed)
+      .repaired     (hdr_repaired_raw),
+      .failed       (hdr_failed)
   );
 
   phk_secded_dec #(
@@ -140,24 +134,24 @@ module phk_egress_landing
 
   // a double error in the payload poisons the flit, so the packet leaves with its error flag
   always_comb begin
-    arrival = '0;
-    arrival.ctrl = ctrl;
-    arrival.ctrl.poison = ctrl.poison || payload_double;
+    heads.arrival = '0;
+    heads.arrival.ctrl = ctrl;
+    heads.arrival.ctrl.poison = ctrl.poison || payload_double;
     if (is_head) begin
-      arrival.hdr   = hdr;
-      arrival.pages = pages_for(hdr.len);
+      heads.arrival.hdr   = hdr;
+      heads.arrival.pages = pages_for(hdr.len);
     end
   end
 
-  assign arrival_vc = from_router.vc;
-  assign arrival_payload = payload_fixed;
+  assign heads.arrival_vc = from_router.vc;
+  assign arrival_payload  = payload_fixed;
 
   // The landing buffer keeps two coded copies of the control and header fields, like the
   // router buffers, so a double error in one copy of a buffered head is still repaired.
   phk_secded_enc #(
       .DATA_BITS(CTRL_W)
   ) u_ctrl_enc (
-      .data(arrival.ctrl),
+      .data(heads.arrival.ctrl),
       .code(ctrl_code)
   );
 
@@ -186,14 +180,14 @@ module phk_egress_landing
           (front_count_q[v] != 2'd3);
       refill_request[v] = (ram_count_q[v] != '0) &&
           ((3'(front_count_q[v]) + 3'(returning[v]) - 3'(pop[v])) <= 3'd2);
-      front_valid[v] = (front_count_q[v] != '0);
-      front[v] = front_first_q[v];
-      second_valid[v] = (front_count_q[v] >= 2'd2);
-      second[v] = front_second_q[v];
+      heads.front_valid[v] = (front_count_q[v] != '0);
+      heads.front[v] = front_first_q[v];
+      heads.second_valid[v] = (front_count_q[v] >= 2'd2);
+      heads.second[v] = front_second_q[v];
     end
   end
 
-  assign arrival_head = from_router.valid && is_head && vc_empty[from_router.vc];
+  assign heads.arrival_head = from_router.valid && is_head && vc_empty[from_router.vc];
 
   phk_rr_arb #(
       .N(NUM_VCS)
@@ -235,27 +229,27 @@ module phk_egress_landing
   phk_dual_select #(
       .DATA_BITS(CTRL_W)
   ) u_ram_ctrl_select (
-      .code_a    (ram_read_word.ctrl_a),
-      .code_b    (ram_read_word.ctrl_b),
-      .data      (ram_ctrl),
-      .code_fixed(ram_ctrl_fixed_unused),
-      .corrected (ram_ctrl_corrected),
+      .code_a       (ram_read_word.ctrl_a),
+      .code_b       (ram_read_word.ctrl_b),
+      .data         (ram_ctrl),
+      .code_fixed   (ram_ctrl_fixed_unused),
+      .corrected    (ram_ctrl_corrected),
       .corrected_any(ram_ctrl_any_unused),
-      .repaired  (ram_ctrl_repaired),
-      .failed    (ram_ctrl_failed)
+      .repaired     (ram_ctrl_repaired),
+      .failed       (ram_ctrl_failed)
   );
 
   phk_dual_select #(
       .DATA_BITS(HEADER_W)
   ) u_ram_header_select (
-      .code_a    (ram_read_word.hdr_a),
-      .code_b    (ram_read_word.hdr_b),
-      .data      (ram_hdr),
-      .code_fixed(ram_hdr_fixed_unused),
-      .corrected (ram_hdr_corrected),
+      .code_a       (ram_read_word.hdr_a),
+      .code_b       (ram_read_word.hdr_b),
+      .data         (ram_hdr),
+      .code_fixed   (ram_hdr_fixed_unused),
+      .corrected    (ram_hdr_corrected),
       .corrected_any(ram_hdr_any_unused),
-      .repaired  (ram_hdr_repaired_raw),
-      .failed    (ram_hdr_failed)
+      .repaired     (ram_hdr_repaired_raw),
+      .failed       (ram_hdr_failed)
   );
 
   always_comb begin
@@ -370,9 +364,9 @@ module phk_egress_landing
       end
       if (direct[v] || returning[v]) begin
         case (front_count_q[v] - 2'(pop[v]))
-          2'd0: front_first_q[v] <= direct[v] ? arrival : ram_entry;
-          2'd1: front_second_q[v] <= direct[v] ? arrival : ram_entry;
-          default: front_third_q[v] <= direct[v] ? arrival : ram_entry;
+          2'd0: front_first_q[v] <= direct[v] ? heads.arrival : ram_entry;
+          2'd1: front_second_q[v] <= direct[v] ? heads.arrival : ram_entry;
+          default: front_third_q[v] <= direct[v] ? heads.arrival : ram_entry;
         endcase
       end
     end

@@ -2,25 +2,21 @@ module phk_egress_output
   import phk_pkg::*;
   import phk_egress_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                port_enable,
-    input  logic                 [ STALL_W-1:0] stall_limit,
-           phk_egress_read_if.rx                read,
-    input  logic                                bypass_valid,
-    input  beat_t                               bypass_beat,
-    input  logic                                head_wait,
-           phk_axis_if.master                   m_axis,
-    output logic                                output_idle,
-    output logic                                tx_flit,
-    output logic                                tx_packet,
-    output logic                                tx_error_packet,
-    output logic                 [         1:0] beat_dropped,
-    output logic                                stall_event,
-    output logic                                ecc_corrected,
-    output logic                                ecc_uncorrected,
-    output logic                 [DETAIL_W-1:0] detail,
-    output logic                 [DETAIL_W-1:0] drop_detail
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          port_enable,
+    input  logic                           [ STALL_W-1:0] stall_limit,
+           phk_egress_read_if.rx                          read,
+           phk_egress_port_if.output_stage                port,
+           phk_axis_if.master                             m_axis,
+    output logic                                          tx_packet,
+    output logic                                          tx_error_packet,
+    output logic                           [         1:0] beat_dropped,
+    output logic                                          stall_event,
+    output logic                                          ecc_corrected,
+    output logic                                          ecc_uncorrected,
+    output logic                           [DETAIL_W-1:0] detail,
+    output logic                           [DETAIL_W-1:0] drop_detail
 );
 
   localparam int unsigned BEAT_W = $bits(beat_t);
@@ -157,7 +153,7 @@ module phk_egress_output
       if (load_closing) begin
         tvalid_q  <= 1'b1;
         closing_q <= 1'b1;
-      end else if (bypass_valid) begin
+      end else if (port.bypass_valid) begin
         tvalid_q  <= 1'b1;
         closing_q <= 1'b0;
       end else if (load_beat) begin
@@ -187,8 +183,8 @@ module phk_egress_output
       out_q.error <= 1'b1;
       out_q.src   <= frame_src_q;
       out_q.cls   <= frame_cls_q;
-    end else if (bypass_valid) begin
-      out_q <= bypass_beat;
+    end else if (port.bypass_valid) begin
+      out_q <= port.bypass_beat;
     end else if (load_beat) begin
       out_q <= queue_beat;
     end
@@ -202,7 +198,7 @@ module phk_egress_output
     out_q.last && out_q.error, TUSER_CLASS_W'(out_q.cls), TUSER_DEST_W'(out_q.src)
   };
 
-  assign tx_flit = transfer && !closing_q;
+  assign port.flit = transfer && !closing_q;
   assign tx_packet = transfer && !closing_q && out_q.last;
   assign tx_error_packet = tx_packet && out_q.error;
   // a stall with no beat presented and no frame open interrupts no packet
@@ -224,13 +220,13 @@ module phk_egress_output
   assign enabled = port_enable;
   assign stalled = tvalid_q && !m_axis.tready;
   assign stall_hit = stalled && (stall_limit != '0) && (stall_count_q >= stall_limit - 1'b1);
-  assign wait_hit = head_wait && (stall_limit != '0) && (wait_count_q >= stall_limit - 1'b1);
+  assign wait_hit = port.head_wait && (stall_limit != '0) && (wait_count_q >= stall_limit - 1'b1);
   assign enter = !discard_q && (stall_hit || wait_hit || !enabled);
   assign leave = discard_q && enabled && !tvalid_q && !frame_open_q && read.store_idle &&
       queue_empty && !pending_q;
   assign stall_event = enter && (stall_hit || wait_hit);
   assign read.discard = discard_q;
-  assign output_idle = !discard_q && read.store_idle && queue_empty && !pending_q && !tvalid_q &&
+  assign port.idle = !discard_q && read.store_idle && queue_empty && !pending_q && !tvalid_q &&
       !frame_open_q;
 
   always_ff @(posedge clk) begin
@@ -245,7 +241,7 @@ module phk_egress_output
         discard_q <= 1'b0;
       end
       stall_count_q <= (stalled && !discard_q) ? stall_count_q + 1'b1 : '0;
-      wait_count_q  <= (head_wait && !discard_q) ? wait_count_q + 1'b1 : '0;
+      wait_count_q  <= (port.head_wait && !discard_q) ? wait_count_q + 1'b1 : '0;
     end
   end
 

@@ -5,23 +5,18 @@ module phk_egress_reader
     input  logic                                          clk,
     input  logic                                          rst_n,
     input  logic                       [      NODE_W-1:0] node_id,
-    input  logic                                          head_valid,
-    input  ready_entry_t                                  head,
-    output logic                                          head_pop,
+           phk_egress_ready_if.reader                     ready,
            phk_egress_lookup_if.reader                    lookup,
     input  logic                       [             1:0] lookup_lost,
     input  logic                       [      PAGE_W-1:0] record_pages,
     input  logic                       [      PAGE_W-1:0] record_first,
     input  logic                       [      PAGE_W-1:0] record_last,
-    output logic                       [      NODE_W-1:0] slot_query_src,
-    input  logic                       [     CLASS_W-1:0] slot_query_cls,
            phk_egress_progress_if.rx                      progress,
     output logic                       [      PAGE_W-1:0] next_lookup,
     input  logic                       [      PAGE_W-1:0] next_page,
     input  logic                                          link_valid,
     input  logic                       [      PAGE_W-1:0] link_from,
     input  logic                       [      PAGE_W-1:0] link_to,
-    input  logic                                          ack_room,
     output logic                                          busy,
            phk_egress_read_if.tx                          read,
     output logic                       [STORE_ADDR_W-1:0] store_addr,
@@ -29,13 +24,7 @@ module phk_egress_reader
     output logic                       [      PAGE_W-1:0] release_first,
     output logic                       [      PAGE_W-1:0] release_last,
     output logic                       [PAGE_COUNT_W-1:0] release_count,
-    output logic                       [      PAGE_W-1:0] region_release,
-    output logic                                          pool_release_valid,
-    output logic                       [      POOL_W-1:0] pool_release_id,
-    output logic                                          slot_release_valid,
-    output logic                       [      NODE_W-1:0] slot_release_src,
-    output logic                                          ack_valid,
-    output ack_msg_t                                      ack_msg,
+           phk_egress_retire_if.reader                    retire,
     output logic                                          abandon_valid,
     output logic                       [      DESC_W-1:0] abandon_desc,
     output logic                                          dropped,
@@ -112,8 +101,8 @@ module phk_egress_reader
   assign error_tail = progress_current ? progress.error_tail : error_tail_q;
 
   assign busy = current_q;
-  assign lookup.desc = head.desc;
-  assign lookup.used = head_pop;
+  assign lookup.desc = ready.head.desc;
+  assign lookup.used = ready.pop;
   assign next_lookup = walking ? walk_page : page_q;
   assign pages_done = PAGE_W'(index_q >> OFFSET_W);
   assign pages_held = PAGE_COUNT_W'(pages_for(written)) - PAGE_COUNT_W'(pages_done);
@@ -122,14 +111,14 @@ module phk_egress_reader
   assign started = (index_q != '0) || bypass_q;
   assign skip = current_q && !walk_q &&
       (read.discard || drop_q || lost_q || (!started && complete && error_tail));
-  assign abandon_valid = (skip || (walking && !walk_started_q)) && ack_room;
+  assign abandon_valid = (skip || (walking && !walk_started_q)) && retire.ack_room;
   assign abandon_desc = desc_q;
 
   // The writer is stopped in the first cycle of a walk, and the progress word of its last
   // pop still moves the last page in that cycle.
   assign walking = current_q && walk_q;
   assign walk_page = walk_started_q ? walk_page_q : first_page;
-  assign walk_step = walking && ack_room;
+  assign walk_step = walking && retire.ack_room;
   assign walk_end = walk_step && (walk_page == last_page);
 
   // The newest flit of a progress word is written to the store in that same cycle. A
@@ -140,13 +129,13 @@ module phk_egress_reader
   assign page_start = (index_q[OFFSET_W-1:0] == '0);
   assign no_read = bypass_q && (index_q == '0);
   assign issue = current_q && !walk_q && !skip && available && (no_read || read.room) &&
-      (!is_last || ack_room);
-  assign finish = (issue && is_last) || (skip && ack_room) || walk_end;
+      (!is_last || retire.ack_room);
+  assign finish = (issue && is_last) || (skip && retire.ack_room) || walk_end;
   assign load = !current_q || finish;
 
   // a head pushed into an empty ready queue may wait a cycle for its table read
-  assign head_ready = head_valid && lookup.valid;
-  assign head_pop = load && head_ready;
+  assign head_ready = !ready.empty && lookup.valid;
+  assign ready.pop = load && head_ready;
 
   always_comb begin
     if (index_q == '0) begin
@@ -168,56 +157,56 @@ module phk_egress_reader
 
   // page return, one page as it is read or the rest of the chain when abandoned
   always_comb begin
-    release_valid  = 1'b0;
-    release_first  = issue_page;
-    release_last   = issue_page;
-    release_count  = PAGE_COUNT_W'(1);
-    region_release = '0;
+    release_valid = 1'b0;
+    release_first = issue_page;
+    release_last  = issue_page;
+    release_count = PAGE_COUNT_W'(1);
+    retire.region = '0;
     if (walk_step) begin
       release_valid = 1'b1;
       release_first = walk_page;
       release_last  = walk_page;
-      if (walk_end && !reserved_q) region_release = declared_pages_q;
+      if (walk_end && !reserved_q) retire.region = declared_pages_q;
     end else if (abandon_valid) begin
       release_valid = (pages_held != '0);
       release_last  = last_page;
       release_count = pages_held;
-      if (!reserved_q) region_release = declared_pages_q - pages_done;
+      if (!reserved_q) retire.region = declared_pages_q - pages_done;
     end else if (issue && ((index_q[OFFSET_W-1:0] == OFFSET_W'(PAGE_FLITS - 1)) || is_last)) begin
       release_valid = 1'b1;
-      if (!reserved_q) region_release = is_last ? declared_pages_q - pages_done : PAGE_W'(1);
+      if (!reserved_q) retire.region = is_last ? declared_pages_q - pages_done : PAGE_W'(1);
     end
   end
 
   // descriptor return
-  assign pool_release_valid = finish && !reserved_q;
-  assign pool_release_id = desc_q[POOL_W-1:0];
-  assign slot_release_valid = finish && reserved_q;
-  assign slot_release_src = NODE_W'(desc_q - DESC_W'(INORDER_DESCRIPTORS));
+  assign retire.pool_valid = finish && !reserved_q;
+  assign retire.pool_id = desc_q[POOL_W-1:0];
+  assign retire.slot_valid = finish && reserved_q;
+  assign retire.slot_src = NODE_W'(desc_q - DESC_W'(INORDER_DESCRIPTORS));
 
   always_comb begin
-    ack_msg = '0;
-    ack_msg.dest = src_q;
-    ack_msg.acker = node_id;
-    ack_msg.cls = cls_q;
-    ack_msg.mode = MODE_RESERVED;
-    ack_msg.kind = ACK_RELEASE;
+    retire.ack = '0;
+    retire.ack.dest = src_q;
+    retire.ack.acker = node_id;
+    retire.ack.cls = cls_q;
+    retire.ack.mode = MODE_RESERVED;
+    retire.ack.kind = ACK_RELEASE;
   end
 
-  assign ack_valid = finish && reserved_q;
+  assign retire.ack_valid = finish && reserved_q;
 
   // Only a fenced flow marks an in-order entry for dropping, because a slot promoted in
   // discard keeps its slot descriptor.
-  assign dropped = skip && ack_room && !lost_q;
+  assign dropped = skip && retire.ack_room && !lost_q;
   assign dropped_fenced = dropped && drop_q && !reserved_q;
   assign lost_retired = finish && lost_q;
   assign detail = {8'(src_q), 4'(cls_q), 4'(index_q)};
 
   // next packet from the ready queue
-  assign progress_head = progress.valid && (progress.desc == head.desc);
-  assign head_reserved = (head.desc >= DESC_W'(INORDER_DESCRIPTORS));
+  assign progress_head = progress.valid && (progress.desc == ready.head.desc);
+  assign head_reserved = (ready.head.desc >= DESC_W'(INORDER_DESCRIPTORS));
   assign head_walk = lookup_lost[1] && !progress_head;
-  assign slot_query_src = NODE_W'(head.desc - DESC_W'(INORDER_DESCRIPTORS));
+  assign retire.query_src = NODE_W'(ready.head.desc - DESC_W'(INORDER_DESCRIPTORS));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -229,10 +218,10 @@ module phk_egress_reader
 
   always_ff @(posedge clk) begin
     if (load) begin
-      bypass_q <= head.bypass;
-      drop_q <= head.drop;
+      bypass_q <= ready.head.bypass;
+      drop_q <= ready.head.drop;
       reserved_q <= head_reserved;
-      desc_q <= head.desc;
+      desc_q <= ready.head.desc;
       first_page_q <= progress_head ? progress.first_page : lookup.first_page;
       last_page_q <= progress_head ? progress.page : lookup.last_page;
       written_q <= progress_head ? progress.written : lookup.written;
@@ -251,8 +240,8 @@ module phk_egress_reader
       // the class of a slot is kept by the decision stage while the slot is held
       if (lookup_lost[0]) begin
         declared_pages_q <= record_pages;
-        src_q <= head_reserved ? slot_query_src : '0;
-        cls_q <= head_reserved ? slot_query_cls : '0;
+        src_q <= head_reserved ? retire.query_src : '0;
+        cls_q <= head_reserved ? retire.query_cls : '0;
       end
     end else begin
       first_page_q <= first_page;

@@ -2,31 +2,25 @@ module phk_egress_writer
   import phk_pkg::*;
   import phk_egress_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                     [     NUM_VCS-1:0] front_valid,
-    input  landing_entry_t           [     NUM_VCS-1:0] front,
-    output logic                                        pop_valid,
-    output logic                     [        VC_W-1:0] pop_vc,
-    output logic                     [     NUM_VCS-1:0] vc_idle,
-    output logic                     [     NUM_VCS-1:0] vc_lookahead,
-    input  logic                                        admit_valid,
-    input  logic                     [        VC_W-1:0] admit_vc,
-    input  logic                     [      DESC_W-1:0] admit_desc,
-    input  logic                                        admit_store,
-    input  logic                                        abandon_valid,
-    input  logic                     [      DESC_W-1:0] abandon_desc,
-    input  logic                     [      PAGE_W-1:0] free_page,
-    output logic                                        alloc_valid,
-    output logic                                        link_valid,
-    output logic                     [      PAGE_W-1:0] link_from,
-    output logic                     [      PAGE_W-1:0] link_to,
-    input  payload_code_t                               popped_payload,
-    input  logic                                        popped_error,
-    output logic                                        store_write,
-    output logic                     [STORE_ADDR_W-1:0] store_addr,
-    output payload_code_t                               store_data,
-           phk_egress_progress_if.tx                    progress
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+           phk_egress_heads_if.writer                    heads,
+           phk_egress_admit_if.writer                    admit,
+    output logic                                         pop_valid,
+    output logic                      [        VC_W-1:0] pop_vc,
+    input  logic                                         abandon_valid,
+    input  logic                      [      DESC_W-1:0] abandon_desc,
+    input  logic                      [      PAGE_W-1:0] free_page,
+    output logic                                         alloc_valid,
+    output logic                                         link_valid,
+    output logic                      [      PAGE_W-1:0] link_from,
+    output logic                      [      PAGE_W-1:0] link_to,
+    input  payload_code_t                                popped_payload,
+    input  logic                                         popped_error,
+    output logic                                         store_write,
+    output logic                      [STORE_ADDR_W-1:0] store_addr,
+    output payload_code_t                                store_data,
+           phk_egress_progress_if.tx                     progress
 );
 
   typedef enum logic [1:0] {
@@ -67,9 +61,9 @@ module phk_egress_writer
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      request[v] = (state_q[v] != VC_IDLE) && front_valid[v];
-      vc_idle[v] = (state_q[v] == VC_IDLE);
-      vc_lookahead[v] = (state_q[v] != VC_IDLE) && !next_valid_q[v];
+      request[v] = (state_q[v] != VC_IDLE) && heads.front_valid[v];
+      admit.vc_idle[v] = (state_q[v] == VC_IDLE);
+      admit.vc_lookahead[v] = (state_q[v] != VC_IDLE) && !next_valid_q[v];
     end
   end
 
@@ -91,7 +85,7 @@ module phk_egress_writer
   end
 
   assign pop_valid = |request;
-  assign flit = front[pop_vc];
+  assign flit = heads.front[pop_vc];
   assign is_tail = flit.ctrl.ftype[1];
   assign index = index_q[pop_vc];
 
@@ -201,16 +195,16 @@ module phk_egress_writer
           end
         end
       end
-      if (admit_valid) begin
-        if ((state_q[admit_vc] == VC_IDLE) || (pop_valid && is_tail && (pop_vc == admit_vc))) begin
-          state_q[admit_vc] <= admit_store ? VC_STORE : VC_DROP;
-          desc_q[admit_vc] <= admit_desc;
-          index_q[admit_vc] <= '0;
-          page_start_q[admit_vc] <= 1'b1;
+      if (admit.valid) begin
+        if ((state_q[admit.vc] == VC_IDLE) || (pop_valid && is_tail && (pop_vc == admit.vc))) begin
+          state_q[admit.vc] <= admit.store ? VC_STORE : VC_DROP;
+          desc_q[admit.vc] <= admit.desc;
+          index_q[admit.vc] <= '0;
+          page_start_q[admit.vc] <= 1'b1;
         end else begin
-          next_valid_q[admit_vc] <= 1'b1;
-          next_store_q[admit_vc] <= admit_store;
-          next_desc_q[admit_vc]  <= admit_desc;
+          next_valid_q[admit.vc] <= 1'b1;
+          next_store_q[admit.vc] <= admit.store;
+          next_desc_q[admit.vc]  <= admit.desc;
         end
       end
     end

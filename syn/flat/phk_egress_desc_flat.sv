@@ -34,11 +34,26 @@ module phk_egress_desc_flat
     output logic [ NODE_W-1:0] lookup_src,
     output logic [CLASS_W-1:0] lookup_cls,
     output logic [        1:0] table_corrected,
-    output logic [        1:0] table_double
+    output logic [        1:0] table_double,
+    output logic [        1:0] table_lost,
+    output logic [ PAGE_W-1:0] record_pages,
+    output logic [ PAGE_W-1:0] record_first,
+    output logic [ PAGE_W-1:0] record_last
 );
 
+  phk_egress_init_if init ();
   phk_egress_progress_if progress ();
+  phk_egress_ready_if ready ();
   phk_egress_lookup_if lookup ();
+
+  assign init.valid = init_valid;
+  assign init.desc = init_desc;
+  assign init.pages = init_pages;
+  assign init.src = init_src;
+  assign init.cls = init_cls;
+
+  assign ready.next_valid = lookup_next_valid;
+  assign ready.next = '{bypass: 1'b0, drop: 1'b0, desc: lookup_next_desc};
 
   assign progress.valid = progress_valid;
   assign progress.desc = progress_desc;
@@ -65,19 +80,18 @@ module phk_egress_desc_flat
   phk_egress_desc #(
       .DESCS(DESCS)
   ) u_desc (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .init_valid       (init_valid),
-      .init_desc        (init_desc),
-      .init_pages       (init_pages),
-      .init_src         (init_src),
-      .init_cls         (init_cls),
-      .progress         (progress),
-      .lookup_next_valid(lookup_next_valid),
-      .lookup_next_desc (lookup_next_desc),
-      .lookup           (lookup),
-      .table_corrected  (table_corrected),
-      .table_double     (table_double)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init           (init),
+      .progress       (progress),
+      .ready          (ready),
+      .lookup         (lookup),
+      .table_corrected(table_corrected),
+      .table_double   (table_double),
+      .table_lost     (table_lost),
+      .record_pages   (record_pages),
+      .record_first   (record_first),
+      .record_last    (record_last)
   );
 
 endmodule

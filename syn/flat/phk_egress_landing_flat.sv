@@ -33,6 +33,15 @@ module phk_egress_landing_flat
 );
 
   phk_link_if from_router ();
+  phk_egress_heads_if heads ();
+
+  assign front_valid = heads.front_valid;
+  assign front = heads.front;
+  assign second_valid = heads.second_valid;
+  assign second = heads.second;
+  assign arrival_head = heads.arrival_head;
+  assign arrival_vc = heads.arrival_vc;
+  assign arrival = heads.arrival;
 
   assign from_router.valid = in_valid;
   assign from_router.vc = in_vc;
@@ -44,15 +53,9 @@ module phk_egress_landing_flat
       .clk                (clk),
       .rst_n              (rst_n),
       .from_router        (from_router),
-      .front_valid        (front_valid),
-      .front              (front),
-      .second_valid       (second_valid),
-      .second             (second),
+      .heads              (heads),
       .pop_valid          (pop_valid),
       .pop_vc             (pop_vc),
-      .arrival_head       (arrival_head),
-      .arrival_vc         (arrival_vc),
-      .arrival            (arrival),
       .arrival_payload    (arrival_payload),
       .popped_payload     (popped_payload),
       .ecc_corrected      (ecc_corrected),

@@ -38,6 +38,13 @@ module phk_egress_output_flat
 
   phk_egress_read_if read ();
   phk_axis_if #(.USER_W(M_TUSER_W)) m_axis ();
+  phk_egress_port_if port ();
+
+  assign port.bypass_valid = bypass_valid;
+  assign port.bypass_beat = bypass_beat;
+  assign port.head_wait = head_wait;
+  assign output_idle = port.idle;
+  assign tx_flit = port.flit;
 
   assign read.valid = read_valid;
   assign read.last = read_last;
@@ -62,12 +69,8 @@ module phk_egress_output_flat
       .port_enable    (port_enable),
       .stall_limit    (stall_limit),
       .read           (read),
-      .bypass_valid   (bypass_valid),
-      .bypass_beat    (bypass_beat),
-      .head_wait      (head_wait),
+      .port           (port),
       .m_axis         (m_axis),
-      .output_idle    (output_idle),
-      .tx_flit        (tx_flit),
       .tx_packet      (tx_packet),
       .tx_error_packet(tx_error_packet),
       .beat_dropped   (beat_dropped),

@@ -5,9 +5,9 @@ module phk_egress_reader_flat
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic         [      NODE_W-1:0] node_id,
-    input  logic                            head_valid,
-    input  ready_entry_t                    head,
-    output logic                            head_pop,
+    input  logic                            ready_empty,
+    input  ready_entry_t                    ready_head,
+    output logic                            ready_pop,
     output logic         [      DESC_W-1:0] lookup_desc,
     output logic                            lookup_used,
     input  logic                            lookup_valid,
@@ -20,6 +20,12 @@ module phk_egress_reader_flat
     input  logic         [      PAGE_W-1:0] lookup_pages,
     input  logic         [      NODE_W-1:0] lookup_src,
     input  logic         [     CLASS_W-1:0] lookup_cls,
+    input  logic         [             1:0] lookup_lost,
+    input  logic         [      PAGE_W-1:0] record_pages,
+    input  logic         [      PAGE_W-1:0] record_first,
+    input  logic         [      PAGE_W-1:0] record_last,
+    output logic         [      NODE_W-1:0] slot_query_src,
+    input  logic         [     CLASS_W-1:0] slot_query_cls,
     input  logic                            progress_valid,
     input  logic         [      DESC_W-1:0] progress_desc,
     input  logic         [      PAGE_W-1:0] progress_first_page,
@@ -52,15 +58,34 @@ module phk_egress_reader_flat
     output logic         [      POOL_W-1:0] pool_release_id,
     output logic                            slot_release_valid,
     output logic         [      NODE_W-1:0] slot_release_src,
-    output logic                            ack_valid,
-    output ack_msg_t                        ack_msg,
+    output logic                            release_ack_valid,
+    output ack_msg_t                        release_ack,
     output logic                            abandon_valid,
     output logic         [      DESC_W-1:0] abandon_desc,
     output logic                            dropped,
+    output logic                            dropped_fenced,
+    output logic                            lost_retired,
     output logic         [    DETAIL_W-1:0] detail
 );
 
+  phk_egress_ready_if ready ();
+  phk_egress_retire_if retire ();
   phk_egress_lookup_if lookup ();
+
+  assign ready.empty = ready_empty;
+  assign ready.head = ready_head;
+  assign ready_pop = ready.pop;
+
+  assign region_release = retire.region;
+  assign pool_release_valid = retire.pool_valid;
+  assign pool_release_id = retire.pool_id;
+  assign slot_release_valid = retire.slot_valid;
+  assign slot_release_src = retire.slot_src;
+  assign release_ack_valid = retire.ack_valid;
+  assign release_ack = retire.ack;
+  assign retire.ack_room = ack_room;
+  assign slot_query_src = retire.query_src;
+  assign retire.query_cls = slot_query_cls;
   phk_egress_progress_if progress ();
   phk_egress_read_if read ();
 
@@ -95,38 +120,35 @@ module phk_egress_reader_flat
   assign issue_cls = read.cls;
 
   phk_egress_reader u_reader (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .node_id           (node_id),
-      .head_valid        (head_valid),
-      .head              (head),
-      .head_pop          (head_pop),
-      .lookup            (lookup),
-      .progress          (progress),
-      .next_lookup       (next_lookup),
-      .next_page         (next_page),
-      .link_valid        (link_valid),
-      .link_from         (link_from),
-      .link_to           (link_to),
-      .ack_room          (ack_room),
-      .busy              (busy),
-      .read              (read),
-      .store_addr        (store_addr),
-      .release_valid     (release_valid),
-      .release_first     (release_first),
-      .release_last      (release_last),
-      .release_count     (release_count),
-      .region_release    (region_release),
-      .pool_release_valid(pool_release_valid),
-      .pool_release_id   (pool_release_id),
-      .slot_release_valid(slot_release_valid),
-      .slot_release_src  (slot_release_src),
-      .ack_valid         (ack_valid),
-      .ack_msg           (ack_msg),
-      .abandon_valid     (abandon_valid),
-      .abandon_desc      (abandon_desc),
-      .dropped           (dropped),
-      .detail            (detail)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .node_id       (node_id),
+      .ready         (ready),
+      .lookup        (lookup),
+      .lookup_lost   (lookup_lost),
+      .record_pages  (record_pages),
+      .record_first  (record_first),
+      .record_last   (record_last),
+      .progress      (progress),
+      .next_lookup   (next_lookup),
+      .next_page     (next_page),
+      .link_valid    (link_valid),
+      .link_from     (link_from),
+      .link_to       (link_to),
+      .busy          (busy),
+      .read          (read),
+      .store_addr    (store_addr),
+      .release_valid (release_valid),
+      .release_first (release_first),
+      .release_last  (release_last),
+      .release_count (release_count),
+      .retire        (retire),
+      .abandon_valid (abandon_valid),
+      .abandon_desc  (abandon_desc),
+      .dropped       (dropped),
+      .dropped_fenced(dropped_fenced),
+      .lost_retired  (lost_retired),
+      .detail        (detail)
   );
 
 endmodule

@@ -36,7 +36,19 @@ module phk_egress_writer_flat
     output logic                              progress_error_tail
 );
 
+  phk_egress_heads_if heads ();
+  phk_egress_admit_if admit ();
   phk_egress_progress_if progress ();
+
+  assign heads.front_valid = front_valid;
+  assign heads.front = front;
+
+  assign admit.valid = admit_valid;
+  assign admit.vc = admit_vc;
+  assign admit.desc = admit_desc;
+  assign admit.store = admit_store;
+  assign vc_idle = admit.vc_idle;
+  assign vc_lookahead = admit.vc_lookahead;
 
   assign progress_valid = progress.valid;
   assign progress_desc = progress.desc;
@@ -50,16 +62,10 @@ module phk_egress_writer_flat
   phk_egress_writer u_writer (
       .clk           (clk),
       .rst_n         (rst_n),
-      .front_valid   (front_valid),
-      .front         (front),
+      .heads         (heads),
+      .admit         (admit),
       .pop_valid     (pop_valid),
       .pop_vc        (pop_vc),
-      .vc_idle       (vc_idle),
-      .vc_lookahead  (vc_lookahead),
-      .admit_valid   (admit_valid),
-      .admit_vc      (admit_vc),
-      .admit_desc    (admit_desc),
-      .admit_store   (admit_store),
       .abandon_valid (abandon_valid),
       .abandon_desc  (abandon_desc),
       .free_page     (free_page),
