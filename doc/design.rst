@@ -500,9 +500,10 @@ Interface                      Modports                              Content
                                                                      store idle flag
 =============================  ====================================  ==========================================
 
-The bypass beat is built in ``phk_egress`` itself, from the arrival payload
-and the side fields of the arrival entry, so the payload crosses no port of
-the decision unit.
+The landing payload reaches the store and the bypass beat in ``phk_egress``
+itself, so it crosses no port of the writer or the decision unit. The bypass
+beat takes its data from the arrival payload and its side fields from the
+arrival entry.
 
 Landing buffers
 ~~~~~~~~~~~~~~~

@@ -80,10 +80,8 @@ module phk_egress
   logic alloc_valid;
   logic link_valid;
   logic [PAGE_W-1:0] link_from;
-  logic [PAGE_W-1:0] link_to;
   logic store_write;
   logic [STORE_ADDR_W-1:0] store_write_addr;
-  payload_code_t store_write_data;
   logic [STORE_ADDR_W-1:0] store_read_addr;
 
   // reader
@@ -188,25 +186,22 @@ module phk_egress
   assign port.discard = discard;
 
   phk_egress_writer u_writer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .heads         (heads),
-      .admit         (admit),
-      .pop_valid     (pop_valid),
-      .pop_vc        (pop_vc),
-      .abandon_valid (abandon_valid),
-      .abandon_desc  (abandon_desc),
-      .free_page     (free_page),
-      .alloc_valid   (alloc_valid),
-      .link_valid    (link_valid),
-      .link_from     (link_from),
-      .link_to       (link_to),
-      .popped_payload(popped_payload),
-      .popped_error  (payload_uncorrected),
-      .store_write   (store_write),
-      .store_addr    (store_write_addr),
-      .store_data    (store_write_data),
-      .progress      (progress)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .heads        (heads),
+      .admit        (admit),
+      .pop_valid    (pop_valid),
+      .pop_vc       (pop_vc),
+      .abandon_valid(abandon_valid),
+      .abandon_desc (abandon_desc),
+      .free_page    (free_page),
+      .alloc_valid  (alloc_valid),
+      .link_valid   (link_valid),
+      .link_from    (link_from),
+      .popped_error (payload_uncorrected),
+      .store_write  (store_write),
+      .store_addr   (store_write_addr),
+      .progress     (progress)
   );
 
   phk_egress_pages u_pages (
@@ -217,7 +212,7 @@ module phk_egress
       .free_count   (free_count),
       .link_valid   (link_valid),
       .link_from    (link_from),
-      .link_to      (link_to),
+      .link_to      (free_page),
       .release_valid(release_valid),
       .release_first(release_first),
       .release_last (release_last),
@@ -243,7 +238,9 @@ module phk_egress
       .record_last    (record_last)
   );
 
-  // reorder store, one write and one read every cycle
+  // Reorder store, one write and one read every cycle. The payload is written a cycle after
+  // its pop, when it comes out of the landing RAM, and goes straight from the landing unit to
+  // the store.
   phk_ram_1r1w #(
       .WIDTH(PAYLOAD_CODE_W),
       .DEPTH(STORE_FLITS)
@@ -251,7 +248,7 @@ module phk_egress
       .clk    (clk),
       .wr_en  (store_write),
       .wr_addr(store_write_addr),
-      .wr_data(store_write_data),
+      .wr_data(popped_payload),
       .rd_en  (read.valid),
       .rd_addr(store_read_addr),
       .rd_data(read.data)
@@ -272,7 +269,7 @@ module phk_egress
       .next_page     (next_page),
       .link_valid    (link_valid),
       .link_from     (link_from),
-      .link_to       (link_to),
+      .link_to       (free_page),
       .busy          (reader_busy),
       .read          (read),
       .store_addr    (store_read_addr),

@@ -14,12 +14,9 @@ module phk_egress_writer
     output logic                                         alloc_valid,
     output logic                                         link_valid,
     output logic                      [      PAGE_W-1:0] link_from,
-    output logic                      [      PAGE_W-1:0] link_to,
-    input  payload_code_t                                popped_payload,
     input  logic                                         popped_error,
     output logic                                         store_write,
     output logic                      [STORE_ADDR_W-1:0] store_addr,
-    output payload_code_t                                store_data,
            phk_egress_progress_if.tx                     progress
 );
 
@@ -101,12 +98,11 @@ module phk_egress_writer
   assign alloc_valid = stored && new_page;
   assign link_valid = stored && new_page && (index != '0);
   assign link_from = page_q[pop_vc];
-  assign link_to = free_page;
 
   // The payload comes out of the landing RAM a cycle after the pop, so the store is
   // written then, in the same cycle as the progress word. The reader keeps off the newest
-  // flit of that word for one cycle.
-  assign store_data = popped_payload;
+  // flit of that word for one cycle. The payload goes from the landing unit straight to
+  // the store in phk_egress and does not pass through this unit.
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
