@@ -164,6 +164,14 @@ ifeq ($(BLOCK),router_input)
   export HOLD_SLACK_MARGIN = 10
 endif
 
+# The second writer layout and the third decide layout each missed BC hold by 2 ps. The
+# payload wires that ran straight through these units now stay in phk_egress, but both
+# keep inputs that reach an output through little logic (popped_error to the progress
+# error, the slot class that the reader looks up), so hold repair aims 10 ps above zero.
+ifneq ($(filter $(BLOCK),egress_decide egress_writer),)
+  export HOLD_SLACK_MARGIN = 10
+endif
+
 # The first allocator layout missed WC setup by 27 ps after detailed routing on a
 # switch allocator path that global routing had left at -5 ps, so timing repair aims
 # 40 ps above zero here to cover the loss to detailed routing.
