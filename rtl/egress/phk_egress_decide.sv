@@ -196,11 +196,22 @@ module phk_egress_decide
   ack_msg_t head_ack;
   ack_msg_t slot_ack;
 
+  // output stage
+  logic discard;
+  logic output_idle;
+  logic head_wait;
+  logic bypass_valid;
+
   // queue pushes
   logic [1:0] ready_push;
   ready_entry_t [1:0] ready_data;
   logic [1:0] ack_push;
   ack_msg_t [1:0] ack_data;
+
+  assign discard = port.discard;
+  assign output_idle = port.idle;
+  assign port.head_wait = head_wait;
+  assign port.bypass_valid = bypass_valid;
 
   // waiting heads, either at the front or right behind the tail being written
   always_comb begin
@@ -361,7 +372,7 @@ module phk_egress_decide
       .clk   (clk),
       .rst_n (rst_n),
       .req   (discard_request),
-      .update(take && port.discard && take_front && !take_reserved),
+      .update(take && discard && take_front && !take_reserved),
       .grant (pending_grant)
   );
 
@@ -390,7 +401,7 @@ module phk_egress_decide
   assign arrival_fits = pool_available && (heads.arrival.pages <= region_free);
 
   // in-order and reserved heads take turns when both are ready, so neither starves
-  assign contended = reserved_ready && (port.discard ? (|discard_request) : (chosen_valid && chosen_fits));
+  assign contended = reserved_ready && (discard ? (|discard_request) : (chosen_valid && chosen_fits));
 
   // Candidate choice, one head per cycle. A reserved head arriving on the link waits in
   // its landing buffer for the selection, because its expected number is not read yet.
@@ -400,7 +411,7 @@ module phk_egress_decide
     take_reserved = 1'b0;
     take_vc = heads.arrival_vc;
     if (retire.ack_room) begin
-      if (port.discard) begin
+      if (discard) begin
         if ((|discard_request) && !(contended && prefer_reserved_q)) begin
           take = 1'b1;
           take_front = 1'b1;
@@ -430,17 +441,17 @@ module phk_egress_decide
     end
   end
 
-  assign port.head_wait = chosen_valid && !chosen_fits && !port.discard;
+  assign head_wait = chosen_valid && !chosen_fits && !discard;
 
   // The taken head is selected from the three it can be before the take is known, so
   // only the last choice waits for the room check. A head from the selection register is
   // taken whenever one is ready and the decision takes neither the chosen nor a discarded
   // head, so that choice needs no take.
-  assign front_head = port.discard ? head[pending_vc] : chosen_head;
+  assign front_head = discard ? head[pending_vc] : chosen_head;
   assign other_head = (retire.ack_room && reserved_ready) ? head[select_vc_q] : heads.arrival;
   assign candidate = (take_front && !take_reserved) ? front_head : other_head;
   assign arrival_fenced = fenced_q[{heads.arrival.hdr.src[SOURCE_W-1:0], heads.arrival.hdr.cls}];
-  assign front_fenced = port.discard ? head_fenced[pending_vc] : head_fenced[chosen_vc];
+  assign front_fenced = discard ? head_fenced[pending_vc] : head_fenced[chosen_vc];
   assign other_fenced = (retire.ack_room && reserved_ready) ? head_fenced[select_vc_q] : arrival_fenced;
   assign candidate_fenced = (take_front && !take_reserved) ? front_fenced : other_fenced;
   assign hdr = candidate.hdr;
@@ -482,7 +493,7 @@ module phk_egress_decide
     head_ack.acker = node_id;
     head_ack.cls = hdr.cls;
     head_ack.mode = hdr.mode;
-    head_ack.kind = (reserved && (port.discard || fence_retire)) ? ACK_BOTH : ACK_SEQUENCED;
+    head_ack.kind = (reserved && (discard || fence_retire)) ? ACK_BOTH : ACK_SEQUENCED;
     slot_ack = head_ack;
     slot_ack.mode = MODE_RESERVED;
     slot_ack.kind = ACK_SEQUENCED;
@@ -493,7 +504,7 @@ module phk_egress_decide
     admit.valid = take;
     admit.vc = take_vc;
     admit.desc = reserved ? slot_desc : pool_desc;
-    admit.store = (!port.discard && !fence_retire) || to_slot;
+    admit.store = (!discard && !fence_retire) || to_slot;
     init.valid = take && admit.store;
     init.desc = admit.desc;
     init.pages = candidate.pages;
@@ -503,19 +514,19 @@ module phk_egress_decide
     ready_push = '0;
     ready_data = '0;
     ready_data[0].desc = admit.desc;
-    ready_data[0].bypass = !take_front && !reserved && port.idle && !arrival_fenced;
+    ready_data[0].bypass = !take_front && !reserved && output_idle && !arrival_fenced;
     ready_data[0].drop = candidate_fenced;
     ready_data[1].desc = slot_desc;
     // A slot promoted in discard is queued as a drop, so the reader retires it and frees its
     // pages even when the port has left discard by then.
-    ready_data[1].drop = port.discard;
+    ready_data[1].drop = discard;
     ack_push = '0;
     ack_data[0] = head_ack;
     ack_data[1] = slot_ack;
     discarded = 1'b0;
 
     if (take) begin
-      if (!port.discard && !fence_retire && (!reserved || in_sequence)) begin
+      if (!discard && !fence_retire && (!reserved || in_sequence)) begin
         ready_push[0] = 1'b1;
       end
       if (!reserved || in_sequence) begin
@@ -525,15 +536,14 @@ module phk_egress_decide
         ack_push[1]   = 1'b1;
         ready_push[1] = 1'b1;
       end
-      if ((port.discard && !to_slot) || fence_retire) begin
+      if ((discard && !to_slot) || fence_retire) begin
         discarded = 1'b1;
       end
     end
 
     // only a head straight off the link goes past the store, since a landed payload is
     // read a cycle late
-    port.bypass_valid = take && !take_front && !port.discard && !reserved && port.idle &&
-        !arrival_fenced;
+    bypass_valid = take && !take_front && !discard && !reserved && output_idle && !arrival_fenced;
   end
 
   assign detail = {8'(hdr.src), 4'(hdr.cls), hdr.seq[3:0]};
@@ -676,7 +686,7 @@ module phk_egress_decide
         pool_free_q[retire.pool_id] <= 1'b1;
       end
       region_used_q <= region_used_q - retire.region +
-          ((take && !port.discard && !reserved) ? candidate.pages : '0);
+          ((take && !discard && !reserved) ? candidate.pages : '0);
 
       if (expected_write) begin
         expected_known_q[flow] <= 1'b1;
@@ -693,14 +703,14 @@ module phk_egress_decide
 
       if (take) begin
         if (reserved) begin
-          if (!fence_retire && (!in_sequence || !port.discard)) begin
+          if (!fence_retire && (!in_sequence || !discard)) begin
             slot_valid_q[source] <= 1'b1;
             slot_waiting_q[source] <= !in_sequence;
             slot_cls_q[source] <= hdr.cls;
             slot_seq_q[source] <= hdr.seq;
           end
         end else begin
-          if (!port.discard) begin
+          if (!discard) begin
             pool_free_q[pool_pick] <= 1'b0;
           end
           if (promote) begin
@@ -771,8 +781,8 @@ module phk_egress_decide
       positive_q <= positive_next;
       refill_positive_q <= refill_positive_next;
       pointer_q <= pointer_next;
-      charge_q <= take && !port.discard && !fence_retire;
-      hold_q <= hold_keep && !port.discard && (overtake || !(take && !take_reserved));
+      charge_q <= take && !discard && !fence_retire;
+      hold_q <= hold_keep && !discard && (overtake || !(take && !take_reserved));
     end
   end
 

@@ -76,6 +76,7 @@ module phk_egress_reader
   logic error;
   logic error_tail;
 
+  logic head_valid;
   logic head_ready;
   logic started;
   logic skip;
@@ -134,7 +135,8 @@ module phk_egress_reader
   assign load = !current_q || finish;
 
   // a head pushed into an empty ready queue may wait a cycle for its table read
-  assign head_ready = !ready.empty && lookup.valid;
+  assign head_valid = !ready.empty;
+  assign head_ready = head_valid && lookup.valid;
   assign ready.pop = load && head_ready;
 
   always_comb begin
