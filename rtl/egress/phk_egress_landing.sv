@@ -27,6 +27,7 @@ module phk_egress_landing
 
   ctrl_t ctrl;
   header_t hdr;
+  landing_entry_t arrival;
   payload_code_t payload_fixed;
   logic ctrl_corrected;
   logic ctrl_repaired;
@@ -134,24 +135,25 @@ module phk_egress_landing
 
   // a double error in the payload poisons the flit, so the packet leaves with its error flag
   always_comb begin
-    heads.arrival = '0;
-    heads.arrival.ctrl = ctrl;
-    heads.arrival.ctrl.poison = ctrl.poison || payload_double;
+    arrival = '0;
+    arrival.ctrl = ctrl;
+    arrival.ctrl.poison = ctrl.poison || payload_double;
     if (is_head) begin
-      heads.arrival.hdr   = hdr;
-      heads.arrival.pages = pages_for(hdr.len);
+      arrival.hdr   = hdr;
+      arrival.pages = pages_for(hdr.len);
     end
   end
 
+  assign heads.arrival = arrival;
   assign heads.arrival_vc = from_router.vc;
-  assign arrival_payload  = payload_fixed;
+  assign arrival_payload = payload_fixed;
 
   // The landing buffer keeps two coded copies of the control and header fields, like the
   // router buffers, so a double error in one copy of a buffered head is still repaired.
   phk_secded_enc #(
       .DATA_BITS(CTRL_W)
   ) u_ctrl_enc (
-      .data(heads.arrival.ctrl),
+      .data(arrival.ctrl),
       .code(ctrl_code)
   );
 
@@ -364,9 +366,9 @@ module phk_egress_landing
       end
       if (direct[v] || returning[v]) begin
         case (front_count_q[v] - 2'(pop[v]))
-          2'd0: front_first_q[v] <= direct[v] ? heads.arrival : ram_entry;
-          2'd1: front_second_q[v] <= direct[v] ? heads.arrival : ram_entry;
-          default: front_third_q[v] <= direct[v] ? heads.arrival : ram_entry;
+          2'd0: front_first_q[v] <= direct[v] ? arrival : ram_entry;
+          2'd1: front_second_q[v] <= direct[v] ? arrival : ram_entry;
+          default: front_third_q[v] <= direct[v] ? arrival : ram_entry;
         endcase
       end
     end
