@@ -166,8 +166,8 @@ endif
 
 # The second writer layout and the third decide layout each missed BC hold by 2 ps. The
 # payload wires that ran straight through these units now stay in phk_egress, but both
-# keep inputs that reach an output through little logic (popped_error to the progress
-# error, the slot class that the reader looks up), so hold repair aims 10 ps above zero.
+# keep inputs that reach an output through one cell (popped_error to progress_error and
+# arrival_vc to admit_vc at synthesis), so hold repair aims 10 ps above zero.
 ifneq ($(filter $(BLOCK),egress_decide egress_writer),)
   export HOLD_SLACK_MARGIN = 10
 endif
