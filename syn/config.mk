@@ -36,7 +36,6 @@ PARAMS_fabric = MESH_X $(MESH) MESH_Y $(MESH)
 # them in the 8x8 build.
 EGRESS_UNITS = landing decide writer pages desc reader output
 $(foreach unit,$(EGRESS_UNITS),$(eval LISTS_egress_$(unit) = rtl/egress/egress.f))
-TOP_egress_decide = phk_egress_decide
 PARAMS_egress_decide = NODES 64
 TOP_egress_pages = phk_egress_pages
 PARAMS_egress_desc = DESCS 128
@@ -170,6 +169,14 @@ export CORE_MARGIN ?= 2
 # The first input unit layout left a flit input wired into a buffer macro data pin
 # 2 ps short of hold at BC, so hold repair aims 10 ps above zero here too.
 ifeq ($(BLOCK),router_input)
+  export HOLD_SLACK_MARGIN = 10
+endif
+
+# The second writer layout and the third decide layout each missed BC hold by 2 ps. The
+# payload wires that ran straight through these units now stay in phk_egress, but both
+# keep inputs that reach an output through one cell (popped_error to progress_error and
+# arrival_vc to admit_vc at synthesis), so hold repair aims 10 ps above zero.
+ifneq ($(filter $(BLOCK),egress_decide egress_writer),)
   export HOLD_SLACK_MARGIN = 10
 endif
 

@@ -20,12 +20,9 @@ module phk_egress_writer_flat
     output logic                              alloc_valid,
     output logic                              link_valid,
     output logic           [      PAGE_W-1:0] link_from,
-    output logic           [      PAGE_W-1:0] link_to,
-    input  payload_code_t                     popped_payload,
     input  logic                              popped_error,
     output logic                              store_write,
     output logic           [STORE_ADDR_W-1:0] store_addr,
-    output payload_code_t                     store_data,
     output logic                              progress_valid,
     output logic           [      DESC_W-1:0] progress_desc,
     output logic           [      PAGE_W-1:0] progress_first_page,
@@ -36,7 +33,19 @@ module phk_egress_writer_flat
     output logic                              progress_error_tail
 );
 
+  phk_egress_heads_if heads ();
+  phk_egress_admit_if admit ();
   phk_egress_progress_if progress ();
+
+  assign heads.front_valid = front_valid;
+  assign heads.front = front;
+
+  assign admit.valid = admit_valid;
+  assign admit.vc = admit_vc;
+  assign admit.desc = admit_desc;
+  assign admit.store = admit_store;
+  assign vc_idle = admit.vc_idle;
+  assign vc_lookahead = admit.vc_lookahead;
 
   assign progress_valid = progress.valid;
   assign progress_desc = progress.desc;
@@ -48,31 +57,22 @@ module phk_egress_writer_flat
   assign progress_error_tail = progress.error_tail;
 
   phk_egress_writer u_writer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .front_valid   (front_valid),
-      .front         (front),
-      .pop_valid     (pop_valid),
-      .pop_vc        (pop_vc),
-      .vc_idle       (vc_idle),
-      .vc_lookahead  (vc_lookahead),
-      .admit_valid   (admit_valid),
-      .admit_vc      (admit_vc),
-      .admit_desc    (admit_desc),
-      .admit_store   (admit_store),
-      .abandon_valid (abandon_valid),
-      .abandon_desc  (abandon_desc),
-      .free_page     (free_page),
-      .alloc_valid   (alloc_valid),
-      .link_valid    (link_valid),
-      .link_from     (link_from),
-      .link_to       (link_to),
-      .popped_payload(popped_payload),
-      .popped_error  (popped_error),
-      .store_write   (store_write),
-      .store_addr    (store_addr),
-      .store_data    (store_data),
-      .progress      (progress)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .heads        (heads),
+      .admit        (admit),
+      .pop_valid    (pop_valid),
+      .pop_vc       (pop_vc),
+      .abandon_valid(abandon_valid),
+      .abandon_desc (abandon_desc),
+      .free_page    (free_page),
+      .alloc_valid  (alloc_valid),
+      .link_valid   (link_valid),
+      .link_from    (link_from),
+      .popped_error (popped_error),
+      .store_write  (store_write),
+      .store_addr   (store_addr),
+      .progress     (progress)
   );
 
 endmodule
