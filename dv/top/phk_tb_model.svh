@@ -38,6 +38,27 @@ class phk_tb_model;
   longint fenced_drops[MAX_NODES];
   longint fenced_flits[MAX_NODES];
 
+  // Port enable writes made under traffic. A frame whose first beat is transferred from the
+  // end of the access phase to config_delay cycles after it may see either value.
+  int unsigned config_delay;
+  phk_tb_apb_request enable_write[MAX_NODES];
+  bit enable_before[MAX_NODES];
+
+  // frames that may have been dropped at the ingress or admitted, with the kinds that may
+  // head the error log for them and the range of reports they make
+  phk_tb_frame either[$];
+  bit either_id[int unsigned];
+  logic [NUM_ERR_KINDS-1:0] first_kinds[int unsigned];
+  int unsigned reports_low[int unsigned];
+  int unsigned reports_high[int unsigned];
+
+  // frames not delivered, split by where they can have been lost
+  bit egress_free[int unsigned];
+  longint lost_admitted_to[MAX_NODES];
+  longint lost_egress_to[MAX_NODES];
+  longint lost_either_from[MAX_NODES];
+  longint lost_ingress_from[MAX_NODES];
+
   // sticky error kinds that must and may be seen
   bit kind_must[NUM_ERR_KINDS];
   bit kind_may[NUM_ERR_KINDS];
@@ -55,6 +76,7 @@ class phk_tb_model;
     this.mesh_y = mesh_y;
     nodes = mesh_x * mesh_y;
     drain_interval = 1;
+    config_delay = 8;
     // Cycles after the first beat was presented at which a level can first read 2047 or the
     // zero band. Both are taken one cycle early, so epoch rounding cannot put them late.
     top_age = 16 * 2046;
@@ -79,6 +101,13 @@ class phk_tb_model;
     stall_events = 0;
     poisoned.delete();
     foreach (fenced[f]) fenced[f] = 0;
+    foreach (enable_write[n]) enable_write[n] = null;
+    either.delete();
+    either_id.delete();
+    first_kinds.delete();
+    reports_low.delete();
+    reports_high.delete();
+    egress_free.delete();
   endfunction
 
   function int unsigned flow_index(int unsigned src, int unsigned dest, int unsigned cls);
@@ -107,6 +136,10 @@ class phk_tb_model;
       hdr_repairs_at[n] = 0;
       fenced_drops[n] = 0;
       fenced_flits[n] = 0;
+      lost_admitted_to[n] = 0;
+      lost_egress_to[n] = 0;
+      lost_either_from[n] = 0;
+      lost_ingress_from[n] = 0;
     end
     discard_seen = 0;
   endfunction
@@ -146,15 +179,32 @@ class phk_tb_model;
     endcase
   endfunction
 
-  // Ingress decision on the first beat. Every failing check reports its kind, and the lowest
-  // decides the drop. A short beat with TKEEP not all ones is also a TKEEP hole.
-  function void classify(phk_tb_frame frame);
+  // Enable of a port as the ingress samples it at cycle t: 0, 1, or 2 for either value. A
+  // write queued but not started has not happened, and a started one ends two cycles after
+  // its setup, because register writes take no wait states.
+  function int unsigned enable_seen(int unsigned port, longint t);
+    phk_tb_apb_request request;
+    longint write_end;
+    request = enable_write[port];
+    if (request == null) return port_enable[port];
+    if (request.done) write_end = request.t_end;
+    else if (request.t_start >= 0) write_end = request.t_start + 2;
+    else return enable_before[port];
+    if (t < write_end) return enable_before[port];
+    if (t <= write_end + config_delay) return 2;
+    return port_enable[port];
+  endfunction
+
+  // Head checks with the given enables, without counting. Every failing check reports its
+  // kind, and the lowest decides the drop. A short beat with TKEEP not all ones is also a TKEEP
+  // hole.
+  function void decide(phk_tb_frame frame, bit src_on, bit dest_on);
     bit failing[NUM_ERR_KINDS];
     bit short_hole;
     foreach (failing[k]) failing[k] = 0;
     short_hole = frame.fault == FAULT_SHORT && frame.keep[frame.bad_beat] != '1;
     failing[ERR_DEST_RANGE] = frame.tuser.dest >= nodes;
-    failing[ERR_DEST_DISABLED] = frame.tuser.dest < nodes && !port_enable[frame.tuser.dest];
+    failing[ERR_DEST_DISABLED] = frame.tuser.dest < nodes && !dest_on;
     failing[ERR_CLASS_RANGE] = frame.tuser.cls >= NUM_CLASSES;
     failing[ERR_LEN_RANGE] = frame.length == 0 || frame.length > MAX_FRAME_BYTES;
     if (frame.body_fault() && frame.fault != FAULT_GAP && frame.bad_beat == 0 &&
@@ -162,7 +212,7 @@ class phk_tb_model;
       failing[body_kind(frame.fault)] = 1;
       if (short_hole) failing[ERR_KEEP_HOLE] = 1;
     end
-    failing[ERR_PORT_DISABLED] = !port_enable[frame.src];
+    failing[ERR_PORT_DISABLED] = !src_on;
 
     frame.hops = 0;
     frame.outcome = OUTCOME_GOOD;
@@ -180,6 +230,20 @@ class phk_tb_model;
       end
       if (failing[k]) frame.ingress_kinds[k] = 1'b1;
     end
+  endfunction
+
+  // Ingress decision on the first beat
+  function void classify(phk_tb_frame frame);
+    int unsigned src_state;
+    int unsigned dest_state;
+    src_state = enable_seen(frame.src, frame.t_first_in);
+    dest_state = frame.tuser.dest < nodes ? enable_seen(frame.tuser.dest, frame.t_first_in) : 1;
+    if (src_state == 2 || dest_state == 2) begin
+      classify_either(frame, src_state, dest_state);
+      return;
+    end
+    decide(frame, src_state[0], dest_state[0]);
+
     if (frame.outcome == OUTCOME_GOOD && fenced[flow_index(frame.src, frame.dest, frame.cls)]) begin
       frame.outcome = OUTCOME_DROP;
       frames_taken[frame.src]++;
@@ -197,6 +261,90 @@ class phk_tb_model;
       return;
     end
     account(frame);
+  endfunction
+
+  // a frame that meets an enable write, tried with every pair of values it may see
+  function void classify_either(phk_tb_frame frame, int unsigned src_state, int unsigned dest_state);
+    logic [NUM_ERR_KINDS-1:0] kinds_all;
+    logic [NUM_ERR_KINDS-1:0] kinds_any;
+    logic [NUM_ERR_KINDS-1:0] heads;
+    int unsigned low;
+    int unsigned high;
+    bit dropped;
+    bit admitted;
+    outcome_e admitted_as;
+
+    kinds_all = '1;
+    kinds_any = '0;
+    heads = '0;
+    low = NUM_ERR_KINDS;
+    high = 0;
+    dropped = 0;
+    admitted = 0;
+    admitted_as = OUTCOME_GOOD;
+    for (int s = 0; s < 2; s++) begin
+      for (int d = 0; d < 2; d++) begin
+        if (src_state != 2 && s != int'(src_state)) continue;
+        if (dest_state != 2 && d != int'(dest_state)) continue;
+        if (frame.src == frame.tuser.dest && s != d) continue;
+        decide(frame, s[0], d[0]);
+        kinds_all &= frame.ingress_kinds;
+        kinds_any |= frame.ingress_kinds;
+        if ($countones(frame.ingress_kinds) < low) low = $countones(frame.ingress_kinds);
+        if ($countones(frame.ingress_kinds) > high) high = $countones(frame.ingress_kinds);
+        if (frame.outcome == OUTCOME_DROP) begin
+          dropped = 1;
+          heads[frame.drop_kind] = 1'b1;
+        end else begin
+          admitted = 1;
+          admitted_as = frame.outcome;
+          if (frame.body_fault()) heads[body_kind(frame.fault)] = 1'b1;
+        end
+      end
+    end
+
+    frames_taken[frame.src]++;
+    for (int k = 0; k < NUM_ERR_KINDS; k++) if (kinds_any[k]) kind(err_kind_e'(k), kinds_all[k]);
+    frame.ingress_kinds = kinds_any;
+    first_kinds[frame.id] = heads;
+    reports_low[frame.id] = low;
+    reports_high[frame.id] = high;
+    if (!admitted) begin
+      frame.outcome = OUTCOME_DROP;
+      drops_fixed[frame.src]++;
+      return;
+    end
+
+    // dropped whole, or admitted and then free, since an admitted one can meet discard
+    frame.hops = hops(frame.src, frame.dest);
+    free_flits_in[frame.src] += frame.flits;
+    free_packets_to[frame.dest]++;
+    if (dest_state == 2) egress_free[frame.id] = 1;
+    if (admitted_as == OUTCOME_ERROR_FREE) begin
+      body_faults[frame.src]++;
+      frame.outcome = OUTCOME_ERROR_FREE;
+      kind(ERR_EGRESS_DROP, 0);
+    end else begin
+      frame.outcome = OUTCOME_ANY;
+      either_id[frame.id] = 1;
+    end
+    either.push_back(frame);
+  endfunction
+
+  // A frame not delivered. Admitted frames count against the egress, frames that may have
+  // been dropped whole against their source.
+  function void lost(phk_tb_frame frame);
+    lost_to[frame.dest]++;
+    if (either_id.exists(frame.id)) begin
+      lost_either_from[frame.src]++;
+      if (!egress_free.exists(frame.id)) lost_ingress_from[frame.src]++;
+      else lost_egress_to[frame.dest]++;
+    end else if (frame.body_fault()) begin
+      lost_egress_to[frame.dest]++;
+    end else begin
+      lost_admitted_to[frame.dest]++;
+      lost_egress_to[frame.dest]++;
+    end
   endfunction
 
   // a frame whose payload the bench corrupts beyond repair
@@ -232,6 +380,7 @@ class phk_tb_model;
 
   // an admitted frame whose delivery is no longer required
   function void release_frame(phk_tb_frame frame);
+    egress_free[frame.id] = 1;
     if (frame.outcome == OUTCOME_GOOD) free_packets_to[frame.dest]++;
     frame.outcome = OUTCOME_ANY;
   endfunction

@@ -235,7 +235,7 @@ class phk_tb_scoreboard;
     frame.resolved = 1;
     frame.delivered = delivered;
     model.outstanding_flits[frame.dest] -= frame.flits;
-    if (!delivered) model.lost_to[frame.dest]++;
+    if (!delivered) model.lost(frame);
   endfunction
 
   // every in-flight frame to this port becomes free
