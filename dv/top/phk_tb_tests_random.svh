@@ -20,24 +20,45 @@
     if (limit > frame.deadline) frame.deadline = limit;
   endfunction
 
-  // Class weights change under traffic. A packet in flight at the change keeps the larger
-  // of its bounds under the old and the new weights, because it sees both.
-  task automatic write_weights_live(logic [31:0] weights);
+  // Arbitration settings change under traffic. A packet in flight at the change keeps the
+  // larger of its bounds under the old and the new settings, because it sees both.
+  task automatic write_config_live(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
     int unsigned old_weight[NUM_CLASSES];
     int unsigned new_weight[NUM_CLASSES];
+    int unsigned old_rate;
+    int unsigned old_burst;
+    int unsigned new_rate;
+    int unsigned new_burst;
+    longint start;
     phk_tb_frame early[$];
 
     foreach (old_weight[c]) old_weight[c] = env.model.weight[c];
-    early = env.scoreboard.unbounded;
-    apb_write(REG_CLASS_WEIGHT, weights);
-    wait_cycles(10);
-    foreach (env.scoreboard.watched[i]) raise_deadline(env.scoreboard.watched[i]);
-    foreach (env.scoreboard.unbounded[i]) early.push_back(env.scoreboard.unbounded[i]);
-    wait_cycles(130);
+    old_rate = env.model.c0_rate;
+    old_burst = env.model.c0_burst;
+    start = env.now;
+    apb_write(addr, data);
+    live_wait(10);
+    foreach (env.scoreboard.watched[i]) begin
+      raise_deadline(env.scoreboard.watched[i]);
+      if (env.scoreboard.watched[i].t_first_in >= start) early.push_back(env.scoreboard.watched[i]);
+    end
+    live_wait(130);
+
+    // packets accepted just after the write can still see the old settings
     foreach (new_weight[c]) new_weight[c] = env.model.weight[c];
+    new_rate = env.model.c0_rate;
+    new_burst = env.model.c0_burst;
     foreach (old_weight[c]) env.model.weight[c] = old_weight[c];
+    env.model.c0_rate = old_rate;
+    env.model.c0_burst = old_burst;
     foreach (early[i]) raise_deadline(early[i]);
     foreach (new_weight[c]) env.model.weight[c] = new_weight[c];
+    env.model.c0_rate = new_rate;
+    env.model.c0_burst = new_burst;
+  endtask
+
+  task automatic write_weights_live(logic [31:0] weights);
+    write_config_live(REG_CLASS_WEIGHT, weights);
   endtask
 
   function automatic logic [31:0] random_weights();
@@ -45,6 +66,393 @@
     for (int c = 0; c < NUM_CLASSES; c++) weights[8*c+:8] = 8'($urandom_range(8, 1));
     return weights;
   endfunction
+
+  // configuration changes under traffic
+
+  bit live_on;
+  int live_port;
+  longint live_enable_at;
+  longint live_enable_end[MAX_NODES];
+  longint live_close_at[MAX_NODES];
+  longint live_favour_until[MAX_NODES];
+  int unsigned live_periods[MAX_NODES];
+  longint live_first_disable;
+  longint live_in_flight;
+  longint live_discards_before;
+  longint live_error_packets_before;
+
+  function automatic void live_reset();
+    live_port = -1;
+    live_first_disable = -1;
+    foreach (live_enable_end[n]) begin
+      live_enable_end[n] = -1;
+      live_close_at[n] = -1;
+      live_favour_until[n] = -1;
+      live_periods[n] = 0;
+    end
+  endfunction
+
+  // After an enable write the port leaves discard once nothing is presented and the frame
+  // cut at entry has ended, which the pins show, and once its ready queue is empty, which they
+  // do not. Frames to it stay free for LIVE_SETTLE cycles past the first idle cycle.
+  localparam int unsigned LIVE_SETTLE = 64;
+
+  function automatic void live_tick();
+    if (!live_on) return;
+    for (int p = 0; p < env.nodes; p++) begin
+      if (live_enable_end[p] >= 0) begin
+        if (live_close_at[p] < 0 && env.now > live_enable_end[p] + env.model.config_delay
+            && !m_axis_tvalid[p] && env.monitors[p].current == null)
+          live_close_at[p] = env.now + LIVE_SETTLE;
+        if (live_close_at[p] >= 0 && env.now >= live_close_at[p]) begin
+          env.scoreboard.free_dest[p] = 0;
+          live_enable_end[p] = -1;
+          live_close_at[p] = -1;
+        end
+      end
+      if (live_favour_until[p] >= 0 && env.now >= live_favour_until[p]) begin
+        for (int s = 0; s < env.nodes; s++) env.generators[s].favour_dest = -1;
+        live_favour_until[p] = -1;
+      end
+    end
+  endfunction
+
+  task automatic live_wait(int unsigned cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      live_tick();
+    end
+  endtask
+
+  // Writes the enable registers and tells the model which ports change with this access.
+  task automatic live_port_write(bit enable[MAX_NODES], output longint write_end);
+    logic [63:0] bits;
+    phk_tb_apb_request request;
+    bits = '0;
+    for (int p = 0; p < env.nodes; p++) bits[p] = enable[p];
+    for (int half = 0; half < 2; half++) begin
+      if (half == 1 && NODES <= 32) break;
+      request = new(1, half == 0 ? REG_PORT_ENABLE_LO : REG_PORT_ENABLE_HI, bits[32*half+:32]);
+      request.t_start = -1;
+      for (int p = 32 * half; p < 32 * half + 32 && p < env.nodes; p++) begin
+        if (env.model.port_enable[p] == enable[p]) continue;
+        env.model.enable_before[p] = env.model.port_enable[p];
+        env.model.port_enable[p] = enable[p];
+        env.model.enable_write[p] = request;
+      end
+      apb_access(request);
+      if (request.slverr || apb_waits(request) != 0)
+        tb_fail($sformatf("port enable write answered with PSLVERR %0d after %0d wait states",
+                          request.slverr, apb_waits(request)));
+      write_end = request.t_end;
+    end
+  endtask
+
+  // Traffic turns towards the port for a while, so that frames are in flight to it when it
+  // is disabled, and keeps arriving while it is.
+  task automatic live_disable(int unsigned port);
+    bit enable[MAX_NODES];
+    longint write_end;
+    longint unresolved;
+    for (int s = 0; s < env.nodes; s++) begin
+      env.generators[s].favour_dest = port;
+      env.generators[s].favour_pct = 30;
+    end
+    foreach (live_favour_until[n]) live_favour_until[n] = -1;
+    live_wait($urandom_range(600, 200));
+
+    env.scoreboard.free_dest[port] = 1;
+    env.model.discard_seen = 1;
+    unresolved = 0;
+    for (int s = 0; s < env.nodes; s++)
+      for (int c = 0; c < NUM_CLASSES; c++)
+        unresolved += env.scoreboard.flows[env.scoreboard.key(s, port, c)].size();
+    env.scoreboard.release_port(port);
+    foreach (enable[n]) enable[n] = env.model.port_enable[n];
+    enable[port] = 0;
+    live_port_write(enable, write_end);
+    live_in_flight += unresolved;
+    live_periods[port]++;
+    if (live_first_disable < 0) live_first_disable = write_end;
+    live_port = port;
+    live_enable_at = env.now + $urandom_range(2500, 600);
+    $display("port %0d disabled under traffic at cycle %0d with %0d frames to it unresolved", port,
+             write_end, unresolved);
+  endtask
+
+  task automatic live_enable();
+    bit enable[MAX_NODES];
+    longint write_end;
+    foreach (enable[n]) enable[n] = env.model.port_enable[n];
+    enable[live_port] = 1;
+    live_port_write(enable, write_end);
+    live_enable_end[live_port] = write_end;
+    live_close_at[live_port] = -1;
+    live_favour_until[live_port] = env.now + $urandom_range(600, 100);
+    $display("port %0d enabled under traffic at cycle %0d", live_port, write_end);
+    live_port = -1;
+  endtask
+
+  // A port enable, xy_only or an arbitration setting changes every few hundred cycles until
+  // the sources are done. One port at a time is disabled, never one disabled for the phase.
+  task automatic live_changes(int unsigned phase);
+    int unsigned candidate;
+    int unsigned tries;
+    logic [31:0] ctrl;
+    while (!env.traffic_done()) begin
+      for (int i = $urandom_range(400, 100); i > 0 && !env.traffic_done(); i--) live_wait(1);
+      if (env.traffic_done()) break;
+      if (live_port >= 0 && env.now >= live_enable_at) begin
+        live_enable();
+        continue;
+      end
+      case ($urandom_range(5))
+        0, 1: begin
+          if (live_port >= 0) continue;
+          tries = 0;
+          do begin
+            candidate = $urandom_range(env.nodes - 1);
+            tries++;
+          end while ((!env.model.port_enable[candidate] || live_enable_end[candidate] >= 0) && tries < 100);
+          if (env.model.port_enable[candidate] && live_enable_end[candidate] < 0) live_disable(candidate);
+        end
+        2: begin
+          ctrl = '0;
+          ctrl[CTRL_XY_ONLY] = !env.model.xy_only;
+          apb_write(REG_CTRL, ctrl);
+          $display("phase %0d: xy_only %0d at cycle %0d", phase, ctrl[CTRL_XY_ONLY], env.now);
+        end
+        3: write_config_live(REG_CLASS_WEIGHT, random_weights());
+        4: write_config_live(REG_C0_RATE, $urandom_range(128, 8));
+        default: write_config_live(REG_C0_BURST, $urandom_range(256, 4));
+      endcase
+    end
+    if (live_port >= 0) live_enable();
+  endtask
+
+  // after the drain every free window has closed
+  function automatic void live_phase_end();
+    for (int p = 0; p < env.nodes; p++) begin
+      if (live_enable_end[p] >= 0) env.scoreboard.free_dest[p] = 0;
+      live_enable_end[p] = -1;
+      live_close_at[p] = -1;
+      live_favour_until[p] = -1;
+      env.model.enable_write[p] = null;
+      env.generators[p].favour_dest = -1;
+    end
+  endfunction
+
+  // Counters after a phase with live changes. A frame that met an enable write is counted
+  // as dropped at its source or, once admitted, as delivered or retired at its port.
+  task automatic check_live_counters(bit faults, output longint discards, output longint error_packets);
+    logic [31:0] value[NUM_COUNTERS];
+    longint rx_total;
+    longint tx_total;
+    longint extra;
+    longint retired;
+    phk_tb_model model;
+    model = env.model;
+    rx_total = 0;
+    tx_total = 0;
+    discards = 0;
+    error_packets = 0;
+    wait_cycles(80);
+    for (int n = 0; n < env.nodes; n++) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) read_counter(n, i, value[i]);
+      rx_total += value[CNT_RX_PACKETS];
+      tx_total += value[CNT_TX_PACKETS];
+      discards += value[CNT_TX_DISCARDS];
+      error_packets += value[CNT_TX_ERROR_PACKETS];
+
+      // source side
+      if (value[CNT_RX_PACKETS] != value[CNT_RESERVED_SENT] + value[CNT_ORDERED_SENT] + value[CNT_OPEN_SENT])
+        tb_fail($sformatf("node %0d: RX_PACKETS %0d is not the sum of the mode counters", n,
+                          value[CNT_RX_PACKETS]));
+      if (value[CNT_RX_PACKETS] + value[CNT_RX_DROPS] != model.frames_taken[n])
+        tb_fail($sformatf("node %0d: RX_PACKETS %0d + RX_DROPS %0d, %0d frames taken", n,
+                          value[CNT_RX_PACKETS], value[CNT_RX_DROPS], model.frames_taken[n]));
+      extra = longint'(value[CNT_RX_DROPS]) + value[CNT_RX_ERROR_TAILS] - model.drops_fixed[n] - model.body_faults[n];
+      if (value[CNT_RX_DROPS] < model.drops_fixed[n] || extra < model.lost_ingress_from[n]
+          || extra > model.lost_either_from[n])
+        tb_fail($sformatf("node %0d: RX_DROPS %0d RX_ERROR_TAILS %0d, expected %0d drops, %0d body errors and %0d to %0d frames dropped at an enable write",
+                          n, value[CNT_RX_DROPS], value[CNT_RX_ERROR_TAILS], model.drops_fixed[n],
+                          model.body_faults[n], model.lost_ingress_from[n], model.lost_either_from[n]));
+      if (value[CNT_RX_FLITS] < model.good_flits_in[n]
+          || value[CNT_RX_FLITS] > model.good_flits_in[n] + model.free_flits_in[n])
+        tb_fail($sformatf("node %0d: RX_FLITS %0d outside %0d..%0d", n, value[CNT_RX_FLITS],
+                          model.good_flits_in[n], model.good_flits_in[n] + model.free_flits_in[n]));
+      if (value[CNT_ADMIT_WAITS] > value[CNT_RX_PACKETS])
+        tb_fail($sformatf("node %0d: ADMIT_WAITS %0d above RX_PACKETS", n, value[CNT_ADMIT_WAITS]));
+      if (value[CNT_ECC_CORRECTED] != 0 || value[CNT_ECC_UNCORRECTED] != 0 || value[CNT_HDR_REPAIRS] != 0)
+        tb_fail($sformatf("node %0d: ECC_CORRECTED %0d ECC_UNCORRECTED %0d HDR_REPAIRS %0d without a fault",
+                          n, value[CNT_ECC_CORRECTED], value[CNT_ECC_UNCORRECTED], value[CNT_HDR_REPAIRS]));
+
+      // Destination side. Every frame seen counts once as delivered or cut, and a cut frame
+      // ends with a closing beat that TX_FLITS leaves out.
+      retired = longint'(value[CNT_TX_PACKETS]) + value[CNT_TX_DISCARDS] - model.seen_frames[n];
+      if (value[CNT_TX_PACKETS] - value[CNT_TX_ERROR_PACKETS] != model.seen_frames[n] - model.seen_error_frames[n]
+          || longint'(value[CNT_TX_FLITS]) + model.seen_error_frames[n] - value[CNT_TX_ERROR_PACKETS] != model.seen_beats[n]
+          || value[CNT_TX_ERROR_PACKETS] > model.seen_error_frames[n]
+          || (!faults && value[CNT_TX_ERROR_PACKETS] != 0))
+        tb_fail($sformatf("node %0d: TX_PACKETS %0d TX_FLITS %0d TX_ERROR_PACKETS %0d, seen %0d frames %0d beats %0d error-marked",
+                          n, value[CNT_TX_PACKETS], value[CNT_TX_FLITS], value[CNT_TX_ERROR_PACKETS],
+                          model.seen_frames[n], model.seen_beats[n], model.seen_error_frames[n]));
+      if (retired < model.lost_admitted_to[n] || retired > model.lost_egress_to[n])
+        tb_fail($sformatf("node %0d: TX_DISCARDS %0d leaves %0d retired, expected %0d to %0d", n,
+                          value[CNT_TX_DISCARDS], retired, model.lost_admitted_to[n], model.lost_egress_to[n]));
+      if (value[CNT_STALL_EVENTS] != 0)
+        tb_fail($sformatf("node %0d counted %0d stall events", n, value[CNT_STALL_EVENTS]));
+    end
+    if (rx_total != tx_total + discards)
+      tb_fail($sformatf("RX_PACKETS total %0d, TX_PACKETS %0d + TX_DISCARDS %0d", rx_total, tx_total, discards));
+    $display("counters: %0d packets in, %0d delivered, %0d discarded", rx_total, tx_total, discards);
+  endtask
+
+  // Status bits. A retirement at a disabled port raises PORT_DISABLED, and one after the
+  // enable write, before the port has left discard, EGRESS_DROP.
+  task automatic check_live_kinds(bit faults, longint discards, longint error_packets);
+    logic [31:0] status;
+    bit toggled;
+    toggled = 0;
+    for (int p = 0; p < env.nodes; p++) if (live_periods[p] != 0) toggled = 1;
+    if (toggled) begin
+      env.model.kind(ERR_PORT_DISABLED, 0);
+      env.model.kind(ERR_EGRESS_DROP, 0);
+    end
+    if (!faults) begin
+      env.model.kind_may[ERR_ERROR_DELIVERY] = 0;
+      env.model.kind_must[ERR_ERROR_DELIVERY] = 0;
+    end else if (error_packets > live_error_packets_before) begin
+      env.model.kind(ERR_ERROR_DELIVERY, 1);
+    end
+    check_kinds();
+    apb_read(REG_IRQ_STATUS, status);
+    if (discards > live_discards_before && !status[ERR_PORT_DISABLED] && !status[ERR_EGRESS_DROP])
+      tb_fail($sformatf("%0d packets retired without a PORT_DISABLED or EGRESS_DROP event (IRQ_STATUS %05h)",
+                        discards - live_discards_before, status));
+  endtask
+
+  function automatic logic [31:0] live_record(phk_tb_frame frame, err_kind_e kind);
+    return log_word(kind, frame.src, ingress_detail(frame, kind));
+  endfunction
+
+  // The error log after a phase with live changes. Candidates for the first record are the
+  // erroring frames as in check_random_log, the frames that met an enable write with each
+  // record they may make, and, once a port was disabled, a retirement at a toggled port.
+  task automatic check_live_log(string label, longint discards);
+    phk_tb_frame frame;
+    phk_tb_frame possible[$];
+    phk_tb_frame certain[$];
+    phk_tb_frame cut[$];
+    longint first_end;
+    longint low;
+    longint high;
+    logic [31:0] first;
+    logic [31:0] count;
+    logic [NUM_ERR_KINDS-1:0] heads;
+    bit found;
+    bit known;
+
+    first_end = -1;
+    low = 0;
+    high = discards - live_discards_before;
+    for (int p = 0; p < env.nodes; p++) begin
+      foreach (env.generators[p].made[i]) begin
+        frame = env.generators[p].made[i];
+        if (frame.t_first_in < 0) tb_fail($sformatf("%s was made but never sent", frame.describe()));
+        known = env.model.first_kinds.exists(frame.id);
+        if (known) begin
+          low += env.model.reports_low[frame.id];
+          high += env.model.reports_high[frame.id] + 1;
+          possible.push_back(frame);
+        end else if (frame.outcome == OUTCOME_DROP || frame.body_fault()) begin
+          low += $countones(frame.ingress_kinds);
+          high += $countones(frame.ingress_kinds) + (frame.outcome != OUTCOME_DROP);
+        end
+        if (frame.outcome == OUTCOME_DROP || frame.body_fault()) begin
+          certain.push_back(frame);
+          if (first_end < 0 || frame.t_last_in < first_end) first_end = frame.t_last_in;
+        end
+        if (frame.outcome != OUTCOME_DROP && live_periods[frame.dest] != 0
+            && (!frame.delivered || env.scoreboard.was_marked(frame)))
+          cut.push_back(frame);
+      end
+    end
+
+    apb_read(REG_ERR_LOG0, first);
+    apb_read(REG_ERR_LOG1, count);
+    if (count < low || count > high)
+      tb_fail($sformatf("%s: ERR_LOG1 is %0d, expected %0d to %0d", label, count, low, high));
+    found = first == 0 && certain.size() == 0 && cut.size() == 0;
+    foreach (certain[i])
+      if (certain[i].t_first_in <= first_end + 64 && !env.model.first_kinds.exists(certain[i].id)
+          && ingress_record(certain[i]) == first)
+        found = 1;
+    foreach (possible[i]) begin
+      heads = env.model.first_kinds[possible[i].id];
+      if (first_end >= 0 && possible[i].t_first_in > first_end + 64) continue;
+      for (int k = 0; k < NUM_ERR_KINDS; k++)
+        if (heads[k] && live_record(possible[i], err_kind_e'(k)) == first) found = 1;
+    end
+    if (live_first_disable >= 0 && (first_end < 0 || live_first_disable <= first_end + 64))
+      foreach (cut[i])
+        if (first[31:4] == log_word(ERR_PORT_DISABLED, cut[i].dest, {8'(cut[i].src), 4'(cut[i].cls), 4'h0})
+                               >> 4
+            || first[31:4] == log_word(ERR_EGRESS_DROP, cut[i].dest, {8'(cut[i].src), 4'(cut[i].cls), 4'h0})
+                                  >> 4)
+          found = 1;
+    if (!found)
+      tb_fail($sformatf("%s: ERR_LOG0 %08h matches none of the first errors (earliest end at cycle %0d, first disable at %0d)",
+                        label, first, first_end, live_first_disable));
+    $display("%s: %0d erroring frames, %0d that met an enable write, %0d retired or cut at toggled ports, ERR_LOG0 %08h, ERR_LOG1 %0d",
+             label, certain.size(), possible.size(), cut.size(), first, count);
+  endtask
+
+  // Packets of a flow are appended in sequence, so those retired in one discard period are
+  // consecutive and a flow to a toggled port has at most one run of them per period. Frames
+  // that may have been dropped whole take no sequence number and are left out.
+  task automatic check_live_runs(output longint whole, output longint cut, output longint retired);
+    phk_tb_frame frame;
+    string pattern;
+    int unsigned runs;
+    bit previous;
+    whole = 0;
+    cut = 0;
+    retired = 0;
+    for (int d = 0; d < env.nodes; d++) begin
+      if (live_periods[d] == 0) continue;
+      for (int src = 0; src < env.nodes; src++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          pattern = "";
+          runs = 0;
+          previous = 0;
+          foreach (env.generators[src].made[i]) begin
+            frame = env.generators[src].made[i];
+            if (frame.dest != d || frame.cls != cls || frame.outcome == OUTCOME_DROP) continue;
+            if (!frame.resolved) tb_fail($sformatf("%s was never resolved", frame.describe()));
+            if (frame.delivered && !env.scoreboard.was_marked(frame)) begin
+              whole++;
+              pattern = {pattern, "D"};
+              previous = 0;
+              continue;
+            end
+            if (env.model.either_id.exists(frame.id) || frame.body_fault()) begin
+              pattern = {pattern, "-"};
+              continue;
+            end
+            if (frame.delivered) cut++;
+            else retired++;
+            pattern = {pattern, frame.delivered ? "C" : "R"};
+            if (!previous) runs++;
+            previous = 1;
+          end
+          if (runs > live_periods[d])
+            tb_fail($sformatf("flow %0d -> %0d class %0d: %0d runs of retired packets in %0d discard periods (%s)",
+                              src, d, cls, runs, live_periods[d], pattern));
+        end
+      end
+    end
+  endtask
 
   // configuration and traffic profile of one phase, set while the fabric is idle
   task automatic random_phase_setup(int unsigned phase, int unsigned fault_permille, bit long_stalls);
@@ -186,11 +594,20 @@
     int unsigned fault_permille;
     int unsigned min_admitted;
     int unsigned long_stalls;
+    int unsigned modes;
     longint phase_start;
     longint frames_start;
     longint admitted;
     longint stalls;
     longint missing;
+    longint discards;
+    longint error_packets;
+    longint whole;
+    longint cut;
+    longint retired;
+    longint whole_total;
+    longint cut_total;
+    longint retired_total;
     int unsigned extra;
     int unsigned topped;
     bit changed;
@@ -201,12 +618,21 @@
     if (!$value$plusargs("fault_permille=%d", fault_permille)) fault_permille = 0;
     if (!$value$plusargs("min_admitted=%d", min_admitted)) min_admitted = 3000;
     if (!$value$plusargs("long_stalls=%d", long_stalls)) long_stalls = 1;
+    if (!$value$plusargs("modes=%d", modes)) modes = 0;
     board = env.scoreboard;
+    live_on = modes != 0;
+    live_in_flight = 0;
+    live_discards_before = 0;
+    live_error_packets_before = 0;
+    whole_total = 0;
+    cut_total = 0;
+    retired_total = 0;
     env.max_cycles = 64'd1 << 40;
     clear_errors();
 
     for (int phase = 0; phase < phases; phase++) begin
       random_phase_setup(phase, fault_permille, long_stalls != 0 && phase % 2 == 1);
+      live_reset();
       phase_start = env.now;
       frames_start = board.frames_in;
       random_phase_load(phase, frames / phases);
@@ -215,6 +641,7 @@
       changed = 0;
       topped = 0;
       forever begin
+        if (live_on) live_changes(phase);
         while (!env.traffic_done()) begin
           @(posedge clk);
           if (!changed && board.frames_in - frames_start > frames / phases / 3) begin
@@ -247,9 +674,24 @@
       $display("phase %0d: %0d frames in %0d cycles, %0d long sink stalls so far", phase,
                board.frames_in - frames_start, env.now - phase_start, stalls);
       report_traffic($sformatf("phase %0d", phase));
-      check_counters();
-      check_kinds();
-      check_random_log($sformatf("phase %0d", phase));
+      if (live_on) begin
+        live_phase_end();
+        check_live_counters(fault_permille != 0, discards, error_packets);
+        check_live_kinds(fault_permille != 0, discards, error_packets);
+        check_live_log($sformatf("phase %0d", phase), discards);
+        check_live_runs(whole, cut, retired);
+        $display("phase %0d: frames to toggled ports that were free, %0d delivered whole, %0d cut, %0d retired",
+                 phase, whole, cut, retired);
+        whole_total += whole;
+        cut_total += cut;
+        retired_total += retired;
+        live_discards_before = discards;
+        live_error_packets_before = error_packets;
+      end else begin
+        check_counters();
+        check_kinds();
+        check_random_log($sformatf("phase %0d", phase));
+      end
       clear_errors();
     end
 
@@ -258,6 +700,11 @@
              env.now, board.frames_in, topped, admitted, board.frames_delivered);
     if (admitted < min_admitted)
       tb_fail($sformatf("only %0d frames admitted, below %0d", admitted, min_admitted));
+    if (live_on) begin
+      $display("random_long: %0d frames unresolved at a disable, %0d frames met an enable write, %0d delivered whole, %0d cut, %0d retired",
+               live_in_flight, env.model.either.size(), whole_total, cut_total, retired_total);
+      if (live_in_flight == 0) tb_fail("no frame was in flight to a port when it was disabled");
+    end
   endtask
 
   // double-bit and single-bit errors in the egress reorder store and landing buffers
