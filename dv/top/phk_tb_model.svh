@@ -47,13 +47,13 @@ class phk_tb_model;
   // frames that may have been dropped at the ingress or admitted, with the kinds that may
   // head the error log for them and the range of reports they make
   phk_tb_frame either[$];
-  bit either_id[int unsigned];
-  logic [NUM_ERR_KINDS-1:0] first_kinds[int unsigned];
-  int unsigned reports_low[int unsigned];
-  int unsigned reports_high[int unsigned];
+  bit either_id[longint];
+  logic [NUM_ERR_KINDS-1:0] first_kinds[longint];
+  int unsigned reports_low[longint];
+  int unsigned reports_high[longint];
 
   // frames not delivered, split by where they can have been lost
-  bit egress_free[int unsigned];
+  bit egress_free[longint];
   longint lost_admitted_to[MAX_NODES];
   longint lost_egress_to[MAX_NODES];
   longint lost_either_from[MAX_NODES];
@@ -108,6 +108,11 @@ class phk_tb_model;
     reports_low.delete();
     reports_high.delete();
     egress_free.delete();
+  endfunction
+
+  // frame ids count per source
+  function longint frame_key(phk_tb_frame frame);
+    return (longint'(frame.src) << 32) | frame.id;
   endfunction
 
   function int unsigned flow_index(int unsigned src, int unsigned dest, int unsigned cls);
@@ -306,9 +311,9 @@ class phk_tb_model;
     frames_taken[frame.src]++;
     for (int k = 0; k < NUM_ERR_KINDS; k++) if (kinds_any[k]) kind(err_kind_e'(k), kinds_all[k]);
     frame.ingress_kinds = kinds_any;
-    first_kinds[frame.id] = heads;
-    reports_low[frame.id] = low;
-    reports_high[frame.id] = high;
+    first_kinds[frame_key(frame)] = heads;
+    reports_low[frame_key(frame)] = low;
+    reports_high[frame_key(frame)] = high;
     if (!admitted) begin
       frame.outcome = OUTCOME_DROP;
       drops_fixed[frame.src]++;
@@ -319,14 +324,14 @@ class phk_tb_model;
     frame.hops = hops(frame.src, frame.dest);
     free_flits_in[frame.src] += frame.flits;
     free_packets_to[frame.dest]++;
-    if (dest_state == 2) egress_free[frame.id] = 1;
+    if (dest_state == 2) egress_free[frame_key(frame)] = 1;
     if (admitted_as == OUTCOME_ERROR_FREE) begin
       body_faults[frame.src]++;
       frame.outcome = OUTCOME_ERROR_FREE;
       kind(ERR_EGRESS_DROP, 0);
     end else begin
       frame.outcome = OUTCOME_ANY;
-      either_id[frame.id] = 1;
+      either_id[frame_key(frame)] = 1;
     end
     either.push_back(frame);
   endfunction
@@ -335,9 +340,9 @@ class phk_tb_model;
   // been dropped whole against their source.
   function void lost(phk_tb_frame frame);
     lost_to[frame.dest]++;
-    if (either_id.exists(frame.id)) begin
+    if (either_id.exists(frame_key(frame))) begin
       lost_either_from[frame.src]++;
-      if (!egress_free.exists(frame.id)) lost_ingress_from[frame.src]++;
+      if (!egress_free.exists(frame_key(frame))) lost_ingress_from[frame.src]++;
       else lost_egress_to[frame.dest]++;
     end else if (frame.body_fault()) begin
       lost_egress_to[frame.dest]++;
@@ -380,7 +385,7 @@ class phk_tb_model;
 
   // an admitted frame whose delivery is no longer required
   function void release_frame(phk_tb_frame frame);
-    egress_free[frame.id] = 1;
+    egress_free[frame_key(frame)] = 1;
     if (frame.outcome == OUTCOME_GOOD) free_packets_to[frame.dest]++;
     frame.outcome = OUTCOME_ANY;
   endfunction

@@ -193,6 +193,11 @@
     live_port = -1;
   endtask
 
+  task automatic live_setting(int unsigned phase, logic [APB_ADDR_W-1:0] addr, logic [31:0] data, string name);
+    $display("phase %0d: %s %0h at cycle %0d", phase, name, data, env.now);
+    write_config_live(addr, data);
+  endtask
+
   // A port enable, xy_only or an arbitration setting changes every few hundred cycles until
   // the sources are done. One port at a time is disabled, never one disabled for the phase.
   task automatic live_changes(int unsigned phase);
@@ -222,9 +227,9 @@
           apb_write(REG_CTRL, ctrl);
           $display("phase %0d: xy_only %0d at cycle %0d", phase, ctrl[CTRL_XY_ONLY], env.now);
         end
-        3: write_config_live(REG_CLASS_WEIGHT, random_weights());
-        4: write_config_live(REG_C0_RATE, $urandom_range(128, 8));
-        default: write_config_live(REG_C0_BURST, $urandom_range(256, 4));
+        3: live_setting(phase, REG_CLASS_WEIGHT, random_weights(), "class weights");
+        4: live_setting(phase, REG_C0_RATE, $urandom_range(128, 8), "C0_RATE");
+        default: live_setting(phase, REG_C0_BURST, $urandom_range(256, 4), "C0_BURST");
       endcase
     end
     if (live_port >= 0) live_enable();
@@ -360,10 +365,10 @@
       foreach (env.generators[p].made[i]) begin
         frame = env.generators[p].made[i];
         if (frame.t_first_in < 0) tb_fail($sformatf("%s was made but never sent", frame.describe()));
-        known = env.model.first_kinds.exists(frame.id);
+        known = env.model.first_kinds.exists(env.model.frame_key(frame));
         if (known) begin
-          low += env.model.reports_low[frame.id];
-          high += env.model.reports_high[frame.id] + 1;
+          low += env.model.reports_low[env.model.frame_key(frame)];
+          high += env.model.reports_high[env.model.frame_key(frame)] + 1;
           possible.push_back(frame);
         end else if (frame.outcome == OUTCOME_DROP || frame.body_fault()) begin
           low += $countones(frame.ingress_kinds);
@@ -385,11 +390,11 @@
       tb_fail($sformatf("%s: ERR_LOG1 is %0d, expected %0d to %0d", label, count, low, high));
     found = first == 0 && certain.size() == 0 && cut.size() == 0;
     foreach (certain[i])
-      if (certain[i].t_first_in <= first_end + 64 && !env.model.first_kinds.exists(certain[i].id)
+      if (certain[i].t_first_in <= first_end + 64 && !env.model.first_kinds.exists(env.model.frame_key(certain[i]))
           && ingress_record(certain[i]) == first)
         found = 1;
     foreach (possible[i]) begin
-      heads = env.model.first_kinds[possible[i].id];
+      heads = env.model.first_kinds[env.model.frame_key(possible[i])];
       if (first_end >= 0 && possible[i].t_first_in > first_end + 64) continue;
       for (int k = 0; k < NUM_ERR_KINDS; k++)
         if (heads[k] && live_record(possible[i], err_kind_e'(k)) == first) found = 1;
@@ -436,7 +441,7 @@
               previous = 0;
               continue;
             end
-            if (env.model.either_id.exists(frame.id) || frame.body_fault()) begin
+            if (env.model.either_id.exists(env.model.frame_key(frame)) || frame.body_fault()) begin
               pattern = {pattern, "-"};
               continue;
             end
