@@ -524,6 +524,110 @@ hold the record of an erroring frame whose first beat was transferred at most
 plus the number of frames that may have been error-tailed, since each of those
 can raise one more event at its egress.
 
+Configuration changes under traffic
+-----------------------------------
+
+The ``random_modes`` lines run ``random_long`` with ``+modes=1``. In place of
+the single change a third of the way into each phase, the test makes one
+change every 100 to 400 cycles for as long as the sources send. It toggles
+``xy_only``, writes new class weights (1 to 8), ``C0_RATE`` (8 to 128) or
+``C0_BURST`` (4 to 256), or disables one port. Before a disable, every source
+sends 30% of its frames to that port for 200 to 600 cycles, and it goes on
+doing so while the port is disabled (600 to 2,500 cycles) and for 100 to 600
+cycles after the port is enabled again. One port is disabled at a time, and a
+port disabled for the whole phase is not chosen. Each line runs three phases
+of 800 frames and tops up the last phase until 2,000 frames have been
+admitted. The ``faults`` seed makes 1% of the frames malformed, as in
+``random_long``.
+
+The model takes the outcome of every frame to or from a toggled port from the
+cycle in which its first beat is transferred, counted from the edge that ends
+the access phase of the enable write. Where the specification leaves the
+outcome free, every outcome in the table is accepted and no other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Frame or packet
+     - Outcome accepted
+     - Specification
+   * - first beat before the end of the access phase
+     - as with the old enable
+     - Reset and configuration
+   * - first beat at the end of the access phase or within 8 cycles after it
+     - dropped at the ingress with the kinds of the disabled value, or
+       admitted and then free as in the rows below
+     - Reset and configuration, Simultaneous events (register write while a
+       frame starts)
+   * - first beat later, while the port is disabled
+     - dropped at the ingress, ``DEST_DISABLED`` to the port or
+       ``PORT_DISABLED`` from it, counted in ``RX_DROPS``
+     - Errors (error outcomes)
+   * - admitted from the port before the disable took effect
+     - delivered whole
+     - Reset and configuration (per packet)
+   * - admitted to the port before the disable took effect
+     - delivered whole, cut with a closing beat, or retired, and in each flow
+       those not delivered whole form at most one run per discard period
+     - Simultaneous events (port disabled while a frame to it is in flight),
+       Stall and discard
+   * - admitted to the port after the enable write, until 64 cycles after the
+       first cycle, more than 8 cycles after the write, in which the port
+       presents no beat and has no frame open
+     - delivered whole or retired
+     - Stall and discard (leaving discard)
+   * - admitted to the port later
+     - delivered whole
+     - Stall and discard
+   * - retirement at the toggled port
+     - ``PORT_DISABLED`` or ``EGRESS_DROP``, neither ``ERROR_DELIVERY`` nor
+       ``STALL``
+     - Error kinds, Stall and discard
+
+The port leaves discard only when its ready queue is empty and no packet is
+being read from the store, which the pins do not show, and the specification
+gives no bound on how long that takes after the enable write. The 64 cycles
+are the allowance of the bench for it. Frames that may have been dropped at
+the ingress take no sequence number, so they are left out of the run check.
+
+The counters are checked after each phase against the following relations,
+where a frame that met an enable write and was not delivered counts either as
+a drop at its source or as a retirement at its destination.
+
+* ``RX_PACKETS + RX_DROPS`` equals the frames taken at the node.
+* ``RX_DROPS + RX_ERROR_TAILS`` exceeds the certain drops and body errors by
+  no more than the frames from the node that met an enable write and were not
+  delivered, and by at least those of them whose destination did not change.
+* ``TX_PACKETS - TX_ERROR_PACKETS`` equals the frames seen whole at the port,
+  ``TX_FLITS`` equals the beats seen less one closing beat per cut frame, and
+  ``TX_ERROR_PACKETS`` is zero without malformed frames.
+* ``TX_PACKETS + TX_DISCARDS`` less the frames seen lies between the admitted
+  frames to the port that were not delivered and all frames to the port that
+  were not delivered.
+* ``STALL_EVENTS`` and the ECC counters are zero, and the sums over all nodes
+  of ``RX_PACKETS`` and of ``TX_PACKETS + TX_DISCARDS`` are equal.
+
+``ERR_LOG0`` must hold the record of an erroring frame as in ``random_long``,
+a record that a frame which met an enable write can make, or, when the first
+disable write of the phase ended no later than 64 cycles after the earliest
+last beat of an erroring frame, a ``PORT_DISABLED`` or ``EGRESS_DROP`` record
+of the toggled port that names the source and class of a frame cut or retired
+there. ``ERR_LOG1`` must lie between the certain ingress reports and that
+number plus the possible ones, one per error tail and ``TX_DISCARDS`` of the
+phase.
+
+After a change of the class weights, ``C0_RATE`` or ``C0_BURST``, every packet
+in flight keeps the larger of its bounds under the old and the new settings,
+and so does every packet accepted in the 10 cycles after the write. Forced
+dimension order needs no change of the bound.
+
+All three lines pass, in 85 to 92 s of wall time each on the shared machine.
+A run simulates 26,870 to 30,692 cycles with six to eight disables, eight to
+twelve changes of ``xy_only`` and 22 to 30 writes of the other settings. At the
+toggled ports 44 to 74 packets are retired and five are cut with a closing
+beat per run, and 3 to 15 frames meet an enable write.
+
 Egress ECC injection
 --------------------
 
