@@ -38,8 +38,7 @@ class phk_tb_model;
   longint fenced_drops[MAX_NODES];
   longint fenced_flits[MAX_NODES];
 
-  // Port enable writes made under traffic. A frame whose first beat is transferred from the
-  // end of the access phase to config_delay cycles after it may see either value.
+  // port enable writes under traffic, and the enables before them
   int unsigned config_delay;
   phk_tb_apb_request enable_write[MAX_NODES];
   bit enable_before[MAX_NODES];
@@ -184,9 +183,8 @@ class phk_tb_model;
     endcase
   endfunction
 
-  // Enable of a port as the ingress samples it at cycle t: 0, 1, or 2 for either value. A
-  // write queued but not started has not happened, and a started one ends two cycles after
-  // its setup, because register writes take no wait states.
+  // Enable sampled at cycle t, 2 for either value. A started write is taken to end two cycles
+  // after its setup, because register writes take no wait states.
   function int unsigned enable_seen(int unsigned port, longint t);
     phk_tb_apb_request request;
     longint write_end;
@@ -237,7 +235,7 @@ class phk_tb_model;
     end
   endfunction
 
-  // Ingress decision on the first beat
+  // ingress decision on the first beat
   function void classify(phk_tb_frame frame);
     int unsigned src_state;
     int unsigned dest_state;
@@ -336,8 +334,7 @@ class phk_tb_model;
     either.push_back(frame);
   endfunction
 
-  // A frame not delivered. Admitted frames count against the egress, frames that may have
-  // been dropped whole against their source.
+  // frame not delivered, counted where it can have been lost
   function void lost(phk_tb_frame frame);
     lost_to[frame.dest]++;
     if (either_id.exists(frame_key(frame))) begin

@@ -124,7 +124,7 @@
     end
   endtask
 
-  // Writes the enable registers and tells the model which ports change with this access.
+  // enable write, with its changed ports given to the model first
   task automatic live_port_write(bit enable[MAX_NODES], output longint write_end);
     logic [63:0] bits;
     phk_tb_apb_request request;
@@ -148,8 +148,7 @@
     end
   endtask
 
-  // Traffic turns towards the port for a while, so that frames are in flight to it when it
-  // is disabled, and keeps arriving while it is.
+  // traffic turns towards the port before and while it is disabled
   task automatic live_disable(int unsigned port);
     bit enable[MAX_NODES];
     longint write_end;
@@ -198,8 +197,7 @@
     write_config_live(addr, data);
   endtask
 
-  // A port enable, xy_only or an arbitration setting changes every few hundred cycles until
-  // the sources are done. One port at a time is disabled, never one disabled for the phase.
+  // one change every few hundred cycles while the sources send
   task automatic live_changes(int unsigned phase);
     int unsigned candidate;
     int unsigned tries;
@@ -247,8 +245,7 @@
     end
   endfunction
 
-  // Counters after a phase with live changes. A frame that met an enable write is counted
-  // as dropped at its source or, once admitted, as delivered or retired at its port.
+  // counters after a phase with live changes
   task automatic check_live_counters(bit faults, output longint discards, output longint error_packets);
     logic [31:0] value[NUM_COUNTERS];
     longint rx_total;
@@ -292,8 +289,7 @@
         tb_fail($sformatf("node %0d: ECC_CORRECTED %0d ECC_UNCORRECTED %0d HDR_REPAIRS %0d without a fault",
                           n, value[CNT_ECC_CORRECTED], value[CNT_ECC_UNCORRECTED], value[CNT_HDR_REPAIRS]));
 
-      // Destination side. Every frame seen counts once as delivered or cut, and a cut frame
-      // ends with a closing beat that TX_FLITS leaves out.
+      // destination side, where TX_FLITS leaves out closing beats
       retired = longint'(value[CNT_TX_PACKETS]) + value[CNT_TX_DISCARDS] - model.seen_frames[n];
       if (value[CNT_TX_PACKETS] - value[CNT_TX_ERROR_PACKETS] != model.seen_frames[n] - model.seen_error_frames[n]
           || longint'(value[CNT_TX_FLITS]) + model.seen_error_frames[n] - value[CNT_TX_ERROR_PACKETS] != model.seen_beats[n]
@@ -313,8 +309,7 @@
     $display("counters: %0d packets in, %0d delivered, %0d discarded", rx_total, tx_total, discards);
   endtask
 
-  // Status bits. A retirement at a disabled port raises PORT_DISABLED, and one after the
-  // enable write, before the port has left discard, EGRESS_DROP.
+  // status bits after a phase with live changes
   task automatic check_live_kinds(bit faults, longint discards, longint error_packets);
     logic [31:0] status;
     bit toggled;
@@ -341,9 +336,7 @@
     return log_word(kind, frame.src, ingress_detail(frame, kind));
   endfunction
 
-  // The error log after a phase with live changes. Candidates for the first record are the
-  // erroring frames as in check_random_log, the frames that met an enable write with each
-  // record they may make, and, once a port was disabled, a retirement at a toggled port.
+  // error log after a phase with live changes
   task automatic check_live_log(string label, longint discards);
     phk_tb_frame frame;
     phk_tb_frame possible[$];
