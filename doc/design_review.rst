@@ -331,6 +331,50 @@ are not known.
 The fixes of rows R9-1 to R9-4 are applied. The fix of R9-3 is made in the
 RTL, and the interface specification keeps its rule, now stated by cycle.
 
+Rows S-1 to S-11 come from a review of the change that adds a source fair
+share term to the birth epoch. The admission unit of each tile keeps a lead
+``L`` that grows by the declared length times ``PERIOD`` at every head and
+stamps adaptive heads later by ``floor(s/16)`` cycles, routers bound the
+charged birth of flits sent on escape VCs of network ports, and the zero band
+grows to the top 128 epochs. The review worked from the statement of work, the
+interface specification (Classes and arbitration, Source fair share, Progress
+bound, Reset and configuration, Register map) and the design description, and
+read the lead and stamp of the admission unit and its checker, the escape
+bound of the output unit and its checker, the register block, the package, the
+tile and the age arithmetic of the input unit and its checker. It also read the
+progress bound of the top-level scoreboard as changed for the rule. It worked
+these cases by hand. A lead of 64 epochs with 14 hop charges in the 8x8 build
+leads the clock by at most 92 epochs at a router input with no travel time and
+by 94 on an ejection link, which the egress does not read. At 3 cycles a hop
+both come to at most 92, and load only lowers them, so the 128-epoch band
+holds every lead with 36 epochs to spare. A clamped flit leads the clock by at
+most 29 epochs. A stand-in birth takes precedence over the bound, so a packet
+at 2047 keeps it. The bound is applied per flit with the hop count of the head
+kept per escape VC. A body flit is not sent later than its own charged birth,
+and a flit that left one hop at or below the bound meets no bound at the next,
+because its charged birth and the bound both grow by ``AGE_HOP`` per hop while
+the clock advances. A clamped flit arrives at level 0 with ``arrived_top`` and
+``arrived_high`` clear, and its 3,968-epoch limit counts from the bound it
+carries. A birth that leads the clock reads level 0 on the link, so
+``arrived_high`` does not meet a lead. Ordered
+packets are charged to ``L`` but never stamped, and reserved packets are
+stamped like open ones and land in their slots, where no birth is read. The
+fabric has a single reset, which clears ``L`` together with every packet in
+flight. ``WINDOW`` written below ``L`` caps ``L`` in the next cycle, and a
+packet stamped while the rule was off carries no lead when it is turned on.
+Outside
+the rows these cases showed no fault. The stamp was also worked across the wrap
+of the 16-bit clock and for heads held at admission (S-2, S-3), the rule turned
+off and ``FAIR`` written under traffic (S-8), and the restated progress bound
+(S-2, S-4). The review added two probes, which fail on the change. Admission
+probe ``tb_admit_fair_hold`` is described in S-2, and register block probe
+``tb_csr_fair_on`` in S-1. The first step of ``make lint`` (Verilator
+``-Wall`` on the 4x4 fabric) fails as S-10 describes. The Yosys elaboration
+check of the 4x4 build without its flattening step passes, with no undriven
+net reported, although S-1 leaves a configuration bit undriven. The review did
+not run the router, admission, top-level or 8x8 suites, synthesis, the formal
+tasks or the gate-level check.
+
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
 .. list-table::
@@ -1733,3 +1777,201 @@ The last column names the test or run that covers each row, and says where it ha
        failure. ``drain_deep_relaxed`` allows 73, above the corrected bound,
        and passes (93 s, the bit read 1 at 64 undelivered in all four stages).
        No test reads the bit at exactly 70
+   * - S-1
+     - The routers read ``cfg.fair_on`` to turn on the escape bound, and the
+       design description says that the register block sets it when both
+       fields of ``FAIR`` are non-zero. No unit drives it. The register block
+       fans out ``fair_period`` and ``fair_window`` to every tile but not
+       ``fair_on``, and the tile loads its configuration register from the
+       register block every cycle after reset, so the bit keeps whatever an
+       undriven bit holds. With zero initial values every router sends
+       leading births on escape VCs unclamped, although ``FAIR`` resets with
+       the rule on. With the random initial values of the test runner each
+       tile gets its own constant, so some routers clamp and others do not,
+       whatever ``FAIR`` holds. A router bench that sets the bit in its own
+       configuration does not see this, and neither Verilator lint nor the
+       Yosys check reports it.
+     - major
+     - The register block must drive ``fair_on`` as ``PERIOD != 0 && WINDOW !=
+       0`` for every tile, beside the two fields, and the reset value in the
+       tile must stay equal to that of the reset fields.
+     - register block probe ``tb_csr_fair_on`` (added by this review), failing.
+       With zero initial values all 16 tiles read 0 after reset, after
+       ``FAIR`` 0 and after ``FAIR`` 0x00400030. With
+       ``+verilator+rand+reset+2`` they read 0011110111111111 in all three
+   * - S-2
+     - The stamp counts from the send cycle, so a head presented while the
+       head before it waits at admission loses its own wait. When ``s`` is
+       not 0 the stamp ``t_s + floor(s/16)`` equals the send cycle of the
+       previous head plus its lead after the charge, whatever ``t_p`` was. In
+       the 4x4 admission unit of node 5 with ``PERIOD`` 48 and ``WINDOW`` 64,
+       a 16-flit class 1 frame takes every credit of the class 1 adaptive VC,
+       a one-flit class 1 frame waits for a credit and a one-flit class 2
+       frame is presented behind it at cycle 20 (epoch 1). After 3,000
+       cycles one credit returns. The class 1 head leaves at cycle 3,023 with
+       ``s`` 0 and birth epoch 1, and the class 2 head leaves a cycle later
+       with ``s`` 48 and birth epoch 189, 188 epochs after its presentation.
+       With the rule off it is stamped with epoch 1. The source sent 18 flits
+       in 3,000 cycles against a share of 1,000, yet its frame is ranked
+       below every packet presented in the 3,000 cycles after it that has
+       taken as many hops. The same falls on every source whose heads wait at
+       admission, for the credits of a busy first router or for a
+       reservation. It also breaks condition 1 of the restated progress
+       bound. ``P`` can be stamped later than ``t_p + 16*WINDOW`` by the time
+       from ``t_p`` to the send of the head before it, which credit waits
+       and rule 4 of the admission modes leave unbounded, so packets
+       presented after ``t_p + 16 + 32*D + 16*WINDOW`` can rank above ``P``
+       without being counted in ``Y``. Because the ingress queue holds four
+       beats, a frame can be presented before the head ahead of it is sent
+       even without a wait. With ``L`` at the window and ``t_p`` in the last
+       cycle of an epoch, ``P`` is then stamped ``WINDOW + 1`` epochs after
+       ``t_p``, and after 14 hops it ties with a local packet presented at
+       ``t_p + 16 + 32*D + 16*WINDOW``.
+     - major
+     - Add the lead to the presentation time. The birth becomes bits [15:4]
+       of ``t_p + floor(s/16)``, with no comparison. This keeps the one
+       adder of the admission unit, stamps every head at most ``WINDOW``
+       epochs after its presentation, so that condition 1 grows by exactly
+       ``16*WINDOW``, keeps the wait of a held frame, and removes the
+       comparison of S-3. A source that saturates without waiting is stamped
+       as before, because its ``t_p`` and ``t_s`` are a few cycles apart.
+     - admission probe ``tb_admit_fair_hold`` (added by this review), failing
+       with the class 2 head 188 epochs after its presentation, against at
+       most 64. Its round with the rule off passes with 0
+   * - S-3
+     - The stamp is specified three ways that disagree. The formula
+       ``max(t_p, t_s + floor(s/16))`` gives ``t_s`` for a head that waited
+       with ``s`` 0, while the text and the RTL give ``t_p``. The RTL gives
+       ``t_s`` for ``s`` from 1 to 15, so a charge of 1/16 cycle moves the
+       birth of a held head by its whole wait. The formula compares modulo
+       2^16, and the RTL does not compare at all. In the case of S-2 with a
+       hold of 40,000 cycles, ``t_s + 3 - t_p`` is 40,006, more than half
+       the range, so the formula takes ``t_p`` and the head enters at level
+       2047, while the RTL stamps ``t_s + 3`` and the head enters at level 0.
+       The admission checker models the RTL, so only a model written from
+       the specification would see the difference.
+     - minor
+     - The fix of S-2 has no comparison and gives ``t_p`` at ``s`` 0. Without
+       it, the specification must give the rule of the RTL, ``t_p`` when
+       ``s`` is 0 and ``t_s + floor(s/16)`` otherwise, with no comparison.
+     - not yet written. ``tb_admit_fair_hold`` with a hold over 32,768 cycles
+       would show it
+   * - S-4
+     - Condition 3 of the progress bound must apply once ``P`` can read 0 or
+       a wrapped level. A lead only moves a birth later, so a ``P`` without
+       one sets the earliest time. ``P`` is presented at ``t_p``, held at
+       admission for 63,500 cycles (the wait of R7-3), and sent with ``s``
+       0 because ``L`` fell to 0 during the wait. It is stamped ``t_p`` and
+       enters its first router at level 0. Such a ``P`` can read 0 as early
+       as ``t_p + 63,473``. The restatement ``63,472 + 16*WINDOW`` starts
+       condition 3 at ``t_p + 64,496`` with ``WINDOW`` 64, so for 1,023
+       cycles packets to its destination presented after ``t_p + 1,488`` go
+       ahead of ``P`` and are not in ``Y``. The specification still gives
+       65,008, which the wider band already breaks by 1,535 cycles, and the
+       top-level scoreboard uses the restatement.
+     - minor
+     - Condition 3 must read ``t_p + 63472`` whatever ``WINDOW``, and the
+       scoreboard must follow.
+     - not yet written
+   * - S-5
+     - The specification says that a clamped packet is never ranked younger
+       than a packet presented from its source in the cycle it is sent. A
+       packet ``Y`` presented at the source in the link cycle of the
+       clamped packet ``X`` (epoch ``e``) carries ``e + AGE_HOP*h`` after
+       ``h`` hops, and ``X`` carries the bound ``e + 1 + AGE_HOP*h``, so
+       ``X`` reads one level below ``Y`` wherever both are below the top.
+       Bits [15:4] of the link cycle already give ``e``, and the RTL adds one
+       more epoch.
+     - minor
+     - Drop the 1 from the bound, which makes the statement hold with a tie.
+       A packet without a lead still never meets the bound, because its
+       charged birth is at most ``e + AGE_HOP*h``.
+     - not yet written
+   * - S-6
+     - The specification says that without a lead the bound never applies.
+       It applies to a flit that misread in the side RAM (R9-3) and is sent
+       from a front count of 3,968 up to ``4094 - 2*(h - 1)`` epochs, because
+       its charged birth then falls 1 to 128 epochs after the bound modulo
+       4096. With the rule on it is sent with the bound and level 0 and then
+       ranks as just presented. With the rule off a flit sent from a count of
+       3,968 or 3,969 reads 2047 on the link, because the link level takes
+       the hop charge off the clock, and keeps 2047 from then on with
+       ``arrived_top``. The rule therefore turns a packet that regains the
+       top level into one ranked as new.
+     - minor
+     - A lead never puts a charged birth more than 64 epochs past the bound,
+       so the clamp can test for 1 to 64 epochs past the bound in place of
+       128. Misread flits sent from counts below 4,005 are then left as
+       without the rule. The rest read 0 either way, and the specification
+       must say that the bound applies to them.
+     - not yet written
+   * - S-7
+     - The bound removes only the part of a lead that is ahead of the clock.
+       In the 8x8 build a packet ``A`` from a saturating source is stamped
+       64 epochs after its send and waits 640 cycles on adaptive VCs before
+       it takes an escape VC at its third hop. Its charged birth is 70
+       epochs after its send epoch and the bound 47, so it leaves with 47,
+       41 epochs younger than with the rule off. After a wait of 2,000
+       cycles the bound is 132 and ``A`` leaves unclamped with the whole
+       lead. A packet ``B`` of a source below its share queued behind ``A``
+       in that escape VC waits while ``A`` loses every contest to heads up to
+       64 epochs younger than ``A`` really is. Source fair share gives this
+       cost to other sources as the reason for the bound.
+     - minor
+     - Either state that packets behind a leading packet in an escape VC can
+       wait as if it were up to ``WINDOW`` epochs younger, or carry the lead
+       in epochs (7 bits) in the flit and the side word so that an escape
+       output takes it off the birth. With the stamp of S-2 this restores
+       the birth of the design without the rule exactly. The flit would be
+       414 bits and the side word 46, which fits its 64-bit macro.
+     - not yet written
+   * - S-8
+     - ``FAIR`` written under traffic. The charge of a head is taken from
+       ``PERIOD`` when the head enters the admission stage, not in its send
+       cycle, so a head held across a write of ``PERIOD`` from 48 to 4,095
+       is charged 48 per flit. Turning the rule off does not recall births
+       already stamped. They lead by up to 64 epochs and cross escape VCs
+       unclamped, so the statement that the links then carry bit for bit what
+       they carry without the rule holds only after every packet stamped
+       before the write has left. ``WINDOW`` written lower leaves births led
+       by the old window, beyond ``WINDOW + 2*D + 1`` for the new one.
+       Reset and configuration does not say when a ``FAIR`` write applies.
+     - minor
+     - Reset and configuration must say that the admission unit applies
+       ``FAIR`` per head from the cycle it arrives, with the charge taken
+       with the ``PERIOD`` of the cycle the head enters the admission stage,
+       that routers apply the bound per flit, and that births stamped
+       before a write keep their lead, bounded by the largest ``WINDOW``
+       since they were stamped.
+     - not yet written
+   * - S-9
+     - The register map lists neither ``FAIR`` (0x0040) nor ``VERSION``
+       (0x003C, 0x00010000), which the register block decodes. ``FAIR``
+       resets to 0x00200030 (``PERIOD`` 48, ``WINDOW`` 32), so the rule is on
+       after reset, while the results in the README and the known limitations
+       were measured without it.
+     - minor
+     - Add both registers to the register map with their fields and reset
+       values, and either reset ``FAIR`` to 0 or measure the results again
+       with the reset value.
+     - documents only, no test
+   * - S-10
+     - With both halves of the change merged, the router reads
+       ``cfg.fair_on`` but not ``fair_period`` or ``fair_window``, which are
+       missing from its sink of unused configuration bits. Verilator
+       ``-Wall`` reports ``UNUSEDSIGNAL`` for ``cfg`` bits [35:17] of
+       ``phk_router``, so ``make lint`` fails.
+     - minor
+     - Add the two fields to the sink of unused configuration bits in the
+       router.
+     - ``make lint``, first step run on the merged change, failing
+   * - S-11
+     - The wider band is not carried through every document. Condition 3 of
+       the progress bound still gives 65,008 cycles, and the age bullet of the
+       README still gives 4,064 epochs, 48,640 cycles, 32 epochs in the band
+       and 65,008 cycles. The verification plan gives the zero band at
+       65,008 cycles, and the top-level reference model still counts 65,008.
+     - minor
+     - Give 3,968 epochs, 47,104 cycles, 128 epochs and 63,472 cycles
+       (S-4) in all of them.
+     - documents and the model only, no test
