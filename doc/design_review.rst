@@ -368,7 +368,9 @@ of the 16-bit clock and for heads held at admission (S-2, S-3), the rule turned
 off and ``FAIR`` written under traffic (S-8), and the restated progress bound
 (S-2, S-4). The review added two probes, which fail on the change. Admission
 probe ``tb_admit_fair_hold`` is described in S-2, and register block probe
-``tb_csr_fair_on`` in S-1. The first step of ``make lint`` (Verilator
+``tb_csr_fair_on`` in S-1. A later admission commit, which forms both link
+levels ahead of the mode select and leaves the stamp as it was, was merged and
+both probes were run again on it with the same results. The first step of ``make lint`` (Verilator
 ``-Wall`` on the 4x4 fabric) fails as S-10 describes. The Yosys elaboration
 check of the 4x4 build without its flattening step passes, with no undriven
 net reported, although S-1 leaves a configuration bit undriven. The review did
