@@ -1862,10 +1862,10 @@ The last column names the test or run that covers each row, and says where it ha
      - Condition 3 of the progress bound must apply once ``P`` can read 0 or
        a wrapped level. A lead only moves a birth later, so a ``P`` without
        one sets the earliest time. ``P`` is presented at ``t_p``, held at
-       admission for 63,500 cycles (the wait of R7-3), and sent with ``s``
-       0 because ``L`` fell to 0 during the wait. It is stamped ``t_p`` and
-       enters its first router at level 0. Such a ``P`` can read 0 as early
-       as ``t_p + 63,473``. The restatement ``63,472 + 16*WINDOW`` starts
+       admission for 63,500 cycles (a wait that the hot spot of R7-3 gives),
+       and sent with ``s`` 0 because ``L`` fell to 0 during the wait. It is
+       stamped ``t_p`` and enters its first router at level 0. Such a ``P``
+       can read 0 as early as ``t_p + 63,473``. The restatement ``63,472 + 16*WINDOW`` starts
        condition 3 at ``t_p + 64,496`` with ``WINDOW`` 64, so for 1,023
        cycles packets to its destination presented after ``t_p + 1,488`` go
        ahead of ``P`` and are not in ``Y``. The specification still gives
@@ -1950,8 +1950,8 @@ The last column names the test or run that covers each row, and says where it ha
      - The register map lists neither ``FAIR`` (0x0040) nor ``VERSION``
        (0x003C, 0x00010000), which the register block decodes. ``FAIR``
        resets to 0x00200030 (``PERIOD`` 48, ``WINDOW`` 32), so the rule is on
-       after reset, while the results in the README and the known limitations
-       were measured without it.
+       after reset, while the results in the README were measured without
+       it.
      - minor
      - Add both registers to the register map with their fields and reset
        values, and either reset ``FAIR`` to 0 or measure the results again
