@@ -144,7 +144,9 @@ UTILIZATION_admit = 30
 # muxes. At 40 % its first detailed routing pass left over 7,600 violations in the
 # mux trees, so it gets a larger core and a lower placement density.
 UTILIZATION_egress_pages = 25
-ifeq ($(BLOCK),egress_pages)
+# At 30 % the admission unit still stopped in detailed routing, so it takes the lower
+# placement density too.
+ifeq ($(filter $(BLOCK),egress_pages admit),$(BLOCK))
   export PLACE_DENSITY = 0.40
 endif
 
