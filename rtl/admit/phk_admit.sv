@@ -422,8 +422,8 @@ module phk_admit
     end
   end
 
-  // A head sent with a lead is stamped that far past its send cycle. Without one it keeps its
-  // presentation time, and ordered packets always do, because they cannot leave the escape vc.
+  // A head sent with a lead is stamped that far past its presentation time. Ordered packets
+  // keep the presentation time, because they cannot leave the escape vc.
   // The rest of a stamped packet carries the stamp of its head. Flits of any other packet carry
   // their own birth, which the ingress gives every beat of a frame.
   logic [ TIME_W-1:0] lead_birth;
@@ -439,7 +439,7 @@ module phk_admit
   logic [  AGE_W-1:0] own_level;
   logic [  AGE_W-1:0] flit_level;
 
-  assign lead_birth   = now + TIME_W'(lead[LEAD_W-1:4]);
+  assign lead_birth   = in_flit.birth + TIME_W'(lead[LEAD_W-1:4]);
   assign head_stamped = fair_on && (lead != '0) && (head_mode != MODE_ORDERED);
 
   always_ff @(posedge clk) begin

@@ -309,7 +309,7 @@ module phk_admit_checker
 
   assign head_stamped = fair_on_q && (model_lead != 0) && (link_hdr.mode != MODE_ORDERED);
   assign stamp_want = head_stamped ? time_epoch(
-      now - 1'b1 + TIME_W'(model_lead / 16)
+      presented_q + TIME_W'(model_lead / 16)
   ) : time_epoch(
       presented_q
   );
