@@ -362,7 +362,7 @@ their own packets, would take the most. Every tile therefore keeps a lead
 ``L`` for its own source in its admission unit, counted in 1/16 cycle. A
 source that has sent more than one flit per ``FAIR.PERIOD / 16`` cycles
 recently has a positive lead, and its next adaptive head is stamped with a
-birth later than the present, so it loses contests downstream and its
+birth later than its presentation, so it loses contests downstream and its
 injection slows. A source at or below that rate keeps a lead of 0 and its
 heads are stamped as described above.
 
@@ -380,16 +380,17 @@ follows these rules:
    counts, whatever its mode, class and VC. A packet dropped at admission does
    not.
 
-A packet sent on an adaptive VC with ``s`` = 0 takes its birth from the cycle
-``t_p`` in which its first beat was presented, as any packet does with the
-rule off. With ``s`` above 0 its birth is bits [15:4] of
-``t_s + floor(s / 16)``, where ``t_s`` is the cycle in which the head is sent,
-which is never earlier than ``t_p``. A packet sent on an escape VC (ordered mode)
-takes its birth from ``t_p`` whatever the lead. Body and tail flits carry the
-birth of their head. A source that sends ``n`` flits no more often than every
+A packet sent on an adaptive VC has the birth epoch bits [15:4] of
+``t_p + floor(s / 16)``, modulo 2^16, where ``t_p`` is the cycle in which its
+first beat was presented. With ``s`` = 0 this is the birth that every packet
+has with the rule off. A packet sent on an escape VC (ordered mode) takes its
+birth from ``t_p`` whatever the lead. Body and tail flits carry the birth of
+their head. A source that sends ``n`` flits no more often than every
 ``n * PERIOD / 16`` cycles is therefore always stamped with ``t_p``, and a
-source that saturates alone is stamped at most ``16 * WINDOW`` cycles after
-the send cycle, however long it saturates.
+stamp is never more than ``16 * WINDOW`` cycles after ``t_p``, however long
+the source saturates. The stamp is taken from ``t_p`` rather than from the
+send cycle so that a small lead costs a head little of the age it gained
+waiting at its source.
 
 When the rule is on, a router that sends a flit on an escape VC of a network
 port, not the local port, sends it with the earlier, modulo 4096, of
@@ -638,7 +639,8 @@ Condition 1 covers every packet that can rank above or level with ``P`` while
 both levels are below the top. A packet presented ``16 + 32*D`` cycles after
 ``P`` is at least one epoch younger than ``P`` even when ``P`` has taken
 ``D`` more hops, because each hop charges 32 cycles, and the term ``16*F``
-allows for the lead of ``P``. Condition 2 covers the
+allows for the lead of ``P``, which moves its birth at most ``16*F`` cycles
+after ``t_p``. Condition 2 covers the
 ties at the top level, which a head keeps at every later router. Condition 3
 covers a ``P`` that reads level 0 or a wrapped level after a long wait away
 from every VC front (see `Classes and arbitration`_), for example at
