@@ -7,6 +7,10 @@ module tb_router;
   localparam int STALL_LIMIT = 4000;
   // west splits its one flit per cycle between east and north, so the pair reaches about 1.5
   localparam real MATCH_RATE = 1.4;
+  // heads at level 2047 arrive this long after birth, 324 cycles short of the zero band
+  localparam int TOP_ARRIVAL_AGE = ZERO_FROM_CYCLES - 324;
+  // a class 0 flood of 2 inputs of 20-flit packets that outlasts the zero band
+  localparam int WRAP_FLOOD_PACKETS = (BAND_EPOCHS * 16 + 1000) / 40;
 
   logic                         clk;
   logic                         rst_n;
@@ -1050,12 +1054,12 @@ module tb_router;
     if (late != 0) fail($sformatf("older head left second in %0d of 2 rounds", late));
   endtask
 
-  // A class 1 head arrives 64,700 cycles after its birth, at level 2047, and waits at
+  // A class 1 head arrives just before the zero band, at level 2047, and waits at
   // the front behind class 0 traffic until its epoch count reads 0 (round 0) or has
   // wrapped (round 1). It must still leave before a young head of the same class.
   task automatic run_age_top_hold();
     int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
-    int flood_packets[2] = '{15, 40};
+    int flood_packets[2] = '{15, WRAP_FLOOD_PACKETS};
     int dest;
     int late;
     dest = HERE_Y * MESH_X + (MESH_X - 1);
@@ -1081,20 +1085,20 @@ module tb_router;
       young_packet = fixed_packet(round ? PORT_WEST : PORT_SOUTH, dest, 1, MODE_OPEN, 4, 0);
       old_packet.release_cycle = start + 20;
       young_packet.release_cycle = start + 400;
-      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(64700);
+      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(TOP_ARRIVAL_AGE);
       young_packet.birth = now + TIME_W'(young_packet.release_cycle - cycle) - TIME_W'(200);
       send(old_packet);
       send(young_packet);
       wait_delivered();
 
       // epochs since birth when the old head left, before the 4096-epoch wrap
-      old_wait = 64700 + old_packet.head_out_cycle - old_packet.release_cycle;
+      old_wait = TOP_ARRIVAL_AGE + old_packet.head_out_cycle - old_packet.release_cycle;
       $display("round %0d: old head left %0d epochs after birth, %0d cycles after the young one",
                round, old_wait / 16, old_packet.head_out_cycle - young_packet.release_cycle);
-      if (round == 0 && (old_wait / 16 < 4064 || old_wait / 16 >= 4096)) begin
+      if (round == 0 && (old_wait / 16 < ZERO_FROM || old_wait / 16 >= EPOCHS)) begin
         fail("round 0: the old head did not leave inside the zero band");
       end
-      if (round == 1 && old_wait / 16 < 4096) begin
+      if (round == 1 && old_wait / 16 < EPOCHS) begin
         fail("round 1: the old head left before its epoch count wrapped");
       end
       if (young_packet.head_out_cycle < young_packet.release_cycle + 100) begin
@@ -1106,13 +1110,13 @@ module tb_router;
     if (late != 0) fail($sformatf("head held at level 2047 left second in %0d of 2 rounds", late));
   endtask
 
-  // A class 1 head arrives 64,700 cycles after its birth and waits at the front until its
+  // A class 1 head arrives just before the zero band and waits at the front until its
   // birth reads 0 (round 0) or has wrapped (round 1). Its flit as sent is then driven in
   // again as the head at the next router, where it must read 2047 and leave before a
   // class 1 head born 2,000 cycles before it arrived, which outranks a wrapped birth.
   task automatic run_age_top_next();
     int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
-    int flood_packets[2] = '{15, 40};
+    int flood_packets[2] = '{15, WRAP_FLOOD_PACKETS};
     int dest;
     int late;
     dest = HERE_Y * MESH_X + (MESH_X - 1);
@@ -1143,7 +1147,7 @@ module tb_router;
       end
       old_packet = fixed_packet(round ? PORT_SOUTH : PORT_WEST, dest, 1, MODE_OPEN, 4, 0);
       old_packet.release_cycle = start + 20;
-      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(64700);
+      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(TOP_ARRIVAL_AGE);
       send(old_packet);
       wait_delivered();
       link_now = (old_packet.head_out_cycle + 1) % 65536;
@@ -1183,15 +1187,15 @@ module tb_router;
                        next_level));
       end
       wait_delivered();
-      total_wait = 64700 + next_packet.head_sent_cycle - old_packet.release_cycle;
+      total_wait = TOP_ARRIVAL_AGE + next_packet.head_sent_cycle - old_packet.release_cycle;
 
       $display("round %0d: old head at the next router %0d cycles after birth, out %0d cycles %s",
                round, total_wait, next_packet.head_out_cycle - young_packet.release_cycle,
                "after the young head arrived");
-      if (round == 0 && (total_wait < 65008 || total_wait >= 65536)) begin
+      if (round == 0 && (total_wait < (ZERO_FROM - 1) * 16 || total_wait >= EPOCHS * 16)) begin
         fail("round 0: the old head did not reach the next router inside the zero band");
       end
-      if (round == 1 && total_wait < 65536) begin
+      if (round == 1 && total_wait < EPOCHS * 16) begin
         fail("round 1: the old head reached the next router before its birth wrapped");
       end
       if (next_packet.head_out_cycle > young_packet.head_out_cycle) late++;
@@ -1477,13 +1481,13 @@ module tb_router;
     end
   endtask
 
-  // An 8-flit class 1 packet arrives 64,700 cycles after its birth, and its head waits at
+  // An 8-flit class 1 packet arrives just before the zero band, and its head waits at
   // level 2047 behind class 0 traffic until the birth reads 0 (round 0) or has wrapped
   // (round 1). A young 8-flit packet of class 1 then shares the east port on the other
   // output vc. The old packet must still go first, body included.
   task automatic run_age_top_body();
     int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
-    int flood_packets[2] = '{15, 40};
+    int flood_packets[2] = '{15, WRAP_FLOOD_PACKETS};
     int dest;
     int late;
     dest = HERE_Y * MESH_X + (MESH_X - 1);
@@ -1512,7 +1516,7 @@ module tb_router;
       young_packet = fixed_packet(round ? PORT_WEST : PORT_SOUTH, dest, 1, MODE_OPEN, 8, 0);
       old_packet.release_cycle = start + 20;
       young_packet.release_cycle = start + 400;
-      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(64700);
+      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(TOP_ARRIVAL_AGE);
       young_packet.birth = now + TIME_W'(young_packet.release_cycle - cycle) - TIME_W'(200);
       send(old_packet);
       send(young_packet);
@@ -1711,7 +1715,7 @@ module tb_router;
       offset = (15 - int'(link_now) % 16 + 16) % 16;
       top_packet.release_cycle += offset;
       link_now += TIME_W'(offset);
-      top_packet.birth = link_now - TIME_W'(4063 * 16);
+      top_packet.birth = link_now - TIME_W'((ZERO_FROM - 1) * 16);
     end else begin
       top_packet.birth = link_now - TIME_W'(arrival * 16);
     end
@@ -1725,7 +1729,7 @@ module tb_router;
     if (rule_level(int'(link_now), int'(time_epoch(top_packet.birth))) != (late_epoch ? 2047 : arrival) ||
         (late_epoch && (int'(link_now) % 16 != 15 ||
                   ((int'(link_now) / 16 - int'(time_epoch(top_packet.birth))) % 4096 + 4096) %
-                  4096 != 4063))) begin
+                  4096 != ZERO_FROM - 1))) begin
       fail($sformatf("round %0d: the head arrived at level %0d", round,
                      rule_level(int'(link_now), int'(time_epoch(top_packet.birth)))));
     end
@@ -1747,7 +1751,7 @@ module tb_router;
     if (late_epoch || arrival == 2047 || ahead < 3) begin
       expected = 2047;
     end else if (arrival >= 1024) begin
-      expected = (raw < 1024 || raw >= 4064) ? 2047 : rule_level(int'(now),
+      expected = (raw < 1024 || raw >= ZERO_FROM) ? 2047 : rule_level(int'(now),
                                                                 int'(time_epoch(top_packet.birth)));
     end else begin
       expected = rule_level(int'(now), int'(time_epoch(top_packet.birth)));
@@ -1764,7 +1768,7 @@ module tb_router;
     wait_cycles(100);
     wait_delivered();
 
-    how = late_epoch ? "2047 from 4063 epochs" : $sformatf("%0d", arrival);
+    how = late_epoch ? $sformatf("2047 from %0d epochs", ZERO_FROM - 1) : $sformatf("%0d", arrival);
     $display("round %0d: arrived at %s, %0d epochs behind %0d flits, %s", round, how, behind,
              ahead,
              $sformatf("levels %0d (rule %0d, birth reads %0d) and %0d, heads out at %0d and %0d",
@@ -1791,10 +1795,11 @@ module tb_router;
     for (int round = 0; round < 4; round++) age_escape_round(round, round + 1, 2047, 0, 2100, 5000);
   endtask
 
-  // heads that arrive just below and at 1024, on both sides of the 4,064-epoch limit
+  // heads that arrive at 1023, on both sides of the limit at the start of the zero band
   task automatic run_age_escape_limit();
     int ahead[4] = '{4, 4, 2, 3};
-    int behind[4] = '{3000, 3060, 3100, 3100};
+    int limit = ZERO_FROM - 1023;
+    int behind[4] = '{limit - 41, limit + 19, limit + 59, limit + 59};
     wait_cycles(3000);
     for (int round = 0; round < 4; round++) begin
       age_escape_round(round, ahead[round], 1023, 0, behind[round], 5000);
@@ -1889,11 +1894,11 @@ module tb_router;
       if (round == 0) latency = grant_cycle - release_north;
 
       // The birth reading in the first cycle at two places behind the front. A head that
-      // arrived at 1024 or more has wrapped once by then, so it misreads below 4,064.
+      // arrived at 1024 or more has wrapped once by then, so it misreads below the band.
       place_raw = (((grant_now + 1) % 65536 / 16 - birth_epoch) % 4096 + 4096) % 4096;
       wait_cycles(60);
-      if (arrival < 1024) expected = (place_raw >= 4064) ? rule_level(int'(now), birth_epoch) : 2047;
-      else expected = (place_raw >= 1024 && place_raw < 4064) ? rule_level(int'(now), birth_epoch) :
+      if (arrival < 1024) expected = (place_raw >= ZERO_FROM) ? rule_level(int'(now), birth_epoch) : 2047;
+      else expected = (place_raw >= 1024 && place_raw < ZERO_FROM) ? rule_level(int'(now), birth_epoch) :
           2047;
       top_level = int'(dut.front[PORT_WEST].level[3]);
       if (top_packet.head_out_cycle != -1 || !dut.front[PORT_WEST].valid[3] ||
@@ -1914,9 +1919,9 @@ module tb_router;
     end
   endtask
 
-  // arrival at 1023, limit 4,064 epochs
+  // arrival at 1023, limit at the start of the zero band
   task automatic run_age_escape_boundary();
-    age_escape_boundary(1023, 3041, '{-40, -3, -2, -1, 0, 1});
+    age_escape_boundary(1023, ZERO_FROM - 1023, '{-40, -3, -2, -1, 0, 1});
   endtask
 
   // arrival at 1024, limit 5,120 epochs, 4,096 epoch steps after the link cycle

@@ -32,8 +32,13 @@ package tb_router_pkg;
     INJECT_POISONED_DOUBLE
   } inject_e;
 
-  // age rule with the figures of the interface specification: 16-cycle epochs, a 12-bit
-  // birth epoch charged 2 epochs per hop, levels up to 2047 and 0 from 4064 epochs
+  // age rule: 16-cycle epochs, a 12-bit birth epoch charged 2 epochs per hop, levels up
+  // to 2047 and 0 in the top BAND_EPOCHS of the range
+  localparam int EPOCHS = 4096;
+  localparam int BAND_EPOCHS = 128;
+  localparam int ZERO_FROM = EPOCHS - BAND_EPOCHS;
+  localparam int ZERO_FROM_CYCLES = ZERO_FROM * 16;
+
   function automatic int rule_birth(int time_value, int hops);
     return (time_value / 16 + 2 * hops) % 4096;
   endfunction
@@ -41,14 +46,14 @@ package tb_router_pkg;
   function automatic int rule_level(int link_now, int birth_epoch);
     int elapsed;
     elapsed = ((link_now / 16 - birth_epoch) % 4096 + 4096) % 4096;
-    if (elapsed >= 4064) return 0;
+    if (elapsed >= ZERO_FROM) return 0;
     return (elapsed > 2047) ? 2047 : elapsed;
   endfunction
 
   function automatic bit rule_top(int time_value, int birth_epoch);
     int elapsed;
     elapsed = ((time_value / 16 - birth_epoch) % 4096 + 4096) % 4096;
-    return elapsed >= 2047 && elapsed < 4064;
+    return elapsed >= 2047 && elapsed < ZERO_FROM;
   endfunction
 
   // A head that was at level 2047 at the front is sent with a stand-in birth. Without the
