@@ -15,6 +15,12 @@ module tb_csr_env
   // a counter or drain status read waits at most this long, and a fence holds drain reads
   localparam int unsigned MAX_WAITS = 16;
   localparam int unsigned FENCE_SETTLE = 8;
+  // source fairness and version registers, reset values as specified
+  localparam logic [APB_ADDR_W-1:0] VERSION_ADDR = 16'h003C;
+  localparam logic [APB_ADDR_W-1:0] FAIR_ADDR = 16'h0040;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] FAIR_RESET_VALUE = 32'h0020_0030;
+  localparam logic [31:0] FAIR_MASK = 32'h007F_0FFF;
   localparam logic [MAX_NODES-1:0] PORTS_PRESENT = (NODES >= MAX_NODES) ? '1 :
       (MAX_NODES'(1) << NODES) - 1'b1;
 
@@ -43,6 +49,7 @@ module tb_csr_env
   logic            [             31:0]                                   model_c0_burst;
   logic            [             31:0]                                   model_stall_limit;
   logic            [             31:0]                                   model_gap_limit;
+  logic            [             31:0]                                   model_fair;
   logic            [NUM_ERR_KINDS-1:0]                                   model_status;
   logic            [NUM_ERR_KINDS-1:0]                                   model_mask;
   bit                                                                    model_log_valid;
@@ -155,10 +162,10 @@ module tb_csr_env
       return !write;
     end
     case (address)
-      REG_ID, REG_ERR_LOG1: return !write;
+      REG_ID, REG_ERR_LOG1, VERSION_ADDR: return !write;
       REG_CTRL, REG_PORT_ENABLE_LO, REG_PORT_ENABLE_HI, REG_CLASS_WEIGHT, REG_C0_RATE,
       REG_C0_BURST, REG_STALL_LIMIT, REG_GAP_LIMIT, REG_IRQ_STATUS, REG_IRQ_MASK, REG_ERR_LOG0,
-      REG_FLOW_RESET, REG_FLOW_FENCE:
+      REG_FLOW_RESET, REG_FLOW_FENCE, FAIR_ADDR:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -180,6 +187,8 @@ module tb_csr_env
       REG_ERR_LOG0: return model_log0;
       REG_FLOW_RESET: return model_flow_reset;
       REG_FLOW_FENCE: return model_flow_fence;
+      VERSION_ADDR: return VERSION_VALUE;
+      FAIR_ADDR: return model_fair;
       REG_ERR_LOG1: return (model_log_count > 32'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(model_log_count);
       default: begin
         if (address >= REG_DRAINED_BASE) begin
@@ -207,6 +216,7 @@ module tb_csr_env
     model_c0_burst = 64;
     model_stall_limit = 4096;
     model_gap_limit = 16;
+    model_fair = FAIR_RESET_VALUE;
     model_status = '0;
     model_mask = '0;
     model_log_valid = 1'b0;
@@ -250,6 +260,7 @@ module tb_csr_env
       REG_C0_BURST: model_c0_burst = lanes(model_c0_burst, data, strobe) & 32'hFFF;
       REG_STALL_LIMIT: model_stall_limit = lanes(model_stall_limit, data, strobe) & 32'hF_FFFF;
       REG_GAP_LIMIT: model_gap_limit = lanes(model_gap_limit, data, strobe) & 32'hFF;
+      FAIR_ADDR: model_fair = lanes(model_fair, data, strobe) & FAIR_MASK;
       REG_IRQ_MASK: model_mask = NUM_ERR_KINDS'(lanes(32'(model_mask), data, strobe));
       REG_FLOW_RESET: begin
         model_flow_reset = lanes(model_flow_reset, data, strobe) & 32'h0003_3F3F;
@@ -476,13 +487,13 @@ module tb_csr_env
     case ($urandom_range(
         10, 0
     ))
-      0, 1, 2, 3: return APB_ADDR_W'($urandom_range(14, 0) * 4);
+      0, 1, 2, 3: return APB_ADDR_W'($urandom_range(16, 0) * 4);
       4, 5, 6: begin
         return APB_ADDR_W'(REG_COUNTER_BASE + COUNTER_NODE_STRIDE * $urandom_range(NODES - 1, 0) +
                            4 * $urandom_range(NUM_COUNTERS - 1, 0));
       end
       7: return APB_ADDR_W'($urandom_range(16'hFFFF, 0));
-      8: return APB_ADDR_W'($urandom_range(16'h0FFF, 16'h003C) & 16'hFFFC);
+      8: return APB_ADDR_W'($urandom_range(16'h0FFF, 16'h0044) & 16'hFFFC);
       9: begin
         return APB_ADDR_W'(REG_DRAINED_BASE + DRAINED_NODE_STRIDE * $urandom_range(NODES, 0) +
                            4 * $urandom_range(1, 0));
@@ -519,7 +530,7 @@ module tb_csr_env
 
   task automatic read_all_registers();
     logic [31:0] data;
-    logic [APB_ADDR_W-1:0] addresses[15] = '{
+    logic [APB_ADDR_W-1:0] addresses[17] = '{
         REG_ID,
         REG_CTRL,
         REG_PORT_ENABLE_LO,
@@ -534,7 +545,9 @@ module tb_csr_env
         REG_ERR_LOG0,
         REG_ERR_LOG1,
         REG_FLOW_RESET,
-        REG_FLOW_FENCE
+        REG_FLOW_FENCE,
+        VERSION_ADDR,
+        FAIR_ADDR
     };
     foreach (addresses[index]) read_register(addresses[index], data);
   endtask
@@ -559,8 +572,8 @@ module tb_csr_env
     if (!error) fail("write to ERR_LOG1 accepted");
     apb_transfer(1'b1, REG_COUNTER_BASE, 32'h1, 4'hF, data, error);
     if (!error) fail("write to a counter accepted");
-    apb_transfer(1'b0, 16'h003C, '0, '0, data, error);
-    if (!error) fail("read of 0x003C accepted");
+    apb_transfer(1'b0, 16'h0044, '0, '0, data, error);
+    if (!error) fail("read of 0x0044 accepted");
     apb_transfer(1'b0, 16'h0006, '0, '0, data, error);
     if (!error) fail("unaligned read accepted");
     apb_transfer(1'b1, 16'h2000, 32'h1, 4'hF, data, error);
@@ -582,6 +595,37 @@ module tb_csr_env
     write_register(REG_CTRL, 32'h0000_0003);
     write_register(REG_PORT_ENABLE_HI, 32'hFFFF_FFFF);
     read_all_registers();
+
+    // fairness register by byte lane, bits above each field reading 0
+    read_register(FAIR_ADDR, data);
+    if (data !== FAIR_RESET_VALUE) fail($sformatf("FAIR reads %h after reset", data));
+    write_register(FAIR_ADDR, 32'hFFFF_FFFF, 4'b0100);
+    read_register(FAIR_ADDR, data);
+    if (data !== 32'h007F_0030) fail($sformatf("FAIR reads %h after a window lane write", data));
+    write_register(FAIR_ADDR, 32'h1234_5678, 4'b0011);
+    read_register(FAIR_ADDR, data);
+    if (data !== 32'h007F_0678) fail($sformatf("FAIR reads %h after a period lane write", data));
+    write_register(FAIR_ADDR, 32'hA5C3_0000, 4'b1000);
+    read_register(FAIR_ADDR, data);
+    if (data !== 32'h007F_0678) fail($sformatf("FAIR reads %h after a reserved lane write", data));
+    write_register(FAIR_ADDR, 32'hFFFF_FFFF);
+    read_register(FAIR_ADDR, data);
+    if (data !== FAIR_MASK) fail($sformatf("FAIR reads %h after writing all ones", data));
+    write_register(FAIR_ADDR, 32'h0000_0000);
+    read_register(FAIR_ADDR, data);
+    if (data !== 32'h0000_0000) fail($sformatf("FAIR reads %h after writing 0", data));
+    write_register(FAIR_ADDR, FAIR_RESET_VALUE);
+
+    // version is read only
+    read_register(VERSION_ADDR, data);
+    if (data !== VERSION_VALUE) fail($sformatf("VERSION reads %h", data));
+    apb_transfer(1'b1, VERSION_ADDR, 32'hFFFF_FFFF, 4'hF, data, error);
+    if (!error) fail("write to VERSION accepted");
+    apb_transfer(1'b1, VERSION_ADDR, 32'h0000_0000, 4'hF, data, error);
+    read_register(VERSION_ADDR, data);
+    if (data !== VERSION_VALUE) fail($sformatf("VERSION reads %h after writes", data));
+    read_register(REG_ID, data);
+    if (data !== {16'h504B, 8'(MESH_Y), 8'(MESH_X)}) fail($sformatf("ID reads %h", data));
 
     // flow reset commands, whole and by byte lane, the last one naming a missing node
     write_register(REG_FLOW_RESET, 32'hFFFF_FFFF);
