@@ -1929,6 +1929,129 @@ module tb_router;
     age_escape_boundary(1024, 4096, '{-40, -2, -1, 0, 1});
   endtask
 
+  // Class 1 heads queue behind a class 0 flood at east: an old head, a head born in the
+  // present, a head whose birth leads the clock by lead epochs, on the adaptive or the escape
+  // vc, and a young head released shortly before the flood ends. The flood outlasts the lead,
+  // so the leading head must read 0 while its birth is ahead, age from the birth once the clock
+  // has passed it, and leave between the present head and the young one. A lead beyond the
+  // band reads as old and leaves first.
+  task automatic age_future_round(int round, int lead, bit on_escape);
+    int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
+    int head_inputs[2] = '{PORT_SOUTH, PORT_NORTH};
+    int dest;
+    int flood_packets;
+    int start;
+    int flood_end;
+    int old_age;
+    int ahead_level;
+    int late_level;
+    int ahead_rule;
+    int late_rule;
+    bit in_band;
+    tb_packet old_packet;
+    tb_packet present_packet;
+    tb_packet lead_packet;
+    tb_packet young_packet;
+    dest = HERE_Y * MESH_X + (MESH_X - 1);
+    in_band = lead <= BAND_EPOCHS;
+    old_age = 100;
+    flood_packets = ((lead + 40) * 16) / 40 + 1;
+    head_inputs.shuffle();
+
+    start = cycle + 2;
+    foreach (flood_inputs[index]) begin
+      for (int count = 0; count < flood_packets; count++) begin
+        tb_packet packet;
+        packet = fixed_packet(flood_inputs[index], dest, 0, MODE_OPEN, 20, 1);
+        packet.release_cycle = start;
+        send(packet);
+      end
+    end
+    flood_end = start + 2 * flood_packets * 20;
+
+    // births relative to the link cycle of the heads
+    old_packet = fixed_packet(head_inputs[0], dest, 1, MODE_OPEN, 2, 0);
+    present_packet = fixed_packet(head_inputs[1], dest, 1, MODE_OPEN, 2, 0);
+    lead_packet = fixed_packet(PORT_WEST, dest, 1, on_escape ? MODE_ORDERED : MODE_OPEN, 2,
+                               on_escape);
+    young_packet = fixed_packet(PORT_LOCAL, dest, 1, MODE_OPEN, 2, 0);
+    old_packet.release_cycle = start + 20;
+    present_packet.release_cycle = start + 20;
+    lead_packet.release_cycle = start + 20;
+    young_packet.release_cycle = flood_end - 160;
+    old_packet.birth = now + TIME_W'(start + 21 - cycle) - TIME_W'(old_age * 16);
+    present_packet.birth = now + TIME_W'(start + 21 - cycle);
+    lead_packet.birth = now + TIME_W'(start + 21 - cycle) + TIME_W'(lead * 16);
+    young_packet.birth = now + TIME_W'(young_packet.release_cycle + 1 - cycle);
+    send(old_packet);
+    send(present_packet);
+    send(lead_packet);
+    send(young_packet);
+
+    // front level while the birth is ahead, then once the clock has passed it
+    wait_cycles(start + 40 - cycle);
+    if (lead_packet.head_sent_cycle != lead_packet.release_cycle) begin
+      fail($sformatf("round %0d: the leading head was not sent at its release", round));
+    end
+    while (now % 16 != 8) wait_cycles(1);
+    ahead_level = int'(dut.front[PORT_WEST].level[2+on_escape]);
+    ahead_rule = rule_level(int'(now), int'(time_epoch(lead_packet.birth)));
+    wait_cycles(flood_end - 240 - cycle);
+    while (now % 16 != 8) wait_cycles(1);
+    late_level = int'(dut.front[PORT_WEST].level[2+on_escape]);
+    late_rule = rule_level(int'(now), int'(time_epoch(lead_packet.birth)));
+    if (old_packet.head_out_cycle != -1 || present_packet.head_out_cycle != -1 ||
+        lead_packet.head_out_cycle != -1 || !dut.front[PORT_WEST].valid[2+on_escape]) begin
+      fail($sformatf("round %0d: the flood did not hold the heads at their fronts", round));
+    end
+    wait_delivered();
+
+    $display("round %0d: lead %0d epochs on the %s vc, front level %0d then %0d (rule %0d, %0d), %s",
+             round, lead, on_escape ? "escape" : "adaptive", ahead_level, late_level, ahead_rule,
+             late_rule, $sformatf("heads out old %0d present %0d lead %0d young %0d",
+             old_packet.head_out_cycle, present_packet.head_out_cycle,
+             lead_packet.head_out_cycle, young_packet.head_out_cycle));
+    if (in_band) begin
+      // the first reading falls 2 to 3 epochs after the release
+      if ((lead > 3 && ahead_rule != 0) || late_rule == 0 || late_rule >= 2047) begin
+        fail($sformatf("round %0d: the flood does not cover the lead", round));
+      end
+      if (ahead_level != ahead_rule) begin
+        fail($sformatf("round %0d: a birth %0d epochs ahead reads %0d, not %0d", round, lead,
+                       ahead_level, ahead_rule));
+      end
+      if (late_level != late_rule) begin
+        fail($sformatf("round %0d: the passed birth reads %0d, not %0d", round, late_level,
+                       late_rule));
+      end
+      if (!(old_packet.head_out_cycle < present_packet.head_out_cycle &&
+            present_packet.head_out_cycle < lead_packet.head_out_cycle &&
+            lead_packet.head_out_cycle < young_packet.head_out_cycle)) begin
+        fail($sformatf("round %0d: heads left out of age order", round));
+      end
+    end else begin
+      if (ahead_level != 2047 || late_level != 2047) begin
+        fail($sformatf("round %0d: a birth %0d epochs ahead reads %0d and %0d, not as old", round,
+                       lead, ahead_level, late_level));
+      end
+      if (lead_packet.head_out_cycle > old_packet.head_out_cycle) begin
+        fail($sformatf("round %0d: a birth outside the band left after the old head", round));
+      end
+    end
+    wait_cycles(30);
+  endtask
+
+  task automatic run_age_future();
+    int leads[5] = '{1, 93, 127, BAND_EPOCHS, BAND_EPOCHS + 1};
+    cfg.c0_rate = RATE_W'(255);
+    cfg.c0_burst = BURST_W'(4095);
+    wait_cycles(3000);
+    foreach (leads[index]) begin
+      age_future_round(2 * index, leads[index], 0);
+      age_future_round(2 * index + 1, leads[index], 1);
+    end
+  endtask
+
   task automatic final_checks();
     scoreboard.final_check();
     for (int port = 0; port < PORTS; port++) begin
@@ -2079,6 +2202,7 @@ module tb_router;
       "tier_age_top_edge": run_age_top_edge();
       "tier_age_escape_boundary": run_age_escape_boundary();
       "tier_age_escape_boundary_high": run_age_escape_boundary_high();
+      "tier_age_future": run_age_future();
       "ecc_single": begin
         kinds = '{INJECT_PAYLOAD_SINGLE, INJECT_CTRL_SINGLE, INJECT_HDR_SINGLE};
         run_ecc(kinds, 0);
