@@ -50,6 +50,12 @@ class phk_tb_scoreboard;
   // cycle from which a destination drains again after a planned stop
   longint resume_at[MAX_NODES];
 
+  // Largest fair-share window in epochs since reset, 0 while the rule is off. A lower WINDOW
+  // written later does not shorten the leads already stamped, so the largest one is kept.
+  localparam logic [31:0] FAIR_RESET_VALUE = 32'h0020_0030;
+  localparam longint ZERO_WAIT_BASE = 63472;
+  longint fair_window;
+
   // margin of the delivered packets against their bounds
   longint bound_checked;
   longint bound_longest;
@@ -96,6 +102,25 @@ class phk_tb_scoreboard;
     bound_longest = 0;
     bound_worst = 0.0;
     bound_worst_frame = null;
+    fair_window = 0;
+    set_fair(FAIR_RESET_VALUE);
+  endfunction
+
+  // FAIR as written over APB
+  function void set_fair(logic [31:0] value);
+    longint window;
+    window = (value[22:16] > 64) ? 64 : longint'(value[22:16]);
+    if (value[11:0] == 0) window = 0;
+    if (window > fair_window) fair_window = window;
+  endfunction
+
+  // conditions 1 and 3 of the progress bound
+  function longint window_cycles();
+    return model.age_window() + 16 * fair_window;
+  endfunction
+
+  function longint zero_wait();
+    return ZERO_WAIT_BASE + 16 * fair_window;
   endfunction
 
   function int unsigned key(int unsigned src, int unsigned dest, int unsigned cls);
@@ -131,7 +156,7 @@ class phk_tb_scoreboard;
 
   // presented within the age window of the watched packet
   function bit in_window(phk_tb_frame watched_frame, phk_tb_frame other);
-    return other.t_present < watched_frame.t_present + model.age_window();
+    return other.t_present < watched_frame.t_present + window_cycles();
   endfunction
 
   function void add_ahead(phk_tb_frame frame, longint flits);
@@ -147,7 +172,7 @@ class phk_tb_scoreboard;
     longint start;
     frame.admitted_before = model.admitted_flits[frame.dest] - model.outstanding_flits[frame.dest];
     frame.ahead = 0;
-    if (now - frame.t_present >= model.zero_age) begin
+    if (now - frame.t_present >= zero_wait()) begin
       frame.ahead = model.outstanding_flits[frame.dest];
       zero_band.push_back(frame);
     end else begin
@@ -158,7 +183,7 @@ class phk_tb_scoreboard;
     start = frame.t_first_in > resume_at[frame.dest] ? frame.t_first_in : resume_at[frame.dest];
     frame.deadline = start + model.progress_bound(frame, frame.ahead);
     watched.push_back(frame);
-    if (frame.t_present + model.zero_age < next_age_event) next_age_event = frame.t_present + model.zero_age;
+    if (frame.t_present + zero_wait() < next_age_event) next_age_event = frame.t_present + zero_wait();
   endfunction
 
   // a newly accepted packet is ahead of the watched ones it can outrank
@@ -196,8 +221,8 @@ class phk_tb_scoreboard;
     foreach (watched[i]) begin
       phk_tb_frame frame = watched[i];
       if (frame.resolved || listed_in(zero_band, frame)) continue;
-      if (now - frame.t_present < model.zero_age) begin
-        if (frame.t_present + model.zero_age < next) next = frame.t_present + model.zero_age;
+      if (now - frame.t_present < zero_wait()) begin
+        if (frame.t_present + zero_wait() < next) next = frame.t_present + zero_wait();
         continue;
       end
       zero_band.push_back(frame);
@@ -217,7 +242,7 @@ class phk_tb_scoreboard;
     longint ahead;
     longint deadline;
     resume_at[dest] = now;
-    ahead = model.outstanding_flits[dest] + longint'(nodes) * (model.age_window() + MAX_FLITS);
+    ahead = model.outstanding_flits[dest] + longint'(nodes) * (window_cycles() + MAX_FLITS);
     foreach (watched[i]) begin
       if (watched[i].dest != dest || watched[i].resolved) continue;
       deadline = now + model.progress_bound(watched[i], ahead);
