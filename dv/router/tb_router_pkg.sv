@@ -43,6 +43,34 @@ package tb_router_pkg;
     return (time_value / 16 + 2 * hops) % 4096;
   endfunction
 
+  // the earlier of two epochs, in the modular sense
+  function automatic int earlier_epoch(int first, int second);
+    return (((second - first) % EPOCHS + EPOCHS) % EPOCHS < EPOCHS / 2) ? first : second;
+  endfunction
+
+  function automatic int node_distance(int first, int second);
+    int dx = first % MESH_X - second % MESH_X;
+    int dy = first / MESH_X - second / MESH_X;
+    return (dx < 0 ? -dx : dx) + (dy < 0 ? -dy : dy);
+  endfunction
+
+  function automatic int neighbour_node(int port);
+    case (port)
+      PORT_EAST:  return NODE_ID + 1;
+      PORT_WEST:  return NODE_ID - 1;
+      PORT_NORTH: return NODE_ID + MESH_X;
+      PORT_SOUTH: return NODE_ID - MESH_X;
+      default:    return NODE_ID;
+    endcase
+  endfunction
+
+  // birth on an escape vc of a network port with the fairness rule on
+  function automatic int rule_clamp(int send_now, int birth_epoch, int src, int port);
+    int limit;
+    limit = (send_now / 16 + 1 + 2 * node_distance(src, neighbour_node(port))) % EPOCHS;
+    return earlier_epoch((birth_epoch + 2) % EPOCHS, limit);
+  endfunction
+
   function automatic int rule_level(int link_now, int birth_epoch);
     int elapsed;
     elapsed = ((link_now / 16 - birth_epoch) % 4096 + 4096) % 4096;
@@ -167,6 +195,7 @@ package tb_router_pkg;
 
     int in_port;
     int id;
+    int src_node;
     int dest;
     int vc;
     logic [TIME_W-1:0] birth;
@@ -220,6 +249,7 @@ package tb_router_pkg;
       this.in_port = in_port;
       this.id = id;
       this.max_len = max_len;
+      src_node = -1;
       head_sent_cycle = -1;
       head_out_cycle = -1;
       out_port = -1;
@@ -230,7 +260,7 @@ package tb_router_pkg;
     function header_t header(int port_after = -1);
       header_t h;
       h.dest  = NODE_W'(dest);
-      h.src   = NODE_W'((id * 7) % (MESH_X * MESH_Y));
+      h.src   = NODE_W'((src_node >= 0) ? src_node : (id * 7) % (MESH_X * MESH_Y));
       h.cls   = CLASS_W'(cls);
       h.seq   = SEQ_W'(id);
       h.len   = LEN_W'(len);
@@ -518,6 +548,8 @@ package tb_router_pkg;
     int packets_done;
     int packets_total;
     bit xy_only;
+    bit clamp_on;
+    int clamped;
     int port_flits[PORTS];
     int class_flits[PORTS][NUM_CLASSES];
     int last_out_cycle;
@@ -528,6 +560,8 @@ package tb_router_pkg;
       packets_done = 0;
       packets_total = 0;
       xy_only = 0;
+      clamp_on = 0;
+      clamped = 0;
       last_out_cycle = 0;
       for (int p = 0; p < PORTS; p++) begin
         port_flits[p] = 0;
@@ -685,12 +719,28 @@ package tb_router_pkg;
         end
         packet.stand_in_out = stand_in;
       end
-      if (!stand_in && int'(flit.birth) != rule_birth(int'(packet.birth), 1)) begin
-        fail($sformatf("packet %0d flit %0d birth %0d", id, index, flit.birth));
-      end
-      if (!stand_in &&
-          int'(flit.level) != rule_level(int'(link_now), rule_birth(int'(packet.birth), 1))) begin
-        fail($sformatf("packet %0d flit %0d level %0d", id, index, flit.level));
+      // The send cycle of the clamp is taken as any cycle from the grant to the link.
+      begin
+        int want_birth;
+        want_birth = rule_birth(int'(packet.birth), 1);
+        if (clamp_on && vc % 2 == 1 && port != PORT_LOCAL) begin
+          want_birth = rule_clamp(int'(link_now), int'(time_epoch(packet.birth)),
+                                  int'(packet.header().src), port);
+          for (int back = 1; back <= 3; back++) begin
+            int bound;
+            bound = rule_clamp((int'(link_now) - back + 65536) % 65536,
+                               int'(time_epoch(packet.birth)), int'(packet.header().src), port);
+            if (int'(flit.birth) == bound) want_birth = bound;
+          end
+          if (want_birth != rule_birth(int'(packet.birth), 1)) clamped++;
+        end
+        if (!stand_in && int'(flit.birth) != want_birth) begin
+          fail($sformatf("packet %0d flit %0d birth %0d, expected %0d", id, index, flit.birth,
+                         want_birth));
+        end
+        if (!stand_in && int'(flit.level) != rule_level(int'(link_now), want_birth)) begin
+          fail($sformatf("packet %0d flit %0d level %0d", id, index, flit.level));
+        end
       end
       if (!packet.poisoned[index] && flit.payload != want.payload) begin
         fail($sformatf("packet %0d flit %0d payload differs", id, index));
