@@ -416,9 +416,9 @@ the 4x4 build unless the row says otherwise.
      - router
      - Heads on an escape VC arrive at levels 1023, 1024, 2046 and 2047, wait
        1 to 4 places behind their front, and reach it before, at and after
-       the age limit of Classes and arbitration (4,064 epochs, or 5,120 after
+       the age limit of Classes and arbitration (3,968 epochs, or 5,120 after
        an arrival at 1024 or more), including moves to two places 1 or 2
-       cycles before the limit and a birth that reads 4,063 epochs old in the
+       cycles before the limit and a birth that reads 3,967 epochs old in the
        last cycle of an epoch. Each must read the level that section gives.
    * - F-1
      - ``lost_static_*``, ``lost_progress_*``
@@ -452,6 +452,77 @@ the 4x4 build unless the row says otherwise.
      - ``DRAINED`` follows the packets in flight per destination against the
        model, and a head that meets the reset in the stage starts the flow at
        number 0.
+
+Source fairness rule
+--------------------
+
+The router tests derive every age figure from the width of the zero band
+(128 epochs), so the tests that hold a head until its birth reads 0 or has
+wrapped arrive 324 cycles short of the band and are flooded long enough to
+outlast it. The top-level tests program ``FAIR`` over APB after a reset and
+observe every head on the link from the admission unit into the local router
+with a probe bound to the admission unit. The bench computes the expected
+birth of each head from the presentation cycle of its frame, the cycle the
+head is on that link and a lead counter per source kept by the rule. A
+stamp lead with ``s`` from 1 to 15 is taken as ``max(t_p, t_s)``, and a lead
+of 0 as ``t_p``. The progress bound watchdog of every top-level test takes
+condition 3 from 63,472 cycles and widens conditions 1 and 3 by ``16 *
+WINDOW`` cycles, using the largest ``WINDOW`` in effect since reset, because
+a smaller value written later does not shorten leads already stamped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Test
+     - Bench
+     - Setup and check
+   * - ``tier_age_future``
+     - router
+     - Class 1 heads wait behind a class 0 flood at east: one born 100
+       epochs ago, one born in the present, one whose birth leads the clock
+       by 1, 93, 127, 128 or 129 epochs on the adaptive or the escape VC, and
+       one released shortly before the flood ends. The leading head must read
+       0 at its front while its birth is ahead and the level its birth gives
+       once the clock has passed it, and the heads must leave oldest first.
+       A lead of 129 epochs is outside the band, so that head must read 2047
+       and leave first.
+   * - ``escape_clamp``
+     - router
+     - Packets with births 40 epochs ahead of the clock, and packets without
+       a lead, leave on the escape and adaptive VCs of east and north and on
+       the local port. With the rule off every flit leaves with birth plus
+       ``AGE_HOP``. With it on, every leading flit sent on an escape VC of a
+       network port must leave with the earlier of birth plus ``AGE_HOP`` and
+       the send epoch plus 1 plus ``AGE_HOP`` per hop from its source, taking
+       any cycle from 3 before the link to the link as the send cycle, and no
+       other flit may change.
+   * - ``fair_off``
+     - top
+     - With ``FAIR`` 0 every source sends 20-flit frames to the other nodes
+       for 8,000 cycles, and every head must carry its presentation epoch.
+   * - ``fair_saturate_alone``
+     - top
+     - Port 0 alone sends 20-flit frames for 20,000 cycles with the reset
+       value of ``FAIR``, then port 5 sends one frame. Every head must carry
+       the birth of the rule, no stamp may lead its send epoch by more than
+       ``WINDOW`` epochs, and the lead must reach ``WINDOW``. Some heads of
+       port 0 presented before the frame of port 5 must have later stamps.
+   * - ``fair_below_share``
+     - top
+     - Port 5 sends a 4-flit frame every 200 cycles while every other port
+       saturates, once with the rule on and once with ``FAIR`` 0. Every head
+       of port 5 must carry its presentation epoch, every other head the
+       birth of the rule, and the mean latency of port 5 with the rule on
+       must not exceed the mean with it off by more than one epoch (16
+       cycles), because the rule leaves the births of port 5 unchanged and
+       moves those of the other ports later. Both means are printed.
+   * - ``directed``
+     - csr
+     - ``FAIR`` reads 0x00200030 after reset, keeps bits 11 to 0 and 22 to
+       16 on writes by byte lane and reads 0 in every other bit. ``VERSION``
+       reads 0x00010000 and a write to it is answered with ``pslverr`` and
+       leaves it unchanged.
 
 Performance and reset tests
 ---------------------------
