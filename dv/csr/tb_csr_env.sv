@@ -341,7 +341,9 @@ module tb_csr_env
             32'(tile_cfg[node].c0_rate) !== model_c0_rate ||
             32'(tile_cfg[node].c0_burst) !== model_c0_burst ||
             32'(tile_cfg[node].stall_limit) !== model_stall_limit ||
-            32'(tile_cfg[node].gap_limit) !== model_gap_limit) begin
+            32'(tile_cfg[node].gap_limit) !== model_gap_limit ||
+            32'(tile_cfg[node].fair_period) !== 32'(model_fair[11:0]) ||
+            32'(tile_cfg[node].fair_window) !== 32'(model_fair[22:16])) begin
           fail($sformatf("configuration at tile %0d differs", node));
         end
         if (tile_clear[node] !== model_clear_due) begin
