@@ -2052,6 +2052,73 @@ module tb_router;
     end
   endtask
 
+  // fairness rule with the tentative reset values, or off
+  function automatic void set_fair_rule(bit on);
+    cfg.fair_period = on ? FAIR_PERIOD_W'(48) : '0;
+    cfg.fair_window = on ? FAIR_WINDOW_W'(32) : '0;
+  endfunction
+
+  // Packets whose births lead the clock by 40 epochs, and packets without a lead, leave on
+  // the escape and adaptive vcs of east and north and on the local port, with the fairness
+  // rule off and then on. With the rule off every birth leaves as birth + AGE_HOP. With it on,
+  // the scoreboard expects the bound of the rule on the escape vcs of east and north, and
+  // every leading flit sent there must have been cut back.
+  task automatic run_escape_clamp();
+    int east;
+    int north;
+    int lead;
+    lead = 40;
+    east = HERE_Y * MESH_X + (MESH_X - 1);
+    north = (MESH_Y - 1) * MESH_X + HERE_X;
+    wait_cycles(100);
+    for (int round = 0; round < 2; round++) begin
+      int expect_clamped;
+      set_fair_rule(round == 1);
+      scoreboard.clamp_on = round == 1;
+      scoreboard.clamped = 0;
+      expect_clamped = 0;
+      for (int count = 0; count < 12; count++) begin
+        tb_packet packets[$];
+        int start;
+        start = cycle + 2;
+
+        // west to east with the source two hops from the next router, south to north likewise
+        packets.push_back(fixed_packet(PORT_WEST, east, 1, MODE_ORDERED, 4, 1));
+        packets[$].src_node = NODE_ID - 1;
+        packets.push_back(fixed_packet(PORT_SOUTH, north, 2, MODE_ORDERED, 3, 1));
+        packets[$].src_node = NODE_ID - MESH_X;
+        packets.push_back(fixed_packet(PORT_WEST, east, 0, MODE_OPEN, 4, 0));
+        packets[$].src_node = NODE_ID - 1;
+        packets.push_back(fixed_packet(PORT_NORTH, NODE_ID, 1, MODE_ORDERED, 2, 1));
+        packets[$].src_node = NODE_ID + MESH_X;
+        packets.push_back(fixed_packet(PORT_LOCAL, east, 3, MODE_ORDERED, 3, 1));
+        packets[$].src_node = NODE_ID;
+        foreach (packets[index]) begin
+          bit leads;
+          leads = (count + index) % 2 == 0;
+          packets[index].release_cycle = start + (count % 3);
+          packets[index].birth = now + TIME_W'(start - cycle);
+          if (leads) packets[index].birth += TIME_W'(lead * 16);
+          else packets[index].birth -= TIME_W'(($urandom_range(0, 1) ? 0 : 30) * 16);
+          if (leads && packets[index].on_escape && packets[index].dest != NODE_ID) begin
+            expect_clamped += int'(packets[index].len);
+          end
+          send(packets[index]);
+        end
+        wait_delivered();
+        wait_cycles($urandom_range(0, 20));
+      end
+      wait_credits_back();
+      $display("round %0d, rule %s: %0d flits cut back, %0d expected", round,
+               round ? "on" : "off", scoreboard.clamped, round ? expect_clamped : 0);
+      if (scoreboard.clamped != (round ? expect_clamped : 0)) begin
+        fail($sformatf("round %0d: %0d flits cut back, not %0d", round, scoreboard.clamped,
+                       round ? expect_clamped : 0));
+      end
+    end
+    scoreboard.clamp_on = 0;
+  endtask
+
   task automatic final_checks();
     scoreboard.final_check();
     for (int port = 0; port < PORTS; port++) begin
@@ -2203,6 +2270,7 @@ module tb_router;
       "tier_age_escape_boundary": run_age_escape_boundary();
       "tier_age_escape_boundary_high": run_age_escape_boundary_high();
       "tier_age_future": run_age_future();
+      "escape_clamp": run_escape_clamp();
       "ecc_single": begin
         kinds = '{INJECT_PAYLOAD_SINGLE, INJECT_CTRL_SINGLE, INJECT_HDR_SINGLE};
         run_ecc(kinds, 0);
