@@ -198,9 +198,9 @@ package phk_pkg;
     return EPOCH_W'(time_value >> AGE_SHIFT);
   endfunction
 
-  // Epochs since birth, held at AGE_TOP. Hop charges can put the birth up to 28 epochs
-  // ahead of the clock in the 8x8 build, so the top 2**AGE_BAND_W epochs of the range are
-  // kept as they are and read as level 0.
+  // Epochs since birth, held at AGE_TOP. Hop charges and the source lead of the fairness
+  // rule can put the birth up to 93 epochs ahead of the clock in the 8x8 build, so the top
+  // 2**AGE_BAND_W epochs of the range are kept as they are and read as level 0.
   function automatic logic [EPOCH_W-1:0] age_elapsed(logic [EPOCH_W-1:0] epoch_now,
                                                      logic [EPOCH_W-1:0] birth);
     logic [EPOCH_W-1:0] elapsed;
@@ -283,6 +283,7 @@ package phk_pkg;
     logic [FAIR_PERIOD_W-1:0]             fair_period;
     logic [FAIR_WINDOW_W-1:0]             fair_window;
     flow_reset_t                          flow_reset;
+    logic                                 fair_on;
   } cfg_t;
 
   localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = 8'd4;

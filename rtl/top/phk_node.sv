@@ -81,6 +81,7 @@ module phk_node
       cfg.fair_period <= FAIR_PERIOD_RESET;
       cfg.fair_window <= FAIR_WINDOW_RESET;
       cfg.flow_reset <= '0;
+      cfg.fair_on <= 1'b1;
     end else begin
       cfg <= csr.cfg;
     end
