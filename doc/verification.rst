@@ -494,9 +494,8 @@ a smaller value written later does not shorten leads already stamped.
        the local port. With the rule off every flit leaves with birth plus
        ``AGE_HOP``. With it on, every leading flit sent on an escape VC of a
        network port must leave with the earlier of birth plus ``AGE_HOP`` and
-       the send epoch plus 1 plus ``AGE_HOP`` per hop from its source, taking
-       any cycle from 3 before the link to the link as the send cycle, and no
-       other flit may change.
+       the epoch of its link cycle plus 1 plus ``AGE_HOP`` per hop from its
+       source, and no other flit may change.
    * - ``fair_off``
      - top
      - With ``FAIR`` 0 every source sends 20-flit frames to the other nodes

@@ -2056,6 +2056,7 @@ module tb_router;
   function automatic void set_fair_rule(bit on);
     cfg.fair_period = on ? FAIR_PERIOD_W'(48) : '0;
     cfg.fair_window = on ? FAIR_WINDOW_W'(32) : '0;
+    cfg.fair_on = on;
   endfunction
 
   // Packets whose births lead the clock by 40 epochs, and packets without a lead, leave on
@@ -2100,10 +2101,10 @@ module tb_router;
           packets[index].birth = now + TIME_W'(start - cycle);
           if (leads) packets[index].birth += TIME_W'(lead * 16);
           else packets[index].birth -= TIME_W'(($urandom_range(0, 1) ? 0 : 30) * 16);
+          send(packets[index]);
           if (leads && packets[index].on_escape && packets[index].dest != NODE_ID) begin
             expect_clamped += int'(packets[index].len);
           end
-          send(packets[index]);
         end
         wait_delivered();
         wait_cycles($urandom_range(0, 20));

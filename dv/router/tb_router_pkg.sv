@@ -719,19 +719,12 @@ package tb_router_pkg;
         end
         packet.stand_in_out = stand_in;
       end
-      // The send cycle of the clamp is taken as any cycle from the grant to the link.
       begin
         int want_birth;
         want_birth = rule_birth(int'(packet.birth), 1);
         if (clamp_on && vc % 2 == 1 && port != PORT_LOCAL) begin
           want_birth = rule_clamp(int'(link_now), int'(time_epoch(packet.birth)),
                                   int'(packet.header().src), port);
-          for (int back = 1; back <= 3; back++) begin
-            int bound;
-            bound = rule_clamp((int'(link_now) - back + 65536) % 65536,
-                               int'(time_epoch(packet.birth)), int'(packet.header().src), port);
-            if (int'(flit.birth) == bound) want_birth = bound;
-          end
           if (want_birth != rule_birth(int'(packet.birth), 1)) clamped++;
         end
         if (!stand_in && int'(flit.birth) != want_birth) begin
