@@ -10,5 +10,6 @@ dv/top/phk_tile_probe.cpp
 dv/top/phk_landing_probe.cpp
 dv/top/phk_state_probe.cpp
 dv/top/phk_state_poke.cpp
+dv/top/phk_admit_probe.cpp
 dv/top/phk_tb_pkg.sv
 dv/top/tb_top.sv

@@ -123,6 +123,7 @@ module tb_top #(
   `include "phk_tb_tests_bound.svh"
   `include "phk_tb_tests_lost.svh"
   `include "phk_tb_tests_drain.svh"
+  `include "phk_tb_tests_fair.svh"
 
   initial begin
     string name;
@@ -190,6 +191,9 @@ module tb_top #(
       "reserved_overtake": test_reserved_overtake();
       "bound_hotspot": test_bound_hotspot();
       "bound_weighted": test_bound_weighted();
+      "fair_off": test_fair_off();
+      "fair_saturate_alone": test_fair_saturate_alone();
+      "fair_below_share": test_fair_below_share();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");

@@ -8,3 +8,4 @@ dv/top/phk_tile_probe.sv
 dv/top/phk_landing_probe.sv
 dv/top/phk_state_probe.sv
 dv/top/phk_state_poke.sv
+dv/top/phk_admit_probe.sv
