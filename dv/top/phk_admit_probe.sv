@@ -3,15 +3,15 @@
 module phk_admit_probe
   import phk_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic [NODE_W-1:0] node_id,
-    input logic [TIME_W-1:0] now,
-    input logic              link_valid,
-    input logic [  VC_W-1:0] link_vc,
+    input logic               clk,
+    input logic               rst_n,
+    input logic  [NODE_W-1:0] node_id,
+    input logic  [TIME_W-1:0] now,
+    input logic               link_valid,
+    input logic  [  VC_W-1:0] link_vc,
     // verilator lint_off UNUSEDSIGNAL
     // only the head fields and birth are reported
-    input flit_t             link_flit
+    input flit_t              link_flit
     // verilator lint_on UNUSEDSIGNAL
 );
 

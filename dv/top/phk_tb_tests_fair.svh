@@ -210,7 +210,6 @@
     fair_check_heads(1, by_flow, head_stamp);
     fair_report("saturating alone", alone);
     fair_report("later", other);
-    if (fair_wrong[alone] != 0 || fair_wrong[other] != 0) tb_fail("heads stamped against the rule");
     if (fair_lead_max[alone] > fair_window)
       tb_fail($sformatf("stamps led the present by %0d epochs, window %0d", fair_lead_max[alone], fair_window));
     // heads of 20 flits are at least 20 cycles apart, so the lead falls by at most 20 cycles
@@ -232,15 +231,18 @@
     end
     $display("%0d heads of source %0d presented before the later head rank below it", outranked, alone);
     if (outranked == 0) tb_fail("no head of the saturating source ranks below the later head");
+    if (fair_wrong[alone] != 0 || fair_wrong[other] != 0) tb_fail("heads stamped against the rule");
   endtask
 
   // One source sends a 4-flit frame every 200 cycles while every other source saturates,
   // first with the rule on and then with FAIR 0.
   task automatic test_fair_below_share();
     int unsigned light;
+    string wrong_stamps;
     real mean_latency[2];
     longint worst_latency[2];
     light = 5;
+    wrong_stamps = "";
     foreach (mean_latency[phase]) begin
       phk_tb_frame by_flow[int][$];
       int head_stamp[int];
@@ -264,7 +266,9 @@
       for (int p = 0; p < env.nodes; p++) if (p != light) fair_report(phase == 0 ? "rule on" : "rule off", p);
       fair_report(phase == 0 ? "rule on" : "rule off", light);
       for (int p = 0; p < env.nodes; p++)
-        if (fair_wrong[p] != 0) tb_fail($sformatf("source %0d: %0d heads stamped against the rule", p, fair_wrong[p]));
+        if (fair_wrong[p] != 0 && wrong_stamps == "")
+          wrong_stamps = $sformatf("source %0d: %0d heads stamped against the rule", p, fair_wrong[p]);
+      if (fair_wrong[light] != 0) tb_fail($sformatf("%0d heads of the light source not stamped with their presentation epoch", fair_wrong[light]));
       if (fair_led[light] != 0) tb_fail("the light source sent a head with a lead");
       mean_latency[phase] = 0.0;
       worst_latency[phase] = 0;
@@ -281,4 +285,5 @@
     if (mean_latency[0] > mean_latency[1] + 16.0)
       tb_fail($sformatf("mean latency of the light source %.1f with the rule on, %.1f with it off",
                         mean_latency[0], mean_latency[1]));
+    if (wrong_stamps != "") tb_fail(wrong_stamps);
   endtask
