@@ -100,6 +100,8 @@
     int len;
     int mode;
     int ahead;
+    longint gap;
+    bit capped;
     longint t_p;
     longint t_s;
     longint lead;
@@ -132,6 +134,8 @@
       if (t_s / 16 != t_p / 16) fair_send_epoch_differs++;
 
       // lead of the source, one counter for every packet it sends
+      gap = t_s - fair_lead_from[src] + 1;
+      capped = fair_window != 0 && fair_lead[src] == 256 * fair_window;
       lead = fair_lead[src] - 16 * (t_s - fair_lead_from[src]);
       if (lead < 0) lead = 0;
       fair_lead[src] = lead + longint'(len) * fair_period;
@@ -154,9 +158,10 @@
         fair_wrong[src]++;
         if (vc % 2 == 0 && lead >= 16 && birth == int'(((t_s + (lead - 16) / 16) / 16) % 4096))
           fair_one_cycle_low[src]++;
-        if (print_wrong && shown++ < 10)
-          $display("head %0d -> %0d seq %0d vc %0d mode %0d: presented %0d, sent %0d, lead %0d, birth %0d, expected %0d",
-                   src, dest, seq, vc, mode, t_p, t_s, lead, birth, expected);
+        if (print_wrong && shown++ < 40)
+          $display("head %0d -> %0d seq %0d vc %0d mode %0d: presented %0d, sent %0d %0d cycles after the last head (lead then %0s), lead %0d, birth %0d, expected %0d",
+                   src, dest, seq, vc, mode, t_p, t_s, gap, capped ? "capped" : "below the cap", lead, birth,
+                   expected);
       end
     end
   endtask
