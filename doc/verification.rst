@@ -523,7 +523,7 @@ a smaller value written later does not shorten leads already stamped.
        moves those of the other ports later. Both means are printed.
    * - ``directed``
      - csr
-     - ``FAIR`` reads 0x00200030 after reset, keeps bits 11 to 0 and 22 to
+     - ``FAIR`` reads 0x00200028 after reset, keeps bits 11 to 0 and 22 to
        16 on writes by byte lane and reads 0 in every other bit. ``VERSION``
        reads 0x00010000 and a write to it is answered with ``pslverr`` and
        leaves it unchanged.

@@ -19,7 +19,7 @@ module tb_csr_env
   localparam logic [APB_ADDR_W-1:0] VERSION_ADDR = 16'h003C;
   localparam logic [APB_ADDR_W-1:0] FAIR_ADDR = 16'h0040;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam logic [31:0] FAIR_RESET_VALUE = 32'h0020_0030;
+  localparam logic [31:0] FAIR_RESET_VALUE = 32'h0020_0028;
   localparam logic [31:0] FAIR_MASK = 32'h007F_0FFF;
   localparam logic [MAX_NODES-1:0] PORTS_PRESENT = (NODES >= MAX_NODES) ? '1 :
       (MAX_NODES'(1) << NODES) - 1'b1;
@@ -603,7 +603,7 @@ module tb_csr_env
     if (data !== FAIR_RESET_VALUE) fail($sformatf("FAIR reads %h after reset", data));
     write_register(FAIR_ADDR, 32'hFFFF_FFFF, 4'b0100);
     read_register(FAIR_ADDR, data);
-    if (data !== 32'h007F_0030) fail($sformatf("FAIR reads %h after a window lane write", data));
+    if (data !== 32'h007F_0028) fail($sformatf("FAIR reads %h after a window lane write", data));
     write_register(FAIR_ADDR, 32'h1234_5678, 4'b0011);
     read_register(FAIR_ADDR, data);
     if (data !== 32'h007F_0678) fail($sformatf("FAIR reads %h after a period lane write", data));

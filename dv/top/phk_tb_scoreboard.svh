@@ -52,7 +52,7 @@ class phk_tb_scoreboard;
 
   // Largest fair-share window in epochs since reset, 0 while the rule is off. A lower WINDOW
   // written later does not shorten the leads already stamped, so the largest one is kept.
-  localparam logic [31:0] FAIR_RESET_VALUE = 32'h0020_0030;
+  localparam logic [31:0] FAIR_RESET_VALUE = 32'h0020_0028;
   localparam longint ZERO_WAIT_BASE = 63472;
   longint fair_window;
 

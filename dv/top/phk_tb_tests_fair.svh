@@ -15,7 +15,7 @@
   );
 
   localparam logic [APB_ADDR_W-1:0] FAIR_REG = 16'h0040;
-  localparam logic [31:0] FAIR_RULE_RESET = 32'h0020_0030;
+  localparam logic [31:0] FAIR_RULE_RESET = 32'h0020_0028;
 
   // Per phase, from the last reset: the lead of every source and the heads checked.
   longint fair_lead[MAX_NODES];
