@@ -462,13 +462,13 @@ wrapped arrive 324 cycles short of the band and are flooded long enough to
 outlast it. The top-level tests program ``FAIR`` over APB after a reset and
 observe every head on the link from the admission unit into the local router
 with a probe bound to the admission unit. The bench computes the expected
-birth of each head from the presentation cycle of its frame, the cycle the
-head is on that link and a lead counter per source kept by the rule. The
-tile counter reads 1 in the first cycle after reset, since reset holds it at
+birth of each head from the presentation cycle ``t_p`` of its frame, the
+cycle the head is on that link and a lead counter per source kept by the
+rule, and expects an adaptive head with bits [15:4] of ``t_p + floor(s/16)``.
+The tile counter reads 1 in the first cycle after reset, since reset holds it at
 0 and the edge that ends reset counts. After a head is sent in cycle ``t``
-the counter holds ``s + n*PERIOD`` in cycle ``t + 1`` and falls from then on. A
-stamp lead with ``s`` from 1 to 15 is taken as ``max(t_p, t_s)``, and a lead
-of 0 as ``t_p``. The progress bound watchdog of every top-level test takes
+the counter holds ``s + n*PERIOD`` in cycle ``t + 1`` and falls from then on.
+The progress bound watchdog of every top-level test takes
 condition 3 from 63,472 cycles and widens conditions 1 and 3 by ``16 *
 WINDOW`` cycles, using the largest ``WINDOW`` in effect since reset, because
 a smaller value written later does not shorten leads already stamped.
@@ -507,8 +507,8 @@ a smaller value written later does not shorten leads already stamped.
      - top
      - Port 0 alone sends 20-flit frames for 20,000 cycles with the reset
        value of ``FAIR``, then port 5 sends one frame. Every head must carry
-       the birth of the rule, and no stamp may lead its send epoch by more than
-       ``WINDOW`` epochs. The lead must reach its cap, and the largest stamp
+       the birth of the rule, and no stamp may lead its presentation epoch by
+       more than ``WINDOW`` epochs. The lead must reach its cap, and the largest stamp
        lead must be at least ``WINDOW - 2`` epochs, because heads of 20 flits
        are at least 20 cycles apart. Some heads of port 0 presented before
        the frame of port 5 must have later stamps.

@@ -146,17 +146,17 @@
       fair_lead_from[src] = t_s + 1;
 
       stamp = t_p;
-      if (vc % 2 == 0 && lead > 0 && t_s + lead / 16 > t_p) stamp = t_s + lead / 16;
+      if (vc % 2 == 0) stamp = t_p + lead / 16;
       expected = int'((stamp / 16) % 4096);
       fair_heads[src]++;
       if (vc % 2 == 0) fair_adaptive[src]++;
       if (vc % 2 == 0 && lead > 0) fair_led[src]++;
       head_stamp[fair_flow(src, dest, cls) * 4096 + seq] = int'(stamp);
-      ahead = ((birth - int'((t_s / 16) % 4096)) % 4096 + 4096) % 4096;
+      ahead = ((birth - int'((t_p / 16) % 4096)) % 4096 + 4096) % 4096;
       if (ahead < 2048 && ahead > fair_lead_max[src]) fair_lead_max[src] = ahead;
       if (birth != expected) begin
         fair_wrong[src]++;
-        if (vc % 2 == 0 && lead >= 16 && birth == int'(((t_s + (lead - 16) / 16) / 16) % 4096))
+        if (vc % 2 == 0 && lead >= 16 && birth == int'(((t_p + (lead - 16) / 16) / 16) % 4096))
           fair_one_cycle_low[src]++;
         if (print_wrong && shown++ < 40)
           $display("head %0d -> %0d seq %0d vc %0d mode %0d: presented %0d, sent %0d %0d cycles after the last head (lead then %0s), lead %0d, birth %0d, expected %0d",
@@ -216,7 +216,7 @@
     fair_report("saturating alone", alone);
     fair_report("later", other);
     if (fair_lead_max[alone] > fair_window)
-      tb_fail($sformatf("stamps led the present by %0d epochs, window %0d", fair_lead_max[alone], fair_window));
+      tb_fail($sformatf("stamps led the presentation by %0d epochs, window %0d", fair_lead_max[alone], fair_window));
     // heads of 20 flits are at least 20 cycles apart, so the lead falls by at most 20 cycles
     // from the cap before the next head takes it
     if (fair_lead_max[alone] < fair_window - 2 || fair_at_cap[alone] == 0)
