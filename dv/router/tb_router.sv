@@ -7,6 +7,10 @@ module tb_router;
   localparam int STALL_LIMIT = 4000;
   // west splits its one flit per cycle between east and north, so the pair reaches about 1.5
   localparam real MATCH_RATE = 1.4;
+  // heads at level 2047 arrive this long after birth, 324 cycles short of the zero band
+  localparam int TOP_ARRIVAL_AGE = ZERO_FROM_CYCLES - 324;
+  // a class 0 flood of 2 inputs of 20-flit packets that outlasts the zero band
+  localparam int WRAP_FLOOD_PACKETS = (BAND_EPOCHS * 16 + 1000) / 40;
 
   logic                         clk;
   logic                         rst_n;
@@ -1050,12 +1054,12 @@ module tb_router;
     if (late != 0) fail($sformatf("older head left second in %0d of 2 rounds", late));
   endtask
 
-  // A class 1 head arrives 64,700 cycles after its birth, at level 2047, and waits at
+  // A class 1 head arrives just before the zero band, at level 2047, and waits at
   // the front behind class 0 traffic until its epoch count reads 0 (round 0) or has
   // wrapped (round 1). It must still leave before a young head of the same class.
   task automatic run_age_top_hold();
     int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
-    int flood_packets[2] = '{15, 40};
+    int flood_packets[2] = '{15, WRAP_FLOOD_PACKETS};
     int dest;
     int late;
     dest = HERE_Y * MESH_X + (MESH_X - 1);
@@ -1081,20 +1085,20 @@ module tb_router;
       young_packet = fixed_packet(round ? PORT_WEST : PORT_SOUTH, dest, 1, MODE_OPEN, 4, 0);
       old_packet.release_cycle = start + 20;
       young_packet.release_cycle = start + 400;
-      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(64700);
+      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(TOP_ARRIVAL_AGE);
       young_packet.birth = now + TIME_W'(young_packet.release_cycle - cycle) - TIME_W'(200);
       send(old_packet);
       send(young_packet);
       wait_delivered();
 
       // epochs since birth when the old head left, before the 4096-epoch wrap
-      old_wait = 64700 + old_packet.head_out_cycle - old_packet.release_cycle;
+      old_wait = TOP_ARRIVAL_AGE + old_packet.head_out_cycle - old_packet.release_cycle;
       $display("round %0d: old head left %0d epochs after birth, %0d cycles after the young one",
                round, old_wait / 16, old_packet.head_out_cycle - young_packet.release_cycle);
-      if (round == 0 && (old_wait / 16 < 4064 || old_wait / 16 >= 4096)) begin
+      if (round == 0 && (old_wait / 16 < ZERO_FROM || old_wait / 16 >= EPOCHS)) begin
         fail("round 0: the old head did not leave inside the zero band");
       end
-      if (round == 1 && old_wait / 16 < 4096) begin
+      if (round == 1 && old_wait / 16 < EPOCHS) begin
         fail("round 1: the old head left before its epoch count wrapped");
       end
       if (young_packet.head_out_cycle < young_packet.release_cycle + 100) begin
@@ -1106,13 +1110,13 @@ module tb_router;
     if (late != 0) fail($sformatf("head held at level 2047 left second in %0d of 2 rounds", late));
   endtask
 
-  // A class 1 head arrives 64,700 cycles after its birth and waits at the front until its
+  // A class 1 head arrives just before the zero band and waits at the front until its
   // birth reads 0 (round 0) or has wrapped (round 1). Its flit as sent is then driven in
   // again as the head at the next router, where it must read 2047 and leave before a
   // class 1 head born 2,000 cycles before it arrived, which outranks a wrapped birth.
   task automatic run_age_top_next();
     int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
-    int flood_packets[2] = '{15, 40};
+    int flood_packets[2] = '{15, WRAP_FLOOD_PACKETS};
     int dest;
     int late;
     dest = HERE_Y * MESH_X + (MESH_X - 1);
@@ -1143,7 +1147,7 @@ module tb_router;
       end
       old_packet = fixed_packet(round ? PORT_SOUTH : PORT_WEST, dest, 1, MODE_OPEN, 4, 0);
       old_packet.release_cycle = start + 20;
-      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(64700);
+      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(TOP_ARRIVAL_AGE);
       send(old_packet);
       wait_delivered();
       link_now = (old_packet.head_out_cycle + 1) % 65536;
@@ -1183,15 +1187,15 @@ module tb_router;
                        next_level));
       end
       wait_delivered();
-      total_wait = 64700 + next_packet.head_sent_cycle - old_packet.release_cycle;
+      total_wait = TOP_ARRIVAL_AGE + next_packet.head_sent_cycle - old_packet.release_cycle;
 
       $display("round %0d: old head at the next router %0d cycles after birth, out %0d cycles %s",
                round, total_wait, next_packet.head_out_cycle - young_packet.release_cycle,
                "after the young head arrived");
-      if (round == 0 && (total_wait < 65008 || total_wait >= 65536)) begin
+      if (round == 0 && (total_wait < (ZERO_FROM - 1) * 16 || total_wait >= EPOCHS * 16)) begin
         fail("round 0: the old head did not reach the next router inside the zero band");
       end
-      if (round == 1 && total_wait < 65536) begin
+      if (round == 1 && total_wait < EPOCHS * 16) begin
         fail("round 1: the old head reached the next router before its birth wrapped");
       end
       if (next_packet.head_out_cycle > young_packet.head_out_cycle) late++;
@@ -1477,13 +1481,13 @@ module tb_router;
     end
   endtask
 
-  // An 8-flit class 1 packet arrives 64,700 cycles after its birth, and its head waits at
+  // An 8-flit class 1 packet arrives just before the zero band, and its head waits at
   // level 2047 behind class 0 traffic until the birth reads 0 (round 0) or has wrapped
   // (round 1). A young 8-flit packet of class 1 then shares the east port on the other
   // output vc. The old packet must still go first, body included.
   task automatic run_age_top_body();
     int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
-    int flood_packets[2] = '{15, 40};
+    int flood_packets[2] = '{15, WRAP_FLOOD_PACKETS};
     int dest;
     int late;
     dest = HERE_Y * MESH_X + (MESH_X - 1);
@@ -1512,7 +1516,7 @@ module tb_router;
       young_packet = fixed_packet(round ? PORT_WEST : PORT_SOUTH, dest, 1, MODE_OPEN, 8, 0);
       old_packet.release_cycle = start + 20;
       young_packet.release_cycle = start + 400;
-      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(64700);
+      old_packet.birth = now + TIME_W'(old_packet.release_cycle - cycle) - TIME_W'(TOP_ARRIVAL_AGE);
       young_packet.birth = now + TIME_W'(young_packet.release_cycle - cycle) - TIME_W'(200);
       send(old_packet);
       send(young_packet);
@@ -1711,7 +1715,7 @@ module tb_router;
       offset = (15 - int'(link_now) % 16 + 16) % 16;
       top_packet.release_cycle += offset;
       link_now += TIME_W'(offset);
-      top_packet.birth = link_now - TIME_W'(4063 * 16);
+      top_packet.birth = link_now - TIME_W'((ZERO_FROM - 1) * 16);
     end else begin
       top_packet.birth = link_now - TIME_W'(arrival * 16);
     end
@@ -1725,7 +1729,7 @@ module tb_router;
     if (rule_level(int'(link_now), int'(time_epoch(top_packet.birth))) != (late_epoch ? 2047 : arrival) ||
         (late_epoch && (int'(link_now) % 16 != 15 ||
                   ((int'(link_now) / 16 - int'(time_epoch(top_packet.birth))) % 4096 + 4096) %
-                  4096 != 4063))) begin
+                  4096 != ZERO_FROM - 1))) begin
       fail($sformatf("round %0d: the head arrived at level %0d", round,
                      rule_level(int'(link_now), int'(time_epoch(top_packet.birth)))));
     end
@@ -1747,7 +1751,7 @@ module tb_router;
     if (late_epoch || arrival == 2047 || ahead < 3) begin
       expected = 2047;
     end else if (arrival >= 1024) begin
-      expected = (raw < 1024 || raw >= 4064) ? 2047 : rule_level(int'(now),
+      expected = (raw < 1024 || raw >= ZERO_FROM) ? 2047 : rule_level(int'(now),
                                                                 int'(time_epoch(top_packet.birth)));
     end else begin
       expected = rule_level(int'(now), int'(time_epoch(top_packet.birth)));
@@ -1764,7 +1768,7 @@ module tb_router;
     wait_cycles(100);
     wait_delivered();
 
-    how = late_epoch ? "2047 from 4063 epochs" : $sformatf("%0d", arrival);
+    how = late_epoch ? $sformatf("2047 from %0d epochs", ZERO_FROM - 1) : $sformatf("%0d", arrival);
     $display("round %0d: arrived at %s, %0d epochs behind %0d flits, %s", round, how, behind,
              ahead,
              $sformatf("levels %0d (rule %0d, birth reads %0d) and %0d, heads out at %0d and %0d",
@@ -1791,10 +1795,11 @@ module tb_router;
     for (int round = 0; round < 4; round++) age_escape_round(round, round + 1, 2047, 0, 2100, 5000);
   endtask
 
-  // heads that arrive just below and at 1024, on both sides of the 4,064-epoch limit
+  // heads that arrive at 1023, on both sides of the limit at the start of the zero band
   task automatic run_age_escape_limit();
     int ahead[4] = '{4, 4, 2, 3};
-    int behind[4] = '{3000, 3060, 3100, 3100};
+    int limit = ZERO_FROM - 1023;
+    int behind[4] = '{limit - 41, limit + 19, limit + 59, limit + 59};
     wait_cycles(3000);
     for (int round = 0; round < 4; round++) begin
       age_escape_round(round, ahead[round], 1023, 0, behind[round], 5000);
@@ -1889,11 +1894,11 @@ module tb_router;
       if (round == 0) latency = grant_cycle - release_north;
 
       // The birth reading in the first cycle at two places behind the front. A head that
-      // arrived at 1024 or more has wrapped once by then, so it misreads below 4,064.
+      // arrived at 1024 or more has wrapped once by then, so it misreads below the band.
       place_raw = (((grant_now + 1) % 65536 / 16 - birth_epoch) % 4096 + 4096) % 4096;
       wait_cycles(60);
-      if (arrival < 1024) expected = (place_raw >= 4064) ? rule_level(int'(now), birth_epoch) : 2047;
-      else expected = (place_raw >= 1024 && place_raw < 4064) ? rule_level(int'(now), birth_epoch) :
+      if (arrival < 1024) expected = (place_raw >= ZERO_FROM) ? rule_level(int'(now), birth_epoch) : 2047;
+      else expected = (place_raw >= 1024 && place_raw < ZERO_FROM) ? rule_level(int'(now), birth_epoch) :
           2047;
       top_level = int'(dut.front[PORT_WEST].level[3]);
       if (top_packet.head_out_cycle != -1 || !dut.front[PORT_WEST].valid[3] ||
@@ -1914,14 +1919,205 @@ module tb_router;
     end
   endtask
 
-  // arrival at 1023, limit 4,064 epochs
+  // arrival at 1023, limit at the start of the zero band
   task automatic run_age_escape_boundary();
-    age_escape_boundary(1023, 3041, '{-40, -3, -2, -1, 0, 1});
+    age_escape_boundary(1023, ZERO_FROM - 1023, '{-40, -3, -2, -1, 0, 1});
   endtask
 
   // arrival at 1024, limit 5,120 epochs, 4,096 epoch steps after the link cycle
   task automatic run_age_escape_boundary_high();
     age_escape_boundary(1024, 4096, '{-40, -2, -1, 0, 1});
+  endtask
+
+  // Class 1 heads queue behind a class 0 flood at east: an old head, a head born in the
+  // present, a head whose birth leads the clock by lead epochs, on the adaptive or the escape
+  // vc, and a young head released shortly before the flood ends. The flood outlasts the lead,
+  // so the leading head must read 0 while its birth is ahead, age from the birth once the clock
+  // has passed it, and leave between the present head and the young one. A lead beyond the
+  // band reads as old and leaves first.
+  task automatic age_future_round(int round, int lead, bit on_escape);
+    int flood_inputs[2] = '{PORT_LOCAL, PORT_NORTH};
+    int head_inputs[2] = '{PORT_SOUTH, PORT_NORTH};
+    int dest;
+    int flood_packets;
+    int start;
+    int flood_end;
+    int old_age;
+    int ahead_level;
+    int late_level;
+    int ahead_rule;
+    int late_rule;
+    bit in_band;
+    tb_packet old_packet;
+    tb_packet present_packet;
+    tb_packet lead_packet;
+    tb_packet young_packet;
+    dest = HERE_Y * MESH_X + (MESH_X - 1);
+    in_band = lead <= BAND_EPOCHS;
+    old_age = 100;
+    flood_packets = ((lead + 40) * 16) / 40 + 1;
+    head_inputs.shuffle();
+
+    start = cycle + 2;
+    foreach (flood_inputs[index]) begin
+      for (int count = 0; count < flood_packets; count++) begin
+        tb_packet packet;
+        packet = fixed_packet(flood_inputs[index], dest, 0, MODE_OPEN, 20, 1);
+        packet.release_cycle = start;
+        send(packet);
+      end
+    end
+    flood_end = start + 2 * flood_packets * 20;
+
+    // births relative to the link cycle of the heads
+    old_packet = fixed_packet(head_inputs[0], dest, 1, MODE_OPEN, 2, 0);
+    present_packet = fixed_packet(head_inputs[1], dest, 1, MODE_OPEN, 2, 0);
+    lead_packet = fixed_packet(PORT_WEST, dest, 1, on_escape ? MODE_ORDERED : MODE_OPEN, 2,
+                               on_escape);
+    young_packet = fixed_packet(PORT_LOCAL, dest, 1, MODE_OPEN, 2, 0);
+    old_packet.release_cycle = start + 20;
+    present_packet.release_cycle = start + 20;
+    lead_packet.release_cycle = start + 20;
+    young_packet.release_cycle = flood_end - 160;
+    old_packet.birth = now + TIME_W'(start + 21 - cycle) - TIME_W'(old_age * 16);
+    present_packet.birth = now + TIME_W'(start + 21 - cycle);
+    lead_packet.birth = now + TIME_W'(start + 21 - cycle) + TIME_W'(lead * 16);
+    young_packet.birth = now + TIME_W'(young_packet.release_cycle + 1 - cycle);
+    send(old_packet);
+    send(present_packet);
+    send(lead_packet);
+    send(young_packet);
+
+    // front level while the birth is ahead, then once the clock has passed it
+    wait_cycles(start + 40 - cycle);
+    if (lead_packet.head_sent_cycle != lead_packet.release_cycle) begin
+      fail($sformatf("round %0d: the leading head was not sent at its release", round));
+    end
+    while (now % 16 != 8) wait_cycles(1);
+    ahead_level = int'(dut.front[PORT_WEST].level[2+on_escape]);
+    ahead_rule = rule_level(int'(now), int'(time_epoch(lead_packet.birth)));
+    wait_cycles(flood_end - 240 - cycle);
+    while (now % 16 != 8) wait_cycles(1);
+    late_level = int'(dut.front[PORT_WEST].level[2+on_escape]);
+    late_rule = rule_level(int'(now), int'(time_epoch(lead_packet.birth)));
+    if (old_packet.head_out_cycle != -1 || present_packet.head_out_cycle != -1 ||
+        lead_packet.head_out_cycle != -1 || !dut.front[PORT_WEST].valid[2+on_escape]) begin
+      fail($sformatf("round %0d: the flood did not hold the heads at their fronts", round));
+    end
+    wait_delivered();
+
+    $display("round %0d: lead %0d epochs on the %s vc, front level %0d then %0d (rule %0d, %0d), %s",
+             round, lead, on_escape ? "escape" : "adaptive", ahead_level, late_level, ahead_rule,
+             late_rule, $sformatf("heads out old %0d present %0d lead %0d young %0d",
+             old_packet.head_out_cycle, present_packet.head_out_cycle,
+             lead_packet.head_out_cycle, young_packet.head_out_cycle));
+    if (in_band) begin
+      // the first reading falls 2 to 3 epochs after the release
+      if ((lead > 3 && ahead_rule != 0) || late_rule == 0 || late_rule >= 2047) begin
+        fail($sformatf("round %0d: the flood does not cover the lead", round));
+      end
+      if (ahead_level != ahead_rule) begin
+        fail($sformatf("round %0d: a birth %0d epochs ahead reads %0d, not %0d", round, lead,
+                       ahead_level, ahead_rule));
+      end
+      if (late_level != late_rule) begin
+        fail($sformatf("round %0d: the passed birth reads %0d, not %0d", round, late_level,
+                       late_rule));
+      end
+      if (!(old_packet.head_out_cycle < present_packet.head_out_cycle &&
+            present_packet.head_out_cycle < lead_packet.head_out_cycle &&
+            lead_packet.head_out_cycle < young_packet.head_out_cycle)) begin
+        fail($sformatf("round %0d: heads left out of age order", round));
+      end
+    end else begin
+      if (ahead_level != 2047 || late_level != 2047) begin
+        fail($sformatf("round %0d: a birth %0d epochs ahead reads %0d and %0d, not as old", round,
+                       lead, ahead_level, late_level));
+      end
+      if (lead_packet.head_out_cycle > old_packet.head_out_cycle) begin
+        fail($sformatf("round %0d: a birth outside the band left after the old head", round));
+      end
+    end
+    wait_cycles(30);
+  endtask
+
+  task automatic run_age_future();
+    int leads[5] = '{1, 93, 127, BAND_EPOCHS, BAND_EPOCHS + 1};
+    cfg.c0_rate = RATE_W'(255);
+    cfg.c0_burst = BURST_W'(4095);
+    wait_cycles(3000);
+    foreach (leads[index]) begin
+      age_future_round(2 * index, leads[index], 0);
+      age_future_round(2 * index + 1, leads[index], 1);
+    end
+  endtask
+
+  // fairness rule with the tentative reset values, or off
+  function automatic void set_fair_rule(bit on);
+    cfg.fair_period = on ? FAIR_PERIOD_W'(48) : '0;
+    cfg.fair_window = on ? FAIR_WINDOW_W'(32) : '0;
+    cfg.fair_on = on;
+  endfunction
+
+  // Packets whose births lead the clock by 40 epochs, and packets without a lead, leave on
+  // the escape and adaptive vcs of east and north and on the local port, with the fairness
+  // rule off and then on. With the rule off every birth leaves as birth + AGE_HOP. With it on,
+  // the scoreboard expects the bound of the rule on the escape vcs of east and north, and
+  // every leading flit sent there must have been cut back.
+  task automatic run_escape_clamp();
+    int east;
+    int north;
+    int lead;
+    lead = 40;
+    east = HERE_Y * MESH_X + (MESH_X - 1);
+    north = (MESH_Y - 1) * MESH_X + HERE_X;
+    wait_cycles(100);
+    for (int round = 0; round < 2; round++) begin
+      int expect_clamped;
+      set_fair_rule(round == 1);
+      scoreboard.clamp_on = round == 1;
+      scoreboard.clamped = 0;
+      expect_clamped = 0;
+      for (int count = 0; count < 12; count++) begin
+        tb_packet packets[$];
+        int start;
+        start = cycle + 2;
+
+        // west to east with the source two hops from the next router, south to north likewise
+        packets.push_back(fixed_packet(PORT_WEST, east, 1, MODE_ORDERED, 4, 1));
+        packets[$].src_node = NODE_ID - 1;
+        packets.push_back(fixed_packet(PORT_SOUTH, north, 2, MODE_ORDERED, 3, 1));
+        packets[$].src_node = NODE_ID - MESH_X;
+        packets.push_back(fixed_packet(PORT_WEST, east, 0, MODE_OPEN, 4, 0));
+        packets[$].src_node = NODE_ID - 1;
+        packets.push_back(fixed_packet(PORT_NORTH, NODE_ID, 1, MODE_ORDERED, 2, 1));
+        packets[$].src_node = NODE_ID + MESH_X;
+        packets.push_back(fixed_packet(PORT_LOCAL, east, 3, MODE_ORDERED, 3, 1));
+        packets[$].src_node = NODE_ID;
+        foreach (packets[index]) begin
+          bit leads;
+          leads = (count + index) % 2 == 0;
+          packets[index].release_cycle = start + (count % 3);
+          packets[index].birth = now + TIME_W'(start - cycle);
+          if (leads) packets[index].birth += TIME_W'(lead * 16);
+          else packets[index].birth -= TIME_W'(($urandom_range(0, 1) ? 0 : 30) * 16);
+          send(packets[index]);
+          if (leads && packets[index].on_escape && packets[index].dest != NODE_ID) begin
+            expect_clamped += int'(packets[index].len);
+          end
+        end
+        wait_delivered();
+        wait_cycles($urandom_range(0, 20));
+      end
+      wait_credits_back();
+      $display("round %0d, rule %s: %0d flits cut back, %0d expected", round,
+               round ? "on" : "off", scoreboard.clamped, round ? expect_clamped : 0);
+      if (scoreboard.clamped != (round ? expect_clamped : 0)) begin
+        fail($sformatf("round %0d: %0d flits cut back, not %0d", round, scoreboard.clamped,
+                       round ? expect_clamped : 0));
+      end
+    end
+    scoreboard.clamp_on = 0;
   endtask
 
   task automatic final_checks();
@@ -2074,6 +2270,8 @@ module tb_router;
       "tier_age_top_edge": run_age_top_edge();
       "tier_age_escape_boundary": run_age_escape_boundary();
       "tier_age_escape_boundary_high": run_age_escape_boundary_high();
+      "tier_age_future": run_age_future();
+      "escape_clamp": run_escape_clamp();
       "ecc_single": begin
         kinds = '{INJECT_PAYLOAD_SINGLE, INJECT_CTRL_SINGLE, INJECT_HDR_SINGLE};
         run_ecc(kinds, 0);
