@@ -119,8 +119,9 @@ class phk_tb_scoreboard;
     return model.age_window() + 16 * fair_window;
   endfunction
 
+  // a lead only delays the wrap, so condition 3 keeps the figure of a packet without one
   function longint zero_wait();
-    return ZERO_WAIT_BASE + 16 * fair_window;
+    return ZERO_WAIT_BASE;
   endfunction
 
   function int unsigned key(int unsigned src, int unsigned dest, int unsigned cls);

@@ -32,6 +32,9 @@
     value.c0_burst = C0_BURST_RESET;
     value.stall_limit = STALL_LIMIT_RESET;
     value.gap_limit = GAP_LIMIT_RESET;
+    value.fair_period = 12'd40;
+    value.fair_window = 7'd32;
+    value.fair_on = 1'b1;
     value.flow_reset = '0;
     return value;
   endfunction
@@ -62,6 +65,9 @@
     written.c0_burst = 12'd200;
     written.stall_limit = 20'd1000;
     written.gap_limit = 8'd9;
+    written.fair_period = '0;
+    written.fair_window = '0;
+    written.fair_on = 1'b0;
     apb_write(REG_CTRL, 32'(1) << CTRL_XY_ONLY);
     apb_write(REG_PORT_ENABLE_LO, 32'(written.port_enable));
     apb_write(REG_CLASS_WEIGHT, 32'(written.class_weight));
@@ -69,6 +75,7 @@
     apb_write(REG_C0_BURST, 32'(written.c0_burst));
     apb_write(REG_STALL_LIMIT, 32'(written.stall_limit));
     apb_write(REG_GAP_LIMIT, 32'(written.gap_limit));
+    apb_write(REG_FAIR, 32'(0));
     wait_cycles(16);
     @(negedge clk);
     check_tile_cfg(written, "after the writes");
