@@ -44,10 +44,6 @@ package tb_router_pkg;
   endfunction
 
   // the earlier of two epochs, in the modular sense
-  function automatic int earlier_epoch(int first, int second);
-    return (((second - first) % EPOCHS + EPOCHS) % EPOCHS < EPOCHS / 2) ? first : second;
-  endfunction
-
   function automatic int node_distance(int first, int second);
     int dx = first % MESH_X - second % MESH_X;
     int dy = first / MESH_X - second / MESH_X;
@@ -64,11 +60,16 @@ package tb_router_pkg;
     endcase
   endfunction
 
-  // birth on an escape vc of a network port with the fairness rule on
+  // birth on an escape vc of a network port with the fairness rule on: a charged birth 1 to
+  // 64 epochs after the bound is replaced by the bound
   function automatic int rule_clamp(int send_now, int birth_epoch, int src, int port);
     int limit;
-    limit = (send_now / 16 + 1 + 2 * node_distance(src, neighbour_node(port))) % EPOCHS;
-    return earlier_epoch((birth_epoch + 2) % EPOCHS, limit);
+    int charged;
+    int past;
+    limit = (send_now / 16 + 2 * node_distance(src, neighbour_node(port))) % EPOCHS;
+    charged = (birth_epoch + 2) % EPOCHS;
+    past = ((charged - limit) % EPOCHS + EPOCHS) % EPOCHS;
+    return (past >= 1 && past <= 64) ? limit : charged;
   endfunction
 
   function automatic int rule_level(int link_now, int birth_epoch);

@@ -79,7 +79,7 @@ class phk_tb_model;
     // Cycles after the first beat was presented at which a level can first read 2047 or the
     // zero band. Both are taken one cycle early, so epoch rounding cannot put them late.
     top_age = 16 * 2046;
-    zero_age = 65008;
+    zero_age = 63472;
     reset();
   endfunction
 

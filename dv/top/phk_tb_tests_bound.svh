@@ -94,7 +94,7 @@
 
   // slow class at port 0 and the age order
 
-  localparam longint BOUND_ZERO_WAIT = 65008;
+  localparam longint BOUND_ZERO_WAIT = 63472;
 
   function automatic bit bound_between(int value, int first, int last);
     return first <= last ? value >= first && value <= last : value >= last && value <= first;
