@@ -1794,13 +1794,12 @@ The last column names the test or run that covers each row, and says where it ha
        configuration does not see this, and neither Verilator lint nor the
        Yosys check reports it.
      - major
-     - The register block must drive ``fair_on`` as ``PERIOD != 0 && WINDOW !=
-       0`` for every tile, beside the two fields, and the reset value in the
-       tile must stay equal to that of the reset fields.
-     - register block probe ``tb_csr_fair_on`` (added by this review), failing.
-       With zero initial values all 16 tiles read 0 after reset, after
-       ``FAIR`` 0 and after ``FAIR`` 0x00400030. With
-       ``+verilator+rand+reset+2`` they read 0011110111111111 in all three
+     - Fixed as proposed. The register block drives ``fair_on`` from both
+       fields for every tile, and the tile resets it from the reset values
+       of the fields.
+     - ``tb_csr_fair_on`` passes on the fix (a standalone bench run by
+       hand, not by the test runner), and top-level ``reset_config`` checks
+       the bit of every tile through a reset with the rule off beforehand
    * - S-2
      - The stamp counts from the send cycle, so a head presented while the
        head before it waits at admission loses its own wait. When ``s`` is
@@ -1830,16 +1829,12 @@ The last column names the test or run that covers each row, and says where it ha
        ``t_p``, and after 14 hops it ties with a local packet presented at
        ``t_p + 16 + 32*D + 16*WINDOW``.
      - major
-     - Add the lead to the presentation time. The birth becomes bits [15:4]
-       of ``t_p + floor(s/16)``, with no comparison. This keeps the one
-       adder of the admission unit, stamps every head at most ``WINDOW``
-       epochs after its presentation, so that condition 1 grows by exactly
-       ``16*WINDOW``, keeps the wait of a held frame, and removes the
-       comparison of S-3. A source that saturates without waiting is stamped
-       as before, because its ``t_p`` and ``t_s`` are a few cycles apart.
-     - admission probe ``tb_admit_fair_hold`` (added by this review), failing
-       with the class 2 head 188 epochs after its presentation, against at
-       most 64. Its round with the rule off passes with 0
+     - Fixed as proposed. The admission unit and the specification stamp
+       bits [15:4] of ``t_p + floor(s/16)``, and the admission checker
+       asserts that bound at every head.
+     - ``tb_admit_fair_hold`` passes on the fix (standalone, run by hand),
+       the admission checker in every bench that holds the unit, and top-
+       level ``fair_saturate_alone`` and ``fair_below_share``
    * - S-3
      - The stamp is specified three ways that disagree. The formula
        ``max(t_p, t_s + floor(s/16))`` gives ``t_s`` for a head that waited
@@ -1853,11 +1848,9 @@ The last column names the test or run that covers each row, and says where it ha
        The admission checker models the RTL, so only a model written from
        the specification would see the difference.
      - minor
-     - The fix of S-2 has no comparison and gives ``t_p`` at ``s`` 0. Without
-       it, the specification must give the rule of the RTL, ``t_p`` when
-       ``s`` is 0 and ``t_s + floor(s/16)`` otherwise, with no comparison.
-     - not yet written. ``tb_admit_fair_hold`` with a hold over 32,768 cycles
-       would show it
+     - Removed by the fix of S-2, which has no comparison.
+     - the admission checker stamp assertion. A hold over 32,768 cycles is
+       not tested
    * - S-4
      - Condition 3 of the progress bound must apply once ``P`` can read 0 or
        a wrapped level. A lead only moves a birth later, so a ``P`` without
@@ -1872,9 +1865,11 @@ The last column names the test or run that covers each row, and says where it ha
        65,008, which the wider band already breaks by 1,535 cycles, and the
        top-level scoreboard uses the restatement.
      - minor
-     - Condition 3 must read ``t_p + 63472`` whatever ``WINDOW``, and the
-       scoreboard must follow.
-     - not yet written
+     - Fixed. Condition 3 reads ``t_p + 63472`` whatever ``WINDOW``, and
+       the top-level scoreboard, the reference model and the bound tests
+       use 63,472.
+     - the progress bound checker of the top-level scoreboard in every top-
+       level test
    * - S-5
      - The specification says that a clamped packet is never ranked younger
        than a packet presented from its source in the cycle it is sent. A
@@ -1885,10 +1880,9 @@ The last column names the test or run that covers each row, and says where it ha
        Bits [15:4] of the link cycle already give ``e``, and the RTL adds one
        more epoch.
      - minor
-     - Drop the 1 from the bound, which makes the statement hold with a tie.
-       A packet without a lead still never meets the bound, because its
-       charged birth is at most ``e + AGE_HOP*h``.
-     - not yet written
+     - Fixed. The bound is ``e + AGE_HOP*h``.
+     - router ``escape_clamp``, whose model takes the bound from the
+       specification, with the rule off and on
    * - S-6
      - The specification says that without a lead the bound never applies.
        It applies to a flit that misread in the side RAM (R9-3) and is sent
@@ -1901,12 +1895,11 @@ The last column names the test or run that covers each row, and says where it ha
        ``arrived_top``. The rule therefore turns a packet that regains the
        top level into one ranked as new.
      - minor
-     - A lead never puts a charged birth more than 64 epochs past the bound,
-       so the clamp can test for 1 to 64 epochs past the bound in place of
-       128. Misread flits sent from counts below 4,005 are then left as
-       without the rule. The rest read 0 either way, and the specification
-       must say that the bound applies to them.
-     - not yet written
+     - Fixed. The bound replaces a charged birth only 1 to 64 epochs after
+       it, and the specification says so. A misread flit sent from a count
+       of 4,032 or more still meets the bound with the rule on.
+     - router ``escape_clamp`` and the output unit checker assertion
+       ``escape_birth_bound``. The misread case is not yet written
    * - S-7
      - The bound removes only the part of a lead that is ahead of the clock.
        In the 8x8 build a packet ``A`` from a saturating source is stamped
@@ -1920,13 +1913,9 @@ The last column names the test or run that covers each row, and says where it ha
        64 epochs younger than ``A`` really is. Source fair share gives this
        cost to other sources as the reason for the bound.
      - minor
-     - Either state that packets behind a leading packet in an escape VC can
-       wait as if it were up to ``WINDOW`` epochs younger, or carry the lead
-       in epochs (7 bits) in the flit and the side word so that an escape
-       output takes it off the birth. With the stamp of S-2 this restores
-       the birth of the design without the rule exactly. The flit would be
-       414 bits and the side word 46, which fits its 64-bit macro.
-     - not yet written
+     - Stated in Source fair share. Carrying the lead in the flit is not
+       built.
+     - none
    * - S-8
      - ``FAIR`` written under traffic. The charge of a head is taken from
        ``PERIOD`` when the head enters the admission stage, not in its send
@@ -1939,13 +1928,11 @@ The last column names the test or run that covers each row, and says where it ha
        by the old window, beyond ``WINDOW + 2*D + 1`` for the new one.
        Reset and configuration does not say when a ``FAIR`` write applies.
      - minor
-     - Reset and configuration must say that the admission unit applies
-       ``FAIR`` per head from the cycle it arrives, with the charge taken
-       with the ``PERIOD`` of the cycle the head enters the admission stage,
-       that routers apply the bound per flit, and that births stamped
-       before a write keep their lead, bounded by the largest ``WINDOW``
-       since they were stamped.
-     - not yet written
+     - Stated in Source fair share, with the charge taken from the
+       ``PERIOD`` of the cycle the head enters the admission stage and
+       births stamped before a write keeping their lead.
+     - not yet written. ``top/random_modes_*`` change other registers under
+       traffic, not ``FAIR``
    * - S-9
      - The register map lists neither ``FAIR`` (0x0040) nor ``VERSION``
        (0x003C, 0x00010000), which the register block decodes. ``FAIR``
@@ -1953,10 +1940,12 @@ The last column names the test or run that covers each row, and says where it ha
        after reset, while the results in the README were measured without
        it.
      - minor
-     - Add both registers to the register map with their fields and reset
-       values, and either reset ``FAIR`` to 0 or measure the results again
-       with the reset value.
-     - documents only, no test
+     - Both registers are in the register map and the C header. ``FAIR``
+       resets to 0x00200028 with the rule on, and the 8x8 ``fairness8``,
+       ``throughput8``, ``hotspot_far8`` and ``latency8`` figures were
+       measured again with it. Other README figures were not measured
+       again.
+     - register bench ``directed`` (reset values, strobes, reserved bits)
    * - S-10
      - With both halves of the change merged, the router reads
        ``cfg.fair_on`` but not ``fair_period`` or ``fair_window``, which are
@@ -1964,9 +1953,8 @@ The last column names the test or run that covers each row, and says where it ha
        ``-Wall`` reports ``UNUSEDSIGNAL`` for ``cfg`` bits [35:17] of
        ``phk_router``, so ``make lint`` fails.
      - minor
-     - Add the two fields to the sink of unused configuration bits in the
-       router.
-     - ``make lint``, first step run on the merged change, failing
+     - Fixed. The router sinks both fields.
+     - ``make lint``, first step, clean on the fix
    * - S-11
      - The wider band is not carried through every document. Condition 3 of
        the progress bound still gives 65,008 cycles, and the age bullet of the
@@ -1974,6 +1962,7 @@ The last column names the test or run that covers each row, and says where it ha
        and 65,008 cycles. The verification plan gives the zero band at
        65,008 cycles, and the top-level reference model still counts 65,008.
      - minor
-     - Give 3,968 epochs, 47,104 cycles, 128 epochs and 63,472 cycles
-       (S-4) in all of them.
+     - Fixed in the README, the interface specification, the verification
+       plan, the reference model and the bound tests. The rows of earlier
+       review rounds keep the figures of their time.
      - documents and the model only, no test

@@ -136,7 +136,7 @@ accepted later is added when it was presented within that window, when it
 reaches the top level, or when ``P`` has reached the zero band, after which
 every packet to the port that was not delivered or retired when ``P`` was
 accepted is counted. A packet is taken to reach the top level 32,736 cycles
-after its first beat was presented and the zero band 65,008 cycles after it,
+after its first beat was presented and the zero band 63,472 cycles after it,
 one cycle ahead of the earliest cycle in which either can happen. It cannot see when a packet
 leaves admission for the mesh, so a packet counts as in the fabric from the
 transfer of its first beat. ``K`` is computed exactly from the weights and
@@ -363,7 +363,7 @@ the 4x4 build unless the row says otherwise.
      - ``bound_weighted_held``
      - top
      - The first beat of a 288-flit frame is held at its source for more
-       than 65,008 cycles, and the frame is delivered within the progress
+       than 63,472 cycles, and the frame is delivered within the progress
        bound with condition 3 applied from its first beat in.
    * - F-1
      - ``state_lost_static``, ``state_lost_progress``
@@ -1565,7 +1565,7 @@ presents a frame only after its previous one was admitted, and a head can
 follow another packet into a VC only after that packet's tail was sent, which
 for a waiting 288-flit packet happens after it is admitted into the store.
 
-The test also fails when no packet of the slow class waited more than 65,008
+The test also fails when no packet of the slow class waited more than 63,472
 cycles plus 32 per hop from the first beat presented to the first beat out.
 It prints every packet of the slow class with its wait, the later packets
 from any source that left before it and the count of the rule.
@@ -1663,7 +1663,7 @@ admission until the first two are sequenced at port 0, which takes a whole
 round of the slow class. When that packet fits in the ingress queue, ``P`` is
 presented and its first beat is held for the whole wait. The depth of the
 queue is not visible from the ports, so the lengths are swept. The test fails
-unless the first beat of one ``P`` is held for more than 65,008 cycles. The
+unless the first beat of one ``P`` is held for more than 63,472 cycles. The
 watchdog then holds ``P`` to its bound from the cycle its first beat is taken,
 with every packet to port 0 not yet delivered or retired counted ahead of it
 (condition 3).
@@ -2087,6 +2087,108 @@ the edge columns between the corners to 0.970 to 1.071, but leaves the edge
 rows high (up to 1.265) and takes the ring next to the edge down to 0.811.
 With dimension order it brings every source within 15% (0.885 to 1.094),
 which the specification does not ask of that run.
+
+Source fair share measurements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fair share rule of the interface specification (Source fair share) was
+set on short ``fairness`` runs of the 8x8 bench on seed 4 with a 2,000-cycle
+warm-up and a 10,000-cycle window, the setting given with the plusarg
+``fair``. In that window length sampling alone spans 0.960 to 1.034 of the
+mean, so neighbouring settings are not clearly separated. Two forms of the
+stamp were tried. The first stamped a led head from its send cycle, the second
+stamps it from its presentation cycle, which is the rule of the
+specification. Neither run had the escape bound of the routers, because the
+enable that carries it to the routers was not yet driven.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Stamp, ``PERIOD`` in cycles per flit, ``WINDOW`` in epochs
+     - Adaptive
+     - Dimension order
+   * - rule off
+     - 0.769 to 1.318
+     - 0.851 to 1.213
+   * - send cycle, 2.0, 32
+     - 0.828 to 1.276
+     - 0.852 to 1.176
+   * - send cycle, 2.5, 16
+     - 0.849 to 1.257
+     - 0.866 to 1.158
+   * - send cycle, 2.5, 32
+     - 0.774 to 1.187
+     - 0.881 to 1.162
+   * - send cycle, 2.5, 64
+     - 0.814 to 1.298
+     - 0.881 to 1.147
+   * - send cycle, 2.75, 32
+     - 0.837 to 1.332
+     - 0.876 to 1.159
+   * - send cycle, 3.0, 32
+     - 0.819 to 1.414
+     - 0.863 to 1.284
+   * - send cycle, 3.5, 32
+     - 0.770 to 1.489
+     - 0.845 to 1.313
+   * - presentation, 2.5, 32
+     - 0.861 to 1.221
+     - 0.844 to 1.169
+   * - presentation, 2.75, 32
+     - 0.822 to 1.301
+     - 0.873 to 1.185
+   * - presentation, 3.0, 32
+     - 0.864 to 1.324
+     - 0.900 to 1.254
+
+The reset value was fixed at 2.5 cycles per flit and 32 epochs (``FAIR``
+0x00200028) before the full runs. The full ``fairness8`` run gave, over
+40,000 cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Design
+     - Adaptive (accepted)
+     - Dimension order
+   * - rule off, RTL before the rule
+     - 0.841 to 1.324 (0.332)
+     - 0.877 to 1.178
+   * - first attempt, stamp from the send cycle, no escape bound
+     - 0.862 to 1.160
+     - 0.920 to 1.100
+   * - second attempt, stamp from the presentation cycle, no escape bound
+     - 0.871 to 1.185
+     - 0.907 to 1.093
+   * - the design, second attempt with the escape bound
+     - 0.870 to 1.315
+     - 0.911 to 1.123
+
+The first attempt also took ``hotspot_far8`` outside its limit (0.882 to
+1.197), because a head held at admission lost the age of its wait, and it
+could stamp a birth past ``t_p + 16*WINDOW``, which the progress bound does
+not allow. The escape bound is part of the design, because without it the
+packets of other sources queued in an escape VC behind a led packet pay its
+lead, and the progress bound then grows by more than the window. With the
+bound the spread is no narrower than with the rule off at the corners, and
+the gain is in the weakest sources. The map of the design, adaptive::
+
+  y=7  1.293 1.077 1.059 1.093 1.095 1.044 1.045 1.315
+  y=6  1.002 0.884 0.921 0.956 0.978 0.942 0.874 0.997
+  y=5  1.043 0.917 0.902 0.961 0.974 0.924 0.877 1.035
+  y=4  1.057 0.917 0.954 0.994 0.997 0.990 0.894 1.053
+  y=3  1.028 0.937 0.959 1.007 1.004 0.934 0.904 1.037
+  y=2  1.039 0.913 0.953 0.985 0.956 0.943 0.913 1.053
+  y=1  1.019 0.870 0.898 0.957 0.953 0.904 0.898 1.051
+  y=0  1.246 1.048 1.041 1.125 1.080 1.062 1.019 1.199
+
+Every source but the four corners lies within 0.870 to 1.125 of the mean. On
+the same RTL ``hotspot_far8``, a case the rule was not set on, gives 0.882 to
+1.135 and passes, ``latency8`` gives ``3*H + 7`` at every distance, and
+``throughput8`` gives 0.325 flit per cycle per node in class 1 and 0.408 with
+the four classes mixed (0.327 and 0.406 before the rule).
 
 Coverage
 --------

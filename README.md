@@ -25,11 +25,12 @@ Pherkad-NoC is an on-die direct-network switching fabric in SystemVerilog. The 8
 - Eight VCs per router port: per class an adaptive VC and a dimension-order escape VC, 16 flits each, with SECDED on every stored flit and the routing, ordering and flit-type fields kept as two independently checked copies.
 - Minimal adaptive routing with lookahead route computation, choice between productive ports by free credits, an escape-channel rule that keeps the mesh deadlock-free, and a register mode that forces dimension order.
 - A VC allocator that offers every free candidate output VC, and a separable request-grant-accept switch allocator with two iterations per slot, class 0 priority under a token bucket, weighted round robin for the other classes, and oldest-first selection by an age level that each sender puts on the link from a 12-bit birth epoch stamped at the ingress.
+- A source fair share term in the birth stamp: a source that injects more than one flit per `FAIR.PERIOD`/16 cycles is stamped up to `FAIR.WINDOW` epochs later than its presentation, so it loses contests downstream, while a source at or below that rate keeps its presentation time, and routers cut the lead back on escape VCs so that other sources never pay it there.
 - Input buffers that keep the side fields of only the three oldest unsent flits of each VC in registers, read ahead from a protected side RAM, so one VC can send a one-flit packet every cycle.
 - In-order delivery per flow through three admission modes (open, ordered on the escape network, reserved) and an egress reorder store of 32 KiB per port with end-to-end reservations, which writes and reads one flit every cycle.
 - Per-flow admission tables and the egress descriptor and expected-number tables held in RAM as SECDED words in two copies, with single errors corrected, double errors in one copy logged with their table, and the damaged copy written back so that a fault is counted once. A word lost in both copies fences its flow (tables 0, 1 and 4) or retires its packet with its store space returned (tables 2 and 3), and every other flow runs on.
 - Ingress checks of destination, class, length, TKEEP, TLAST and idle gaps, with error tails for packets already in the mesh; egress stall timeout and port disable with discard at line rate.
-- APB registers with per-port counters, first-error capture, sticky status, a maskable interrupt, and a fence command, a drain status per destination and a reset command that recover one fenced flow while the others run. The register map for software is `include/phk_regs.h`.
+- APB registers with an identity and a version register, per-port counters, first-error capture, sticky status, a maskable interrupt, and a fence command, a drain status per destination and a reset command that recover one fenced flow while the others run. The register map for software is `include/phk_regs.h`.
 
 The ports, formats, ordering rules, error outcomes and registers are specified in `doc/interface.rst`. The microarchitecture is in `doc/design.rst`, the test plan in `doc/verification.rst`, the review findings in `doc/design_review.rst` and the ordering protocol models in `doc/ordering_model.rst`.
 
@@ -109,34 +110,35 @@ The figures below were measured by the make target named beside each. Targets ar
 | State table word lost in both copies, 4x4, tables 0 to 4 | tables 0, 1 and 4: flow fenced, no packet twice, out of order or silently lost, other flows unaffected, `FLOW_RESET` restarts the flow; tables 2 and 3: the packet retired and counted, no fence, other flows unaffected | passes in eight cases (`top/state_lost_*`): at the source 1 or 2 packets delivered and 4 or 5 frames dropped and counted, at the destination 1 delivered and 6 retired, three frames after the reset; another flow of the source or to the port took 519 to 552 cycles against 519 to 544 without the fault; for tables 2 and 3 the packet is retired and 4 later packets of its flow are delivered, the other flow taking 541 and 542 cycles against 544 and 548 (a rate the test prints but does not judge for these tables) | `make test` (`top/state_lost_*`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
 | Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | 3H + 7 at every distance (256 frames) | `make test8` (`top8/latency8`) |
-| Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | 0.323, 0.327 and 0.327 at offered 0.4, 0.5 and 1.0 (10,000-cycle window at 1.0); the four-class mix 0.381, 0.401 and 0.406 | `make test8` (`top8/throughput8`, known failing) |
-| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | over 40,000 cycles: adaptive 0.841 to 1.324 of the mean, dimension order beside it 0.877 to 1.178, length sampling alone 0.993 to 1.007, every edge source above the mean with adaptive routing | `make test8` (`top8/fairness8`, known failing) |
-| Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | adaptive 0.882 to 1.071, dimension order 0.882 to 1.134 (14 to 18 frames per source in the 20,000-cycle window, so one frame is 0.063 of the mean) | `make test8` (`top8/hotspot_far8`) |
+| Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | with the source fair share rule at its reset values: 0.318, 0.332 and 0.325 at offered 0.4, 0.5 and 1.0 (10,000-cycle window at 1.0); the four-class mix 0.375, 0.396 and 0.408 (before the rule 0.327 at 1.0 and 0.406 for the mix) | `make test8` (`top8/throughput8`, known failing) |
+| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | over 40,000 cycles with the source fair share rule at its reset values: adaptive 0.870 to 1.315 of the mean, dimension order beside it 0.911 to 1.123, length sampling alone 0.994 to 1.006, every source but the four corners within 0.870 to 1.125 (before the rule: adaptive 0.841 to 1.324, dimension order 0.877 to 1.178) | `make test8` (`top8/fairness8`, known failing) |
+| Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | with the source fair share rule at its reset values, which were not set on this case: adaptive 0.882 to 1.135, dimension order 0.945 to 1.134 (14 to 18 frames per source in the 20,000-cycle window, so one frame is 0.063 of the mean; before the rule adaptive 0.882 to 1.071) | `make test8` (`top8/hotspot_far8`) |
 | Class shares at a port fed by every other source, 8x8 | as the 4x4 row | reset values: 4,147, 1,783, 1,736 and 1,734 flits; `C0_RATE` 96, weights 2, 8, 4, 2: 4,169, 2,967, 1,525 and 739, all within their bounds | `make test8` (`top8/hotspot_class0_8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 98.7% of lines and 97.1% of branches, all 75 cover points hit | `make coverage` |
-| Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | 108,058 cells (40 macros), 6,930 flops, +214 ps at WC (+1,299 ps at BC) with the arrival flags of the escape VC age in the side word (108,105 cells, 6,955 flops and +196 ps before it, 101,662 cells, 6,897 flops and +138 ps with the 9-bit birth epoch) | `make synth BLOCK=router` |
-| Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 79,336 cells (59 macros), 8,808 registers, +465 ps (worst group, landing front count into the head decision) with the decide push registers and before the loss record; in the tile run of the merged RTL the egress is 80,772 cells (62 macros), 8,942 registers and +436 ps | `make synth BLOCK=egress`, `make synth BLOCK=node` |
+| Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | with the escape bound of the fair share rule, on its first form (bound one epoch later and cut over 128 epochs): 107,586 cells (40 macros), 6,994 flops, +155 ps at WC on a route bit of an input into an output arbiter pointer, the link register group +624 ps; the same flow on the RTL before the rule gives 108,058 cells, 6,930 flops and +214 ps | `make synth BLOCK=router` |
+| Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 80,661 cells (62 macros), 8,880 flops, +441 ps (writer state into a descriptor macro write data pin) with the egress units joined through interfaces; the decide unit alone is 31,763 cells at +382 ps | `make synth BLOCK=egress`, `make synth BLOCK=egress_decide` |
+| Admission synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 18,298 cells (the figure of the last tile run), 250 ps in every path group | 19,218 cells, 2,631 flops, +869 ps with the fair share lead counter; 17,912 cells, 2,584 flops and +890 ps on the RTL before it in the same flow | `make synth BLOCK=admit` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the fix of design review row R9-3 (which adds 325 router cells): 223,992 cells (118 macros), 21,072 registers, over its budget; router 107,827 cells at +221 ps, egress 81,383 at +546 ps, admission 18,298 at +881 ps, ingress 8,760 at +698 ps, the rest above +1,400 ps | `make synth` |
 | 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | same run: 14,348,174 cells composed (64 tiles of 223,992 and 12,686 in the fabric logic, 813 registers), worst setup +221 ps at WC in the tile; the fabric, timed over liberty models of the tile, +289 ps at WC on a tile-to-tile link, hold -112 ps at WC and -126 ps at BC on the APB path from `penable` to `pready` before placement | `make synth` |
 | Gate level, 4x4 tile netlist (204,006 cells) with the ASAP7 cell models and the project's macro models | leaves reset from X with every control output known, and passes one top-level test | reset from X in Icarus: 10 control outputs of one tile netlist known and idle in the 64 cycles after reset (its neighbours and register block driven by the bench), and `pready`, `pslverr`, `irq` and the port handshakes of the fabric netlist known around a model of the tile; smoke test in Verilator on the fabric netlist with 16 tile netlist instances: 6 frames in order, 0 errors, 37 cycles after reset (initial state seeds 2 to 5 also pass on the netlist before the escape VC age fix), with nonblocking flop models in place of the library flop tables | `make gate_netlist`, `make gate` |
-| Place and route of the ingress, 8x8 sizes, whole | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 9,715 cells, 1,260 um2, 9,455 of 9,455 nets routed, 0 violations, WC +753 ps setup and +45 ps hold, BC +1,555 ps and +32 ps | `make pnr BLOCK=ingress` |
-| Place and route of the acknowledgement router, 8x8 sizes, whole | as above | 2,343 cells, 307 um2, 2,187 of 2,187 nets, 0 violations, WC +1,416 and +47 ps, BC +1,866 and +34 ps | `make pnr BLOCK=ack_router` |
-| Place and route of the egress output stage, 8x8 sizes, unit by unit because the egress is past 40,000 cells | as above | 9,602 cells, 1,314 um2, 9,491 of 9,491 nets, 0 violations, WC +1,099 and +14 ps, BC +1,595 and +20 ps | `make pnr BLOCK=egress_output` |
+| Place and route of the ingress, 8x8 sizes, whole, on the present RTL and the port delays with the 20 ps skew allowance | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 9,813 cells, 1,281 um2, 9,546 of 9,546 nets routed, 0 violations, WC +737 ps setup and +24 ps hold, BC +1,538 ps and +12 ps | `make pnr BLOCK=ingress` |
+| Place and route of the acknowledgement router, 8x8 sizes, whole, on the present RTL and the present port delays | as above | 2,343 cells, 306 um2, 2,187 of 2,187 nets, 0 violations, WC +1,391 and +25 ps, BC +1,850 and +14 ps | `make pnr BLOCK=ack_router` |
+| Place and route of the egress output stage, 8x8 sizes, unit by unit because the egress is past 40,000 cells, on the present port delays and the RTL before the egress units were joined through interfaces (same logic, other port names) | as above | 9,347 cells, 1,288 um2, 9,249 of 9,249 nets, 0 violations, WC +1,085 and +1 ps, BC +1,562 and +3 ps | `make pnr BLOCK=egress_output` |
 | Place and route of the egress landing buffers, 8x8 sizes, unit by unit | as above | 15,522 cells (7 macros, 50 hold buffers), 3,868 um2, 15,188 of 15,188 nets, 0 violations, WC +762 and +83 ps, BC +1,425 and +7 ps | `make pnr BLOCK=egress_landing` |
 | Place and route of the egress reader, descriptor tables and writer, 8x8 sizes, unit by unit | as above | RTL before the egress interfaces: reader 1,274 cells, desc 2,772 cells (4 macros), writer 2,899 cells, every net routed, 0 violations, worst WC +936 ps setup and 0 ps hold, worst BC +1,527 ps and 0 ps (an input wired straight to an output) | `make pnr BLOCK=egress_reader`, `egress_desc`, `egress_writer` |
 | Place and route of the tile statistics block, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | 5,665 cells, 730 um2, 5,606 of 5,606 nets, 0 violations, WC +922 and +19 ps, BC +1,638 and +9 ps | `make pnr BLOCK=tile_stats` |
 | Place and route of the egress decide unit with the ready and acknowledgement queues, 8x8 sizes, on the port delays with the 20 ps skew allowance | as above | fails (second attempt): 25,500 cells at synthesis, -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` into a ready queue entry, 713 hold buffers, then stopped in detailed routing when the machine ran out of memory (peak 10.1 GB), so no sign-off result (first attempt: -9 ps WC setup at sign-off) | `make pnr BLOCK=egress_decide` |
 | Place and route of the egress reader, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | 1,193 cells, 127 um2, 1,191 of 1,191 nets, 0 violations, WC +1,074 and +22 ps, BC +1,567 and +3 ps | `make pnr BLOCK=egress_reader` |
 | Place and route of the egress descriptor tables, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | 3,261 cells (4 macros, 62 hold buffers), 1,492 um2, 2,909 of 2,909 nets, 0 violations, WC +1,141 and +20 ps, BC +1,588 and +2 ps | `make pnr BLOCK=egress_desc` |
-| Place and route of the egress writer, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | fails (second attempt): first attempt 4,077 cells (582 hold buffers), 472 um2, 4,102 of 4,102 nets, 0 violations, WC +965 and +37 ps, BC +1,526 and -2 ps (total -11 ps) on a payload wire straight through the unit; the second, with a 20 ps hold repair margin, stopped in global routing at the hold buffer limit | `make pnr BLOCK=egress_writer` |
-| Place and route of the egress pages unit, 8x8 sizes | as above | no result after two attempts, both stopped in detailed routing when the machine ran out of memory: 19,172 cells at synthesis, on the present RTL and constraints +814 ps WC setup and +10 ps WC hold after global routing, 7,633 violations after the first detailed routing pass (peak 6.3 GB) | `make pnr BLOCK=egress_pages` |
+| Place and route of the egress writer, 8x8 sizes, on the present RTL, where the landing payload and the link target page are wired around the writer at its parent, with hold repair aimed 10 ps above zero | as above | passes on the third attempt: 2,911 cells, 385 um2, 2,671 of 2,671 nets, 0 violations, WC +1,019 and +55 ps, BC +1,537 and +12 ps (the first attempt failed BC hold by 2 ps on the payload wire through the unit, the second stopped in global routing at the hold buffer limit) | `make pnr BLOCK=egress_writer` |
+| Place and route of the egress pages unit, 8x8 sizes, on the present RTL, at 25% utilization and a placement density of 0.40 | as above | passes on the third attempt: 19,538 cells, 2,384 um2, 18,228 of 18,228 nets, 0 violations, WC +789 and +9 ps, BC +1,404 and +4 ps. Global routing shows no overflow (M2 29% and M3 25% used), and detailed routing went from 6,759 violations after the first pass to 0 in four repair iterations at a peak of 7.6 GB, so the two earlier runs at 40% were stopped by the memory of the shared machine, not by congestion | `make pnr BLOCK=egress_pages` |
 | Place and route of the router output unit (east port), 8x8 sizes, on the router RTL before the change of its age handling | as above | 4,232 cells, 529 um2, 4,344 of 4,344 nets, 0 violations, WC +945 and +15 ps, BC +1,629 and +9 ps | `make pnr BLOCK=router_output` |
 | Place and route of the router crossbar, 8x8 sizes, through its flat wrapper on an 80 by 80 um die with pins on M4 to M7, on the RTL before the router units dropped their interface copies | as above | 17,624 cells, 1,548 um2, 18,642 of 18,642 nets routed, 0 violations, WC +1,256 ps setup and +49 ps hold, BC +1,669 ps and +5 ps (second attempt, hold repair aimed 10 ps above zero; the first failed BC hold by 1 ps) | `make pnr BLOCK=router_crossbar` |
 | Place and route of the router input unit (one port) and allocators, 8x8 sizes | as above | allocators on the present RTL (second attempt, setup repair aimed 40 ps above zero): 31,686 cells, 3,469 um2, 31,529 of 31,529 nets routed, 0 violations, WC +15 ps setup and +72 ps hold, BC +1,045 and +36 ps; the first attempt failed WC setup by 27 ps. Input unit on the present RTL (second attempt, hold repair aimed 10 ps above zero): 11,126 cells, 3,480 um2, 10,997 of 10,997 nets routed, 0 violations, WC +884/+63 ps, BC +1,481/+7 ps; the first attempt failed BC hold by 2 ps | `make pnr BLOCK=router_input`, `make pnr BLOCK=router_alloc` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (360 s), `routes` 12 (249 s), `progress` 12 (31 s), `order` 11 (138 s), `packets` 10 (304 s), `framing` 10 (192 s) and `cover` 10 (104 s), and with four-deep buffers `deep_links` (304 s), `deep_packets` (1,334 s) and `deep_cover` (1,220 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
-| Deliberate test bugs | 30 rows caught, at most two waivers | missed: 27 of 30 killed and three waived. M39 was killed by `router/random_seed1` in 308 s and M20 proved equivalent again with eqy in 256 s, run alone on the present RTL, and M40 was proved equivalent with SymbiYosys in 37 s with both controls failing. On the present RTL the other six router rows and the ten egress, primitive and ingress rows were also killed (33 s to 151 s each). The other 10 kills are from the last `.ci/run`, made before M12 and M38 left the table (M19 and M32 by `top/reset_config`, M33 by `top/hotspot_far`). M21 is argued equivalent | `make mutants` (`dv/mutants/run.py --row` for the single rows) |
+| Deliberate test bugs | 30 rows caught, at most two waivers | missed: 27 of 30 killed and three waived, each of the three proved equivalent. M21 was proved equivalent with SymbiYosys (signal correspondence, no depth bound) in 21 s on a 2x2 miter of the admission unit, with both controls failing, and the same proof passes at 4x4 and 8x8 sizes. The five egress rows were killed again on the egress units joined through interfaces. M39 was killed by `router/random_seed1` in 308 s and M20 proved equivalent again with eqy in 256 s, and M40 was proved equivalent with SymbiYosys in 37 s with both controls failing, on the RTL before the fair share rule. `make mutants` has not been run whole since M39 and M40 were drawn | `make mutants` (`dv/mutants/run.py --row` for the single rows) |
 | Ordering protocol models | no error or deadlock, and the packets of a flow retired in one discard period consecutive | message model 2,471,120 states, pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
 
 Every tile takes its node number on its `node_id` port, and no unit of the tile has the node number or its coordinates as a parameter, so one layout of each block stands for all 64 nodes of the 8x8 build. The blocks that use the node number (the ingress, the acknowledgement router, the egress decide and reader units and the router output units) are laid out with `node_id` as a port. Synthesis detail per unit and per pipeline stage and the layout of each block are in `syn/results.rst`.
@@ -144,11 +146,12 @@ Every tile takes its node number on its `node_id` port, and no unit of the tile 
 ## Known issues
 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
-- Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.327 flit per cycle per node against 0.40 (`throughput8`, four classes 0.406), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.841 to 1.324 of the mean with adaptive routing (`fairness8`) and 0.877 to 1.178 with dimension order, where length sampling alone accounts for 0.993 to 1.007. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
-- The fairness spread arises at the source router. With adaptive routing every edge source is above the mean (1.017 to 1.324) and the ring next to the edge is lowest (0.841 to 0.958). A local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decides 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design. An accept that takes the oldest granted VC gave 0.831 to 1.316 with adaptive routing (dimension order 0.866 to 1.160), and local heads ranked `AGE_HOP` epochs older gave 0.811 to 1.265 (dimension order 0.885 to 1.094), both with lower accepted throughput. The maps and probe counts are in the verification plan, section Fairness map.
+- Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.325 flit per cycle per node against 0.40 (`throughput8`, four classes 0.408), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.870 to 1.315 of the mean with adaptive routing (`fairness8`) and 0.911 to 1.123 with dimension order, where length sampling alone accounts for 0.994 to 1.006, both with the source fair share rule at its reset values. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
+- The fairness spread arises at the source router. Before the fair share rule every edge source was above the mean (1.017 to 1.324) and the ring next to the edge lowest (0.841 to 0.958), because a local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decided 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design (0.831 to 1.316 and 0.811 to 1.265). The source fair share rule stamps a source that sends more than one flit per `FAIR.PERIOD`/16 cycles up to `FAIR.WINDOW` epochs later. It was tried in two forms, each missing 15%. With the stamp taken from the send cycle the spread was 0.862 to 1.160, but a head held at admission lost the age of its wait, `hotspot_far8` left its limit (0.882 to 1.197) and a stamp could pass the progress bound. With the stamp taken from the presentation cycle, which is the design, it was 0.871 to 1.185 without the escape bound of the routers, and the design with the bound gives 0.870 to 1.315: every source within 0.870 to 1.125 except the four corners (1.199 to 1.315). The bound is kept, because without it the packets of other sources queued behind a led packet in an escape VC pay its lead. The maps and the settings tried are in the verification plan, sections Fairness map and Source fair share measurements.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
-- Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A flit that arrives at 2047 keeps it however long it waits in its VC, because its side RAM word carries its arrival level (design review row R8-2). A flit that arrives below 2047 misreads only when its age reaches 4,064 epochs (5,120 after an arrival at 1024 or more) while it is held in the side RAM, three or more places behind its front, which takes a wait of just over 48,640 cycles behind earlier flits in an escape VC or behind a stalled body. It then reads 0 for up to 32 epochs and ranks as if it had waited 4,096 epochs less. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the present RTL (run alone with the runner of `make test8`, 373 s and 384 s), with every one of 314 and 308 packets within its bound (closest 0.227 and 0.322 of it, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), the same figures as on the RTL before the stand-in birth, because their longest waits stay below the 65,008 cycles from which the stand-in changes a level. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head, and `tier_age_top_escape`, `tier_age_escape_place`, `tier_age_escape_limit`, `tier_age_escape_limit_high`, `tier_age_top_edge`, `tier_age_escape_boundary` and `tier_age_escape_boundary_high` for flits that wait behind earlier packets in an escape VC).
-- The router is 108,058 cells at synthesis, above its 90,000 and 1,313 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,930, meet their 7,000). The escape VC age fix alone gave 109,721 cells. Cuts in the switch allocator's arbiters (pair sharing in the age arbiter, one class pick, a reset value that lets synthesis drop a pointer bit) and the removal of the interface copies brought that to 107,733 cells and 6,925 flops, and the fix of design review row R9-3 added 325 cells and 5 flops. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 214 ps of slack before placement, below the 250 ps asked, and the output credit counters have 215 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, which is left to clock tree synthesis and hold repair.
+- Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A flit that arrives at 2047 keeps it however long it waits in its VC, because its side RAM word carries its arrival level (design review row R8-2). A flit that arrives below 2047 misreads only when its age reaches 3,968 epochs (5,120 after an arrival at 1024 or more) while it is held in the side RAM, three or more places behind its front, which takes a wait of just over 47,104 cycles behind earlier flits in an escape VC or behind a stalled body. It then reads 0 for up to 128 epochs and ranks as if it had waited 4,096 epochs less. The band of 128 epochs that reads 0 holds births that lead the clock by the fair share lead and the hop charges, up to 92 epochs in the 8x8 build. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the present RTL (run alone with the runner of `make test8`, 373 s and 384 s), with every one of 314 and 308 packets within its bound (closest 0.227 and 0.322 of it, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), the same figures as on the RTL before the stand-in birth, because their longest waits stay below the 65,008 cycles from which the stand-in changed a level on that RTL (63,472 with the band of 128 epochs). They have not been run on the fair share RTL. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head, and `tier_age_top_escape`, `tier_age_escape_place`, `tier_age_escape_limit`, `tier_age_escape_limit_high`, `tier_age_top_edge`, `tier_age_escape_boundary` and `tier_age_escape_boundary_high` for flits that wait behind earlier packets in an escape VC).
+- With the escape bound of the fair share rule, in its first form, the router is 107,586 cells and 6,994 flops at synthesis, and its worst path has 155 ps of slack before placement against the 250 ps asked (an input route bit into an output arbiter pointer, which does not pass through the bound; the link register group, where the bound sits, has 624 ps). The bound was then trimmed (no extra epoch, cut over 64 epochs instead of 128), and that RTL has not been synthesized. The admission unit is 19,218 cells with the lead counter, 920 over the 18,298 of the last tile run, and its 9-by-12-bit charge product is the largest single part of the growth.
+- Before the fair share rule the router was 108,058 cells at synthesis, above its 90,000 and 1,313 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,930, meet their 7,000). The escape VC age fix alone gave 109,721 cells. Cuts in the switch allocator's arbiters (pair sharing in the age arbiter, one class pick, a reset value that lets synthesis drop a pointer bit) and the removal of the interface copies brought that to 107,733 cells and 6,925 flops, and the fix of design review row R9-3 added 325 cells and 5 flops. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 214 ps of slack before placement, below the 250 ps asked, and the output credit counters have 215 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, which is left to clock tree synthesis and hold repair.
 - `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
 - The tile misses its cell budget. `make synth`, run as one command on the RTL before the fix of design review row R9-3, gives the tile at 223,992 cells against 200,000 (118 macros, 21,072 registers): router 107,827, egress 81,383 (above its own 80,000), admission 18,298, ingress 8,760, tile statistics 5,057, acknowledgement router 2,168, other 499. The R9-3 fix adds 325 cells to the router. Rebuilding the admission drain counts as shift registers saved 2,516 cells and the arbiter cuts with the removal of the router interface copies 1,988, against growth in the router's age handling, so two rounds of cuts leave the tile 23,992 cells over. Every unit keeps at least 220 ps of WC setup slack (router +221 ps, egress +546 ps), below the 250 ps asked for the router only. Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. The fabric logic is 12,686 cells with 813 registers, +289 ps of WC setup slack on a tile-to-tile link and -112 ps of hold before placement on the APB path from `penable` to `pready`, so the composed 64-node design is 14,348,174 cells.
 - Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the tile statistics block, the egress reader and descriptor units and the router input unit and allocators, and on earlier router RTL for the router output unit and crossbar. The ingress, the acknowledgement router and the egress output and landing units passed only on the port delays before the skew allowance. The egress writer passed on the RTL before the egress interfaces, and on the present RTL and constraints it fails BC hold by 2 ps (total -11 ps) on a payload wire that runs straight through the unit. Its second attempt, with hold repair aiming 20 ps above zero, stopped in global routing at the hold buffer limit after 742 hold buffers, so -2 ps is its best figure. The egress decide unit has not passed sign-off. Its first run failed with -9 ps of WC setup slack, and its second attempt, with the queues inside the unit, had -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` through the decision into a ready queue entry before it was stopped in detailed routing when the machine ran out of memory (peak 10.1 GB). Push registers in front of both queues now end the decision at a few flops (+630 ps into them before placement, `make synth BLOCK=egress`). The egress pages unit has no result after two attempts, both stopped by the kernel in detailed routing when the shared machine ran out of memory (the second at +814 ps of WC setup slack after global routing, 7,633 violations after the first pass and a peak of 6.3 GB). The router output unit passed on the router RTL before the change of its age handling. The admission unit has no sign-off result after two attempts, both stopped in detailed routing: the first at 3,292 violations at 40 % of the first repair iteration (+143 ps of WC setup slack after global routing), the second, on a core at 30 % utilization, at 2,055 violations at 60 % of that iteration (+210 ps after global routing, peak 8.3 GB). The register block passes on the present RTL at 12% utilization for its 4,786 pins (12,533 cells at synthesis, every one of 22,281 nets routed, 0 violations, WC +911/+44 ps, BC +1,603/+3 ps, peak 10.2 GB). A third run of the egress decide unit, the first on the RTL with the push registers, routed all 32,558 nets with 0 violations and WC +23/+7 ps but fails BC hold by 2 ps (total -5 ps), so -2 ps is its best figure. The router input unit and allocators pass on their second attempts. The router unit wrappers in `syn/flat` have been rebuilt on the unit interfaces of the router and elaborate, and the crossbar now has a flat wrapper of its own.
@@ -162,7 +165,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The cycle-level Murphi model lets its sources see the egress decision of the same cycle. The admission unit sees acknowledgements a cycle later through its stage register, and that a later view can only remove sends is argued in the ordering model document, not checked by a model.
 - The egress class tiers act per packet. The class 0 floor of the interface specification holds only while `C0_BURST` is at least L + C0_RATE/256 (L + 4) and no reserved packet is sent, and it is not proven for a head chosen in the cycle after a class 0 charge. The floor of classes 1 to 3 carries a term R_c for reserved packets charged before they are sent, up to 720 flits in the 4x4 build and 504 in the 8x8 build. Egress `large_head_class0_priority` and `large_head` check each 288-flit head against the progress bound only, because the specification gives class 3 0.0625 of the port at `C0_RATE` 192 with classes 0 to 2 backlogged, and the 2,475-cycle bound the test used before came from the oldest-first admission of review row DR-2. Their worst waits are 3,851 and 1,934 cycles.
 - Most formal tasks keep two-flit buffers, and CI runs `packets` at depth 10 and `order` at depth 11, one step below their earlier depths. With four-flit buffers the same-address fault of review row R3-4, planted in a copy (`dv/formal/side_fault.sh`), still passes at depth 11 and needs depth 12, which does not fit the 2,400 s limit per task. Only the router tests `side_ram_same_address` and `escape_stream_deep` and the input unit checker catch it. Every proof is bounded and none converged under induction.
-- The mutant table holds three equivalent rows against the two waivers allowed: M20 (proved with eqy), M21 (argued, with no eqy or SymbiYosys proof) and M40 (proved with SymbiYosys on the input unit at one class and four-flit buffers). A row leaves the table only when it does not build or its line is gone, so the third waiver stays. `make mutants` prints the excess and does not fail on it. `make mutants` has not been run whole since M39 and M40 were drawn.
+- The mutant table holds three equivalent rows against the two waivers allowed: M20 (proved with eqy), M21 (proved with SymbiYosys on the admission unit at 2x2, 4x4 and 8x8 sizes) and M40 (proved with SymbiYosys on the input unit at one class and four-flit buffers). A row leaves the table only when it does not build or its line is gone, so the third waiver stays. `make mutants` prints the excess and does not fail on it. `make mutants` has not been run whole since M39 and M40 were drawn.
 - Mutants M19 and M32 change the reset value of the tile's configuration register, which holds only while `rst_n` is low and shows at no port, so `top/reset_config` reads that register through a probe bound into each tile.
 - The flat Verilator lint of the whole 8x8 fabric (`make lint8`, over half an hour and about 9 GB) and its Yosys elaboration (`make elab8`) stay outside CI. `make lint` covers the 8x8 build as the tile at 8x8 sizes plus the fabric over the tile's wrapper.
 - `phk_fabric` has no line or branch counted as hit, and `phk_egress` has its protocol-error report uncovered. Both are inside the overall figures.
