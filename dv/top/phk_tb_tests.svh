@@ -30,6 +30,7 @@
       REG_STALL_LIMIT: env.model.stall_limit = data[STALL_W-1:0];
       REG_C0_RATE: env.model.c0_rate = data[RATE_W-1:0];
       REG_C0_BURST: env.model.c0_burst = data[BURST_W-1:0];
+      REG_FAIR: env.scoreboard.set_fair(data);
       REG_CLASS_WEIGHT: foreach (env.model.weight[c]) env.model.weight[c] = data[8*c+:8];
       REG_GAP_LIMIT: begin
         env.model.gap_limit = data[GAP_W-1:0];
@@ -448,6 +449,8 @@
     resets[REG_C0_BURST] = 32'(C0_BURST_RESET);
     resets[REG_STALL_LIMIT] = 32'(STALL_LIMIT_RESET);
     resets[REG_GAP_LIMIT] = 32'(GAP_LIMIT_RESET);
+    resets[REG_VERSION] = 32'h0001_0000;
+    resets[REG_FAIR] = 32'h0020_0028;
     resets[REG_IRQ_STATUS] = 0;
     resets[REG_IRQ_MASK] = 0;
     resets[REG_ERR_LOG0] = 0;
@@ -460,6 +463,7 @@
     masks[REG_C0_BURST] = 32'hFFF;
     masks[REG_STALL_LIMIT] = 32'hF_FFFF;
     masks[REG_GAP_LIMIT] = 32'hFF;
+    masks[REG_FAIR] = 32'h007F_0FFF;
     masks[REG_IRQ_MASK] = 32'h1_FFFF;
 
     // reset values without wait states
@@ -497,7 +501,7 @@
     end
 
     // writes to read-only registers
-    bad_addr = '{REG_ID, REG_ERR_LOG1, counter_addr(0, 0), counter_addr(NODES - 1, NUM_COUNTERS - 1),
+    bad_addr = '{REG_ID, REG_VERSION, REG_ERR_LOG1, counter_addr(0, 0), counter_addr(NODES - 1, NUM_COUNTERS - 1),
                  16'h2000, 16'h2000 + APB_ADDR_W'(8 * NODES - 4)};
     foreach (bad_addr[i]) begin
       request = new(1, bad_addr[i], $urandom);
@@ -507,10 +511,11 @@
                           request.slverr, apb_waits(request)));
     end
     expect_read(REG_ID, resets[REG_ID], "ID after a write");
+    expect_read(REG_VERSION, resets[REG_VERSION], "VERSION after a write");
     expect_read(REG_ERR_LOG1, 0, "ERR_LOG1 after a write");
 
     // unmapped and unaligned addresses
-    bad_addr = '{16'h003C, 16'h0040, 16'h0FFC, 16'h0006, 16'h0011, 16'h1002,
+    bad_addr = '{16'h0044, 16'h0048, 16'h0FFC, 16'h0006, 16'h0011, 16'h1002,
                  REG_COUNTER_BASE + APB_ADDR_W'(COUNTER_NODE_STRIDE * NODES), 16'h2002,
                  16'h2000 + APB_ADDR_W'(8 * NODES), 16'hFFFC};
     foreach (bad_addr[i]) begin

@@ -6,6 +6,7 @@
 dv/common/phk_fault_pkg.sv
 dv/common/phk_fault.cpp
 dv/top/phk_tile_probe.cpp
+dv/top/phk_admit_probe.cpp
 dv/top8/phk_arb_probe.cpp
 dv/top/phk_tb_pkg.sv
 dv/top/tb_top.sv

@@ -5,4 +5,5 @@ dv/common/phk_fault_pkg.sv
 -GMESH_X=8
 -GMESH_Y=8
 dv/top/phk_tile_probe.sv
+dv/top/phk_admit_probe.sv
 dv/top8/phk_arb_probe.sv
