@@ -103,6 +103,8 @@ The figures below were measured by the make target named beside each. Targets ar
 | Class 0 profile at a loaded egress port, `C0_RATE` 128, `C0_BURST` 64, weights 1 and 7 | class 0 floor of the interface specification | 5,587 of 10,000 flits against 5,539 | `make test` (`egress/class0_profile`) |
 | Class 1 to 3 floor with `C0_BURST` 1000 | floor of the interface specification with the burst and reserved terms | 1,862, 1,865 and 1,878 flits against 1,521 | `make test` (`egress/class_shares_burst`) |
 | Constrained-random runs, 4x4, 3,400 frames offered per seed over four phases | every packet delivered once and in order within the progress bound, counters and error log as the model | 4 of 4 seeds pass (two with 1% malformed frames), 31,913 to 36,018 cycles and 3,099 to 3,196 frames delivered per seed | `make test` (`top/random_long_*`) |
+| Configuration changes under traffic, 4x4, 2,400 frames per seed over three phases | frames to a disabled port dropped at the ingress and counted, packets in flight to it discarded with their numbers retired, no good packet between other ports lost or reordered, the progress bound under the old and new arbitration settings | 3 of 3 seeds pass (one with 1% malformed frames); per run 278 to 485 frames to toggled ports delivered whole, 4 to 6 cut and 38 to 95 retired, 5 to 10 frames met an enable write | `make test` (`top/random_modes_*`) |
+| Source fair share stamps on the link from the admission unit, 4x4 | stamps as the interface specification gives them, a source below its share stamped with its presentation time | `fair_off`: 3,954 heads with their presentation epoch; `fair_saturate_alone`: 1,087 of 1,102 heads at the window, largest lead 31 epochs of 32, 24 earlier heads of the saturating source rank below a later head of another; `fair_below_share`: every one of 60 heads of the slow source with its presentation epoch in both halves, its mean latency 54.6 cycles with the rule on against 64.6 off | `make test` (`top/fair_*`) |
 | Packets retired in one discard, 4x4, ten flows to a dead sink | consecutive within each flow | passes, 88 of 175 packets retired | `make test` (`top/dead_flows`) |
 | Reserved packet overtaking its held open predecessor across one discard period, 4x4 | delivered after its predecessor | passes with the reserved packet landing during discard and with it in its slot at entry, and a probe of the egress landing unit shows the reserved head landing first (cycles 1,088 and 777) and the open head after it (1,794 and 1,894) | `make test` (`top/reserved_overtake_discard`, `top/reserved_overtake_slot`) |
 | State table error in one copy, 4x4, each of the eight state table RAMs | one fault counted once | passes for a single-bit and a double-bit error in one copy, the word read twice before its next write in two of the RAMs | `make test` (`top/state_scrub`) |
@@ -117,7 +119,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 98.7% of lines and 97.1% of branches, all 75 cover points hit | `make coverage` |
-| Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | with the escape bound of the fair share rule, on its first form (bound one epoch later and cut over 128 epochs): 107,586 cells (40 macros), 6,994 flops, +155 ps at WC on a route bit of an input into an output arbiter pointer, the link register group +624 ps; the same flow on the RTL before the rule gives 108,058 cells, 6,930 flops and +214 ps | `make synth BLOCK=router` |
+| Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | with the escape bound of the fair share rule: 108,420 cells (40 macros), 6,994 flops, +211 ps at WC (an input route bit into the output credit counters and an output arbiter pointer, +1,310 ps at BC); the same flow gave 108,058 cells, 6,930 flops and +214 ps on the RTL before the rule, and 107,586 cells, 6,994 flops and +155 ps on the first form of the bound (one epoch later, cut over 128 epochs) | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 80,661 cells (62 macros), 8,880 flops, +441 ps (writer state into a descriptor macro write data pin) with the egress units joined through interfaces; the decide unit alone is 31,763 cells at +382 ps | `make synth BLOCK=egress`, `make synth BLOCK=egress_decide` |
 | Admission synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 18,298 cells (the figure of the last tile run), 250 ps in every path group | 19,218 cells, 2,631 flops, +869 ps with the fair share lead counter; 17,912 cells, 2,584 flops and +890 ps on the RTL before it in the same flow | `make synth BLOCK=admit` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the fix of design review row R9-3 (which adds 325 router cells): 223,992 cells (118 macros), 21,072 registers, over its budget; router 107,827 cells at +221 ps, egress 81,383 at +546 ps, admission 18,298 at +881 ps, ingress 8,760 at +698 ps, the rest above +1,400 ps | `make synth` |
@@ -150,7 +152,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The fairness spread arises at the source router. Before the fair share rule every edge source was above the mean (1.017 to 1.324) and the ring next to the edge lowest (0.841 to 0.958), because a local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decided 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design (0.831 to 1.316 and 0.811 to 1.265). The source fair share rule stamps a source that sends more than one flit per `FAIR.PERIOD`/16 cycles up to `FAIR.WINDOW` epochs later. It was tried in two forms, each missing 15%. With the stamp taken from the send cycle the spread was 0.862 to 1.160, but a head held at admission lost the age of its wait, `hotspot_far8` left its limit (0.882 to 1.197) and a stamp could pass the progress bound. With the stamp taken from the presentation cycle, which is the design, it was 0.871 to 1.185 without the escape bound of the routers, and the design with the bound gives 0.870 to 1.315: every source within 0.870 to 1.125 except the four corners (1.199 to 1.315). The bound is kept, because without it the packets of other sources queued behind a led packet in an escape VC pay its lead. The maps and the settings tried are in the verification plan, sections Fairness map and Source fair share measurements.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
 - Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A flit that arrives at 2047 keeps it however long it waits in its VC, because its side RAM word carries its arrival level (design review row R8-2). A flit that arrives below 2047 misreads only when its age reaches 3,968 epochs (5,120 after an arrival at 1024 or more) while it is held in the side RAM, three or more places behind its front, which takes a wait of just over 47,104 cycles behind earlier flits in an escape VC or behind a stalled body. It then reads 0 for up to 128 epochs and ranks as if it had waited 4,096 epochs less. The band of 128 epochs that reads 0 holds births that lead the clock by the fair share lead and the hop charges, up to 92 epochs in the 8x8 build. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the present RTL (run alone with the runner of `make test8`, 373 s and 384 s), with every one of 314 and 308 packets within its bound (closest 0.227 and 0.322 of it, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), the same figures as on the RTL before the stand-in birth, because their longest waits stay below the 65,008 cycles from which the stand-in changed a level on that RTL (63,472 with the band of 128 epochs). They have not been run on the fair share RTL. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head, and `tier_age_top_escape`, `tier_age_escape_place`, `tier_age_escape_limit`, `tier_age_escape_limit_high`, `tier_age_top_edge`, `tier_age_escape_boundary` and `tier_age_escape_boundary_high` for flits that wait behind earlier packets in an escape VC).
-- With the escape bound of the fair share rule, in its first form, the router is 107,586 cells and 6,994 flops at synthesis, and its worst path has 155 ps of slack before placement against the 250 ps asked (an input route bit into an output arbiter pointer, which does not pass through the bound; the link register group, where the bound sits, has 624 ps). The bound was then trimmed (no extra epoch, cut over 64 epochs instead of 128), and that RTL has not been synthesized. The admission unit is 19,218 cells with the lead counter, 920 over the 18,298 of the last tile run, and its 9-by-12-bit charge product is the largest single part of the growth.
+- With the escape bound of the fair share rule the router is 108,420 cells and 6,994 flops at synthesis, 362 cells over the 108,058 before the rule, and its worst path has 211 ps of slack before placement against the 250 ps asked (an input route bit into the output credit counters, which does not pass through the bound). The first form of the bound gave 107,586 cells and +155 ps on a path that did not pass through it either. The admission unit is 19,218 cells with the lead counter, 920 over the 18,298 of the last tile run, and its 9-by-12-bit charge product is the largest single part of the growth.
 - Before the fair share rule the router was 108,058 cells at synthesis, above its 90,000 and 1,313 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,930, meet their 7,000). The escape VC age fix alone gave 109,721 cells. Cuts in the switch allocator's arbiters (pair sharing in the age arbiter, one class pick, a reset value that lets synthesis drop a pointer bit) and the removal of the interface copies brought that to 107,733 cells and 6,925 flops, and the fix of design review row R9-3 added 325 cells and 5 flops. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 214 ps of slack before placement, below the 250 ps asked, and the output credit counters have 215 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, which is left to clock tree synthesis and hold repair.
 - `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
 - The tile misses its cell budget. `make synth`, run as one command on the RTL before the fix of design review row R9-3, gives the tile at 223,992 cells against 200,000 (118 macros, 21,072 registers): router 107,827, egress 81,383 (above its own 80,000), admission 18,298, ingress 8,760, tile statistics 5,057, acknowledgement router 2,168, other 499. The R9-3 fix adds 325 cells to the router. Rebuilding the admission drain counts as shift registers saved 2,516 cells and the arbiter cuts with the removal of the router interface copies 1,988, against growth in the router's age handling, so two rounds of cuts leave the tile 23,992 cells over. Every unit keeps at least 220 ps of WC setup slack (router +221 ps, egress +546 ps), below the 250 ps asked for the router only. Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. The fabric logic is 12,686 cells with 813 registers, +289 ps of WC setup slack on a tile-to-tile link and -112 ps of hold before placement on the APB path from `penable` to `pready`, so the composed 64-node design is 14,348,174 cells.
