@@ -362,8 +362,9 @@ to the router beside the other configuration fields. The hop count ``h`` of a
 head is the Manhattan distance from the source field of its decoded header to
 the neighbour behind the port. It is kept per escape output VC in a 4-bit
 register (8x8 build), reset to 0, for the body and tail flits of the packet.
-The bound is the epoch of ``now + 1`` plus ``1 + AGE_HOP * h``, and a flit
-sent with the bound is written with level 0.
+The bound is the epoch of ``now + 1`` plus ``AGE_HOP * h``, and it replaces a
+charged birth 1 to 64 epochs after it, the most a lead can give. A flit sent
+with the bound is written with level 0.
 
 The header decode already feeds the header encoder on the way to the link
 register, so the clamp adds no adder behind it. The lead of the charged birth
