@@ -151,7 +151,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.325 flit per cycle per node against 0.40 (`throughput8`, four classes 0.408), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.870 to 1.315 of the mean with adaptive routing (`fairness8`) and 0.911 to 1.123 with dimension order, where length sampling alone accounts for 0.994 to 1.006, both with the source fair share rule at its reset values. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
 - The fairness spread arises at the source router. Before the fair share rule every edge source was above the mean (1.017 to 1.324) and the ring next to the edge lowest (0.841 to 0.958), because a local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decided 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design (0.831 to 1.316 and 0.811 to 1.265). The source fair share rule stamps a source that sends more than one flit per `FAIR.PERIOD`/16 cycles up to `FAIR.WINDOW` epochs later. It was tried in two forms, each missing 15%. With the stamp taken from the send cycle the spread was 0.862 to 1.160, but a head held at admission lost the age of its wait, `hotspot_far8` left its limit (0.882 to 1.197) and a stamp could pass the progress bound. With the stamp taken from the presentation cycle, which is the design, it was 0.871 to 1.185 without the escape bound of the routers, and the design with the bound gives 0.870 to 1.315: every source within 0.870 to 1.125 except the four corners (1.199 to 1.315). The bound is kept, because without it the packets of other sources queued behind a led packet in an escape VC pay its lead. The maps and the settings tried are in the verification plan, sections Fairness map and Source fair share measurements.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
-- Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A flit that arrives at 2047 keeps it however long it waits in its VC, because its side RAM word carries its arrival level (design review row R8-2). A flit that arrives below 2047 misreads only when its age reaches 3,968 epochs (5,120 after an arrival at 1024 or more) while it is held in the side RAM, three or more places behind its front, which takes a wait of just over 47,104 cycles behind earlier flits in an escape VC or behind a stalled body. It then reads 0 for up to 128 epochs and ranks as if it had waited 4,096 epochs less. The band of 128 epochs that reads 0 holds births that lead the clock by the fair share lead and the hop charges, up to 92 epochs in the 8x8 build. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the present RTL (run alone with the runner of `make test8`, 373 s and 384 s), with every one of 314 and 308 packets within its bound (closest 0.227 and 0.322 of it, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), the same figures as on the RTL before the stand-in birth, because their longest waits stay below the 65,008 cycles from which the stand-in changed a level on that RTL (63,472 with the band of 128 epochs). They have not been run on the fair share RTL. The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head, and `tier_age_top_escape`, `tier_age_escape_place`, `tier_age_escape_limit`, `tier_age_escape_limit_high`, `tier_age_top_edge`, `tier_age_escape_boundary` and `tier_age_escape_boundary_high` for flits that wait behind earlier packets in an escape VC).
+- Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A flit that arrives at 2047 keeps it however long it waits in its VC, because its side RAM word carries its arrival level (design review row R8-2). A flit that arrives below 2047 misreads only when its age reaches 3,968 epochs (5,120 after an arrival at 1024 or more) while it is held in the side RAM, three or more places behind its front, which takes a wait of just over 47,104 cycles behind earlier flits in an escape VC or behind a stalled body. It then reads 0 for up to 128 epochs and ranks as if it had waited 4,096 epochs less. The band of 128 epochs that reads 0 holds births that lead the clock by the fair share lead and the hop charges, up to 92 epochs in the 8x8 build. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the present RTL (run alone with the runner of `make test8`, 373 s and 384 s), with every one of 314 and 308 packets within its bound (closest 0.227 and 0.322 of it, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), the same figures as on the RTL before the stand-in birth, because their longest waits stay below the 65,008 cycles from which the stand-in changed a level on that RTL (63,472 with the band of 128 epochs). On the fair share RTL they pass again (every one of 314 and 308 packets within its bound, closest 0.225 and 0.313, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413). The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head, and `tier_age_top_escape`, `tier_age_escape_place`, `tier_age_escape_limit`, `tier_age_escape_limit_high`, `tier_age_top_edge`, `tier_age_escape_boundary` and `tier_age_escape_boundary_high` for flits that wait behind earlier packets in an escape VC).
 - With the escape bound of the fair share rule the router is 108,420 cells and 6,994 flops at synthesis, 362 cells over the 108,058 before the rule, and its worst path has 211 ps of slack before placement against the 250 ps asked (an input route bit into the output credit counters, which does not pass through the bound). The first form of the bound gave 107,586 cells and +155 ps on a path that did not pass through it either. The admission unit is 19,218 cells with the lead counter, 920 over the 18,298 of the last tile run, and its 9-by-12-bit charge product is the largest single part of the growth.
 - Before the fair share rule the router was 108,058 cells at synthesis, above its 90,000 and 1,313 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,930, meet their 7,000). The escape VC age fix alone gave 109,721 cells. Cuts in the switch allocator's arbiters (pair sharing in the age arbiter, one class pick, a reset value that lets synthesis drop a pointer bit) and the removal of the interface copies brought that to 107,733 cells and 6,925 flops, and the fix of design review row R9-3 added 325 cells and 5 flops. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 214 ps of slack before placement, below the 250 ps asked, and the output credit counters have 215 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, which is left to clock tree synthesis and hold repair.
 - `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
