@@ -168,6 +168,13 @@ else
 endif
 export CORE_MARGIN ?= 2
 
+# The third admission unit layout, at the lower placement density, routed every net and
+# met setup but left one path 2 ps short of hold at BC, so hold repair aims 10 ps above
+# zero here too.
+ifeq ($(BLOCK),admit)
+  export HOLD_SLACK_MARGIN = 10
+endif
+
 # The first input unit layout left a flit input wired into a buffer macro data pin
 # 2 ps short of hold at BC, so hold repair aims 10 ps above zero here too.
 ifeq ($(BLOCK),router_input)
