@@ -25,7 +25,7 @@ Pherkad-NoC is an on-die direct-network switching fabric in SystemVerilog. The 8
 - Eight VCs per router port: per class an adaptive VC and a dimension-order escape VC, 16 flits each, with SECDED on every stored flit and the routing, ordering and flit-type fields kept as two independently checked copies.
 - Minimal adaptive routing with lookahead route computation, choice between productive ports by free credits, an escape-channel rule that keeps the mesh deadlock-free, and a register mode that forces dimension order.
 - A VC allocator that offers every free candidate output VC, and a separable request-grant-accept switch allocator with two iterations per slot, class 0 priority under a token bucket, weighted round robin for the other classes, and oldest-first selection by an age level that each sender puts on the link from a 12-bit birth epoch stamped at the ingress.
-- A source fair share term in the birth stamp: a source that injects more than one flit per `FAIR.PERIOD`/16 cycles is stamped up to `FAIR.WINDOW` epochs later than its presentation, so it loses contests downstream, while a source at or below that rate keeps its presentation time, and routers cut the lead back on escape VCs so that other sources never pay it there.
+- A source fair share term in the birth stamp: a source that injects more than one flit per `FAIR.PERIOD`/16 cycles is stamped up to `FAIR.WINDOW` epochs later than its presentation, so it loses contests downstream, while a source at or below that rate keeps its presentation time, and routers cut back on escape VCs the part of a lead that is still ahead of the clock, so that packets of other sources queued behind a led packet pay at most what it has already waited.
 - Input buffers that keep the side fields of only the three oldest unsent flits of each VC in registers, read ahead from a protected side RAM, so one VC can send a one-flit packet every cycle.
 - In-order delivery per flow through three admission modes (open, ordered on the escape network, reserved) and an egress reorder store of 32 KiB per port with end-to-end reservations, which writes and reads one flit every cycle.
 - Per-flow admission tables and the egress descriptor and expected-number tables held in RAM as SECDED words in two copies, with single errors corrected, double errors in one copy logged with their table, and the damaged copy written back so that a fault is counted once. A word lost in both copies fences its flow (tables 0, 1 and 4) or retires its packet with its store space returned (tables 2 and 3), and every other flow runs on.
