@@ -136,7 +136,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the egress descriptor tables, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | 3,261 cells (4 macros, 62 hold buffers), 1,492 um2, 2,909 of 2,909 nets, 0 violations, WC +1,141 and +20 ps, BC +1,588 and +2 ps | `make pnr BLOCK=egress_desc` |
 | Place and route of the egress writer, 8x8 sizes, on the present RTL, where the landing payload and the link target page are wired around the writer at its parent, with hold repair aimed 10 ps above zero | as above | passes on the third attempt: 2,911 cells, 385 um2, 2,671 of 2,671 nets, 0 violations, WC +1,019 and +55 ps, BC +1,537 and +12 ps (the first attempt failed BC hold by 2 ps on the payload wire through the unit, the second stopped in global routing at the hold buffer limit) | `make pnr BLOCK=egress_writer` |
 | Place and route of the egress pages unit, 8x8 sizes, on the present RTL, at 25% utilization and a placement density of 0.40 | as above | passes on the third attempt: 19,538 cells, 2,384 um2, 18,228 of 18,228 nets, 0 violations, WC +789 and +9 ps, BC +1,404 and +4 ps. Global routing shows no overflow (M2 29% and M3 25% used), and detailed routing went from 6,759 violations after the first pass to 0 in four repair iterations at a peak of 7.6 GB, so the two earlier runs at 40% were stopped by the memory of the shared machine, not by congestion | `make pnr BLOCK=egress_pages` |
-| Place and route of the router output unit (east port), 8x8 sizes, on the router RTL before the change of its age handling | as above | 4,232 cells, 529 um2, 4,344 of 4,344 nets, 0 violations, WC +945 and +15 ps, BC +1,629 and +9 ps | `make pnr BLOCK=router_output` |
+| Place and route of the router output unit (east port), 8x8 sizes, on the present RTL with the escape bound of the fair share rule | as above | 4,517 cells, 561 um2, 4,618 of 4,618 nets, 0 violations, WC +765 and +15 ps, BC +1,564 and +9 ps | `make pnr BLOCK=router_output` |
 | Place and route of the router crossbar, 8x8 sizes, through its flat wrapper on an 80 by 80 um die with pins on M4 to M7, on the RTL before the router units dropped their interface copies | as above | 17,624 cells, 1,548 um2, 18,642 of 18,642 nets routed, 0 violations, WC +1,256 ps setup and +49 ps hold, BC +1,669 ps and +5 ps (second attempt, hold repair aimed 10 ps above zero; the first failed BC hold by 1 ps) | `make pnr BLOCK=router_crossbar` |
 | Place and route of the router input unit (one port) and allocators, 8x8 sizes | as above | allocators on the present RTL (second attempt, setup repair aimed 40 ps above zero): 31,686 cells, 3,469 um2, 31,529 of 31,529 nets routed, 0 violations, WC +15 ps setup and +72 ps hold, BC +1,045 and +36 ps; the first attempt failed WC setup by 27 ps. Input unit on the present RTL (second attempt, hold repair aimed 10 ps above zero): 11,126 cells, 3,480 um2, 10,997 of 10,997 nets routed, 0 violations, WC +884/+63 ps, BC +1,481/+7 ps; the first attempt failed BC hold by 2 ps | `make pnr BLOCK=router_input`, `make pnr BLOCK=router_alloc` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (360 s), `routes` 12 (249 s), `progress` 12 (31 s), `order` 11 (138 s), `packets` 10 (304 s), `framing` 10 (192 s) and `cover` 10 (104 s), and with four-deep buffers `deep_links` (304 s), `deep_packets` (1,334 s) and `deep_cover` (1,220 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
@@ -156,7 +156,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Before the fair share rule the router was 108,058 cells at synthesis, above its 90,000 and 1,313 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,930, meet their 7,000). The escape VC age fix alone gave 109,721 cells. Cuts in the switch allocator's arbiters (pair sharing in the age arbiter, one class pick, a reset value that lets synthesis drop a pointer bit) and the removal of the interface copies brought that to 107,733 cells and 6,925 flops, and the fix of design review row R9-3 added 325 cells and 5 flops. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 214 ps of slack before placement, below the 250 ps asked, and the output credit counters have 215 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, which is left to clock tree synthesis and hold repair.
 - `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
 - The tile misses its cell budget. `make synth`, run as one command on the RTL before the fix of design review row R9-3, gives the tile at 223,992 cells against 200,000 (118 macros, 21,072 registers): router 107,827, egress 81,383 (above its own 80,000), admission 18,298, ingress 8,760, tile statistics 5,057, acknowledgement router 2,168, other 499. The R9-3 fix adds 325 cells to the router. Rebuilding the admission drain counts as shift registers saved 2,516 cells and the arbiter cuts with the removal of the router interface copies 1,988, against growth in the router's age handling, so two rounds of cuts leave the tile 23,992 cells over. Every unit keeps at least 220 ps of WC setup slack (router +221 ps, egress +546 ps), below the 250 ps asked for the router only. Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. The fabric logic is 12,686 cells with 813 registers, +289 ps of WC setup slack on a tile-to-tile link and -112 ps of hold before placement on the APB path from `penable` to `pready`, so the composed 64-node design is 14,348,174 cells.
-- Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the ingress, the acknowledgement router, the egress pages unit (third attempt, at 25% utilization and a placement density of 0.40, after two runs stopped by the memory of the shared machine) and the egress writer (with the landing payload wired around it and hold repair aimed 10 ps above zero, after a 2 ps BC hold miss). The egress output stage, reader and descriptor units and the tile statistics block passed on the RTL before the egress units were joined through interfaces, whose logic is the same, and the egress landing unit only on the port delays before the skew allowance. The router input unit and allocators passed on the router RTL before the source fair share rule, whose band constant reaches the input unit through the package, and the crossbar on earlier router RTL. The router output unit, which holds the escape bound, is being laid out again with the rule enable on its wrapper; an earlier run of it on the rule passed with the enable left unconnected in the wrapper, so it does not count. The register block passed on the RTL before the `FAIR` and `VERSION` registers. The admission unit with the fair share lead, on its third attempt at the placement density of the pages unit, routed all 22,065 nets with 0 violations (global routing without overflow, 18% of M2 and M3 used, 6,412 violations after the first detailed pass and 0 after five repair iterations at a peak of 12.1 GB) and met setup at both corners (WC +215 ps), but failed BC hold by 2 ps (total -3 ps); its fourth attempt aims hold repair 10 ps above zero. The egress decide unit has not passed sign-off, with -2 ps of BC hold as its best figure (third run, +23/+7 ps at WC), and has not been laid out on the RTL joined through interfaces with hold repair aimed 10 ps above zero. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router and elaborate, and the crossbar has a flat wrapper of its own.
+- Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the ingress, the acknowledgement router, the egress pages unit (third attempt, at 25% utilization and a placement density of 0.40, after two runs stopped by the memory of the shared machine) and the egress writer (with the landing payload wired around it and hold repair aimed 10 ps above zero, after a 2 ps BC hold miss). The egress output stage, reader and descriptor units and the tile statistics block passed on the RTL before the egress units were joined through interfaces, whose logic is the same, and the egress landing unit only on the port delays before the skew allowance. The router input unit and allocators passed on the router RTL before the source fair share rule, whose band constant reaches the input unit through the package, and the crossbar on earlier router RTL. The router output unit with the escape bound passes on the present RTL (4,517 cells, 4,618 of 4,618 nets, 0 violations, WC +765/+15 ps, BC +1,564/+9 ps); an earlier run of it passed with the rule enable left unconnected in its wrapper and does not count. The register block passed on the RTL before the `FAIR` and `VERSION` registers. The admission unit with the fair share lead, on its third attempt at the placement density of the pages unit, routed all 22,065 nets with 0 violations (global routing without overflow, 18% of M2 and M3 used, 6,412 violations after the first detailed pass and 0 after five repair iterations at a peak of 12.1 GB) and met setup at both corners (WC +215 ps), but failed BC hold by 2 ps (total -3 ps); its fourth attempt aims hold repair 10 ps above zero. The egress decide unit has not passed sign-off, with -2 ps of BC hold as its best figure (third run, +23/+7 ps at WC), and has not been laid out on the RTL joined through interfaces with hold repair aimed 10 ps above zero. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router and elaborate, and the crossbar has a flat wrapper of its own.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
 - The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 204,000 cells (204,006 in the tile netlist), about 3.3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures.
