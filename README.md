@@ -72,19 +72,19 @@ make lint elab test coverage formal mutants
 
 Both top-level benches build the tile once as a Verilator library (`--lib-create`, file list `tile.f` in the bench folder) and the fabric and testbench over the wrapper that Verilator writes for it, which `dv/top8/tile_wrapper.py` reworks as described in `doc/verification.rst`. The 4x4 library is built with coverage. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here. A mutant in a tile unit rebuilds only the tile library on its copy and relinks the fabric objects of the product bench.
 
-The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, with a router layout and the gate-level netlist build beside it, so every step ran slower than on an idle machine.
+The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, with the admission unit layout beside it, so every step ran slower than on an idle machine.
 
 | Step | Wall time | Result |
 | --- | --- | --- |
-| `make lint` (beside `make test`) | 288 s | pass |
-| `make elab` (beside `make test`) | 272 s | pass |
-| `make test` | 1,441 s | 275 passed, 0 failed |
-| `make coverage` | 4 s | 98.8% of lines, 97.2% of branches, 77 checks pass |
+| `make lint` (beside `make test`) | 326 s | pass |
+| `make elab` (beside `make test`) | 302 s | pass |
+| `make test` | 1,760 s | 284 passed, 0 failed |
+| `make coverage` | 4 s | 98.8% of lines, 97.3% of branches, 77 checks pass |
 | `make mutants` | 1,005 s | 27 killed, each by a test the product passes in the test step, 3 waived |
-| `make formal` (three cores, beside the rest) | 681 s | 10 tasks pass |
+| `make formal` (three cores, beside the rest) | 651 s | 10 tasks pass |
 | whole run | about 2,450 s (41 minutes) | 391 passed, 0 failed |
 
-The slowest tests of that run were `top/dead_sink` (173 s), `top/dead_flows` (172 s) and `top/bound_weighted` (171 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
+The slowest tests of that run were `top/fair_below_share` (296 s), `top/bound_weighted_class3` (169 s) and `top/bound_weighted_held` (168 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
 
 ## Measured results
 
@@ -118,7 +118,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Class shares at a port fed by every other source, 8x8 | as the 4x4 row | reset values: 4,147, 1,783, 1,736 and 1,734 flits; `C0_RATE` 96, weights 2, 8, 4, 2: 4,169, 2,967, 1,525 and 739, all within their bounds | `make test8` (`top8/hotspot_class0_8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
-| Line and branch coverage of `rtl/` over `make test` | 90% each | 98.7% of lines and 97.1% of branches, all 75 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 90% each | 98.8% of lines and 97.3% of branches, all 77 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | with the escape bound of the fair share rule: 108,420 cells (40 macros), 6,994 flops, +211 ps at WC (an input route bit into the output credit counters and an output arbiter pointer, +1,310 ps at BC); the same flow gave 108,058 cells, 6,930 flops and +214 ps on the RTL before the rule, and 107,586 cells, 6,994 flops and +155 ps on the first form of the bound (one epoch later, cut over 128 epochs) | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 80,661 cells (62 macros), 8,880 flops, +441 ps (writer state into a descriptor macro write data pin) with the egress units joined through interfaces; the decide unit alone is 31,763 cells at +382 ps | `make synth BLOCK=egress`, `make synth BLOCK=egress_decide` |
 | Admission synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 18,298 cells (the figure of the last tile run), 250 ps in every path group | 19,218 cells, 2,631 flops, +869 ps with the fair share lead counter; 17,912 cells, 2,584 flops and +890 ps on the RTL before it in the same flow | `make synth BLOCK=admit` |
@@ -139,7 +139,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the router output unit (east port), 8x8 sizes, on the present RTL with the escape bound of the fair share rule | as above | 4,517 cells, 561 um2, 4,618 of 4,618 nets, 0 violations, WC +765 and +15 ps, BC +1,564 and +9 ps | `make pnr BLOCK=router_output` |
 | Place and route of the router crossbar, 8x8 sizes, through its flat wrapper on an 80 by 80 um die with pins on M4 to M7, on the RTL before the router units dropped their interface copies | as above | 17,624 cells, 1,548 um2, 18,642 of 18,642 nets routed, 0 violations, WC +1,256 ps setup and +49 ps hold, BC +1,669 ps and +5 ps (second attempt, hold repair aimed 10 ps above zero; the first failed BC hold by 1 ps) | `make pnr BLOCK=router_crossbar` |
 | Place and route of the router input unit (one port) and allocators, 8x8 sizes | as above | allocators on the present RTL (second attempt, setup repair aimed 40 ps above zero): 31,686 cells, 3,469 um2, 31,529 of 31,529 nets routed, 0 violations, WC +15 ps setup and +72 ps hold, BC +1,045 and +36 ps; the first attempt failed WC setup by 27 ps. Input unit on the present RTL (second attempt, hold repair aimed 10 ps above zero): 11,126 cells, 3,480 um2, 10,997 of 10,997 nets routed, 0 violations, WC +884/+63 ps, BC +1,481/+7 ps; the first attempt failed BC hold by 2 ps | `make pnr BLOCK=router_input`, `make pnr BLOCK=router_alloc` |
-| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (360 s), `routes` 12 (249 s), `progress` 12 (31 s), `order` 11 (138 s), `packets` 10 (304 s), `framing` 10 (192 s) and `cover` 10 (104 s), and with four-deep buffers `deep_links` (304 s), `deep_packets` (1,334 s) and `deep_cover` (1,220 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
+| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (134 s), `routes` 12 (172 s), `progress` 12 (18 s), `order` 11 (113 s), `packets` 10 (72 s), `framing` 10 (156 s) and `cover` 10 (73 s), and with four-deep buffers `deep_links` (120 s), `deep_packets` (521 s) and `deep_cover` (479 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
 | Deliberate test bugs | 30 rows caught, at most two waivers | missed: 27 of 30 killed and three waived, each of the three proved equivalent. M21 was proved equivalent with SymbiYosys (signal correspondence, no depth bound) in 21 s on a 2x2 miter of the admission unit, with both controls failing, and the same proof passes at 4x4 and 8x8 sizes. The five egress rows were killed again on the egress units joined through interfaces. M39 was killed by `router/random_seed1` in 308 s and M20 proved equivalent again with eqy in 256 s, and M40 was proved equivalent with SymbiYosys in 37 s with both controls failing, on the RTL before the fair share rule. `make mutants` has not been run whole since M39 and M40 were drawn | `make mutants` (`dv/mutants/run.py --row` for the single rows) |
 | Ordering protocol models | no error or deadlock, and the packets of a flow retired in one discard period consecutive | message model 2,471,120 states, pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
 
