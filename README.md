@@ -80,9 +80,9 @@ The runner starts the tests of a bench as soon as that bench is built, prints ea
 | `make elab` (beside `make test`) | 302 s | pass |
 | `make test` | 1,760 s | 284 passed, 0 failed |
 | `make coverage` | 4 s | 98.8% of lines, 97.3% of branches, 77 checks pass |
-| `make mutants` | 1,005 s | 27 killed, each by a test the product passes in the test step, 3 waived |
+| `make mutants` | 1,063 s | 27 killed, each by a test the product passes in the test step, 3 waived, each proved equivalent |
 | `make formal` (three cores, beside the rest) | 651 s | 10 tasks pass |
-| whole run | about 2,450 s (41 minutes) | 391 passed, 0 failed |
+| whole run | about 2,850 s (47 minutes) | 400 passed, 0 failed |
 
 The slowest tests of that run were `top/fair_below_share` (296 s), `top/bound_weighted_class3` (169 s) and `top/bound_weighted_held` (168 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
 
