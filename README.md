@@ -82,7 +82,7 @@ The runner starts the tests of a bench as soon as that bench is built, prints ea
 | `make coverage` | 4 s | 98.8% of lines, 97.3% of branches, 77 checks pass |
 | `make mutants` | 1,063 s | 27 killed, each by a test the product passes in the test step, 3 waived, each proved equivalent |
 | `make formal` (three cores, beside the rest) | 651 s | 10 tasks pass |
-| whole run | about 2,850 s (47 minutes) | 400 passed, 0 failed |
+| whole run | about 2,820 s (47 minutes) | 400 passed, 0 failed |
 
 The slowest tests of that run were `top/fair_below_share` (296 s), `top/bound_weighted_class3` (169 s) and `top/bound_weighted_held` (168 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
 
@@ -140,7 +140,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the router crossbar, 8x8 sizes, through its flat wrapper on an 80 by 80 um die with pins on M4 to M7, on the RTL before the router units dropped their interface copies | as above | 17,624 cells, 1,548 um2, 18,642 of 18,642 nets routed, 0 violations, WC +1,256 ps setup and +49 ps hold, BC +1,669 ps and +5 ps (second attempt, hold repair aimed 10 ps above zero; the first failed BC hold by 1 ps) | `make pnr BLOCK=router_crossbar` |
 | Place and route of the router input unit (one port) and allocators, 8x8 sizes | as above | allocators on the present RTL (second attempt, setup repair aimed 40 ps above zero): 31,686 cells, 3,469 um2, 31,529 of 31,529 nets routed, 0 violations, WC +15 ps setup and +72 ps hold, BC +1,045 and +36 ps; the first attempt failed WC setup by 27 ps. Input unit on the present RTL (second attempt, hold repair aimed 10 ps above zero): 11,126 cells, 3,480 um2, 10,997 of 10,997 nets routed, 0 violations, WC +884/+63 ps, BC +1,481/+7 ps; the first attempt failed BC hold by 2 ps | `make pnr BLOCK=router_input`, `make pnr BLOCK=router_alloc` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (134 s), `routes` 12 (172 s), `progress` 12 (18 s), `order` 11 (113 s), `packets` 10 (72 s), `framing` 10 (156 s) and `cover` 10 (73 s), and with four-deep buffers `deep_links` (120 s), `deep_packets` (521 s) and `deep_cover` (479 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
-| Deliberate test bugs | 30 rows caught, at most two waivers | missed: 27 of 30 killed and three waived, each of the three proved equivalent. M21 was proved equivalent with SymbiYosys (signal correspondence, no depth bound) in 21 s on a 2x2 miter of the admission unit, with both controls failing, and the same proof passes at 4x4 and 8x8 sizes. The five egress rows were killed again on the egress units joined through interfaces. M39 was killed by `router/random_seed1` in 308 s and M20 proved equivalent again with eqy in 256 s, and M40 was proved equivalent with SymbiYosys in 37 s with both controls failing, on the RTL before the fair share rule. `make mutants` has not been run whole since M39 and M40 were drawn | `make mutants` (`dv/mutants/run.py --row` for the single rows) |
+| Deliberate test bugs | 30 rows caught, at most two waivers | missed: 27 of 30 killed and three waived, each of the three proved equivalent. M21 was proved equivalent with SymbiYosys (signal correspondence, no depth bound) in 21 s on a 2x2 miter of the admission unit, with both controls failing, and the same proof passes at 4x4 and 8x8 sizes. The five egress rows were killed again on the egress units joined through interfaces. M39 was killed by `router/random_seed1` in 308 s and M20 proved equivalent again with eqy in 256 s, and M40 was proved equivalent with SymbiYosys in 37 s with both controls failing, on the RTL before the fair share rule. `make mutants` ran whole in the last `.ci/run` on the present RTL: 27 killed, each by a test that passed in its test step, and M20, M21 and M40 proved equivalent again | `make mutants` (`dv/mutants/run.py --row` for the single rows) |
 | Ordering protocol models | no error or deadlock, and the packets of a flow retired in one discard period consecutive | message model 2,471,120 states, pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
 
 Every tile takes its node number on its `node_id` port, and no unit of the tile has the node number or its coordinates as a parameter, so one layout of each block stands for all 64 nodes of the 8x8 build. The blocks that use the node number (the ingress, the acknowledgement router, the egress decide and reader units and the router output units) are laid out with `node_id` as a port. Synthesis detail per unit and per pipeline stage and the layout of each block are in `syn/results.rst`.
@@ -167,7 +167,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The cycle-level Murphi model lets its sources see the egress decision of the same cycle. The admission unit sees acknowledgements a cycle later through its stage register, and that a later view can only remove sends is argued in the ordering model document, not checked by a model.
 - The egress class tiers act per packet. The class 0 floor of the interface specification holds only while `C0_BURST` is at least L + C0_RATE/256 (L + 4) and no reserved packet is sent, and it is not proven for a head chosen in the cycle after a class 0 charge. The floor of classes 1 to 3 carries a term R_c for reserved packets charged before they are sent, up to 720 flits in the 4x4 build and 504 in the 8x8 build. Egress `large_head_class0_priority` and `large_head` check each 288-flit head against the progress bound only, because the specification gives class 3 0.0625 of the port at `C0_RATE` 192 with classes 0 to 2 backlogged, and the 2,475-cycle bound the test used before came from the oldest-first admission of review row DR-2. Their worst waits are 3,851 and 1,934 cycles.
 - Most formal tasks keep two-flit buffers, and CI runs `packets` at depth 10 and `order` at depth 11, one step below their earlier depths. With four-flit buffers the same-address fault of review row R3-4, planted in a copy (`dv/formal/side_fault.sh`), still passes at depth 11 and needs depth 12, which does not fit the 2,400 s limit per task. Only the router tests `side_ram_same_address` and `escape_stream_deep` and the input unit checker catch it. Every proof is bounded and none converged under induction.
-- The mutant table holds three equivalent rows against the two waivers allowed: M20 (proved with eqy), M21 (proved with SymbiYosys on the admission unit at 2x2, 4x4 and 8x8 sizes) and M40 (proved with SymbiYosys on the input unit at one class and four-flit buffers). A row leaves the table only when it does not build or its line is gone, so the third waiver stays. `make mutants` prints the excess and does not fail on it. `make mutants` has not been run whole since M39 and M40 were drawn.
+- The mutant table holds three equivalent rows against the two waivers allowed: M20 (proved with eqy), M21 (proved with SymbiYosys on the admission unit at 2x2, 4x4 and 8x8 sizes) and M40 (proved with SymbiYosys on the input unit at one class and four-flit buffers). A row leaves the table only when it does not build or its line is gone, so the third waiver stays. `make mutants` prints the excess and does not fail on it.
 - Mutants M19 and M32 change the reset value of the tile's configuration register, which holds only while `rst_n` is low and shows at no port, so `top/reset_config` reads that register through a probe bound into each tile.
 - The flat Verilator lint of the whole 8x8 fabric (`make lint8`, over half an hour and about 9 GB) and its Yosys elaboration (`make elab8`) stay outside CI. `make lint` covers the 8x8 build as the tile at 8x8 sizes plus the fabric over the tile's wrapper.
 - `phk_fabric` has no line or branch counted as hit, and `phk_egress` has its protocol-error report uncovered. Both are inside the overall figures.
