@@ -156,7 +156,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Before the fair share rule the router was 108,058 cells at synthesis, above its 90,000 and 1,313 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,930, meet their 7,000). The escape VC age fix alone gave 109,721 cells. Cuts in the switch allocator's arbiters (pair sharing in the age arbiter, one class pick, a reset value that lets synthesis drop a pointer bit) and the removal of the interface copies brought that to 107,733 cells and 6,925 flops, and the fix of design review row R9-3 added 325 cells and 5 flops. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 214 ps of slack before placement, below the 250 ps asked, and the output credit counters have 215 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, which is left to clock tree synthesis and hold repair.
 - `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
 - The tile misses its cell budget. `make synth`, run as one command on the RTL before the fix of design review row R9-3, gives the tile at 223,992 cells against 200,000 (118 macros, 21,072 registers): router 107,827, egress 81,383 (above its own 80,000), admission 18,298, ingress 8,760, tile statistics 5,057, acknowledgement router 2,168, other 499. The R9-3 fix adds 325 cells to the router. Rebuilding the admission drain counts as shift registers saved 2,516 cells and the arbiter cuts with the removal of the router interface copies 1,988, against growth in the router's age handling, so two rounds of cuts leave the tile 23,992 cells over. Every unit keeps at least 220 ps of WC setup slack (router +221 ps, egress +546 ps), below the 250 ps asked for the router only. Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. The fabric logic is 12,686 cells with 813 registers, +289 ps of WC setup slack on a tile-to-tile link and -112 ps of hold before placement on the APB path from `penable` to `pready`, so the composed 64-node design is 14,348,174 cells.
-- Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the ingress, the acknowledgement router, the egress pages unit (third attempt, at 25% utilization and a placement density of 0.40, after two runs stopped by the memory of the shared machine) and the egress writer (with the landing payload wired around it and hold repair aimed 10 ps above zero, after a 2 ps BC hold miss). The egress output stage, reader and descriptor units and the tile statistics block passed on the RTL before the egress units were joined through interfaces, whose logic is the same, and the egress landing unit only on the port delays before the skew allowance. The router input unit and allocators passed on the router RTL before the source fair share rule, whose band constant reaches the input unit through the package, and the crossbar on earlier router RTL. The router output unit with the escape bound passes on the present RTL (4,517 cells, 4,618 of 4,618 nets, 0 violations, WC +765/+15 ps, BC +1,564/+9 ps); an earlier run of it passed with the rule enable left unconnected in its wrapper and does not count. The register block passed on the RTL before the `FAIR` and `VERSION` registers. The admission unit with the fair share lead, on its third attempt at the placement density of the pages unit, routed all 22,065 nets with 0 violations (global routing without overflow, 18% of M2 and M3 used, 6,412 violations after the first detailed pass and 0 after five repair iterations at a peak of 12.1 GB) and met setup at both corners (WC +215 ps), but failed BC hold by 2 ps (total -3 ps); its fourth attempt aims hold repair 10 ps above zero. The egress decide unit has not passed sign-off, with -2 ps of BC hold as its best figure (third run, +23/+7 ps at WC), and has not been laid out on the RTL joined through interfaces with hold repair aimed 10 ps above zero. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router and elaborate, and the crossbar has a flat wrapper of its own.
+- Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the ingress, the acknowledgement router, the egress pages unit (third attempt, at 25% utilization and a placement density of 0.40, after two runs stopped by the memory of the shared machine) and the egress writer (with the landing payload wired around it and hold repair aimed 10 ps above zero, after a 2 ps BC hold miss). The egress output stage, reader and descriptor units and the tile statistics block passed on the RTL before the egress units were joined through interfaces, whose logic is the same, and the egress landing unit only on the port delays before the skew allowance. The router input unit and allocators passed on the router RTL before the source fair share rule, whose band constant reaches the input unit through the package, and the crossbar on earlier router RTL. The router output unit with the escape bound passes on the present RTL (4,517 cells, 4,618 of 4,618 nets, 0 violations, WC +765/+15 ps, BC +1,564/+9 ps); an earlier run of it passed with the rule enable left unconnected in its wrapper and does not count. The register block passed on the RTL before the `FAIR` and `VERSION` registers. The admission unit with the fair share lead, on its third attempt at the placement density of the pages unit, routed all 22,065 nets with 0 violations (global routing without overflow, 18% of M2 and M3 used, 6,412 violations after the first detailed pass and 0 after five repair iterations at a peak of 12.1 GB) and met setup at both corners (WC +215 ps), but failed BC hold by 2 ps (total -3 ps), and its fourth attempt, with hold repair aimed 10 ps above zero, failed BC hold by 3 ps (total -5 ps), so the unit is listed as failing layout with -2 ps of BC hold as its best figure. The egress decide unit has not passed sign-off, with -2 ps of BC hold as its best figure (third run, +23/+7 ps at WC), and has not been laid out on the RTL joined through interfaces with hold repair aimed 10 ps above zero. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router and elaborate, and the crossbar has a flat wrapper of its own.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
 - The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 204,000 cells (204,006 in the tile netlist), about 3.3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures.
