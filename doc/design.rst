@@ -323,7 +323,7 @@ source's share at every merge. The hop charge takes back part of the travel
 time that oldest-first rewards. The output unit subtracts the charge from
 its epoch count when it computes the link level, so no adder sits between
 the buffer read and the level. The hop charges and the source lead of the
-fair share rule can move a birth epoch ahead of the clock by up to 93 epochs
+fair share rule can move a birth epoch ahead of the clock by up to 92 epochs
 in the 8x8 build, so a difference in the top 128 epochs of the 4096-epoch
 range reads as level 0. The switch allocator
 compares the levels of every pair of input VCs of a class once, and takes the

@@ -199,7 +199,7 @@ package phk_pkg;
   endfunction
 
   // Epochs since birth, held at AGE_TOP. Hop charges and the source lead of the fairness
-  // rule can put the birth up to 93 epochs ahead of the clock in the 8x8 build, so the top
+  // rule can put the birth up to 92 epochs ahead of the clock in the 8x8 build, so the top
   // 2**AGE_BAND_W epochs of the range are kept as they are and read as level 0.
   function automatic logic [EPOCH_W-1:0] age_elapsed(logic [EPOCH_W-1:0] epoch_now,
                                                      logic [EPOCH_W-1:0] birth);
