@@ -306,11 +306,14 @@ previous tail has been sent.
 The switch allocator is separable and runs two iterations per slot, the first
 in stage 1 and the second in stage 2. Each output port grants one requesting
 input VC by the four tiers of the interface specification (class 0 in
-profile, weighted round robin over classes, oldest head, round robin), using
-``phk_age_arb`` and ``phk_rr_arb``. The token bucket, the weighted class
-pointer, the age levels and the free-credit sums are registered a cycle ahead.
-Each input port accepts one grant, and a head granted two productive ports
-takes the one with more free credits summed over its VCs.
+profile, weighted round robin over classes, oldest head, round robin) in
+``phk_switch_arb``, which picks the oldest head of the chosen class with
+``phk_switch_age`` (age comparisons made once per pair, round robin among
+equal ages). The token bucket, the weighted class pointer, the age levels
+and the free-credit sums are registered a cycle ahead. Each input port
+accepts one grant in ``phk_switch_accept``, by a ``phk_rr_arb`` over its VCs,
+and a head granted two productive ports takes the one with more free credits
+summed over its VCs.
 
 The age level counts epochs from the birth epoch, and each output unit adds
 ``AGE_HOP`` epochs to the birth epoch of every flit it sends with its charged
@@ -1019,11 +1022,11 @@ Module                 Function
 ``phk_secded_dec``     decoder with corrected data and code, single and double flags
 ``phk_dual_select``    picks the usable one of two coded copies and reports repairs
 ``phk_rr_arb``         round-robin arbiter, pointer moves past the grant on update
-``phk_age_arb``        highest level wins, round robin among equals
+``phk_age_arb``        highest level wins, round robin among equals, pointer moves past the grant on update
 ``phk_fifo``           show-ahead FIFO in flops
 ``phk_skid``           skid buffer with registered ready at full throughput
 ``phk_ram_1r1w``       1R1W RAM wrapper, read data the cycle after the read
-``phk_ram_1p``         one-port RAM wrapper
+``phk_ram_1p``         one-port RAM wrapper, read data the cycle after the read
 =====================  ================================================================
 
 Every array over 4,096 bits sits behind a RAM wrapper, which maps it to the

@@ -320,9 +320,9 @@ whenever the bucket holds it, whichever tier chose it, so the bucket can go
 below zero by less than one packet. Within a class the head that landed first
 is taken.
 
-The shares below hold over a window in which the port sends ``T`` flits and
-every class has packets waiting for it. ``W`` is the sum of the weights, ``L``
-is the longest packet in flits, and ``R_c`` is the sum of the declared lengths
+The shares below hold over a window in which the master port transfers ``T``
+flits and every class has frames to the port waiting at its sources. ``W`` is
+the sum of the weights, ``L`` is the longest packet in flits, and ``R_c`` is the sum of the declared lengths
 of the reserved packets of class ``c`` whose heads reached the port before the
 end of the window and whose sequenced acknowledgement had not been sent by
 then. A reserved head is charged when it is written to its slot, which can be
@@ -474,8 +474,9 @@ beats (4 in the beat queue, counting the beat returning from the store read,
 and 1 in the output register), so at most 5 packets of a port have been
 counted as delivered and not yet taken at the port.
 
-An acknowledgement that the source does not expect can only come from a fault
-of the destination or of the acknowledgement mesh. A sequenced part is
+An acknowledgement that the source does not expect comes from a fault of the
+destination or of the acknowledgement mesh, or from a flow reset without the
+fence (see `Flow reset`_). A sequenced part is
 unexpected when no packet of the named flow is outstanding in the named mode,
 or the mode is not one of the three. A release is unexpected when the source
 holds no reservation at the acknowledging node. The admission unit leaves its
@@ -630,7 +631,8 @@ below. The bound is generous so that a testbench can use it as a watchdog.
 The fabric is said to drain at interval ``R`` when every sink, whenever its
 TVALID is high, raises TREADY at least once in every ``R`` cycles, and every
 source presents each next beat of a frame within ``R`` cycles after the
-previous beat was transferred. Take a packet ``P`` of class ``c`` with ``n``
+previous beat was transferred, not counting the idle cycles that end a frame
+with a ``GAP`` error. Take a packet ``P`` of class ``c`` with ``n``
 flits and ``H`` hops. Its first beat is presented at the ingress at cycle
 ``t_p`` and transferred at cycle ``t_in``. A packet is said to be ahead of
 ``P`` when it goes to the same destination, of any class and source, is
@@ -723,17 +725,19 @@ Ingress checks
 ~~~~~~~~~~~~~~
 
 The head checks apply to the first beat, with ``PORT_ENABLE`` as sampled
-then. The body checks compare every beat ``k`` of a frame with
-the declared beat count ``B``. A short frame has TLAST on a beat ``k < B``. A
-long frame lacks TLAST on beat ``B``. A TKEEP hole is a beat ``k < B`` whose
+then. The body checks compare every beat ``k`` of a frame, counted from 1,
+with the declared beat count ``B``. A short frame has TLAST on a beat
+``k < B``. A long frame lacks TLAST on beat ``B``. A TKEEP hole is a beat ``k < B`` whose
 TKEEP is not all ones, or a beat ``B`` whose TKEEP differs from the mask given
 in `Beats and bytes`_. A gap error occurs when TVALID has been low for
 ``GAP_LIMIT + 1`` consecutive cycles after a beat of the frame and before its
 last beat.
 
 After a body error the packet is either dropped whole, if its head has not
-left the ingress, or closed with an error tail on the current or the next
-flit, never beyond the declared length. Which one happens depends on internal
+left the ingress, or closed with an error tail as its flit ``k + 1``, where
+``k`` is the index of the beat on which a body error was found, or the number
+of beats transferred before a gap. The tail never lies beyond the declared
+length. Which one happens depends on internal
 timing and is free. In both cases the rest of the frame, up to the beat with
 TLAST, is accepted and discarded. A frame with a body error on its first beat
 is always dropped whole.
@@ -837,11 +841,11 @@ those of the destination port at the egress node.
      - ``TX_DISCARDS`` per packet
      - ``PORT_DISABLED`` per packet
    * - unreserved head out of sequence
-     - must never occur, handled as described below
+     - never occurs except for a flow reset without the fence (see `Flow reset`_), handled as described below
      - none
      - ``PROTOCOL``
    * - unexpected acknowledgement at the source
-     - must never occur, ignored as described under Acknowledgements
+     - never occurs except for a flow reset without the fence (see `Flow reset`_), ignored as described under Acknowledgements
      - none
      - ``PROTOCOL``
 
@@ -1158,7 +1162,10 @@ before it, ahead of the packets sent after it.
 
 A reset issued before bit ``d`` has read 1 after step 2, or without the fence
 of step 2, leaves the outcome of that flow, and of its source's reservation
-at the destination, not specified. Other flows are not affected.
+at the destination, not specified. Other flows are not affected. Packets of
+the flow sent before such a reset can then arrive out of sequence at the
+destination and be acknowledged unexpectedly at the source, and both are
+reported as ``PROTOCOL``.
 
 Stall and discard
 ~~~~~~~~~~~~~~~~~
@@ -1457,7 +1464,8 @@ to 15 equals the sum of ``TX_PACKETS`` and ``TX_DISCARDS``. The mode of a packet
 waits depend on acknowledgement timing, so of counters 12 to 15 only the sum
 of 13 to 15 follows from what is seen at the ports. A counter reflects an
 event within 16 cycles of it, and every counter is exact after the fabric has
-been idle for 64 cycles.
+been idle for 64 cycles. A read returns the value of one cycle of its access,
+so it includes every event 16 or more cycles before its setup phase.
 
 APB behaviour
 ~~~~~~~~~~~~~
@@ -1467,11 +1475,11 @@ APB behaviour
 
    * - Access
      - Response
-   * - read or write of a writable register, read of ``ID`` or ``ERR_LOG1``
+   * - read of any register below 0x1000, or write of a writable one
      - no wait states
    * - read of a counter or of ``DRAINED`` of an existing node
      - up to 16 wait states, then the value
-   * - write to ``ID``, ``ERR_LOG1``, a counter or ``DRAINED``
+   * - write to ``ID``, ``ERR_LOG1``, ``VERSION``, a counter or ``DRAINED``
      - ``pslverr``, no wait states, no effect
    * - any address not in the map, including counters and ``DRAINED`` of nodes not below ``NODES`` and unaligned addresses
      - ``pslverr``, no wait states, no effect, ``prdata`` zero
