@@ -802,16 +802,20 @@ Discard
 
 A stall counter counts cycles with TVALID high and TREADY low, and a second
 counts the cycles the chosen in-order head has waited for region space. When
-either reaches ``stall_limit`` the port enters discard. The reader retires
-the interrupted packet and then every entry of the ready FIFO in turn, and
-frees their pages. Heads that carry the expected number of their flow are
-retired from the landing buffers at line rate without store space, each with
-its acknowledgements. Reserved heads that are not yet expected are written
-into their slots as outside discard, and packets already in their slots keep
-their pages until their numbers become expected. The port leaves discard only
-when the ready FIFO is empty and the reader is idle, besides the conditions of
-the interface specification for the closing beat. A disabled port is in
-discard in the same way.
+either reaches ``stall_limit`` the port enters discard. The reader retires the
+interrupted packet and then every entry of the ready FIFO in turn, and frees
+their pages. A one-flit packet that took the bypass is the exception, because
+its beat with TLAST is already in the output register. Its ready FIFO entry is
+marked whole at the decision, and the reader finishes it as delivered once its
+progress word arrives, so it is counted once, in ``TX_PACKETS``. Heads that
+carry the expected number of their flow are retired from the landing buffers
+at line rate without store space, each with its acknowledgements. Reserved
+heads that are not yet expected are written into their slots as outside
+discard, and packets already in their slots keep their pages until their
+numbers become expected. The port leaves discard only when the ready FIFO is
+empty and the reader is idle, besides the conditions of the interface
+specification for the closing beat. A disabled port is in discard in the same
+way.
 
 Acknowledgements
 ~~~~~~~~~~~~~~~~

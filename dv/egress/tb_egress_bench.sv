@@ -1493,6 +1493,92 @@ module tb_egress_bench
     if (counters[CNT_TX_DISCARDS] == 0) model.fail("nothing discarded while disabled");
   endtask
 
+  // drop events, one-flit bypasses, and cycles in discard while the reader holds a bypassed
+  // packet
+  int unsigned drop_event_cycles = 0;
+  int unsigned whole_bypasses = 0;
+  int unsigned bypass_in_discard = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && running) begin
+      if (stat.err_seen[ERR_EGRESS_DROP] || stat.err_seen[ERR_PORT_DISABLED]) drop_event_cycles++;
+      if (u_dut.u_decide.bypass_valid && u_dut.heads.arrival.ctrl.ftype[1]) whole_bypasses++;
+      if (u_dut.discard && u_dut.u_reader.current_q && u_dut.u_reader.bypass_q)
+        bypass_in_discard++;
+    end
+  end
+
+  // One source sends 24 one-flit frames back to back, which its admission unit spaces up to
+  // eight cycles apart, so many of them take the bypass. The port enters discard a few
+  // cycles in, by port disable or by a short sink stop with a small stall limit
+  // (+stall_entry=). Every packet must count exactly once, and only a retired one may raise
+  // a drop event.
+  task automatic test_one_flit_discard();
+    int unsigned trials = 60;
+    int unsigned stall_entry = 0;
+    int unsigned mixed = 0;
+    void'($value$plusargs("trials=%d", trials));
+    void'($value$plusargs("stall_entry=%d", stall_entry));
+    ready_percent = 100;
+    max_delay = 2;
+    if (stall_entry != 0) cfg.stall_limit = STALL_W'(stall_entry);
+    for (int trial = 0; trial < trials; trial++) begin
+      int unsigned src;
+      int unsigned cls;
+      int unsigned whole_before;
+      longint packets_before;
+      longint discards_before;
+      int unsigned events_before;
+      int unsigned delivered;
+      longint packets_counted;
+      longint discards_counted;
+      int unsigned events;
+      src = $urandom_range(NODES - 1);
+      cls = $urandom_range(NUM_CLASSES - 1);
+      whole_before = model.frames_whole;
+      packets_before = counters[CNT_TX_PACKETS];
+      discards_before = counters[CNT_TX_DISCARDS];
+      events_before = drop_event_cycles;
+      begin
+        longint offered = cycle;
+        for (int n = 0; n < 24; n++) begin
+          tb_packet p = make(src, cls, 1);
+          p.droppable = 1'b1;
+          p.earliest = offered;
+          offered += $urandom_range(8, 1);
+        end
+      end
+
+      wait_cycles($urandom_range(30, 10));
+      if (stall_entry != 0) begin
+        sink_block = 1'b1;
+        wait_cycles(stall_entry + $urandom_range(8));
+        sink_block = 1'b0;
+      end else begin
+        cfg.port_enable[NODE_ID] = 1'b0;
+        wait_cycles($urandom_range(70, 30));
+        cfg.port_enable[NODE_ID] = 1'b1;
+      end
+      wait_drained(60);
+
+      delivered = model.frames_whole - whole_before;
+      packets_counted = counters[CNT_TX_PACKETS] - packets_before;
+      discards_counted = counters[CNT_TX_DISCARDS] - discards_before;
+      events = drop_event_cycles - events_before;
+      if (packets_counted != delivered || discards_counted != 24 - delivered)
+        model.fail($sformatf("trial %0d: %0d delivered and %0d retired of 24, counted %0d and %0d",
+                             trial, delivered, 24 - delivered, packets_counted, discards_counted));
+      if (events > 24 - delivered)
+        model.fail($sformatf("trial %0d: %0d drop events for %0d retired packets", trial, events,
+                             24 - delivered));
+      if (delivered != 0 && delivered != 24) mixed++;
+    end
+    $display("%0d of %0d trials both delivered and retired, %0d one-flit bypasses, %0d cycles in discard beside one",
+             mixed, trials, whole_bypasses, bypass_in_discard);
+    if (mixed == 0) model.fail("no trial entered discard in mid-stream");
+    if (bypass_in_discard == 0) model.fail("discard never met a bypassed packet in the reader");
+  endtask
+
   // an in-order head waits for region space past the stall limit while the sink drains
   task automatic test_head_wait();
     tb_packet slow;
@@ -1647,6 +1733,7 @@ module tb_egress_bench
         "disable": test_disable();
         "reset": test_reset();
         "head_wait": test_head_wait();
+        "one_flit_discard": test_one_flit_discard();
         "ecc_double": test_ecc_double();
         "fence": test_fence();
         "wrong_number": test_wrong_number();

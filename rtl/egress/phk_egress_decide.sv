@@ -515,6 +515,7 @@ module phk_egress_decide
     ready_data = '0;
     ready_data[0].desc = admit.desc;
     ready_data[0].bypass = !take_front && !reserved && output_idle && !arrival_fenced;
+    ready_data[0].whole = ready_data[0].bypass && heads.arrival.ctrl.ftype[1];
     ready_data[0].drop = candidate_fenced;
     ready_data[1].desc = slot_desc;
     // A slot promoted in discard is queued as a drop, so the reader retires it and frees its

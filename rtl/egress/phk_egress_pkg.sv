@@ -28,9 +28,11 @@ package phk_egress_pkg;
     header_code_t hdr_b;
   } landing_word_t;
 
-  // a dropped entry is retired by the reader instead of sent
+  // a dropped entry is retired by the reader instead of sent, and a whole entry is a one-flit
+  // packet that took the bypass
   typedef struct packed {
     logic              bypass;
+    logic              whole;
     logic              drop;
     logic [DESC_W-1:0] desc;
   } ready_entry_t;

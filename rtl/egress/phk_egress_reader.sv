@@ -36,6 +36,7 @@ module phk_egress_reader
   // packet being read, with its descriptor fields held locally
   logic current_q;
   logic bypass_q;
+  logic whole_q;
   logic drop_q;
   logic reserved_q;
   logic [DESC_W-1:0] desc_q;
@@ -108,10 +109,12 @@ module phk_egress_reader
   assign pages_done = PAGE_W'(index_q >> OFFSET_W);
   assign pages_held = PAGE_COUNT_W'(pages_for(written)) - PAGE_COUNT_W'(pages_done);
 
-  // an error-tailed packet whose output has not started is dropped instead of sent
+  // An error-tailed packet whose output has not started is dropped instead of sent. A
+  // packet bypassed whole already has its beat with TLAST in the output register, so discard
+  // does not skip it and it finishes as delivered.
   assign started = (index_q != '0) || bypass_q;
   assign skip = current_q && !walk_q &&
-      (read.discard || drop_q || lost_q || (!started && complete && error_tail));
+      ((read.discard && !whole_q) || drop_q || lost_q || (!started && complete && error_tail));
   assign abandon_valid = (skip || (walking && !walk_started_q)) && retire.ack_room;
   assign abandon_desc = desc_q;
 
@@ -221,6 +224,7 @@ module phk_egress_reader
   always_ff @(posedge clk) begin
     if (load) begin
       bypass_q <= ready.head.bypass;
+      whole_q <= ready.head.whole;
       drop_q <= ready.head.drop;
       reserved_q <= head_reserved;
       desc_q <= ready.head.desc;
