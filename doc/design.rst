@@ -978,13 +978,14 @@ slack at the slow corner into its registers. The tile table of the synthesis
 results (Tile by unit) gives 20,814 cells for the first form. The whole tile
 comes to 222,574 cells, so it still misses its budget of 200,000 cells.
 
-``FLOW_FENCE`` travels as a second one-cycle command in the configuration word,
-the fence bit of ``cfg.flow_reset`` with the valid bit low, so the egress,
-which acts only on the valid bit, ignores it. The source tile sets the fence
-flag of the flow. The register block holds a ``DRAINED`` read back until 8
-cycles after the last ``FLOW_FENCE`` write, so the status it returns was
-sampled after the fence took effect and no packet of the fenced flow can be
-sent after it.
+``FLOW_FENCE`` travels as a second one-cycle command in the configuration
+word, the fence bit of ``cfg.flow_reset`` with the valid bit low, so the
+egress, which acts only on the valid bit, ignores it. Only the egress checker
+reads it, to tell a reset made in the procedure from one made without the
+fence. The source tile sets the fence flag of the flow. The register block
+holds a ``DRAINED`` read back until 8 cycles after the last ``FLOW_FENCE``
+write, so the status it returns was sampled after the fence took effect and no
+packet of the fenced flow can be sent after it.
 
 ``FLOW_RESET`` travels to the tiles as a one-cycle command in the
 configuration word (``cfg.flow_reset``). The source tile clears the entry

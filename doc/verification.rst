@@ -163,7 +163,7 @@ Invariants
    * - no output VC held by two packets
      - router checker assertion
    * - unreserved head carries the expected number
-     - egress checker assertion
+     - egress checker assertion, which stands down for a flow reset without the fence until the flow is next reset after a ``FLOW_FENCE``
    * - stream rules at both sides
      - a checker on every port asserts that a presented beat stays stable until it is transferred and that class and source stay constant within a frame
 

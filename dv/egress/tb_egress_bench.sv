@@ -1739,6 +1739,7 @@ module tb_egress_bench
         "wrong_number": test_wrong_number();
         "fence_cases": test_fence_cases();
         "fence_stall": test_fence_stall();
+        "unfenced_reset": test_unfenced_reset();
         "lost_descriptor": test_lost_descriptor();
         "lost_landing": test_lost_landing();
         default: model.fail($sformatf("unknown test %s", test));

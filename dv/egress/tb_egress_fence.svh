@@ -49,14 +49,106 @@
                            flow_drop_reports[tb_model::key(src, cls)] - drops_before));
   endtask
 
-  task automatic flow_reset(int unsigned src, int unsigned cls);
+  // The FLOW_FENCE of the procedure reaches the egress as a record with the valid bit low. The
+  // flows of these tests are drained before it, as step 3 requires.
+  task automatic flow_record(int unsigned src, int unsigned cls, bit fence);
     @(posedge clk);
-    cfg.flow_reset <= '{valid: 1'b1, src: NODE_W'(src), dest: NODE_W'(NODE_ID),
-                        cls: CLASS_W'(cls), fence: 1'b0};
+    cfg.flow_reset <= '{valid: !fence, src: NODE_W'(src), dest: NODE_W'(NODE_ID),
+                        cls: CLASS_W'(cls), fence: fence};
     @(posedge clk);
     cfg.flow_reset <= '0;
+  endtask
+
+  task automatic flow_reset(int unsigned src, int unsigned cls);
+    flow_record(src, cls, 1'b1);
+    wait_cycles(2);
+    flow_record(src, cls, 1'b0);
     model.next_seq[tb_model::key(src, cls)] = 0;
     wait_cycles(4);
+  endtask
+
+  // A FLOW_RESET of flow 1/0 without the fence, after which an open or ordered head of that
+  // flow arrives with a number from before the reset. Its outcome is free, so the checker
+  // must let it pass, while flows 3/1 and 4/2 keep their delivery. The flow is then reset by
+  // the whole procedure and must be delivered in sequence from number 0 with the checks in
+  // force. With +no_reset=1 the head meets no reset, and with +stale_after_fence=1 one more
+  // such head comes after the reset of the procedure, and in both the checker must stop the
+  // run.
+  task automatic test_unfenced_reset();
+    bit no_reset = 1'b0;
+    bit stale_after_fence = 1'b0;
+    int unsigned flow_key;
+    int unsigned reports_before;
+    tb_packet p;
+    tb_packet others[$];
+    tb_packet later[$];
+    void'($value$plusargs("no_reset=%d", no_reset));
+    void'($value$plusargs("stale_after_fence=%d", stale_after_fence));
+    cfg.stall_limit = '1;
+    ready_percent = 100;
+    flow_key = tb_model::key(1, 0);
+    for (int round = 0; round < 4; round++) begin
+      tb_packet stale;
+      p = make(1, 0, 1 + round % 3);
+      p.force_mode = MODE_OPEN;
+      p.delay = 1;
+      for (int n = 0; n < 4; n++) begin
+        others.push_back(make(3, 1, random_len(12)));
+        others.push_back(make(4, 2, random_len(12)));
+      end
+      wait_drained(40);
+      reports_before = protocol_reports;
+
+      if (!no_reset) flow_record(1, 0, 1'b0);
+      stale = make(1, 0, 1 + round % 2);
+      stale.force_mode = (round % 2 == 0) ? MODE_OPEN : MODE_ORDERED;
+      stale.force_escape = 1;
+      stale.seq_skip = 5;
+      stale.delay = 1;
+      stale.droppable = 1'b1;
+      for (int n = 0; n < 2; n++) begin
+        p = make(1, 0, random_len(6));
+        p.droppable = 1'b1;
+        others.push_back(make(3, 1, random_len(12)));
+        others.push_back(make(4, 2, random_len(12)));
+      end
+      wait_drained(60);
+      if (protocol_reports != reports_before &&
+          protocol_detail[DETAIL_W-1:4] != {8'(stale.src), 4'(stale.cls)})
+        model.fail($sformatf("round %0d: PROTOCOL detail %04h after the reset of flow 1/0", round,
+                             protocol_detail));
+      $display("round %0d: %s after the reset, %0d protocol reports", round, stale.name(),
+               protocol_reports - reports_before);
+      if (stale_after_fence) break;
+    end
+
+    // the whole procedure restarts the flow at number 0 with every check in force
+    flow_reset(1, 0);
+    reports_before = protocol_reports;
+    if (stale_after_fence) begin
+      p = make(1, 0, 1);
+      p.force_mode = MODE_OPEN;
+      p.seq_skip = 5;
+      p.droppable = 1'b1;
+    end
+    for (int n = 0; n < 12; n++) begin
+      p = make(1, 0, random_len(12));
+      later.push_back(p);
+      others.push_back(make(3, 1, random_len(12)));
+    end
+    wait_drained(100);
+    foreach (later[i]) begin
+      if (later[i].outcome != OUT_DELIVERED)
+        model.fail($sformatf("%s ended as %s after the reset", later[i].name(),
+                             later[i].outcome.name()));
+      if (!stale_after_fence && later[i].seq != i)
+        model.fail($sformatf("%s numbered after the reset", later[i].name()));
+    end
+    foreach (others[i]) begin
+      if (others[i].outcome != OUT_DELIVERED)
+        model.fail($sformatf("%s ended as %s", others[i].name(), others[i].outcome.name()));
+    end
+    if (protocol_reports != reports_before) model.fail("PROTOCOL reported after the procedure");
   endtask
 
   function automatic void expect_retired(tb_packet p);

@@ -5,75 +5,78 @@ module phk_egress_checker
     parameter int unsigned NODES = 16,
     parameter int unsigned DESCS = 80,
     localparam int unsigned SOURCE_W = $clog2(NODES),
+    localparam int unsigned FLOWS = NODES * NUM_CLASSES,
     localparam int unsigned INORDER_PAGES = inorder_pages(NODES),
     localparam int unsigned RES_PAGES = res_pages(NODES),
     localparam int unsigned READY_COUNT_W = $clog2(READY_DEPTH + 1),
     localparam int unsigned ACK_COUNT_W = $clog2(ACK_DEPTH + 1)
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic     [       NODE_W-1:0]            node_id,
-    input logic                                    link_valid,
-    input logic     [         VC_W-1:0]            link_vc,
-    input logic                                    credit_valid,
-    input logic                                    pop_valid,
-    input logic     [         VC_W-1:0]            pop_vc,
-    input logic                                    tvalid,
-    input logic                                    tready,
-    input logic     [       DATA_W-1:0]            tdata,
-    input logic     [       KEEP_W-1:0]            tkeep,
-    input logic                                    tlast,
-    input logic     [    M_TUSER_W-1:0]            tuser,
-    input logic                                    ack_valid,
-    input logic                                    ack_ready,
-    input ack_msg_t                                ack_msg,
-    input logic                                    decide_take,
-    input logic                                    decide_front,
-    input logic                                    decide_reserved,
-    input logic     [      CLASS_W-1:0]            decide_cls,
-    input logic                                    hold_valid,
-    input logic     [      CLASS_W-1:0]            hold_cls,
-    input logic     [  NUM_CLASSES-1:0]            class_request,
-    input logic     [      BURST_W+9:0]            bucket,
-    input logic     [      BURST_W-1:0]            c0_burst,
-    input logic                                    decide_discard,
-    input logic     [       NODE_W-1:0]            decide_src,
-    input logic     [        NODES-1:0]            slot_valid,
-    input logic                                    protocol_error,
-    input logic     [       PAGE_W-1:0]            region_used,
-    input logic                                    init_valid,
-    input logic     [       DESC_W-1:0]            init_desc,
-    input logic     [       PAGE_W-1:0]            init_pages,
-    input logic     [       NODE_W-1:0]            init_src,
-    input logic     [      CLASS_W-1:0]            init_cls,
-    input logic                                    lookup_used,
-    input logic     [       DESC_W-1:0]            lookup_desc,
-    input logic     [       PAGE_W-1:0]            lookup_pages,
-    input logic     [       NODE_W-1:0]            lookup_src,
-    input logic     [      CLASS_W-1:0]            lookup_cls,
-    input logic     [              1:0]            lookup_lost,
-    input logic     [       PAGE_W-1:0]            record_pages,
-    input logic     [              1:0]            record_double,
-    input logic                                    pool_release_valid,
-    input logic     [       POOL_W-1:0]            pool_release_id,
-    input logic                                    slot_release_valid,
-    input logic     [       NODE_W-1:0]            slot_release_src,
-    input logic                                    alloc_valid,
-    input logic     [       PAGE_W-1:0]            alloc_page,
-    input logic     [       DESC_W-1:0]            alloc_desc,
-    input logic     [ PAGE_COUNT_W-1:0]            free_count,
-    input logic                                    release_valid,
-    input logic     [       PAGE_W-1:0]            release_first,
-    input logic     [ PAGE_COUNT_W-1:0]            release_count,
-    input logic                                    abandon_valid,
-    input logic     [       DESC_W-1:0]            abandon_desc,
-    input logic                                    walking,
-    input logic                                    walk_end,
-    input logic     [       DESC_W-1:0]            reader_desc,
-    input logic     [READY_COUNT_W-1:0]            ready_count,
-    input logic     [  ACK_COUNT_W-1:0]            ack_count,
-    input logic     [      NUM_VCS-1:0]            page_start,
-    input logic     [      NUM_VCS-1:0][LEN_W-1:0] index
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic        [       NODE_W-1:0]            node_id,
+    input logic                                       link_valid,
+    input logic        [         VC_W-1:0]            link_vc,
+    input logic                                       credit_valid,
+    input logic                                       pop_valid,
+    input logic        [         VC_W-1:0]            pop_vc,
+    input logic                                       tvalid,
+    input logic                                       tready,
+    input logic        [       DATA_W-1:0]            tdata,
+    input logic        [       KEEP_W-1:0]            tkeep,
+    input logic                                       tlast,
+    input logic        [    M_TUSER_W-1:0]            tuser,
+    input logic                                       ack_valid,
+    input logic                                       ack_ready,
+    input ack_msg_t                                   ack_msg,
+    input logic                                       decide_take,
+    input logic                                       decide_front,
+    input logic                                       decide_reserved,
+    input logic        [      CLASS_W-1:0]            decide_cls,
+    input logic                                       hold_valid,
+    input logic        [      CLASS_W-1:0]            hold_cls,
+    input logic        [  NUM_CLASSES-1:0]            class_request,
+    input logic        [      BURST_W+9:0]            bucket,
+    input logic        [      BURST_W-1:0]            c0_burst,
+    input logic                                       decide_discard,
+    input logic        [       NODE_W-1:0]            decide_src,
+    input logic        [        NODES-1:0]            slot_valid,
+    input logic                                       protocol_error,
+    input logic        [$clog2(FLOWS)-1:0]            protocol_flow,
+    input flow_reset_t                                flow_reset,
+    input logic        [       PAGE_W-1:0]            region_used,
+    input logic                                       init_valid,
+    input logic        [       DESC_W-1:0]            init_desc,
+    input logic        [       PAGE_W-1:0]            init_pages,
+    input logic        [       NODE_W-1:0]            init_src,
+    input logic        [      CLASS_W-1:0]            init_cls,
+    input logic                                       lookup_used,
+    input logic        [       DESC_W-1:0]            lookup_desc,
+    input logic        [       PAGE_W-1:0]            lookup_pages,
+    input logic        [       NODE_W-1:0]            lookup_src,
+    input logic        [      CLASS_W-1:0]            lookup_cls,
+    input logic        [              1:0]            lookup_lost,
+    input logic        [       PAGE_W-1:0]            record_pages,
+    input logic        [              1:0]            record_double,
+    input logic                                       pool_release_valid,
+    input logic        [       POOL_W-1:0]            pool_release_id,
+    input logic                                       slot_release_valid,
+    input logic        [       NODE_W-1:0]            slot_release_src,
+    input logic                                       alloc_valid,
+    input logic        [       PAGE_W-1:0]            alloc_page,
+    input logic        [       DESC_W-1:0]            alloc_desc,
+    input logic        [ PAGE_COUNT_W-1:0]            free_count,
+    input logic                                       release_valid,
+    input logic        [       PAGE_W-1:0]            release_first,
+    input logic        [ PAGE_COUNT_W-1:0]            release_count,
+    input logic                                       abandon_valid,
+    input logic        [       DESC_W-1:0]            abandon_desc,
+    input logic                                       walking,
+    input logic                                       walk_end,
+    input logic        [       DESC_W-1:0]            reader_desc,
+    input logic        [READY_COUNT_W-1:0]            ready_count,
+    input logic        [  ACK_COUNT_W-1:0]            ack_count,
+    input logic        [      NUM_VCS-1:0]            page_start,
+    input logic        [      NUM_VCS-1:0][LEN_W-1:0] index
 );
 
   // page ownership, descriptor use and landing occupancy
@@ -223,8 +226,36 @@ module phk_egress_checker
 
   initial source_faults = $test$plusargs("source_faults");
 
+  // A FLOW_RESET without a FLOW_FENCE of the same flow since its last reset leaves that flow
+  // unspecified, because packets sent before it can still land with the old numbers and move
+  // the expected number. The ordering check stands down for that flow from the cycle after
+  // the reset. The flow counts as drained again only at its next reset that follows a
+  // FLOW_FENCE of it, because only that procedure waits for every packet sent before to be
+  // acknowledged, so the check resumes there and at rst_n.
+  logic [FLOWS-1:0] fence_written_q;
+  logic [FLOWS-1:0] unfenced_q;
+  logic reset_named;
+  logic [$clog2(FLOWS)-1:0] reset_flow;
+
+  assign reset_named = (flow_reset.dest == node_id) && (32'(flow_reset.src) < NODES);
+  assign reset_flow  = {flow_reset.src[SOURCE_W-1:0], flow_reset.cls};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fence_written_q <= '0;
+      unfenced_q <= '0;
+    end else if (reset_named) begin
+      if (flow_reset.fence) fence_written_q[reset_flow] <= 1'b1;
+      if (flow_reset.valid) begin
+        fence_written_q[reset_flow] <= 1'b0;
+        unfenced_q[reset_flow] <= !fence_written_q[reset_flow];
+      end
+    end
+  end
+
   unreserved_head_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || source_faults) !protocol_error);
+  assert property (@(posedge clk) disable iff (!rst_n || source_faults)
+      !protocol_error || unfenced_q[protocol_flow]);
 
   reserved_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -347,6 +378,8 @@ bind phk_egress phk_egress_checker #(
     .decide_src        (u_decide.hdr.src),
     .slot_valid        (u_decide.slot_valid_q),
     .protocol_error    (protocol_error),
+    .protocol_flow     (u_decide.write_last_flow_q),
+    .flow_reset        (cfg.flow_reset),
     .region_used       (region_used),
     .init_valid        (init.valid),
     .init_desc         (init.desc),
