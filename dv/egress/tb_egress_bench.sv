@@ -110,6 +110,7 @@ module tb_egress_bench
   bit discard_seen = 1'b0;
   longint discard_left = -1;
   bit release_reset = 1'b0;
+  bit reset_edge = 1'b0;
   int unsigned upset_percent = 0;
   int unsigned upsets = 0;
   bit upset_live[NUM_VCS*VC_DEPTH];
@@ -464,7 +465,9 @@ module tb_egress_bench
         rst_n <= 1'b1;
         release_reset = 1'b0;
       end
-      sample_outputs();
+      // the outputs sampled at a one-edge reset belong to the traffic before it
+      if (reset_edge) reset_edge = 1'b0;
+      else sample_outputs();
       if (u_dut.u_decide.take && u_dut.u_decide.hdr.src == NODE_W'(1) &&
           u_dut.u_decide.hdr.cls == '0)
         decided[int'(u_dut.u_decide.hdr.seq)] = cycle - 1;
@@ -1600,22 +1603,34 @@ module tb_egress_bench
     wait_drained(400);
   endtask
 
-  // reset in mid-traffic, then a head on the link in the first cycle after reset
+  // Reset in mid-traffic, then a head on the link in the first cycle after reset. With
+  // +one_edge=1 rst_n is low for exactly one rising edge, as the reset rules allow.
   task automatic test_reset();
     tb_packet first;
+    bit one_edge = 1'b0;
+    void'($value$plusargs("one_edge=%d", one_edge));
     for (int n = 0; n < 300; n++) begin
       void'(make($urandom_range(NODES - 1), $urandom_range(3), random_len(40)));
     end
     wait_cycles(1200);
-    running = 1'b0;
-    rst_n <= 1'b0;
-    drive_valid <= 1'b0;
-    axis.tready <= 1'b0;
-    repeat (2) @(posedge clk);
-    repeat (4) begin
-      @(posedge clk);
-      if (axis.tvalid !== 1'b0 || link.credit_valid !== 1'b0 || ack.valid !== 1'b0)
-        model.fail("port active during reset");
+    if (one_edge) begin
+      @(negedge clk);
+      running = 1'b0;
+      rst_n = 1'b0;
+      drive_valid = 1'b0;
+      axis.tready = 1'b0;
+      ack.ready = 1'b0;
+    end else begin
+      running = 1'b0;
+      rst_n <= 1'b0;
+      drive_valid <= 1'b0;
+      axis.tready <= 1'b0;
+      repeat (2) @(posedge clk);
+      repeat (4) begin
+        @(posedge clk);
+        if (axis.tvalid !== 1'b0 || link.credit_valid !== 1'b0 || ack.valid !== 1'b0)
+          model.fail("port active during reset");
+      end
     end
     if (model.errors != 0) model.fail("errors before the reset");
     model = new(NODES, NODE_ID);
@@ -1640,11 +1655,16 @@ module tb_egress_bench
     first.vc = adaptive_vc(CLASS_W'(1));
     vc_queue[first.vc].push_back(first);
     // the engine lifts reset and drives the head on the same edge
-    @(negedge clk);
+    if (!one_edge) @(negedge clk);
     release_reset = 1'b1;
+    reset_edge = one_edge;
     running = 1'b1;
     @(posedge clk);
     @(negedge clk);
+    if (one_edge && (axis.tvalid !== 1'b0 || link.credit_valid !== 1'b0 || ack.valid !== 1'b0))
+      model.fail("port active after a one-edge reset");
+    // the register block returns C0_BURST to its reset value at the same edge
+    if (one_edge) cfg.c0_burst = C0_BURST_RESET;
     if (first.head_cycle != cycle || rst_n !== 1'b1)
       model.fail("head not on the link in the first cycle after reset");
     for (int n = 0; n < 300; n++) begin

@@ -318,7 +318,8 @@ module phk_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       decide_take && !decide_front && !decide_discard |=> !hold_valid);
 
-  // the cap of the cycle before applies, because C0_BURST can be lowered at any time
+  // The cap of the cycle before applies, because C0_BURST can be lowered at any time. After a
+  // one-edge reset that cycle is the reset cycle, whose burst also filled the bucket.
   bucket_within_burst :
   assert property (@(posedge clk) disable iff (!rst_n) $signed(
       bucket
