@@ -805,16 +805,20 @@ Discard
 
 A stall counter counts cycles with TVALID high and TREADY low, and a second
 counts the cycles the chosen in-order head has waited for region space. When
-either reaches ``stall_limit`` the port enters discard. The reader retires
-the interrupted packet and then every entry of the ready FIFO in turn, and
-frees their pages. Heads that carry the expected number of their flow are
-retired from the landing buffers at line rate without store space, each with
-its acknowledgements. Reserved heads that are not yet expected are written
-into their slots as outside discard, and packets already in their slots keep
-their pages until their numbers become expected. The port leaves discard only
-when the ready FIFO is empty and the reader is idle, besides the conditions of
-the interface specification for the closing beat. A disabled port is in
-discard in the same way.
+either reaches ``stall_limit`` the port enters discard. The reader retires the
+interrupted packet and then every entry of the ready FIFO in turn, and frees
+their pages. A one-flit packet that took the bypass is the exception, because
+its beat with TLAST is already in the output register. Its ready FIFO entry is
+marked whole at the decision, and the reader finishes it as delivered once its
+progress word arrives, so it is counted once, in ``TX_PACKETS``. Heads that
+carry the expected number of their flow are retired from the landing buffers
+at line rate without store space, each with its acknowledgements. Reserved
+heads that are not yet expected are written into their slots as outside
+discard, and packets already in their slots keep their pages until their
+numbers become expected. The port leaves discard only when the ready FIFO is
+empty and the reader is idle, besides the conditions of the interface
+specification for the closing beat. A disabled port is in discard in the same
+way.
 
 Acknowledgements
 ~~~~~~~~~~~~~~~~
@@ -977,13 +981,14 @@ slack at the slow corner into its registers. The tile table of the synthesis
 results (Tile by unit) gives 20,814 cells for the first form. The whole tile
 comes to 222,574 cells, so it still misses its budget of 200,000 cells.
 
-``FLOW_FENCE`` travels as a second one-cycle command in the configuration word,
-the fence bit of ``cfg.flow_reset`` with the valid bit low, so the egress,
-which acts only on the valid bit, ignores it. The source tile sets the fence
-flag of the flow. The register block holds a ``DRAINED`` read back until 8
-cycles after the last ``FLOW_FENCE`` write, so the status it returns was
-sampled after the fence took effect and no packet of the fenced flow can be
-sent after it.
+``FLOW_FENCE`` travels as a second one-cycle command in the configuration
+word, the fence bit of ``cfg.flow_reset`` with the valid bit low, so the
+egress, which acts only on the valid bit, ignores it. Only the egress checker
+reads it, to tell a reset made in the procedure from one made without the
+fence. The source tile sets the fence flag of the flow. The register block
+holds a ``DRAINED`` read back until 8 cycles after the last ``FLOW_FENCE``
+write, so the status it returns was sampled after the fence took effect and no
+packet of the fenced flow can be sent after it.
 
 ``FLOW_RESET`` travels to the tiles as a one-cycle command in the
 configuration word (``cfg.flow_reset``). The source tile clears the entry

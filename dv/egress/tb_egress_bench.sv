@@ -110,6 +110,7 @@ module tb_egress_bench
   bit discard_seen = 1'b0;
   longint discard_left = -1;
   bit release_reset = 1'b0;
+  bit reset_edge = 1'b0;
   int unsigned upset_percent = 0;
   int unsigned upsets = 0;
   bit upset_live[NUM_VCS*VC_DEPTH];
@@ -464,7 +465,9 @@ module tb_egress_bench
         rst_n <= 1'b1;
         release_reset = 1'b0;
       end
-      sample_outputs();
+      // the outputs sampled at a one-edge reset belong to the traffic before it
+      if (reset_edge) reset_edge = 1'b0;
+      else sample_outputs();
       if (u_dut.u_decide.take && u_dut.u_decide.hdr.src == NODE_W'(1) &&
           u_dut.u_decide.hdr.cls == '0)
         decided[int'(u_dut.u_decide.hdr.seq)] = cycle - 1;
@@ -1493,6 +1496,92 @@ module tb_egress_bench
     if (counters[CNT_TX_DISCARDS] == 0) model.fail("nothing discarded while disabled");
   endtask
 
+  // drop events, one-flit bypasses, and cycles in discard while the reader holds a bypassed
+  // packet
+  int unsigned drop_event_cycles = 0;
+  int unsigned whole_bypasses = 0;
+  int unsigned bypass_in_discard = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && running) begin
+      if (stat.err_seen[ERR_EGRESS_DROP] || stat.err_seen[ERR_PORT_DISABLED]) drop_event_cycles++;
+      if (u_dut.u_decide.bypass_valid && u_dut.heads.arrival.ctrl.ftype[1]) whole_bypasses++;
+      if (u_dut.discard && u_dut.u_reader.current_q && u_dut.u_reader.bypass_q)
+        bypass_in_discard++;
+    end
+  end
+
+  // One source sends 24 one-flit frames back to back, which its admission unit spaces up to
+  // eight cycles apart, so many of them take the bypass. The port enters discard a few
+  // cycles in, by port disable or by a short sink stop with a small stall limit
+  // (+stall_entry=). Every packet must count exactly once, and only a retired one may raise
+  // a drop event.
+  task automatic test_one_flit_discard();
+    int unsigned trials = 60;
+    int unsigned stall_entry = 0;
+    int unsigned mixed = 0;
+    void'($value$plusargs("trials=%d", trials));
+    void'($value$plusargs("stall_entry=%d", stall_entry));
+    ready_percent = 100;
+    max_delay = 2;
+    if (stall_entry != 0) cfg.stall_limit = STALL_W'(stall_entry);
+    for (int trial = 0; trial < trials; trial++) begin
+      int unsigned src;
+      int unsigned cls;
+      int unsigned whole_before;
+      longint packets_before;
+      longint discards_before;
+      int unsigned events_before;
+      int unsigned delivered;
+      longint packets_counted;
+      longint discards_counted;
+      int unsigned events;
+      src = $urandom_range(NODES - 1);
+      cls = $urandom_range(NUM_CLASSES - 1);
+      whole_before = model.frames_whole;
+      packets_before = counters[CNT_TX_PACKETS];
+      discards_before = counters[CNT_TX_DISCARDS];
+      events_before = drop_event_cycles;
+      begin
+        longint offered = cycle;
+        for (int n = 0; n < 24; n++) begin
+          tb_packet p = make(src, cls, 1);
+          p.droppable = 1'b1;
+          p.earliest = offered;
+          offered += $urandom_range(8, 1);
+        end
+      end
+
+      wait_cycles($urandom_range(30, 10));
+      if (stall_entry != 0) begin
+        sink_block = 1'b1;
+        wait_cycles(stall_entry + $urandom_range(8));
+        sink_block = 1'b0;
+      end else begin
+        cfg.port_enable[NODE_ID] = 1'b0;
+        wait_cycles($urandom_range(70, 30));
+        cfg.port_enable[NODE_ID] = 1'b1;
+      end
+      wait_drained(60);
+
+      delivered = model.frames_whole - whole_before;
+      packets_counted = counters[CNT_TX_PACKETS] - packets_before;
+      discards_counted = counters[CNT_TX_DISCARDS] - discards_before;
+      events = drop_event_cycles - events_before;
+      if (packets_counted != delivered || discards_counted != 24 - delivered)
+        model.fail($sformatf("trial %0d: %0d delivered and %0d retired of 24, counted %0d and %0d",
+                             trial, delivered, 24 - delivered, packets_counted, discards_counted));
+      if (events > 24 - delivered)
+        model.fail($sformatf("trial %0d: %0d drop events for %0d retired packets", trial, events,
+                             24 - delivered));
+      if (delivered != 0 && delivered != 24) mixed++;
+    end
+    $display("%0d of %0d trials both delivered and retired, %0d one-flit bypasses, %0d cycles in discard beside one",
+             mixed, trials, whole_bypasses, bypass_in_discard);
+    if (mixed == 0) model.fail("no trial entered discard in mid-stream");
+    if (bypass_in_discard == 0) model.fail("discard never met a bypassed packet in the reader");
+  endtask
+
   // an in-order head waits for region space past the stall limit while the sink drains
   task automatic test_head_wait();
     tb_packet slow;
@@ -1514,22 +1603,34 @@ module tb_egress_bench
     wait_drained(400);
   endtask
 
-  // reset in mid-traffic, then a head on the link in the first cycle after reset
+  // Reset in mid-traffic, then a head on the link in the first cycle after reset. With
+  // +one_edge=1 rst_n is low for exactly one rising edge, as the reset rules allow.
   task automatic test_reset();
     tb_packet first;
+    bit one_edge = 1'b0;
+    void'($value$plusargs("one_edge=%d", one_edge));
     for (int n = 0; n < 300; n++) begin
       void'(make($urandom_range(NODES - 1), $urandom_range(3), random_len(40)));
     end
     wait_cycles(1200);
-    running = 1'b0;
-    rst_n <= 1'b0;
-    drive_valid <= 1'b0;
-    axis.tready <= 1'b0;
-    repeat (2) @(posedge clk);
-    repeat (4) begin
-      @(posedge clk);
-      if (axis.tvalid !== 1'b0 || link.credit_valid !== 1'b0 || ack.valid !== 1'b0)
-        model.fail("port active during reset");
+    if (one_edge) begin
+      @(negedge clk);
+      running = 1'b0;
+      rst_n = 1'b0;
+      drive_valid = 1'b0;
+      axis.tready = 1'b0;
+      ack.ready = 1'b0;
+    end else begin
+      running = 1'b0;
+      rst_n <= 1'b0;
+      drive_valid <= 1'b0;
+      axis.tready <= 1'b0;
+      repeat (2) @(posedge clk);
+      repeat (4) begin
+        @(posedge clk);
+        if (axis.tvalid !== 1'b0 || link.credit_valid !== 1'b0 || ack.valid !== 1'b0)
+          model.fail("port active during reset");
+      end
     end
     if (model.errors != 0) model.fail("errors before the reset");
     model = new(NODES, NODE_ID);
@@ -1554,11 +1655,16 @@ module tb_egress_bench
     first.vc = adaptive_vc(CLASS_W'(1));
     vc_queue[first.vc].push_back(first);
     // the engine lifts reset and drives the head on the same edge
-    @(negedge clk);
+    if (!one_edge) @(negedge clk);
     release_reset = 1'b1;
+    reset_edge = one_edge;
     running = 1'b1;
     @(posedge clk);
     @(negedge clk);
+    if (one_edge && (axis.tvalid !== 1'b0 || link.credit_valid !== 1'b0 || ack.valid !== 1'b0))
+      model.fail("port active after a one-edge reset");
+    // the register block returns C0_BURST to its reset value at the same edge
+    if (one_edge) cfg.c0_burst = C0_BURST_RESET;
     if (first.head_cycle != cycle || rst_n !== 1'b1)
       model.fail("head not on the link in the first cycle after reset");
     for (int n = 0; n < 300; n++) begin
@@ -1647,11 +1753,13 @@ module tb_egress_bench
         "disable": test_disable();
         "reset": test_reset();
         "head_wait": test_head_wait();
+        "one_flit_discard": test_one_flit_discard();
         "ecc_double": test_ecc_double();
         "fence": test_fence();
         "wrong_number": test_wrong_number();
         "fence_cases": test_fence_cases();
         "fence_stall": test_fence_stall();
+        "unfenced_reset": test_unfenced_reset();
         "lost_descriptor": test_lost_descriptor();
         "lost_landing": test_lost_landing();
         default: model.fail($sformatf("unknown test %s", test));
