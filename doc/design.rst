@@ -140,7 +140,7 @@ Step                   Timing
 head enters the stage  both tables read at its flow
 head decided           RAM words, with the writes of the entry cycle and of this cycle
                        forwarded when they name the same flow; a waiting head keeps its
-                       words in registers that follow every write to its flow
+                       words in registers that follow every write and reset of its flow
 head sent              sent table written one cycle later with the new sequence number
                        and count
 acknowledgement        both tables read at its flow as it arrives, checked and counted
@@ -919,7 +919,13 @@ word, so no drain status can be built from them. Four ways were weighed.
 
 The count per destination is used. An acknowledgement is counted once it has
 been checked, so an unexpected acknowledgement of an unfenced flow leaves the
-count alone. A count at zero does not fall, because an unexpected
+count alone. A flow reset while packets to its destination are in flight is
+the exception. The acknowledgements of those packets meet counts of 0 and are
+unexpected, but each still settles a packet, so the reset marks the flow
+(``reset_owed``) and its unexpected acknowledgements are counted until the
+count of the destination is zero with no send on its way into it. Without the
+mark a reset issued without the fence would hold ``DRAINED`` of that
+destination at 0 for every class. A count at zero does not fall, because an unexpected
 acknowledgement of a fenced flow cannot be told from an expected one. Each
 class can have 255 ordered packets outstanding to a destination, and the
 destination one reserved packet, so 1,021 packets fit in 10 bits.
@@ -993,6 +999,15 @@ A head that enters the stage in the cycle of the reset reads the entry flags
 of that cycle, so the unit clears its registered flags for a head and an
 acknowledgement of the reset flow. The head then starts the flow at sequence
 number 0.
+
+Words of the flow that were decided before the reset and are still held in
+registers are dropped in the reset cycle. These are the two send writes and
+the two acknowledged writes, each with its forwarding, and the entry of a head
+of the flow that waits in the stage, which is cleared to the values after
+reset. A waiting head is then decided as a fresh head of the reset flow would
+be, and does not wait for acknowledgements that can no longer reach its
+counts. A head sent in the reset cycle keeps its old number, and its send
+write is dropped.
 
 A lost descriptor word (tables 2 and 3) fences nothing. The reader retires
 its packet as described under Lost descriptor words.

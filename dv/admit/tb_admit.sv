@@ -99,6 +99,7 @@ module tb_admit;
   int unsigned fault_copy;
   int unsigned min_meets;
   int unsigned window_percent;
+  bit          traffic_test;
 
   task automatic fail(string reason);
     $display("TEST FAILED: %s", reason);
@@ -198,6 +199,7 @@ module tb_admit;
       "drain": ;
       "reset_edge": ;
       "pending_lost": ;
+      "reset_unfenced": ;
       "ecc_tables": begin
         num_packets = 8000;
         max_len = 8;
@@ -434,8 +436,8 @@ module tb_admit;
 
   always @(posedge clk) begin
     if (test_name == "fence" || test_name == "fence_pair" || test_name == "drain" ||
-        test_name == "reset_edge" || test_name == "pending_lost") begin
-      // the fence tests drive the unit from its own process
+        test_name == "reset_edge" || test_name == "pending_lost" || traffic_test) begin
+      // the fence and traffic tests drive the unit from their own processes
     end else if (!rst_n) begin
       model = new(NODES, NODE_ID, ORDERED_MAX);
       inject.valid <= 1'b0;
@@ -985,6 +987,7 @@ module tb_admit;
   `include "tb_admit_drain.svh"
   `include "tb_admit_reset_edge.svh"
   `include "tb_admit_pending_lost.svh"
+  `include "tb_admit_traffic.svh"
 
   // cycle counter for the age level
   always @(posedge clk) begin

@@ -87,11 +87,13 @@ module phk_admit
 
   // table writes, each applied a cycle after it is decided
   logic                   send_valid;
+  logic                   send_write;
   logic    [  FLOW_W-1:0] send_flow;
   mode_e                  send_mode;
   mode_e                  send_last_mode;
   sent_t                  send_entry;
   logic                   send_last;
+  logic                   send_last_write;
   logic    [  FLOW_W-1:0] send_last_flow;
   sent_t                  send_last_entry;
   logic                   acked_write;
@@ -139,6 +141,17 @@ module phk_admit
       (32'(cfg.flow_reset.dest) < NODE_LIMIT);
   assign reset_flow = {cfg.flow_reset.dest[DEST_W-1:0], cfg.flow_reset.cls};
 
+  // words of a reset flow still held in registers
+  logic staged_reset;
+  logic send_reset;
+  logic ack_stage_reset;
+  logic acked_reset;
+
+  assign staged_reset = reset_hit && (reset_flow == head_flow);
+  assign send_reset = reset_hit && (reset_flow == send_flow);
+  assign ack_stage_reset = reset_hit && (reset_flow == ack_flow);
+  assign acked_reset = reset_hit && (reset_flow == acked_write_flow);
+
   phk_ram_ecc #(
       .WIDTH        ($bits(sent_t)),
       .DEPTH        (FLOWS),
@@ -146,7 +159,7 @@ module phk_admit
   ) u_sent_head (
       .clk         (clk),
       .rst_n       (rst_n),
-      .wr_en       (rst_n && send_valid),
+      .wr_en       (rst_n && send_write),
       .wr_addr     (send_flow),
       .wr_data     (send_entry),
       .rd_en       (load && next_head),
@@ -185,7 +198,7 @@ module phk_admit
   ) u_sent_ack (
       .clk         (clk),
       .rst_n       (rst_n),
-      .wr_en       (rst_n && send_valid),
+      .wr_en       (rst_n && send_write),
       .wr_addr     (send_flow),
       .wr_data     (send_entry.counts),
       .rd_en       (ack_read),
@@ -223,7 +236,7 @@ module phk_admit
       sent_known  <= '0;
       acked_known <= '0;
     end else begin
-      if (send_valid) sent_known[send_flow] <= 1'b1;
+      if (send_write) sent_known[send_flow] <= 1'b1;
       if (acked_write) acked_known[acked_write_flow] <= 1'b1;
       if (reset_hit) begin
         sent_known[reset_flow]  <= 1'b0;
@@ -258,7 +271,7 @@ module phk_admit
   // waiting head keeps its entry in a register that follows the writes to its flow.
   always_comb begin
     if (stage_fresh) begin
-      if (send_last && (send_last_flow == head_flow)) begin
+      if (send_last_write && (send_last_flow == head_flow)) begin
         sent_base = send_last_entry;
       end else begin
         sent_base = head_sent_known_q ? sent_head_read : '0;
@@ -272,13 +285,15 @@ module phk_admit
       sent_base  = sent_q;
       acked_base = acked_q;
     end
-    sent_now  = (send_valid && (send_flow == head_flow)) ? send_entry : sent_base;
+    sent_now  = (send_write && (send_flow == head_flow)) ? send_entry : sent_base;
     acked_now = (acked_write && (acked_write_flow == head_flow)) ? acked_write_entry : acked_base;
   end
 
+  // A waiting head of a reset flow is decided from then on as a fresh head after the reset
+  // would be, because the acknowledgements it waits for no longer reach its flow's counts.
   always_ff @(posedge clk) begin
-    sent_q  <= sent_now;
-    acked_q <= acked_now;
+    sent_q  <= staged_reset ? '0 : sent_now;
+    acked_q <= staged_reset ? '0 : acked_now;
   end
 
   logic [SEQ_W-1:0] seq_now;
@@ -610,9 +625,9 @@ module phk_admit
   logic    count_underflow;
 
   always_comb begin
-    if (send_valid && (send_flow == ack_flow)) begin
+    if (send_write && (send_flow == ack_flow)) begin
       ack_sent = send_entry.counts;
-    end else if (send_last && (send_last_flow == ack_flow)) begin
+    end else if (send_last_write && (send_last_flow == ack_flow)) begin
       ack_sent = send_last_entry.counts;
     end else begin
       ack_sent = ack_sent_known_q ? sent_ack_read : '0;
@@ -645,19 +660,26 @@ module phk_admit
     count_underflow = count_underflow && ack_valid && ack_sequenced && !ack_fenced;
   end
 
+  // A write decided before a flow reset is dropped at the reset, together with its
+  // forwarding, so the flow reads as reset from the next cycle on.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       send_valid <= 1'b0;
+      send_write <= 1'b0;
       send_last <= 1'b0;
+      send_last_write <= 1'b0;
       acked_write <= 1'b0;
       acked_last <= 1'b0;
       send_mode <= MODE_OPEN;
       send_last_mode <= MODE_OPEN;
     end else begin
       send_valid <= head_go;
+      send_write <= head_go && !staged_reset;
       send_last <= send_valid;
-      acked_write <= ack_valid && ack_sequenced && !count_underflow && !ack_fenced;
-      acked_last <= acked_write;
+      send_last_write <= send_write && !send_reset;
+      acked_write <= ack_valid && ack_sequenced && !count_underflow && !ack_fenced
+          && !ack_stage_reset;
+      acked_last <= acked_write && !acked_reset;
       send_mode <= head_mode;
       send_last_mode <= send_mode;
     end
@@ -716,12 +738,12 @@ module phk_admit
   logic       ack_sent_forwarded;
   logic       ack_acked_forwarded;
 
-  assign head_sent_forwarded = (send_valid && (send_flow == head_flow))
-      || (send_last && (send_last_flow == head_flow));
+  assign head_sent_forwarded = (send_write && (send_flow == head_flow))
+      || (send_last_write && (send_last_flow == head_flow));
   assign head_acked_forwarded = (acked_write && (acked_write_flow == head_flow))
       || (acked_last && (acked_last_flow == head_flow));
-  assign ack_sent_forwarded = (send_valid && (send_flow == ack_flow))
-      || (send_last && (send_last_flow == ack_flow));
+  assign ack_sent_forwarded = (send_write && (send_flow == ack_flow))
+      || (send_last_write && (send_last_flow == ack_flow));
   assign ack_acked_forwarded = (acked_write && (acked_write_flow == ack_flow))
       || (acked_last && (acked_last_flow == ack_flow));
 
@@ -797,13 +819,42 @@ module phk_admit
   logic                               settle_last;
   logic [DEST_W-1:0]                  settle_last_dest;
 
-  // an acknowledgement counts once it has been checked, so an unexpected one is left out
+  // A flow reset while packets to its destination are in flight is owed their
+  // acknowledgements, which meet counts of 0 and still settle a packet. The debt is cleared
+  // once the destination drains, where a send of the last two cycles is not yet counted.
+  logic [ FLOWS-1:0]                  reset_owed;
+  logic [ NODES-1:0]                  dest_settled;
+
+  always_comb begin
+    for (int node = 0; node < NODES; node++) begin
+      dest_settled[node] = in_flight_zero[node]
+          && !(send_valid && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node)))
+          && !(send_last && (send_last_flow[FLOW_W-1:CLASS_W] == DEST_W'(node)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_owed <= '0;
+    end else begin
+      for (int flow = 0; flow < FLOWS; flow ++) begin
+        if (reset_hit && (reset_flow == FLOW_W'(flow))) begin
+          reset_owed[flow] <= 1'b1;
+        end else if (dest_settled[flow>>CLASS_W]) begin
+          reset_owed[flow] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // An acknowledgement counts once it has been checked, so an unexpected one is left out
+  // unless its flow is owed one.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settle_valid <= 1'b0;
       settle_last  <= 1'b0;
     end else begin
-      settle_valid <= ack_valid && ack_sequenced && !count_underflow;
+      settle_valid <= ack_valid && ack_sequenced && (!count_underflow || reset_owed[ack_flow]);
       settle_last  <= settle_valid;
     end
     settle_dest      <= ack_flow[FLOW_W-1:CLASS_W];

@@ -63,12 +63,52 @@ module phk_admit_checker
   assign ack_flow  = {ack_msg.acker[DEST_W-1:0], ack_msg.cls};
 
   // shadow state from the link and acknowledgement handshakes
-  int unsigned             credit      [NUM_VCS];
-  logic                    open_packet;
-  logic        [ VC_W-1:0] open_vc;
-  int unsigned             outstanding [  FLOWS] [3];
-  logic        [SEQ_W-1:0] next_seq    [  FLOWS];
-  logic        [NODES-1:0] held;
+  int unsigned              credit            [NUM_VCS];
+  logic                     open_packet;
+  logic        [  VC_W-1:0] open_vc;
+  int unsigned              outstanding       [  FLOWS] [3];
+  logic        [ SEQ_W-1:0] next_seq          [  FLOWS];
+  logic        [ NODES-1:0] held;
+
+  // A flow reset clears the flow a cycle late in this model, because the head the unit sends
+  // in the reset cycle is on the link in the next one and still takes the old number.
+  logic                     flow_reset_q;
+  logic        [FLOW_W-1:0] flow_reset_flow_q;
+
+  // The unit checks an acknowledgement a cycle after it arrives, against every head sent up to
+  // its arrival cycle, which is the head on the link then. The model does the same.
+  logic                     ack_q;
+  logic        [FLOW_W-1:0] ack_flow_q;
+  mode_e                    ack_mode_q;
+  logic                     ack_mode_known_q;
+  logic                     ack_head_q;
+  int unsigned              ack_visible;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flow_reset_q <= 1'b0;
+      ack_q        <= 1'b0;
+    end else begin
+      flow_reset_q <= flow_reset_hit;
+      ack_q        <= ack_valid && ack_msg.kind[0];
+    end
+    flow_reset_flow_q <= flow_reset_flow[FLOW_W-1:0];
+    ack_flow_q        <= ack_flow;
+    ack_mode_q        <= ack_msg.mode;
+  end
+
+  assign ack_mode_known_q = (ack_mode_q == MODE_OPEN) || (ack_mode_q == MODE_ORDERED)
+      || (ack_mode_q == MODE_RESERVED);
+  assign ack_head_q = link_head && (link_flow == ack_flow_q) && (link_hdr.mode == ack_mode_q);
+
+  // the reset reaches the acknowledgements that arrive in its cycle
+  always_comb begin
+    if (!ack_mode_known_q || (flow_reset_q && (flow_reset_flow_q == ack_flow_q))) begin
+      ack_visible = 0;
+    end else begin
+      ack_visible = outstanding[ack_flow_q][int'(ack_mode_q)] + (ack_head_q ? 1 : 0);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -97,16 +137,20 @@ module phk_admit_checker
       if (link_head) begin
         next_seq[link_flow] <= link_hdr.seq + 1'b1;
       end
-      if (flow_reset_hit) begin
-        next_seq[flow_reset_flow[FLOW_W-1:0]] <= '0;
+      if (flow_reset_q) begin
+        next_seq[flow_reset_flow_q] <= '0;
       end
 
       for (int flow = 0; flow < FLOWS; flow ++) begin
         for (int mode = 0; mode < 3; mode++) begin
-          outstanding[flow][mode] <= outstanding[flow][mode]
-              + ((link_head && (link_flow == FLOW_W'(flow)) && (int'(link_hdr.mode) == mode)) ? 1 : 0)
-              - ((ack_valid && ack_msg.kind[0] && (ack_flow == FLOW_W'(flow))
-                  && (int'(ack_msg.mode) == mode) && (outstanding[flow][mode] != 0)) ? 1 : 0);
+          if (flow_reset_q && (flow_reset_flow_q == FLOW_W'(flow))) begin
+            outstanding[flow][mode] <= 0;
+          end else begin
+            outstanding[flow][mode] <= outstanding[flow][mode]
+                + ((link_head && (link_flow == FLOW_W'(flow)) && (int'(link_hdr.mode) == mode)) ? 1 : 0)
+                - ((ack_q && (ack_flow_q == FLOW_W'(flow)) && (int'(ack_mode_q) == mode)
+                    && (ack_visible != 0)) ? 1 : 0);
+          end
         end
       end
 
@@ -122,43 +166,26 @@ module phk_admit_checker
   end
 
   // unexpected acknowledgements
-  logic               ack_known_mode;
-  logic               sequenced_unexpected;
-  logic               release_unexpected;
-  logic               sequenced_unexpected_q;
-  logic               release_unexpected_q;
-  logic  [FLOW_W-1:0] ack_flow_q;
-  mode_e              ack_mode_q;
-  logic               sequenced_report;
-  logic               release_report;
+  logic release_unexpected;
+  logic release_unexpected_q;
+  logic sequenced_report;
+  logic release_report;
 
-  assign ack_known_mode = (ack_msg.mode == MODE_OPEN) || (ack_msg.mode == MODE_ORDERED)
-      || (ack_msg.mode == MODE_RESERVED);
-
-  // A head on the link in the cycle of a sequenced acknowledgement or the next one meets it in
-  // the admission tables, so that case is left out. A release in those cycles is never the new
-  // reserved packet's own and is always reported.
-  assign sequenced_unexpected = ack_valid && ack_msg.kind[0]
-      && (!ack_known_mode || (outstanding[ack_flow][int'(ack_msg.mode)] == 0))
-      && !(link_head && (link_flow == ack_flow) && (link_hdr.mode == ack_msg.mode));
+  // A release in the cycle of a reserved head or the one after is never the new reserved
+  // packet's own and is always reported.
   assign release_unexpected = ack_valid && ack_msg.kind[1] && !held[ack_flow[FLOW_W-1:CLASS_W]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sequenced_unexpected_q <= 1'b0;
-      release_unexpected_q   <= 1'b0;
+      release_unexpected_q <= 1'b0;
     end else begin
-      sequenced_unexpected_q <= sequenced_unexpected;
-      release_unexpected_q   <= release_unexpected;
+      release_unexpected_q <= release_unexpected;
     end
-    ack_flow_q <= ack_flow;
-    ack_mode_q <= ack_msg.mode;
   end
 
   // the sequenced part of an acknowledgement of a fenced flow is absorbed without a report
-  assign sequenced_report = sequenced_unexpected_q && !ack_fenced
-      && !(link_head && (link_flow == ack_flow_q) && (link_hdr.mode == ack_mode_q));
-  assign release_report = release_unexpected_q;
+  assign sequenced_report = ack_q && (ack_visible == 0) && !ack_fenced;
+  assign release_report   = release_unexpected_q;
 
   // link credits
   assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> credit[link_vc] != 0)
@@ -274,7 +301,7 @@ module phk_admit_checker
   logic fair_on_q;
   logic head_stamped;
 
-  assign fair_on  = (fair_period != '0) && (fair_window != '0);
+  assign fair_on = (fair_period != '0) && (fair_window != '0);
   assign lead_cap = 256 * ((int'(fair_window) > FAIR_WINDOW_MAX) ? FAIR_WINDOW_MAX : int'(fair_window));
 
   always_ff @(posedge clk) begin
