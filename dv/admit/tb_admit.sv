@@ -200,6 +200,7 @@ module tb_admit;
       "reset_edge": ;
       "pending_lost": ;
       "reset_unfenced": ;
+      "reset_one_edge": ;
       "ecc_tables": begin
         num_packets = 8000;
         max_len = 8;
@@ -214,6 +215,7 @@ module tb_admit;
 
   // configuration is driven as the register block would
   flow_reset_t flow_reset_drive = '0;
+  logic [31:0] fair_drive = '0;
 
   always_comb begin
     cfg = '0;
@@ -224,6 +226,8 @@ module tb_admit;
     cfg.stall_limit = STALL_LIMIT_RESET;
     cfg.gap_limit = GAP_LIMIT_RESET;
     cfg.flow_reset = flow_reset_drive;
+    cfg.fair_period = fair_drive[FAIR_PERIOD+:FAIR_PERIOD_W];
+    cfg.fair_window = fair_drive[FAIR_WINDOW+:FAIR_WINDOW_W];
   end
 
   // testbench state

@@ -308,6 +308,12 @@
     end
   endtask
 
+  function automatic int unsigned fair_window_of(logic [31:0] value);
+    int unsigned window;
+    window = int'(value[FAIR_WINDOW+:FAIR_WINDOW_W]);
+    return (window > FAIR_WINDOW_MAX) ? FAIR_WINDOW_MAX : window;
+  endfunction
+
   // A flow reset without the fence while frames of the flow wait at admission, then the
   // fenced procedure on the same flow.
   initial begin
@@ -366,3 +372,32 @@
     end
   end
 
+  // A reset of one rising edge under saturation with the fair share rule on.
+  initial begin
+    if (test_name == "reset_one_edge") begin
+      int unsigned frames_before;
+      traffic_setup(100, 6, 5, 40, 100);
+      fair_drive = (32'(FAIR_WINDOW_RESET) << FAIR_WINDOW) | 32'(FAIR_PERIOD_RESET);
+      wait (rst_n);
+      @(posedge clk);
+      traffic_on = 1'b1;
+      repeat (500) @(posedge clk);
+      if (stamp_late_max < fair_window_of(fair_drive) / 2) begin
+        fail($sformatf("heads stamped at most %0d epochs late before the reset", stamp_late_max));
+      end
+
+      $display("[%0d] reset for one edge after %0d heads", traffic_tick, heads_seen);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      frames_made = 0;
+      heads_seen = 0;
+      @(posedge clk);
+      repeat (500) @(posedge clk);
+      if (heads_seen < 100) fail($sformatf("%0d heads after the reset", heads_seen));
+      traffic_finish();
+      $display("%0d frames after the reset", frames_made);
+      $display("TEST PASSED");
+      $finish;
+    end
+  end

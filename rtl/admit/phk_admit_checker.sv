@@ -228,7 +228,13 @@ module phk_admit_checker
       sequenced_report || release_report |=> err_protocol)
   else $error("phk_admit: unexpected acknowledgement not reported");
 
-  assert property (@(posedge clk) disable iff (!rst_n) err_protocol |-> $past(
+  // Every comparison with the cycle before waits for a cycle out of reset, because after a
+  // reset of one edge the values sampled a cycle earlier are those from before the reset.
+  logic running_q;
+
+  always_ff @(posedge clk) running_q <= rst_n;
+
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && err_protocol |-> $past(
       sequenced_report || release_report
   ))
   else $error("phk_admit: protocol error reported for an expected acknowledgement");
@@ -245,7 +251,9 @@ module phk_admit_checker
   else $error("phk_admit: inject accepted during reset");
 
   // every flit on the link passed the stage register
-  assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> $past(stage_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && link_valid |-> $past(
+      stage_valid
+  ))
   else $error("phk_admit: flit sent with no flit staged");
 
   assert property (@(posedge clk) disable iff (!rst_n) !stage_valid |-> inject_ready)
@@ -339,7 +347,7 @@ module phk_admit_checker
       presented_q
   );
 
-  assert property (@(posedge clk) disable iff (!rst_n) 32'($past(lead)) == model_lead)
+  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> 32'($past(lead)) == model_lead)
   else
     $error("phk_admit: fair share lead %0d where the heads sent give %0d", $past(lead), model_lead);
 
