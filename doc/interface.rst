@@ -373,8 +373,10 @@ Let ``WINDOW`` be ``FAIR.WINDOW``, read as 64 when it is larger, and
 ``PERIOD`` be ``FAIR.PERIOD``. The rule is on when both are nonzero. The lead
 follows these rules:
 
-1. It is 0 after reset and while the rule is off, and never exceeds
-   ``256 * WINDOW``.
+1. It is 0 after reset and while the rule is off. In every cycle it is at
+   most ``256 * WINDOW`` for the ``WINDOW`` of the cycle before, so a head
+   sent in the cycle in which a smaller window arrives can still take a lead
+   above that window.
 2. In every cycle in which the admission unit sends no head it falls by 16,
    down to 0.
 3. In the cycle in which the unit sends the head of a packet of ``n`` flits
@@ -416,9 +418,8 @@ rule, once the packets stamped while it was on have been delivered. A write
 to ``FAIR`` applies from the cycle it reaches the tile. The charge of a head
 uses the ``PERIOD`` in force when the head entered the admission stage.
 Turning the rule off clears the lead at once, and packets already stamped
-with a lead keep their births and are no longer bounded in escape VCs. A lead
-above a smaller new window is cut to that window in the next cycle, and
-births already stamped under the larger window keep their lead.
+with a lead keep their births and are no longer bounded in escape VCs. Births
+stamped under a larger window keep their lead when the window shrinks.
 
 End-to-end ordering
 -------------------

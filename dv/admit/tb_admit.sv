@@ -200,6 +200,7 @@ module tb_admit;
       "reset_edge": ;
       "pending_lost": ;
       "reset_unfenced": ;
+      "fair_shrink": ;
       "reset_one_edge": ;
       "ecc_tables": begin
         num_packets = 8000;

@@ -308,6 +308,13 @@
     end
   endtask
 
+  // The head accepted at this edge was loaded under the old value, and a write driven now is
+  // in force from the next cycle, when the head is decided.
+  task automatic fair_write_beside_head(logic [31:0] value);
+    do @(posedge clk); while (!(inject.valid && inject.ready && inject.flit.ctrl.ftype[0]));
+    fair_drive <= value;
+  endtask
+
   function automatic int unsigned fair_window_of(logic [31:0] value);
     int unsigned window;
     window = int'(value[FAIR_WINDOW+:FAIR_WINDOW_W]);
@@ -367,6 +374,42 @@
                frames_made, protocol_reports);
       $display("%0d of 4 resets without the fence found a head of the flow waiting",
                resets_meeting_wait);
+      $display("TEST PASSED");
+      $finish;
+    end
+  end
+
+  // A FAIR write that arrives while a head loaded under the old value waits to be sent, in
+  // rounds to the new value and back. Each round first saturates to the old window.
+  initial begin
+    if (test_name == "fair_shrink") begin
+      logic [31:0] from;
+      logic [31:0] to;
+      from = 32'h0020_0FFF;
+      to   = 32'h001F_0FFF;
+      traffic_setup(100, 4, 5, 40, 100);
+      fair_drive = from;
+      wait (rst_n);
+      @(posedge clk);
+      traffic_on = 1'b1;
+
+      for (int round = 0; round < 12; round++) begin
+        stamp_late_max = 0;
+        repeat (200) @(posedge clk);
+        if (stamp_late_max < fair_window_of(from) - 1) begin
+          fail($sformatf("round %0d: heads stamped at most %0d epochs late under FAIR %08h",
+                         round, stamp_late_max, from));
+        end
+        fair_write_beside_head(to);
+        heads_since_mark = 0;
+        repeat (200) @(posedge clk);
+        if (heads_since_mark < 40) begin
+          fail($sformatf("round %0d: %0d heads under FAIR %08h", round, heads_since_mark, to));
+        end
+        fair_write_beside_head(from);
+      end
+      traffic_finish();
+      $display("%0d frames in 12 rounds of FAIR %08h and %08h", frames_made, from, to);
       $display("TEST PASSED");
       $finish;
     end

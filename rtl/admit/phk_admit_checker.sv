@@ -301,6 +301,7 @@ module phk_admit_checker
   int unsigned staged_charge;
   int unsigned staged_charge_q;
   int unsigned lead_cap_q;
+  int unsigned lead_cap_qq;
   int unsigned model_lead;
   logic [TIME_W-1:0] presented_q;
   logic [EPOCH_W-1:0] packet_birth;
@@ -334,10 +335,12 @@ module phk_admit_checker
     if (link_head) packet_birth <= link_flit.birth;
   end
 
-  // the charge and cap of the send cycle, one cycle behind as the link is
+  // the charge and cap of the send cycle, one cycle behind as the link is, and the cap of the
+  // cycle before it, which bounds the lead the head takes
   always_ff @(posedge clk) begin
     staged_charge_q <= staged_charge;
     lead_cap_q      <= lead_cap;
+    lead_cap_qq     <= lead_cap_q;
   end
 
   assign head_stamped = fair_on_q && (model_lead != 0) && (link_hdr.mode != MODE_ORDERED);
@@ -363,7 +366,7 @@ module phk_admit_checker
   assign stamp_since = link_flit.birth - time_epoch(presented_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_head |-> int'(stamp_since) <= lead_cap_q / 256)
+      link_head |-> int'(stamp_since) <= lead_cap_qq / 256)
   else $error("phk_admit: head stamped outside its presentation and window");
 
   logic packet_stamped;
