@@ -173,8 +173,10 @@ so the stream runs at port rate.
 The fair share lead of the source (interface specification, Source fair
 share) is one 15-bit register in 1/16 cycle. The charge ``n * PERIOD`` of a
 head is multiplied out as the head loads into the stage and held, saturated
-at the window, so the send cycle only adds, compares with the window and
-selects. The stamp ``t_p + floor(L / 16)`` and the age levels of the stamp and
+at the largest lead of 64 epochs, so the send cycle only adds, compares with
+the window of that cycle and selects. A saturation at the window of the load
+cycle would undercharge a head that waits across a write of a larger
+window. The stamp ``t_p + floor(L / 16)`` and the age levels of the stamp and
 of the presented birth are formed beside the mode decision, which only
 selects between them, and the stamp of a head is held for the body and tail
 flits of its packet. The checker rebuilds the lead a cycle late from the heads

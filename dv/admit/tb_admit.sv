@@ -200,6 +200,8 @@ module tb_admit;
       "reset_edge": ;
       "pending_lost": ;
       "reset_unfenced": ;
+      "fair_grow": ;
+      "fair_grow_far": ;
       "fair_shrink": ;
       "reset_one_edge": ;
       "ecc_tables": begin

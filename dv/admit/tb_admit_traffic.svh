@@ -382,11 +382,24 @@
   // A FAIR write that arrives while a head loaded under the old value waits to be sent, in
   // rounds to the new value and back. Each round first saturates to the old window.
   initial begin
-    if (test_name == "fair_shrink") begin
+    if (test_name == "fair_grow" || test_name == "fair_grow_far" || test_name == "fair_shrink")
+    begin
       logic [31:0] from;
       logic [31:0] to;
-      from = 32'h0020_0FFF;
-      to   = 32'h001F_0FFF;
+      case (test_name)
+        "fair_grow": begin
+          from = 32'h0008_0FFF;
+          to   = 32'h0010_0FFF;
+        end
+        "fair_grow_far": begin
+          from = 32'h0008_0FFF;
+          to   = 32'h0040_0008;
+        end
+        default: begin
+          from = 32'h0020_0FFF;
+          to   = 32'h001F_0FFF;
+        end
+      endcase
       traffic_setup(100, 4, 5, 40, 100);
       fair_drive = from;
       wait (rst_n);

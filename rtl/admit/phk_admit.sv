@@ -40,6 +40,7 @@ module phk_admit
   localparam int unsigned LEAD_W = 15;
   localparam int unsigned CHARGE_W = LEN_W + FAIR_PERIOD_W;
   localparam logic [LEAD_W-1:0] LEAD_CYCLE = LEAD_W'(16);
+  localparam logic [LEAD_W-1:0] LEAD_MAX = LEAD_W'(FAIR_WINDOW_MAX * 256);
 
   typedef struct packed {
     logic [SINGLE_W-1:0]  open;
@@ -408,12 +409,14 @@ module phk_admit
       cfg.fair_window;
   assign lead_cap = LEAD_W'({window_epochs, 8'd0});
 
-  // The charge of a head is multiplied out as it loads, so the send cycle only adds.
+  // The charge of a head is multiplied out as it loads, so the send cycle only adds. It
+  // saturates at the largest lead and not at the window of the load cycle, because the window
+  // of the send cycle caps the sum.
   assign charge_product = CHARGE_W'(inject.flit.hdr.len) * CHARGE_W'(cfg.fair_period);
 
   always_ff @(posedge clk) begin
     if (load && next_head) begin
-      charge <= (charge_product >= CHARGE_W'(lead_cap)) ? lead_cap : LEAD_W'(charge_product);
+      charge <= (charge_product >= CHARGE_W'(LEAD_MAX)) ? LEAD_MAX : LEAD_W'(charge_product);
     end
   end
 
