@@ -927,10 +927,10 @@ unexpected, but each still settles a packet, so the reset marks the flow
 (``reset_owed``) and its unexpected acknowledgements are counted until the
 count of the destination is zero with no send on its way into it. Without the
 mark a reset issued without the fence would hold ``DRAINED`` of that
-destination at 0 for every class. A count at zero does not fall, because an unexpected
-acknowledgement of a fenced flow cannot be told from an expected one. Each
-class can have 255 ordered packets outstanding to a destination, and the
-destination one reserved packet, so 1,021 packets fit in 10 bits.
+destination at 0 for every class. A count at zero does not fall, because an
+unexpected acknowledgement of a fenced flow cannot be told from an expected
+one. Each class can have 255 ordered packets outstanding to a destination, and
+the destination one reserved packet, so 1,021 packets fit in 10 bits.
 
 Each count takes its events from the second register after them, the send
 from ``send_last_flow`` and the checked acknowledgement from
