@@ -140,7 +140,7 @@ Step                   Timing
 head enters the stage  both tables read at its flow
 head decided           RAM words, with the writes of the entry cycle and of this cycle
                        forwarded when they name the same flow; a waiting head keeps its
-                       words in registers that follow every write to its flow
+                       words in registers that follow every write and reset of its flow
 head sent              sent table written one cycle later with the new sequence number
                        and count
 acknowledgement        both tables read at its flow as it arrives, checked and counted
@@ -173,8 +173,10 @@ so the stream runs at port rate.
 The fair share lead of the source (interface specification, Source fair
 share) is one 15-bit register in 1/16 cycle. The charge ``n * PERIOD`` of a
 head is multiplied out as the head loads into the stage and held, saturated
-at the window, so the send cycle only adds, compares with the window and
-selects. The stamp ``t_p + floor(L / 16)`` and the age levels of the stamp and
+at the largest lead of 64 epochs, so the send cycle only adds, compares with
+the window of that cycle and selects. A saturation at the window of the load
+cycle would undercharge a head that waits across a write of a larger
+window. The stamp ``t_p + floor(L / 16)`` and the age levels of the stamp and
 of the presented birth are formed beside the mode decision, which only
 selects between them, and the stamp of a head is held for the body and tail
 flits of its packet. The checker rebuilds the lead a cycle late from the heads
@@ -926,10 +928,16 @@ word, so no drain status can be built from them. Four ways were weighed.
 
 The count per destination is used. An acknowledgement is counted once it has
 been checked, so an unexpected acknowledgement of an unfenced flow leaves the
-count alone. A count at zero does not fall, because an unexpected
-acknowledgement of a fenced flow cannot be told from an expected one. Each
-class can have 255 ordered packets outstanding to a destination, and the
-destination one reserved packet, so 1,021 packets fit in 10 bits.
+count alone. A flow reset while packets to its destination are in flight is
+the exception. The acknowledgements of those packets meet counts of 0 and are
+unexpected, but each still settles a packet, so the reset marks the flow
+(``reset_owed``) and its unexpected acknowledgements are counted until the
+count of the destination is zero with no send on its way into it. Without the
+mark a reset issued without the fence would hold ``DRAINED`` of that
+destination at 0 for every class. A count at zero does not fall, because an
+unexpected acknowledgement of a fenced flow cannot be told from an expected
+one. Each class can have 255 ordered packets outstanding to a destination, and
+the destination one reserved packet, so 1,021 packets fit in 10 bits.
 
 Each count takes its events from the second register after them, the send
 from ``send_last_flow`` and the checked acknowledgement from
@@ -1001,6 +1009,15 @@ A head that enters the stage in the cycle of the reset reads the entry flags
 of that cycle, so the unit clears its registered flags for a head and an
 acknowledgement of the reset flow. The head then starts the flow at sequence
 number 0.
+
+Words of the flow that were decided before the reset and are still held in
+registers are dropped in the reset cycle. These are the two send writes and
+the two acknowledged writes, each with its forwarding, and the entry of a head
+of the flow that waits in the stage, which is cleared to the values after
+reset. A waiting head is then decided as a fresh head of the reset flow would
+be, and does not wait for acknowledgements that can no longer reach its
+counts. A head sent in the reset cycle keeps its old number, and its send
+write is dropped.
 
 A lost descriptor word (tables 2 and 3) fences nothing. The reader retires
 its packet as described under Lost descriptor words.

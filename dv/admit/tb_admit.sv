@@ -99,6 +99,7 @@ module tb_admit;
   int unsigned fault_copy;
   int unsigned min_meets;
   int unsigned window_percent;
+  bit          traffic_test;
 
   task automatic fail(string reason);
     $display("TEST FAILED: %s", reason);
@@ -198,6 +199,11 @@ module tb_admit;
       "drain": ;
       "reset_edge": ;
       "pending_lost": ;
+      "reset_unfenced": ;
+      "fair_grow": ;
+      "fair_grow_far": ;
+      "fair_shrink": ;
+      "reset_one_edge": ;
       "ecc_tables": begin
         num_packets = 8000;
         max_len = 8;
@@ -212,6 +218,7 @@ module tb_admit;
 
   // configuration is driven as the register block would
   flow_reset_t flow_reset_drive = '0;
+  logic [31:0] fair_drive = '0;
 
   always_comb begin
     cfg = '0;
@@ -222,6 +229,8 @@ module tb_admit;
     cfg.stall_limit = STALL_LIMIT_RESET;
     cfg.gap_limit = GAP_LIMIT_RESET;
     cfg.flow_reset = flow_reset_drive;
+    cfg.fair_period = fair_drive[FAIR_PERIOD+:FAIR_PERIOD_W];
+    cfg.fair_window = fair_drive[FAIR_WINDOW+:FAIR_WINDOW_W];
   end
 
   // testbench state
@@ -434,8 +443,8 @@ module tb_admit;
 
   always @(posedge clk) begin
     if (test_name == "fence" || test_name == "fence_pair" || test_name == "drain" ||
-        test_name == "reset_edge" || test_name == "pending_lost") begin
-      // the fence tests drive the unit from its own process
+        test_name == "reset_edge" || test_name == "pending_lost" || traffic_test) begin
+      // the fence and traffic tests drive the unit from their own processes
     end else if (!rst_n) begin
       model = new(NODES, NODE_ID, ORDERED_MAX);
       inject.valid <= 1'b0;
@@ -985,6 +994,7 @@ module tb_admit;
   `include "tb_admit_drain.svh"
   `include "tb_admit_reset_edge.svh"
   `include "tb_admit_pending_lost.svh"
+  `include "tb_admit_traffic.svh"
 
   // cycle counter for the age level
   always @(posedge clk) begin
