@@ -50,6 +50,12 @@ class phk_tb_scoreboard;
   // cycle from which a destination drains again after a planned stop
   longint resume_at[MAX_NODES];
 
+  // Flows reset without the fence, whose delivery is free in every way from the reset on.
+  // Their frames keep a bound, which limits how long their source may hold TREADY low.
+  bit free_flow[int unsigned];
+  longint free_flow_delivered;
+  longint free_flow_unmatched;
+
   // Largest fair-share window in epochs since reset, 0 while the rule is off. A lower WINDOW
   // written later does not shorten the leads already stamped, so the largest one is kept.
   localparam logic [31:0] FAIR_RESET_VALUE = 32'h0020_0028;
@@ -98,6 +104,9 @@ class phk_tb_scoreboard;
     retire_only.delete();
     free_early.delete();
     foreach (resume_at[n]) resume_at[n] = 0;
+    free_flow.delete();
+    free_flow_delivered = 0;
+    free_flow_unmatched = 0;
     bound_checked = 0;
     bound_longest = 0;
     bound_worst = 0.0;
@@ -129,6 +138,7 @@ class phk_tb_scoreboard;
   endfunction
 
   function void expect_frame(phk_tb_frame frame, longint now);
+    bit bound_only;
     frames_in++;
     model.classify(frame);
     if (frame.outcome == OUTCOME_DROP) begin
@@ -139,10 +149,12 @@ class phk_tb_scoreboard;
     if (free_dest[frame.dest]) model.release_frame(frame);
     foreach (retire_only[r]) if (retire_only[r] == frame) model.release_frame(frame);
     foreach (free_early[r]) if (free_early[r] == frame) model.release_frame(frame);
+    bound_only = free_flow.exists(key(frame.src, frame.dest, frame.cls));
+    if (bound_only) model.release_frame(frame);
     frame.stalls_before = model.stall_events;
     if (now - frame.t_present >= model.top_age) topped.push_back(frame);
     for_later(frame);
-    if (frame.outcome == OUTCOME_GOOD) count_ahead(frame, now);
+    if (frame.outcome == OUTCOME_GOOD || bound_only) count_ahead(frame, now);
     model.outstanding_flits[frame.dest] += frame.flits;
     model.admitted_flits[frame.dest] += frame.flits;
     flows[key(frame.src, frame.dest, frame.cls)].push_back(frame);
@@ -252,6 +264,28 @@ class phk_tb_scoreboard;
     draining[dest] = 1;
   endfunction
 
+  // every frame of the flow, sent or still to come, becomes free
+  function void free_flow_start(int unsigned src, int unsigned dest, int unsigned cls);
+    free_flow[key(src, dest, cls)] = 1;
+    foreach (flows[key(src, dest, cls)][i]) model.release_frame(flows[key(src, dest, cls)][i]);
+  endfunction
+
+  // a delivery of a free flow may be any of its frames, or one seen before
+  function void observe_free(phk_tb_observed seen, int unsigned flow);
+    string reason;
+    foreach (flows[flow][i]) begin
+      reason = seen.error() ? error_mismatch(flows[flow][i], seen) : mismatch(flows[flow][i], seen);
+      if (reason != "") continue;
+      resolve(flows[flow][i], 1);
+      flows[flow][i].t_first_out = seen.t_first;
+      flows[flow].delete(i);
+      frames_delivered++;
+      free_flow_delivered++;
+      return;
+    end
+    free_flow_unmatched++;
+  endfunction
+
   function bit was_marked(phk_tb_frame frame);
     foreach (marked[i]) if (marked[i] == frame) return 1;
     return 0;
@@ -310,6 +344,10 @@ class phk_tb_scoreboard;
     flow = key(src, seen.port, cls);
     model.seen(seen);
     check_closing(seen);
+    if (free_flow.exists(flow)) begin
+      observe_free(seen, flow);
+      return;
+    end
 
     for (int i = 0; i < flows[flow].size(); i++) begin
       frame = flows[flow][i];
@@ -402,7 +440,11 @@ class phk_tb_scoreboard;
     kept = 0;
     foreach (watched[i]) begin
       phk_tb_frame frame = watched[i];
-      if (frame.resolved || frame.outcome != OUTCOME_GOOD) continue;
+      if (frame.resolved) continue;
+      if (frame.outcome != OUTCOME_GOOD) begin
+        if (free_flow.exists(key(frame.src, frame.dest, frame.cls))) watched[kept++] = frame;
+        continue;
+      end
       limit = bound_limit(frame);
       if (draining[frame.dest] && now > limit)
         tb_fail($sformatf("%s not delivered within its bound of %0d cycles from cycle %0d (%0d flits ahead)",
