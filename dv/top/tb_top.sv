@@ -124,6 +124,8 @@ module tb_top #(
   `include "phk_tb_tests_lost.svh"
   `include "phk_tb_tests_drain.svh"
   `include "phk_tb_tests_fair.svh"
+  `include "phk_tb_tests_load.svh"
+  `include "phk_tb_tests_recovery.svh"
 
   initial begin
     string name;
@@ -194,6 +196,8 @@ module tb_top #(
       "fair_off": test_fair_off();
       "fair_saturate_alone": test_fair_saturate_alone();
       "fair_below_share": test_fair_below_share();
+      "flow_reset_unfenced": test_flow_reset_unfenced();
+      "reset_one_edge": test_reset_one_edge();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
