@@ -126,6 +126,7 @@ module tb_top #(
   `include "phk_tb_tests_fair.svh"
   `include "phk_tb_tests_load.svh"
   `include "phk_tb_tests_recovery.svh"
+  `include "phk_tb_tests_fair_change.svh"
 
   initial begin
     string name;
@@ -198,6 +199,7 @@ module tb_top #(
       "fair_below_share": test_fair_below_share();
       "flow_reset_unfenced": test_flow_reset_unfenced();
       "reset_one_edge": test_reset_one_edge();
+      "fair_change": test_fair_change();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
