@@ -127,6 +127,7 @@ module tb_top #(
   `include "phk_tb_tests_load.svh"
   `include "phk_tb_tests_recovery.svh"
   `include "phk_tb_tests_fair_change.svh"
+  `include "phk_tb_tests_disable_count.svh"
 
   initial begin
     string name;
@@ -200,6 +201,7 @@ module tb_top #(
       "flow_reset_unfenced": test_flow_reset_unfenced();
       "reset_one_edge": test_reset_one_edge();
       "fair_change": test_fair_change();
+      "disable_count": test_disable_count();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
