@@ -128,6 +128,7 @@ module tb_top #(
   `include "phk_tb_tests_recovery.svh"
   `include "phk_tb_tests_fair_change.svh"
   `include "phk_tb_tests_disable_count.svh"
+  `include "phk_tb_tests_lone.svh"
 
   initial begin
     string name;
@@ -202,6 +203,7 @@ module tb_top #(
       "reset_one_edge": test_reset_one_edge();
       "fair_change": test_fair_change();
       "disable_count": test_disable_count();
+      "lone_source": test_lone_source();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
