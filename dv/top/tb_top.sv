@@ -129,6 +129,7 @@ module tb_top #(
   `include "phk_tb_tests_fair_change.svh"
   `include "phk_tb_tests_disable_count.svh"
   `include "phk_tb_tests_lone.svh"
+  `include "phk_tb_tests_row.svh"
 
   initial begin
     string name;
@@ -204,6 +205,7 @@ module tb_top #(
       "fair_change": test_fair_change();
       "disable_count": test_disable_count();
       "lone_source": test_lone_source();
+      "stopped_sink_row": test_stopped_sink_row();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");

@@ -173,7 +173,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - `phk_fabric` has no line or branch counted as hit, and `phk_egress` has its protocol-error report uncovered. Both are inside the overall figures.
 - A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog. The egress ECC counter increments saturate at 7 per cycle.
 - A second double-bit payload error in a flit that is already poisoned is not counted, because routers pass a poisoned payload on with its check bits unchanged and cannot tell a new error from the first.
-- While a port stops draining, traffic between other ports that shares its escape VCs can be delayed for up to about the stall limit before discard starts.
+- While a port stops draining, traffic between other ports that shares its escape VCs can be delayed for up to about the stall limit before discard starts. `top/stopped_sink_row` shows this in one mesh row, where no frame from the second port reaches the third for 3,530 cycles after the sink of the fourth stops, and it is listed in `dv/known_failures.txt`.
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
 - The 48-pair layout of the 8x8 malformed-load measurement in `make test8` has not been run. The figure in the results table was summed over 27 pairs with the same method on the RTL before this round.
