@@ -1673,6 +1673,112 @@ The first beat was held at the source with the 5-flit packet (node 13). With
 third packet held the stream, so ``P`` was presented only when the wait ended. The hold ends when the sources stop, because the
 slow class then has the port.
 
+Flow reset, reset, fair share and port rate cases
+-------------------------------------------------
+
+These top-level tests run on the 4x4 build with the frames, sinks and
+register writes given below. Each expected outcome is taken from the
+interface specification, and every test fails with a message naming the
+frame, cycle or counter that differs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Setup and check
+   * - ``flow_reset_unfenced_seed1`` to ``_seed4``
+     - Every sink raises TREADY at random, at least once in every three
+       cycles. Source ``s`` sends frames of 1 to 40 flits at load 0.7 to port
+       ``d``, three in four of class ``c`` and the rest of class ``c + 1``
+       modulo 4, and every other source sends frames of 1 to 60 flits at load
+       0.25 to uniform destinations in uniform classes. ``FLOW_RESET`` names
+       ``(s, d, c)`` 600 to 900 cycles after the start and three more times,
+       150 to 250 cycles apart, and ``FLOW_FENCE`` is never written. Seed 1
+       takes ``s`` = 11, ``d`` = 14 and ``c`` = 3, and the others draw them.
+       From the first write the scoreboard accepts any delivery of the reset
+       flow, in any order and more than once, and frees its undelivered
+       frames. Every other flow, ``(s, d, c + 1)`` included, must deliver
+       every frame once and in order within the progress bound, and every
+       frame of ``(s, d, c + 1)`` accepted after the last reset must arrive. A
+       beat presented at port ``s`` and not taken must be taken by the latest
+       bound of the unresolved packets accepted from ``s`` before the wait
+       began, plus ``8 * D + 256`` cycles for the acknowledgement, or by that
+       allowance alone when none is left. The bound of a frame of the reset
+       flow is kept for this check only. Counters are checked per node except
+       those that depend on the reset flow (the mode counters of ``s`` and
+       the total of counters 13 to 15), and ``PROTOCOL`` and ``EGRESS_DROP``
+       may be set.
+   * - ``reset_one_edge``
+     - Every source saturates with frames of 1 to 6 flits for 500 cycles
+       after ``GAP_LIMIT`` and ``STALL_LIMIT`` are written, and ``rst_n`` is
+       then low for exactly one rising edge, counted at the pins. During
+       reset every TREADY, TVALID, ``pready``, ``pslverr`` and ``irq`` must be
+       low. In the first cycle after reset every ingress must take a beat, a
+       read of ``GAP_LIMIT`` must complete without wait states with its reset
+       value, ``STALL_LIMIT`` must read its reset value, and the counters and
+       status must match a model reset with the fabric. Every source then
+       saturates for 500 cycles more, and every frame must be delivered.
+   * - ``fair_change_grow``, ``fair_change_grow_period``,
+       ``fair_change_shrink``, ``fair_change_period``
+     - Every source saturates with class 1 frames of 1 to 4 flits under the
+       first ``FAIR`` value for 200 cycles, the second is written, and the
+       sources run for 800 cycles more: 0x00080FFF then 0x00100FFF,
+       0x00080FFF then 0x00400008, 0x00200FFF then 0x001F0FFF, and
+       0x00080FFF then 0x00080010. Every head on the admission link is
+       replayed against the rule of Source fair share. The write may reach a
+       tile in any cycle from its access phase to 8 cycles after it, and a
+       head presented before that cycle and sent from it may have entered the
+       admission stage under either ``PERIOD``, so the bench tries every
+       arrival cycle and every split of the heads between the two periods,
+       per source, and passes a source when one of them gives every birth.
+       When ``WINDOW`` grows or stays, every head must match exactly. When it
+       shrinks, heads sent before the arrival must match the rule under the
+       old value, and every head sent from the cycle after it must lead its
+       presentation epoch by at most the new ``WINDOW`` on an adaptive VC and
+       not at all on an escape VC.
+   * - ``disable_count``
+     - In each of 90 trials one source sends 24 one-beat frames of 1 to 32
+       bytes back to back to another port, whose sink is always ready.
+       ``PORT_ENABLE`` clears that port's bit 10 to 30 cycles after the first
+       beat is taken and sets it again 30 to 70 cycles later. After the trial
+       has been idle for 100 cycles, ``TX_PACKETS`` + ``TX_DISCARDS`` at the
+       port must equal ``RX_PACKETS`` at the source, which must equal the
+       source's counters 13 to 15, ``TX_PACKETS`` and ``TX_FLITS`` must equal
+       the frames and beats seen, and no closing beat may be sent.
+       ``PORT_DISABLED`` or ``EGRESS_DROP`` must be set exactly when a packet
+       was not delivered, ``DEST_DISABLED`` exactly when a frame was dropped at
+       the ingress, and ``ERR_LOG1`` may not exceed the ingress drops plus the
+       packets not delivered, because each is one event. At least a quarter
+       of the trials must both deliver and discard packets.
+   * - ``lone_source``
+     - One source sends and every sink is ready: 1,200 flits of class 1 in
+       1-flit, then 2-flit, then 4-flit frames to destinations drawn from the
+       15 other ports, 1,200 1-flit frames to its own port with a class drawn
+       per frame, and 1,200 flits or more in bursts of four frames of 1 to 8
+       flits that alternate two classes to one port, alternate two ports in
+       one class, or stay in one flow. Each phase prints the flits taken at
+       the ingress per cycle from its first beat to its last, and the rate
+       delivered, and every phase must take at least 0.90 flit per cycle,
+       the threshold of ``stream``.
+   * - ``stopped_sink_row``
+     - In one mesh row with ports A, B, C and D at x = 0 to 3, and
+       ``STALL_LIMIT`` 4096, A sends 20-flit class 1 frames back to back to D
+       and B sends class 1 frames of 1 to 8 flits at load 0.5 to C, with
+       every sink ready. After 2,500 cycles the sink of D holds TREADY low
+       until D enters discard, then drains again. The largest gap between
+       deliveries from B at C during the stall may exceed the largest in the
+       2,000 cycles before it by at most 40 cycles, two of A's packets on
+       the link from B to C, and the rate delivered may fall by at most a
+       tenth, for the frame lengths drawn. The gap of a window runs from its
+       start to its end, so a window without a delivery gives its whole
+       length.
+
+``stopped_sink_row`` is listed in ``dv/known_failures.txt``. On the present
+RTL no frame from B reaches C for 3,530 cycles after D stops, against at most
+27 cycles before, and 0.062 flit per cycle is delivered against 0.463. The
+known limitations of the interface specification describe this delay.
+
 8x8 bench
 ---------
 
