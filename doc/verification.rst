@@ -1701,11 +1701,14 @@ frame, cycle or counter that differs.
        frames. Every other flow, ``(s, d, c + 1)`` included, must deliver
        every frame once and in order within the progress bound, and every
        frame of ``(s, d, c + 1)`` accepted after the last reset must arrive. A
-       beat presented at port ``s`` and not taken must be taken by the latest
-       bound of the unresolved packets accepted from ``s`` before the wait
-       began, plus ``8 * D + 256`` cycles for the acknowledgement, or by that
-       allowance alone when none is left. The bound of a frame of the reset
-       flow is kept for this check only. Counters are checked per node except
+       head not yet sent waits only for packets sent before it, whose
+       acknowledgements leave their destination by the time they are
+       delivered. A beat presented at port ``s`` and not taken must
+       therefore be taken within ``8 * D + 256`` cycles of the latest
+       delivery, or bound when not delivered, of the packets accepted from
+       ``s`` before the wait began whose heads the admission probe has seen,
+       or within that allowance alone when there are none. The bound of a
+       frame of the reset flow is kept for this check only. Counters are checked per node except
        those that depend on the reset flow (the mode counters of ``s`` and
        the total of counters 13 to 15), and ``PROTOCOL`` and ``EGRESS_DROP``
        may be set.
