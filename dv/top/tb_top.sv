@@ -124,6 +124,12 @@ module tb_top #(
   `include "phk_tb_tests_lost.svh"
   `include "phk_tb_tests_drain.svh"
   `include "phk_tb_tests_fair.svh"
+  `include "phk_tb_tests_load.svh"
+  `include "phk_tb_tests_recovery.svh"
+  `include "phk_tb_tests_fair_change.svh"
+  `include "phk_tb_tests_disable_count.svh"
+  `include "phk_tb_tests_lone.svh"
+  `include "phk_tb_tests_row.svh"
 
   initial begin
     string name;
@@ -194,6 +200,12 @@ module tb_top #(
       "fair_off": test_fair_off();
       "fair_saturate_alone": test_fair_saturate_alone();
       "fair_below_share": test_fair_below_share();
+      "flow_reset_unfenced": test_flow_reset_unfenced();
+      "reset_one_edge": test_reset_one_edge();
+      "fair_change": test_fair_change();
+      "disable_count": test_disable_count();
+      "lone_source": test_lone_source();
+      "stopped_sink_row": test_stopped_sink_row();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
