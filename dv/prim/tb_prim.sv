@@ -191,8 +191,24 @@ module tb_prim;
         collect(u_fifo_5.errors, u_fifo_5.checks, u_fifo_5.first_failure);
         collect(u_fifo_16.errors, u_fifo_16.checks, u_fifo_16.first_failure);
       end
+      "fifo_reset_edge": begin
+        fork
+          u_fifo_1.run(1'b1);
+          u_fifo_2.run(1'b1);
+          u_fifo_5.run(1'b1);
+          u_fifo_16.run(1'b1);
+        join
+        collect(u_fifo_1.errors, u_fifo_1.checks, u_fifo_1.first_failure);
+        collect(u_fifo_2.errors, u_fifo_2.checks, u_fifo_2.first_failure);
+        collect(u_fifo_5.errors, u_fifo_5.checks, u_fifo_5.first_failure);
+        collect(u_fifo_16.errors, u_fifo_16.checks, u_fifo_16.first_failure);
+      end
       "skid": begin
         u_skid.run();
+        collect(u_skid.errors, u_skid.checks, u_skid.first_failure);
+      end
+      "skid_reset_edge": begin
+        u_skid.run(1'b1);
         collect(u_skid.errors, u_skid.checks, u_skid.first_failure);
       end
       "ram": begin

@@ -7,12 +7,14 @@ module tb_prim_fifo #(
 
   localparam int unsigned CYCLES = 6000;
   localparam int unsigned RESET_CYCLE = 2950;
+  localparam int unsigned RESET_EDGE_PERIOD = 400;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   int errors = 0;
   int checks = 0;
   int pops = 0;
   int full_cycles = 0;
+  int one_edge_resets = 0;
   string first_failure = "";
 
   logic rst_n;
@@ -68,11 +70,25 @@ module tb_prim_fifo #(
     model.delete();
   endtask
 
-  task automatic run();
+  // rst_n low for exactly one edge while the caller goes on pushing and popping
+  task automatic reset_one_edge(bit push_value, bit pop_value);
+    rst_n = 1'b0;
+    push = push_value;
+    pop = pop_value;
+    push_data = WIDTH'($urandom);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    model.delete();
+  endtask
+
+  task automatic run(bit one_edge = 1'b0);
     int unsigned push_percent;
     int unsigned pop_percent;
+    bit reset_due;
 
     reset_dut();
+    reset_due = 1'b0;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       // phases: filling, draining, balanced
       case ((cycle / 300) % 3)
@@ -93,6 +109,17 @@ module tb_prim_fifo #(
         // reset with entries held
         expect_true(model.size() > 0 || DEPTH == 1, "reset test started with the fifo empty");
         reset_dut();
+      end
+      // one-edge resets with entries held, each with another transfer at its edge
+      if (one_edge && cycle % RESET_EDGE_PERIOD == 0) reset_due = 1'b1;
+      if (reset_due && model.size() > 0) begin
+        case (one_edge_resets % 3)
+          0: reset_one_edge(1'b1, 1'b0);
+          1: reset_one_edge(1'b0, 1'b1);
+          default: reset_one_edge(1'b1, 1'b1);
+        endcase
+        reset_due = 1'b0;
+        one_edge_resets++;
       end
 
       // state before the edge
@@ -119,6 +146,8 @@ module tb_prim_fifo #(
       if (push) model.push_back(push_data);
     end
     expect_true(pops > CYCLES / 4 && full_cycles > 0, "traffic too light to be meaningful");
+    if (one_edge) expect_true(one_edge_resets >= CYCLES / RESET_EDGE_PERIOD - 1, $sformatf(
+                              "only %0d one-edge resets", one_edge_resets));
   endtask
 
 endmodule

@@ -8,10 +8,12 @@ module tb_prim_skid #(
   localparam int unsigned STREAM_START = 5000;
   localparam int unsigned STREAM_CHECK = 5100;
   localparam int unsigned RESET_CYCLE = 2000;
+  localparam int unsigned RESET_EDGE_PERIOD = 300;
 
   int errors = 0;
   int checks = 0;
   int transfers = 0;
+  int one_edge_resets = 0;
   string first_failure = "";
 
   logic rst_n;
@@ -64,7 +66,20 @@ module tb_prim_skid #(
     model.delete();
   endtask
 
-  task automatic run();
+  // rst_n low for exactly one edge with a word stalled at the output and another offered
+  task automatic reset_one_edge();
+    rst_n = 1'b0;
+    in_valid = 1'b1;
+    in_data = WIDTH'($urandom);
+    out_ready = 1'b0;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    in_valid = 1'b0;
+    model.delete();
+  endtask
+
+  task automatic run(bit one_edge = 1'b0);
     int unsigned valid_percent;
     int unsigned ready_percent;
     int unsigned stream_transfers;
@@ -72,8 +87,10 @@ module tb_prim_skid #(
     logic out_fire;
     logic in_fire;
     logic [WIDTH-1:0] word;
+    bit reset_due;
 
     reset_dut();
+    reset_due = 1'b0;
     stream_transfers = 0;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       // phases: random, stalled sink, streaming
@@ -97,6 +114,12 @@ module tb_prim_skid #(
         endcase
       end
       if (cycle == RESET_CYCLE) reset_dut();
+      if (one_edge && cycle < STREAM_START && cycle % RESET_EDGE_PERIOD == 0) reset_due = 1'b1;
+      if (reset_due && out_valid) begin
+        reset_one_edge();
+        reset_due = 1'b0;
+        one_edge_resets++;
+      end
 
       // output against the queue
       expect_true(out_valid == (model.size() > 0), $sformatf(
@@ -135,6 +158,8 @@ module tb_prim_skid #(
       if (in_fire) model.push_back(word);
     end
     expect_true(transfers > CYCLES / 4, "traffic too light to be meaningful");
+    if (one_edge) expect_true(one_edge_resets >= STREAM_START / RESET_EDGE_PERIOD - 1, $sformatf(
+                              "only %0d one-edge resets", one_edge_resets));
     expect_true(
         stream_transfers == CYCLES - STREAM_CHECK - 1, $sformatf(
         "streaming moved %0d words in %0d cycles", stream_transfers, CYCLES - STREAM_CHECK - 1));
