@@ -457,6 +457,46 @@ module tb_router;
     wait_delivered();
   endtask
 
+  // Rounds of random traffic, each cut by a reset of exactly one edge while every input
+  // sends, after which the neighbours are idle and hold every credit, as if reset with the
+  // router. Whatever was not wholly out of the router by the reset edge is lost.
+  task automatic run_reset_edge(int rounds);
+    int lost;
+    for (int round = 0; round < rounds; round++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        senders[port].idle_percent = $urandom_range(0, 30);
+        receivers[port].delay_min  = $urandom_range(0, 4);
+        receivers[port].delay_max  = receivers[port].delay_min + $urandom_range(0, 20);
+        for (int index = 0; index < 30; index++) begin
+          tb_packet packet;
+          packet = make_packet(port, 20);
+          packet.release_cycle = cycle + index * 4;
+          send(packet);
+        end
+      end
+      wait_cycles(100 + $urandom_range(100));
+
+      @(negedge clk);
+      rst_n = 1'b0;
+      @(negedge clk);
+      rst_n = 1'b1;
+      drive_valid = '0;
+      drive_credit_valid = '0;
+      for (int port = 0; port < PORTS; port++) begin
+        senders[port].reset();
+        receivers[port].reset();
+      end
+      lost = scoreboard.packets_total;
+      scoreboard.reset();
+      lost -= scoreboard.packets_total;
+      $display("round %0d: one-edge reset at cycle %0d, %0d packets lost", round, cycle, lost);
+      if (lost == 0) fail($sformatf("round %0d: reset met no packet in flight", round));
+    end
+
+    // traffic as after power-up
+    run_random(100, 0, 20);
+  endtask
+
   task automatic run_ecc(inject_e kinds[$], bit all_ports);
     int errored;
     errored = 0;
@@ -2261,6 +2301,7 @@ module tb_router;
         run_ecc(kinds, 0);
       end
       "latency": run_latency();
+      "reset_edge": run_reset_edge(4);
       "ecc_two_kinds": run_two_kinds();
       "tier_age_top_body": run_age_top_body();
       "tier_age_top_escape": run_age_top_escape();

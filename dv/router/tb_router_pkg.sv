@@ -458,6 +458,17 @@ package tb_router_pkg;
       return 0;
     endfunction
 
+    // an upstream router reset together with this one
+    function void reset();
+      for (int vc = 0; vc < VCS; vc++) begin
+        queue[vc].delete();
+        credits[vc] = DEPTH;
+        in_packet[vc] = 0;
+        next_flit[vc] = 0;
+        tail_cycle[vc] = -2;
+      end
+    endfunction
+
     function bit step(int cycle, output logic [VC_W-1:0] vc_out, output flit_t flit_out);
       int ready[$];
       int vc;
@@ -521,6 +532,12 @@ package tb_router_pkg;
       outstanding[vc]++;
       due_cycle.push_back(cycle + $urandom_range(delay_min, delay_max));
       due_vc.push_back(vc);
+    endfunction
+
+    function void reset();
+      for (int vc = 0; vc < VCS; vc++) outstanding[vc] = 0;
+      due_cycle.delete();
+      due_vc.delete();
     endfunction
 
     function int total_outstanding();
@@ -741,6 +758,15 @@ package tb_router_pkg;
       end
       packet.received++;
       if (packet.received == int'(packet.len)) packets_done++;
+    endfunction
+
+    // packets not wholly out of the router at a reset are lost with it
+    function void reset();
+      int lost[$];
+      foreach (packets[id]) if (packets[id].received != int'(packets[id].len)) lost.push_back(id);
+      foreach (lost[index]) packets.delete(lost[index]);
+      packets_total -= lost.size();
+      for (int p = 0; p < PORTS; p++) for (int v = 0; v < VCS; v++) open_id[p][v] = -1;
     endfunction
 
     function void final_check();

@@ -34,10 +34,11 @@ module phk_router_checker
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_input
+    // the cycle before must be out of reset too, because a reset of one edge leaves $past
+    // with the value from before it
     one_accept_per_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) second_valid[port] |-> !$past(
-        first_valid[port]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_valid[port] && $past(rst_n) |-> !$past(first_valid[port]));
 
     first_port_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -61,9 +62,8 @@ module phk_router_checker
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(second_to[out]));
 
     one_grant_per_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) second_out_valid[out] |-> !$past(
-        first_out_valid[out]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_out_valid[out] && $past(rst_n) |-> !$past(first_out_valid[out]));
 
     // overlapped iterations never share an output vc or its credits
     overlap_output_vc :
