@@ -71,6 +71,28 @@ egress bypass to the output register         1
 A packet crossing ``H`` links passes ``H + 1`` routers, which gives
 ``3*H + 7``.
 
+Reset distribution
+------------------
+
+``rst_n`` is registered once in ``phk_fabric`` (``reset_q``). That register
+drives the ``rst_n`` port of every tile and, through a second register
+(``csr_reset_q``), the register block, which therefore leaves reset with the
+tiles and never takes an error report or a read answer from a tile still in
+reset. Each tile registers its ``rst_n`` again, once for each of its six units
+and once for its own entry register and ``now``, and each of these registers is
+the reset of what it drives. A reset net thus runs either across the fabric
+from ``reset_q`` to the tiles, which the fabric run times, or from a tile's
+register into one unit, which the layout of that unit times from its ``rst_n``
+port. The seven registers of a tile carry the ``keep`` attribute, because
+synthesis would otherwise merge them into one register driving every unit.
+
+The ports are gated in ``phk_fabric`` by ``rst_n`` and by ``ports_reset_q``,
+which is high when ``rst_n`` was sampled high at both of the last two edges.
+They are therefore idle from the first edge at which ``rst_n`` is sampled low
+until the units have left reset, which is two edges after ``rst_n`` rises.
+Inside a tile the units run on for two cycles after ``rst_n`` falls, and what
+they do then is cleared when their reset arrives.
+
 Ingress
 -------
 

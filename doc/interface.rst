@@ -1259,15 +1259,26 @@ counter to 16, sets every sequence number and expected number to 0, frees
 every reservation, clears the outstanding counts, sets the cycle counters
 ``now`` to 0, fills the class 0 token buckets and returns every register to
 its reset value. Counters, ``IRQ_STATUS`` and the error log are cleared.
-Packets and frames in flight at reset are lost, and a frame partly
+
+``rst_n`` reaches the logic through two registers, one in the fabric and one
+at each unit, so every tile and the register block are reset two edges late,
+at as many edges as ``rst_n`` was sampled low, and all of them leave reset at
+the same edge. In what follows, edge A is the first rising edge at which
+``rst_n`` is sampled low, and edge B is the first rising edge after A at which
+it is sampled high. The logic is reset at edges A + 2 to B + 1.
+
+Every ``s_axis_tready``, every ``m_axis_tvalid``, ``pready``, ``pslverr`` and
+``irq`` are low from the cycle that ends at edge A to the cycle that ends at
+edge B + 1, so no port accepts or offers a transfer while ``rst_n`` is low or
+the logic behind it is in reset. These are the cycles meant by "during reset"
+elsewhere in this specification. The last transfer before reset is at edge
+A - 1. Packets and frames in flight at edge A are lost, and a frame partly
 transferred at either side is abandoned without a closing beat.
 
-While ``rst_n`` is low, every ``s_axis_tready``, every ``m_axis_tvalid``,
-``pready``, ``pslverr`` and ``irq`` are low, so no port accepts or offers a
-transfer. The cycle that begins at the first rising edge at which ``rst_n``
-is sampled high is the first cycle after reset. Every ingress asserts TREADY in that
-cycle, so a beat presented then is transferred at the next edge, and an APB
-transfer whose setup phase falls in that cycle completes like any other.
+The cycle that begins at edge B + 1 is the first cycle after reset, and
+``now`` is 0 in that cycle. Every ingress asserts TREADY in that cycle, so a
+beat presented then is transferred at edge B + 2, and an APB transfer whose
+setup phase falls in that cycle completes like any other.
 
 A register write reaches every tile no later than 8 cycles after the end of
 its access phase. Configuration changes take effect per packet. The ingress

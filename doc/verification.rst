@@ -465,8 +465,7 @@ with a probe bound to the admission unit. The bench computes the expected
 birth of each head from the presentation cycle ``t_p`` of its frame, the
 cycle the head is on that link and a lead counter per source kept by the
 rule, and expects an adaptive head with bits [15:4] of ``t_p + floor(s/16)``.
-The tile counter reads 1 in the first cycle after reset, since reset holds it at
-0 and the edge that ends reset counts. After a head is sent in cycle ``t``
+The tile counter reads 0 in the first cycle after reset. After a head is sent in cycle ``t``
 the counter holds ``s + n*PERIOD`` in cycle ``t + 1`` and falls from then on.
 The progress bound watchdog of every top-level test takes
 condition 3 from 63,472 cycles and widens conditions 1 and 3 by ``16 *
@@ -546,7 +545,13 @@ Performance and reset tests
      - reset under full traffic, then new traffic is delivered exactly as after power-up
    * - ``reset_first_cycle``
      - top, 4x4
-     - a beat on every ingress and an APB access in the first cycle after reset are accepted
+     - a beat on every ingress and an APB access in the first cycle after reset are accepted, and no port moves before it
+   * - ``reset_edge``
+     - router
+     - four resets of one edge while every input sends, then random traffic as after power-up
+   * - ``fifo_reset_edge``, ``skid_reset_edge``
+     - prim
+     - resets of one edge with entries held and the caller still pushing, popping or stalling
    * - ``random``
      - every bench
      - constrained random traffic with backpressure, errors and reset on several fixed seeds
@@ -1703,7 +1708,7 @@ three ways:
   evaluated a tile on every input change, and since tiles feed each other the
   fabric became one combinational loop (``UNOPTFLAT``) that evaluated every
   tile about nine times a cycle. No tile output depends combinationally on an
-  input except TREADY on ``rst_n``, which keeps an update of its own.
+  input, and ``rst_n`` still keeps an update of its own.
   ``latency8`` and the two maps of ``fairness8`` print the same figures, cycle
   for cycle, before and after the change. CPU time of ``latency8`` fell from
   148 s to 117 s on the loaded machine. Most of the remaining time is spent in
@@ -2677,8 +2682,8 @@ router and egress rows, the primitive row and the M20 proof, and M04 and M08
 took about 200 s each when run alone. M05 is in the tile counters, which the
 register block bench also holds, so it runs against that bench and was killed by
 ``csr/directed`` in 21 s. M19 and M32 change the reset value of the
-configuration register in each tile, which holds only while ``rst_n`` is low
-and shows at no port, so ``top/reset_config`` reads that register in every
+configuration register in each tile, which holds only while the tile is in
+reset and shows at no port, so ``top/reset_config`` reads that register in every
 tile through reset. M33 stops the age clock of the tile and was caught by
 ``top/hotspot_far`` on the flat 4x4 build. With that build the three rows took
 2,790 s (M19) and 2,963 s (M33) each with two compile jobs on the shared

@@ -82,6 +82,69 @@ proc own_register_count { } {
   return $count
 }
 
+# input pins and output ports on the nets that the given pins or ports drive
+proc loads_of { drivers } {
+  set loads {}
+  foreach driver $drivers {
+    # a port has no -of_objects view, but its net carries its name
+    if { [get_ports -quiet [get_full_name $driver]] != "" } {
+      set nets [get_nets -quiet [get_full_name $driver]]
+    } else {
+      set nets [get_nets -quiet -of_objects $driver]
+    }
+    foreach net $nets {
+      foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+        lappend loads $load
+      }
+      foreach port [get_ports -quiet -of_objects $net -filter "direction == output"] {
+        lappend loads $port
+      }
+    }
+  }
+  return $loads
+}
+
+# The reset registers of the given stage after the rst_n port whose every load lies in a
+# unit instance (u_*), found from the netlist so that no register name is assumed.
+proc unit_reset_registers { stages } {
+  set registers [dict create]
+  foreach cell [all_registers -cells] {
+    dict set registers [get_full_name $cell] $cell
+  }
+  set drivers [get_ports rst_n]
+  set found {}
+  for { set stage 0 } { $stage < $stages } { incr stage } {
+    set found {}
+    foreach load [loads_of $drivers] {
+      set name [file dirname [get_full_name $load]]
+      if { [dict exists $registers $name] } {
+        lappend found [dict get $registers $name]
+      }
+    }
+    set drivers {}
+    foreach cell $found {
+      lappend drivers {*}[get_pins -of_objects $cell -filter "direction == output"]
+    }
+  }
+  set into_units {}
+  foreach cell $found {
+    set inside 1
+    foreach load [loads_of [get_pins -of_objects $cell -filter "direction == output"]] {
+      if { ![string match "u_*" [get_full_name $load]] } {
+        set inside 0
+      }
+    }
+    if { $inside } {
+      lappend into_units $cell
+    }
+  }
+  if { [llength $into_units] == 0 } {
+    error "no reset register that drives a unit alone"
+  }
+  puts "reset registers into units [llength $into_units]"
+  return $into_units
+}
+
 if { $::env(TIMING_STAGE) == "netlist" } {
   # OpenROAD needs a LEF view of every cell, which a black box does not have, so a block
   # with black boxes is timed from the yosys netlist in OpenSTA alone.
@@ -102,7 +165,11 @@ if { $::env(TIMING_STAGE) == "netlist" } {
   read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
   link_design -no_black_boxes $::env(DESIGN_NAME)
   read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
-  set_false_path -from [get_ports rst_n]
+
+  # The register block's reset register, the second after rst_n, drives that block alone,
+  # whose net is buffered only in the block's own layout and timed there from its rst_n
+  # port. The rst_n port and the net from the first reset register to the tiles are timed.
+  set_false_path -from [unit_reset_registers 2]
 } elseif { $::env(TIMING_STAGE) == "final" } {
   source $::env(SCRIPTS_DIR)/load.tcl
   load_design 6_final.odb 6_final.sdc
@@ -115,9 +182,16 @@ if { $::env(TIMING_STAGE) == "netlist" } {
   source $::env(SCRIPTS_DIR)/load.tcl
   load_design 1_synth.odb 1_synth.sdc
 
-  # The reset net is not buffered until placement, so its paths are left out of the
-  # synthesis report. They are timed from placement on.
-  set_false_path -from [get_ports rst_n]
+  if { $::env(DESIGN_NAME) == "phk_node" } {
+    # The tile is never placed, so its rst_n port and its own reset register are timed
+    # here. Each unit's reset register drives that unit alone, whose net is buffered only
+    # in the unit's own layout and timed there from its rst_n port.
+    set_false_path -from [unit_reset_registers 1]
+  } else {
+    # A unit's reset net is not buffered until placement, so its paths are left out of
+    # the synthesis report. They are timed from placement on.
+    set_false_path -from [get_ports rst_n]
+  }
 }
 
 # summary

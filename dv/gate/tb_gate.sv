@@ -13,6 +13,8 @@ module tb_gate;
   localparam int TIMEOUT = 3000;
   localparam int DRAIN_CYCLES = 100;
   localparam int WATCH_CYCLES = 64;
+  // reset registers between rst_n and the units, one in the fabric and one at each unit
+  localparam int RESET_STAGES = 2;
 
   logic                       clk;
   logic                       rst_n;
@@ -202,6 +204,10 @@ module tb_gate;
 
     repeat (reset_cycles) @(posedge clk);
     #1 rst_n = 1'b1;
+
+    // the first cycle after reset begins RESET_STAGES - 1 edges after rst_n is sampled high
+    repeat (RESET_STAGES) @(posedge clk);
+    #1;
     drive_sources();
 
     // sample at the falling edge, where every output has settled

@@ -20,6 +20,8 @@ module tb_gate_tile;
   localparam int ERR_KINDS = 17;
   localparam int ERR_EVENT_W = 22;
   localparam int WATCH_CYCLES = 64;
+  // the tile's own reset registers, between its rst_n and its units
+  localparam int TILE_RESET_STAGES = 1;
   localparam int OUTPUTS = 10;
 
   // register block reset values of the 4x4 build
@@ -208,6 +210,10 @@ module tb_gate_tile;
     repeat (reset_cycles) @(posedge clk);
     #1 rst_n = 1'b1;
     drive_neighbours(1'b1);
+
+    // the units are reset TILE_RESET_STAGES edges after the tile's rst_n
+    repeat (TILE_RESET_STAGES) @(posedge clk);
+    #1;
 
     // sample at the falling edge, where every output has settled
     for (cycle = 1; cycle <= WATCH_CYCLES; cycle++) begin

@@ -1,8 +1,8 @@
 `timescale 1ns / 10ps
 
-// Stands in for the tile netlist in the fabric reset check. Its outputs are X until a
-// rising edge with rst_n low and then take the values the tile netlist shows after reset
-// in tb_gate_tile.
+// Stands in for the tile netlist in the fabric reset check. Its outputs are X until the
+// edge after a rising edge with rst_n low, when the tile's reset registers have reset its
+// units, and then take the values the tile netlist shows after reset in tb_gate_tile.
 module phk_node (
     input  wire          clk,
     input  wire          rst_n,
@@ -45,10 +45,12 @@ module phk_node (
     output wire [  21:0] csr_err_first
 );
 
+  reg unit_rst_n;
   reg in_reset_seen;
 
   always @(posedge clk) begin
-    if (!rst_n) in_reset_seen <= 1'b1;
+    unit_rst_n <= rst_n;
+    if (!unit_rst_n) in_reset_seen <= 1'b1;
   end
 
   assign link_in_credit_valid = in_reset_seen ? 4'h0 : 4'hx;

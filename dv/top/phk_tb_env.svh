@@ -4,7 +4,10 @@ class phk_tb_env;
   int unsigned nodes;
   longint now;
   bit in_reset;
+  bit [RESET_STAGES:0] rst_n_seen;
   longint reset_release;
+  longint reset_rise;
+  int unsigned reset_low_edges;
   bit rst_n_next;
   int unsigned reset_left;
 
@@ -55,13 +58,16 @@ class phk_tb_env;
     rst_n_next = 0;
     reset_left = 8;
     in_reset = 1;
+    rst_n_seen = '0;
+    reset_low_edges = 0;
+    reset_rise = 0;
     dead_port = -1;
     last_activity = 0;
   endfunction
 
+  // rst_n is driven low for exactly this many edges, from the next drive after this edge
   function void request_reset(int unsigned cycles);
     reset_left = cycles;
-    rst_n_next = 0;
   endfunction
 
   function void send(phk_tb_frame frame);
@@ -80,20 +86,27 @@ class phk_tb_env;
     return scoreboard.pending_good() == 0;
   endfunction
 
-  // reset seen by the design at this edge
+  // Reset as seen at the ports at this edge, which lasts until rst_n has been sampled high
+  // at this edge and the RESET_STAGES before it. reset_release is the first edge after it,
+  // at which a port can transfer again and the tile counters read 0, and reset_rise is the
+  // first edge at which rst_n was sampled high.
   function void edge_begin(bit rst_n);
+    bit was_in_reset;
+
     now++;
     scoreboard.settle_bounds(now);
-    if (!rst_n) begin
-      if (!in_reset) begin
-        scoreboard.flush();
-        model.reset();
-        for (int unsigned p = 0; p < MAX_NODES; p++) monitors[p].clear();
-      end
-      last_activity = now;
+    was_in_reset = in_reset;
+    rst_n_seen = {rst_n_seen[RESET_STAGES-1:0], rst_n};
+    in_reset = rst_n_seen != '1;
+    if (!rst_n && !was_in_reset) begin
+      scoreboard.flush();
+      model.reset();
+      for (int unsigned p = 0; p < MAX_NODES; p++) monitors[p].clear();
     end
-    if (rst_n && in_reset) reset_release = now;
-    in_reset = !rst_n;
+    if (!rst_n) reset_low_edges = rst_n_seen[1] ? 1 : reset_low_edges + 1;
+    if (rst_n && !rst_n_seen[1]) reset_rise = now;
+    if (in_reset) last_activity = now;
+    if (was_in_reset && !in_reset) reset_release = now;
     if (now > max_cycles) tb_fail($sformatf("global watchdog expired at cycle %0d", now));
   endfunction
 
@@ -177,7 +190,8 @@ class phk_tb_env;
     end else begin
       rst_n_next = 1;
     end
-    hold_reset = in_reset || !rst_n_next;
+    // the drivers hold while the next edge is still one of reset
+    hold_reset = !rst_n_next || rst_n_seen[RESET_STAGES-1:0] != '1;
 
     for (int unsigned p = 0; p < nodes; p++) begin
       while (!hold_reset && auto_frames[p] > 0 && drivers[p].pending.size() < auto_depth) begin

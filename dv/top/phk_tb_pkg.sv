@@ -29,6 +29,10 @@ package phk_tb_pkg;
     SINK_DEAD
   } sink_mode_e;
 
+  // reset registers between rst_n and the units, so the ports stay idle for as many edges
+  // after rst_n is sampled high
+  localparam int unsigned RESET_STAGES = 2;
+
   function automatic void tb_fail(string reason);
     $display("TEST FAILED: %s", reason);
     $fatal(1, reason);

@@ -382,15 +382,19 @@
     phk_tb_frame frames[MAX_NODES];
     phk_tb_apb_request request;
     longint release_edge;
+    longint reset_start;
+    int unsigned reset_edges;
 
     apb_write(REG_GAP_LIMIT, 12);
     setup_random(1000);
     wait_cycles(1500 + $urandom_range(1500));
 
-    // reset in mid-traffic
+    // reset in mid-traffic, of one edge when asked
     for (int p = 0; p < env.nodes; p++) env.auto_frames[p] = 0;
-    env.request_reset(2 + $urandom_range(6));
+    if (!$value$plusargs("reset_edges=%d", reset_edges)) reset_edges = 2 + $urandom_range(6);
+    env.request_reset(reset_edges);
     do @(posedge clk); while (!env.in_reset);
+    reset_start = env.now;
     for (int p = 0; p < env.nodes; p++) begin
       env.drivers[p].pending.delete();
       frames[p] = env.generators[p].make_directed(p, $urandom_range(NODES - 1),
@@ -401,18 +405,23 @@
     request = new(0, REG_GAP_LIMIT);
     env.apb.pending.push_back(request);
 
-    // accesses in the first cycle after reset
+    // Accesses in the first cycle after reset, which ends at the release edge. The env fails
+    // the test on any TREADY, TVALID, PREADY, PSLVERR or IRQ before that edge.
     do @(posedge clk); while (!request.done);
     release_edge = env.reset_release;
+    if (env.reset_low_edges != reset_edges || env.reset_rise != reset_start + reset_edges ||
+        release_edge != env.reset_rise + RESET_STAGES)
+      tb_fail($sformatf("reset of %0d edges from cycle %0d rose at %0d after %0d edges and ended at %0d",
+                        reset_edges, reset_start, env.reset_rise, env.reset_low_edges, release_edge));
     if (request.slverr || request.rdata != 32'(GAP_LIMIT_RESET))
       tb_fail($sformatf("GAP_LIMIT read after reset gave %08h error %0d", request.rdata, request.slverr));
-    if (request.t_start != release_edge || apb_waits(request) != 0)
-      tb_fail($sformatf("APB access after reset started at %0d with %0d wait states, reset ended at %0d",
-                        request.t_start, apb_waits(request), release_edge));
+    if (request.t_start != release_edge - 1 || apb_waits(request) != 0)
+      tb_fail($sformatf("APB access after reset set up after cycle %0d with %0d wait states, expected %0d",
+                        request.t_start, apb_waits(request), release_edge - 1));
     for (int p = 0; p < env.nodes; p++)
-      if (frames[p].t_first_in != release_edge + 1)
+      if (frames[p].t_first_in != release_edge)
         tb_fail($sformatf("port %0d took its first beat after reset at cycle %0d, expected %0d", p,
-                          frames[p].t_first_in, release_edge + 1));
+                          frames[p].t_first_in, release_edge));
     drain(20000);
     check_counters();
     check_kinds();

@@ -50,10 +50,12 @@
   endfunction
 
   // The entry register in each tile must return to the register block's reset values while
-  // rst_n is low. Nothing moves during reset, so a wrong reset value there is invisible at
-  // the pins and is checked on the register itself.
+  // the tile is in reset, which is from the RESET_STAGES-th edge after rst_n is first sampled
+  // low. Nothing moves during reset, so a wrong reset value there is invisible at the pins
+  // and is checked on the register itself.
   task automatic test_reset_config();
     cfg_t written;
+    longint reset_start;
     int unsigned in_reset_cycles;
 
     // every field away from its reset value
@@ -82,15 +84,19 @@
 
     // through reset and a few cycles beyond
     env.request_reset(4);
-    do @(posedge clk); while (!env.in_reset);
+    do @(negedge clk); while (!env.in_reset);
+    reset_start = env.now;
     in_reset_cycles = 0;
     while (env.in_reset) begin
+      if (env.now < reset_start + RESET_STAGES) begin
+        check_tile_cfg(written, "before the reset reaches the tile");
+      end else begin
+        check_tile_cfg(reset_cfg(), "in reset");
+        in_reset_cycles++;
+      end
       @(negedge clk);
-      check_tile_cfg(reset_cfg(), "in reset");
-      in_reset_cycles++;
-      @(posedge clk);
     end
-    if (in_reset_cycles < 2) tb_fail($sformatf("only %0d cycles checked in reset", in_reset_cycles));
+    if (in_reset_cycles != 4) tb_fail($sformatf("%0d cycles checked in reset, expected 4", in_reset_cycles));
     repeat (8) begin
       @(negedge clk);
       check_tile_cfg(reset_cfg(), "after reset");

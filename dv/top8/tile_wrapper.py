@@ -34,7 +34,7 @@ def patch(text, values):
     # The combinational inputs are passed with the clocked ones at the rising edge rather than on
     # every change, because tiles feed each other and the generated form made the fabric one
     # combinational loop that evaluated every tile about nine times a cycle. No tile output
-    # depends combinationally on an input except TREADY on rst_n, which keeps its own update.
+    # depends combinationally on an input, and rst_n still keeps an update of its own.
     # The clocked block keeps the other events Verilator lists for it, which differ between
     # builds (node_id alone at 8x8, also rst_n and the ingress inputs in the 4x4 coverage build).
     start = text.index(COMBO)

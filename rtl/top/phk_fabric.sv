@@ -67,6 +67,37 @@ module phk_fabric
   phk_apb_if apb ();
   phk_csr_if tiles[NODES] ();
 
+  // Reset is registered here and again at each unit, in the tiles and for the register
+  // block, so every reset net ends at a register and is timed. Every unit therefore enters
+  // and leaves reset two edges after rst_n. The register block takes its second register
+  // here so that it never logs a report or takes an answer from a tile still in reset.
+  logic reset_q;
+  logic csr_reset_q;
+  logic ports_reset_q;
+  logic ports_active;
+  logic csr_irq;
+
+  always @(posedge clk) begin
+    reset_q <= rst_n;
+    csr_reset_q <= reset_q;
+    ports_reset_q <= rst_n && reset_q;
+  end
+
+`ifdef VERILATOR
+  // A simulation in Verilator starts every register at a random value, so the reset
+  // registers start low, as if rst_n had been sampled low before time zero. Otherwise the
+  // checkers of a unit would look at its power-up state before its reset arrives. The
+  // blocks above are plain always blocks because of this second writer.
+  initial begin
+    reset_q = 1'b0;
+    csr_reset_q = 1'b0;
+    ports_reset_q = 1'b0;
+  end
+`endif
+
+  // ports idle from the cycle rst_n is low until the units have left reset
+  assign ports_active = rst_n && ports_reset_q;
+
   assign apb.psel = psel;
   assign apb.penable = penable;
   assign apb.pwrite = pwrite;
@@ -74,18 +105,19 @@ module phk_fabric
   assign apb.pwdata = pwdata;
   assign apb.pstrb = pstrb;
   assign prdata = apb.prdata;
-  assign pready = apb.pready;
-  assign pslverr = apb.pslverr;
+  assign pready = ports_active && apb.pready;
+  assign pslverr = ports_active && apb.pslverr;
+  assign irq = ports_active && csr_irq;
 
   phk_csr #(
       .MESH_X(MESH_X),
       .MESH_Y(MESH_Y)
   ) u_csr (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(csr_reset_q),
       .apb  (apb),
       .tiles(tiles),
-      .irq  (irq)
+      .irq  (csr_irq)
   );
 
   for (genvar node = 0; node < NODES; node++) begin : gen_node
@@ -98,6 +130,7 @@ module phk_fabric
     ack_msg_t [NEIGHBOURS-1:0]           in_ack_msg;
     logic     [NEIGHBOURS-1:0]           out_ack_ready;
     logic                                tvalid;
+    logic                                tready;
 
     for (genvar direction = 0; direction < NEIGHBOURS; direction++) begin : gen_direction
       localparam int NEIGHBOUR = neighbour(node, direction);
@@ -124,16 +157,16 @@ module phk_fabric
       end
     end
 
-    // reset gates TVALID here as well, because the egress register holds its power-up value
-    // until the first reset edge
-    assign m_axis_tvalid[node] = rst_n && tvalid;
+    // line-card handshakes held idle through reset
+    assign s_axis_tready[node] = ports_active && tready;
+    assign m_axis_tvalid[node] = ports_active && tvalid;
 
     phk_node #(
         .MESH_X(MESH_X),
         .MESH_Y(MESH_Y)
     ) u_node (
         .clk                  (clk),
-        .rst_n                (rst_n),
+        .rst_n                (reset_q),
         .node_id              (NODE_W'(node)),
         .link_in_valid        (in_valid),
         .link_in_vc           (in_vc),
@@ -152,7 +185,7 @@ module phk_fabric
         .ack_out_msg          (ack_msg[node]),
         .ack_out_ready        (out_ack_ready),
         .s_axis_tvalid        (s_axis_tvalid[node]),
-        .s_axis_tready        (s_axis_tready[node]),
+        .s_axis_tready        (tready),
         .s_axis_tdata         (s_axis_tdata[node]),
         .s_axis_tkeep         (s_axis_tkeep[node]),
         .s_axis_tlast         (s_axis_tlast[node]),

@@ -67,10 +67,43 @@ module phk_node
   phk_stat_if router_stat ();
   phk_stat_if egress_stat ();
 
+  // One reset register for the logic of the tile itself and one for each unit, whose
+  // output is that unit's rst_n, so every reset net ends at a register or in a unit whose
+  // own layout times it. The registers are kept apart because synthesis would otherwise
+  // merge them into one register that drives the whole tile.
+  logic tile_reset_q;
+  logic ingress_reset_q;
+  logic admit_reset_q;
+  logic router_reset_q;
+  logic egress_reset_q;
+  logic ack_router_reset_q;
+  logic stats_reset_q;
+
+  (* keep *) always @(posedge clk) tile_reset_q <= rst_n;
+  (* keep *) always @(posedge clk) ingress_reset_q <= rst_n;
+  (* keep *) always @(posedge clk) admit_reset_q <= rst_n;
+  (* keep *) always @(posedge clk) router_reset_q <= rst_n;
+  (* keep *) always @(posedge clk) egress_reset_q <= rst_n;
+  (* keep *) always @(posedge clk) ack_router_reset_q <= rst_n;
+  (* keep *) always @(posedge clk) stats_reset_q <= rst_n;
+
+`ifdef VERILATOR
+  // simulation starts in reset, as in phk_fabric
+  initial begin
+    tile_reset_q = 1'b0;
+    ingress_reset_q = 1'b0;
+    admit_reset_q = 1'b0;
+    router_reset_q = 1'b0;
+    egress_reset_q = 1'b0;
+    ack_router_reset_q = 1'b0;
+    stats_reset_q = 1'b0;
+  end
+`endif
+
   // the entry register resets to the register block's reset values, so the first cycle after
   // reset already sees every port enabled
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!tile_reset_q) begin
       cfg.xy_only <= 1'b0;
       cfg.port_enable <= PORTS_PRESENT;
       cfg.class_weight <= {NUM_CLASSES{WEIGHT_RESET}};
@@ -89,7 +122,7 @@ module phk_node
 
   // cycle counter for packet age
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!tile_reset_q) begin
       now <= '0;
     end else begin
       now <= now + 1'b1;
@@ -148,7 +181,7 @@ module phk_node
       .MESH_Y(MESH_Y)
   ) u_ingress (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (ingress_reset_q),
       .node_id(node_id),
       .cfg   (cfg),
       .now   (now),
@@ -162,7 +195,7 @@ module phk_node
       .MESH_Y(MESH_Y)
   ) u_admit (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (admit_reset_q),
       .node_id  (node_id),
       .now      (now),
       .cfg      (cfg),
@@ -177,7 +210,7 @@ module phk_node
       .MESH_X(MESH_X)
   ) u_router (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (router_reset_q),
       .node_id (node_id),
       .cfg     (cfg),
       .now     (now),
@@ -191,7 +224,7 @@ module phk_node
       .MESH_Y(MESH_Y)
   ) u_egress (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (egress_reset_q),
       .node_id    (node_id),
       .cfg        (cfg),
       .from_router(router_out[PORT_LOCAL]),
@@ -205,7 +238,7 @@ module phk_node
       .MESH_Y(MESH_Y)
   ) u_ack_router (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (ack_router_reset_q),
       .node_id (node_id),
       .in_port (ack_router_in),
       .out_port(ack_router_out)
@@ -213,7 +246,7 @@ module phk_node
 
   phk_tile_stats u_stats (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (stats_reset_q),
       .ingress_stat (ingress_stat),
       .admit_stat   (admit_stat),
       .router_stat  (router_stat),
