@@ -546,6 +546,12 @@ Performance and reset tests
    * - ``reset_first_cycle``
      - top, 4x4
      - a beat on every ingress and an APB access in the first cycle after reset are accepted, and no port moves before it
+   * - ``reset_one_edge``
+     - top, 4x4
+     - as ``reset`` with ``rst_n`` low for exactly one edge
+   * - ``reset_edge_read``
+     - top, 4x4
+     - eight resets of one edge, each a cycle further into a counter read, with traffic and counters checked after each
    * - ``reset_edge``
      - router
      - four resets of one edge while every input sends, then random traffic as after power-up

@@ -124,6 +124,7 @@ module tb_top #(
   `include "phk_tb_tests_lost.svh"
   `include "phk_tb_tests_drain.svh"
   `include "phk_tb_tests_fair.svh"
+  `include "phk_tb_tests_reset.svh"
 
   initial begin
     string name;
@@ -157,6 +158,7 @@ module tb_top #(
       "hotspot": test_hotspot();
       "stream": test_stream();
       "reset": test_reset();
+      "reset_edge_read": test_reset_edge_read();
       "apb": test_apb();
       "malformed": test_malformed();
       "malformed_random": test_malformed_random();

@@ -16,8 +16,11 @@ module phk_tile_stats_checker
   read_answered :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> ##2 rd_ack);
 
+  // both cycles before out of reset, because a reset of one edge leaves $past with the
+  // request from before it
   answer_follows_request :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ack |-> $past(rd_valid, 2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_ack && $past(rst_n) && $past(rst_n, 2) |-> $past(rd_valid, 2));
 
   first_matches_seen :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid == (|err_seen));
