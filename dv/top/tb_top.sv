@@ -130,6 +130,7 @@ module tb_top #(
   `include "phk_tb_tests_disable_count.svh"
   `include "phk_tb_tests_lone.svh"
   `include "phk_tb_tests_row.svh"
+  `include "phk_tb_tests_reset.svh"
 
   initial begin
     string name;
@@ -163,6 +164,7 @@ module tb_top #(
       "hotspot": test_hotspot();
       "stream": test_stream();
       "reset": test_reset();
+      "reset_edge_read": test_reset_edge_read();
       "apb": test_apb();
       "malformed": test_malformed();
       "malformed_random": test_malformed_random();
