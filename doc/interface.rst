@@ -431,8 +431,8 @@ takes the next 12-bit sequence number of its flow at the source, counting from
 0 after reset and wrapping at 4096. The source's admission unit then sends it
 in one of three modes, applying these rules in order:
 
-1. Open, if no earlier packet of the flow is outstanding and the packet has
-   not waited.
+1. Open, if no earlier packet of the flow is outstanding, the flow is idle
+   and the packet has not waited.
 2. Ordered, if no open or reserved packet of the flow is outstanding and
    fewer than 255 ordered packets of the flow are outstanding.
 3. Reserved, if this source's reservation at the destination is free, the
@@ -443,16 +443,26 @@ in one of three modes, applying these rules in order:
    ends the packet is sent ordered or reserved, by rules 2 and 3.
 
 A packet is outstanding from the cycle its head is sent into the router until
-the source receives its sequenced acknowledgement. A source holds at most one
-reservation per destination, shared by its four classes. Open and reserved
-packets enter the mesh on the adaptive VC of their class and ordered packets
-on the escape VC.
+the source receives its sequenced acknowledgement. A head is sent in the cycle
+in which the admission unit decides it, which is the cycle before its first
+flit is on the local link. Time at the source is divided into idle periods of
+128 cycles, each starting in a cycle in which bits [6:0] of ``now`` are 0. A
+flow is idle in a cycle when none of its heads was sent in that cycle's
+period before it or in the period before that. A flow that sent a head fewer
+than 128 cycles earlier is therefore never idle, and one that sent none for
+256 cycles always is. A flow reset does not change which heads count as sent.
+A source holds at most one reservation per destination, shared by its four
+classes. Open and reserved packets enter the mesh on the adaptive VC of their
+class and ordered packets on the escape VC.
 
 Open and ordered packets are in-order packets. They always reach the
 destination in sequence, because an open packet has no outstanding
 predecessor and the ordered packets of a flow share one path of FIFO
 channels. Only a reserved packet can arrive ahead of its predecessor, and it
-lands in space set aside for it.
+lands in space set aside for it. A packet that fails rule 1 only because its
+flow is not idle has nothing outstanding, so it meets rule 2 and is sent
+ordered. The idle condition keeps a flow that sends often in ordered mode
+between packets, and it does not change the ordering argument.
 
 Acknowledgements
 ~~~~~~~~~~~~~~~~
