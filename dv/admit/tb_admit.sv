@@ -99,6 +99,8 @@ module tb_admit;
   int unsigned fault_copy;
   int unsigned min_meets;
   int unsigned window_percent;
+  int unsigned pause_percent;
+  int unsigned pause_until;
 
   task automatic fail(string reason);
     $display("TEST FAILED: %s", reason);
@@ -123,6 +125,7 @@ module tb_admit;
     fault_copy = 0;
     min_meets = 0;
     window_percent = 0;
+    pause_percent = 0;
     for (int node = 0; node < NODES; node++) dest_choice.push_back(node);
     case (test_name)
       "random": ;
@@ -174,13 +177,14 @@ module tb_admit;
         illegal_percent = 20;
       end
       "release_window": begin
-        num_packets = 6000;
+        num_packets = 12000;
         dest_choice = {2, 9, 11};
         max_len = 8;
         ack_min = 5;
         ack_max = 40;
         illegal_percent = 10;
         window_percent = 50;
+        pause_percent = 10;
       end
       "busy_flows": begin
         dest_choice = {9};
@@ -198,6 +202,7 @@ module tb_admit;
       "drain": ;
       "reset_edge": ;
       "pending_lost": ;
+      "idle_period": ;
       "ecc_tables": begin
         num_packets = 8000;
         max_len = 8;
@@ -434,7 +439,7 @@ module tb_admit;
 
   always @(posedge clk) begin
     if (test_name == "fence" || test_name == "fence_pair" || test_name == "drain" ||
-        test_name == "reset_edge" || test_name == "pending_lost") begin
+        test_name == "reset_edge" || test_name == "pending_lost" || test_name == "idle_period") begin
       // the fence tests drive the unit from its own process
     end else if (!rst_n) begin
       model = new(NODES, NODE_ID, ORDERED_MAX);
@@ -451,6 +456,7 @@ module tb_admit;
       model_vc = 0;
       model_waited = 1'b0;
       cycle = 0;
+      pause_until = 0;
       idle_cycles = 0;
       expected_flit.delete();
       expected_vc.delete();
@@ -500,6 +506,7 @@ module tb_admit;
       if (inject.ready) fail("inject ready during reset");
     end else begin
       cycle++;
+      if (now != TIME_W'(cycle - 1)) fail($sformatf("now %0d in cycle %0d after reset", now, cycle - 1));
 
       // drain status against the model once a destination has been settled for a while
       foreach (drain_model[dest]) begin
@@ -605,7 +612,7 @@ module tb_admit;
           int unsigned cls;
           dest = int'(flit.hdr.dest);
           cls = int'(flit.hdr.cls);
-          decision = model.decide(dest, cls, int'(flit.hdr.len), model_waited);
+          decision = model.decide(dest, cls, int'(flit.hdr.len), model_waited, cycle - 1);
           go = (decision != DECIDE_WAIT) && model.vc_free(decision, cls);
           if (decision == DECIDE_WAIT && model.ordered_count[dest][cls] >= ORDERED_MAX) begin
             limit_waits++;
@@ -643,7 +650,7 @@ module tb_admit;
               if (int'(ack.msg.acker) == dest && int'(ack.msg.cls) == cls) meets_same++;
               else meets_other++;
             end
-            model.send_head(dest, cls, decision);
+            model.send_head(dest, cls, decision, cycle - 1);
             model.credits[model.vc_of(decision, cls)]--;
             model_vc = model.vc_of(decision, cls);
             model_in_packet = !flit.ctrl.ftype[1];
@@ -717,15 +724,19 @@ module tb_admit;
         flit_index++;
         if (flit_index == current.len) have_packet = 1'b0;
       end
+      // a pause of two idle periods or more lets every flow go idle, so open packets follow
       if (!have_packet && packets_made < num_packets) begin
         current = new_packet();
         have_packet = 1'b1;
         flit_index = 0;
         packets_made++;
+        if (pause_percent != 0 && $urandom_range(99) < pause_percent) begin
+          pause_until = cycle + $urandom_range(3 << IDLE_PERIOD_W, 2 << IDLE_PERIOD_W);
+        end
       end
       if (inject.valid && !inject.ready) begin
         inject.valid <= 1'b1;
-      end else if (have_packet && $urandom_range(99) >= gap_percent) begin
+      end else if (have_packet && cycle >= pause_until && $urandom_range(99) >= gap_percent) begin
         inject.valid <= 1'b1;
         inject.flit  <= make_flit(current, flit_index);
       end else begin
@@ -852,7 +863,7 @@ module tb_admit;
       end
 
       if (packets_made == num_packets && !have_packet && !inject.valid && pending.size() == 0
-          && reports.size() == 0 && model.idle() && !link.valid && !ack.valid
+          && reports.size() == 0 && model.quiet() && !link.valid && !ack.valid
           && !model_stage_valid && !delayed_ack) begin
         idle_cycles++;
       end else begin
@@ -985,6 +996,7 @@ module tb_admit;
   `include "tb_admit_drain.svh"
   `include "tb_admit_reset_edge.svh"
   `include "tb_admit_pending_lost.svh"
+  `include "tb_admit_idle.svh"
 
   // cycle counter for the age level
   always @(posedge clk) begin

@@ -61,6 +61,7 @@
       fence_ack(9, 1, MODE_OPEN, ACK_SEQUENCED);
       expect_drained("9/1 acknowledged", '1);
       fence_damage("u_sent_head");
+      fence_idle();
       fence_frame(9, 1, 1);
       expect_head(9, 1, 1, MODE_OPEN);
       fence_frame(9, 1, 2);
@@ -99,6 +100,7 @@
       expect_drained("3 drained", '1);
 
       // the reset restarts both flows at number 0, and the released reservation is free
+      fence_idle();
       fence_reset(9, 1);
       fence_reset(3, 0);
       fence_frame(9, 1, 1);
@@ -126,9 +128,11 @@
       fence_frame(12, 2, 1);
       expect_head(12, 2, 0, MODE_OPEN);
       fence_ack(12, 2, MODE_OPEN, ACK_SEQUENCED);
+      fence_idle();
       fence_frame(12, 2, 1);
       expect_head(12, 2, 1, MODE_OPEN);
       fence_ack(12, 2, MODE_OPEN, ACK_SEQUENCED);
+      fence_idle();
       fence_stop(NODE_ID, 12, 2);
       reset_meets_frame(12, 2, 0);
       expect_head(12, 2, 0, MODE_OPEN);
@@ -140,6 +144,7 @@
       expect_event(ERR_FLOW_FENCED, 16'h0C20);
       expect_quiet("head decided with the reset");
       if (fence_drops != drops_before + 1) fail("head decided with the reset not dropped");
+      fence_idle();
       fence_frame(12, 2, 1);
       expect_head(12, 2, 0, MODE_OPEN);
       fence_ack(12, 2, MODE_OPEN, ACK_SEQUENCED);

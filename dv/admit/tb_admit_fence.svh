@@ -16,7 +16,8 @@
 
   // link and counter monitor, credits returned one per cycle
   always @(posedge clk) begin
-    if ((test_name == "fence" || test_name == "fence_pair" || test_name == "drain") && rst_n) begin
+    if ((test_name == "fence" || test_name == "fence_pair" || test_name == "drain"
+         || test_name == "idle_period") && rst_n) begin
       if (link.valid) begin
         fence_credits.push_back(int'(link.vc));
         if (link_ctrl.ftype[0]) begin
@@ -34,7 +35,8 @@
   end
 
   always @(negedge clk) begin
-    if (test_name == "fence" || test_name == "fence_pair" || test_name == "drain") begin
+    if (test_name == "fence" || test_name == "fence_pair" || test_name == "drain"
+        || test_name == "idle_period") begin
       link.credit_valid = 1'b0;
       if (rst_n && fence_credits.size() != 0) begin
         link.credit_valid = 1'b1;
@@ -110,6 +112,11 @@
     repeat (4) @(negedge clk);
   endtask
 
+  // every flow goes idle, so that the next packet of a flow with nothing outstanding is open
+  task automatic fence_idle();
+    repeat (2 << IDLE_PERIOD_W) @(negedge clk);
+  endtask
+
   task automatic expect_head(int unsigned dest, int unsigned cls, int unsigned seq, mode_e mode);
     sent_head_t head;
     repeat (8) @(negedge clk);
@@ -163,6 +170,7 @@
       expect_head(9, 1, 0, MODE_OPEN);
       fence_ack(9, 1, MODE_OPEN, ACK_SEQUENCED);
       fence_damage("u_sent_head");
+      fence_idle();
       fence_frame(9, 1, 1);
       expect_head(9, 1, 1, MODE_OPEN);
       repeat (6) @(negedge clk);
@@ -189,9 +197,11 @@
 
       // the reset restarts the fenced flow at number 0
       fence_reset(9, 1);
+      fence_idle();
       fence_frame(9, 1, 2);
       expect_head(9, 1, 0, MODE_OPEN);
       fence_ack(9, 1, MODE_OPEN, ACK_SEQUENCED);
+      fence_idle();
       fence_frame(9, 1, 1);
       expect_head(9, 1, 1, MODE_OPEN);
       fence_ack(9, 1, MODE_OPEN, ACK_SEQUENCED);
@@ -202,6 +212,7 @@
       expect_head(12, 2, 0, MODE_OPEN);
       fence_damage("u_acked_ack");
       fence_ack(12, 2, MODE_OPEN, ACK_SEQUENCED);
+      fence_idle();
       fence_frame(12, 2, 2);
       expect_head(12, 2, 1, MODE_OPEN);
       fence_frame(12, 2, 1);
@@ -227,6 +238,7 @@
       expect_head(12, 3, 1, MODE_RESERVED);
       fence_ack(12, 3, MODE_OPEN, ACK_SEQUENCED);
       fence_ack(12, 3, MODE_RESERVED, ACK_BOTH);
+      fence_idle();
       fence_reset(12, 2);
       fence_frame(12, 2, 1);
       expect_head(12, 2, 0, MODE_OPEN);

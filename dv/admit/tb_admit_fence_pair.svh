@@ -72,6 +72,7 @@
         expect_head(12, cls, 0, MODE_OPEN);
         fence_damage("u_acked_ack");
         fence_ack(12, cls, MODE_OPEN, ACK_SEQUENCED);
+        fence_idle();
         fence_frame(12, cls, 1);
         expect_head(12, cls, 1, MODE_OPEN);
         expect_quiet("set-up");
@@ -102,6 +103,7 @@
         fence_frame(12, cls, 1);
         expect_event(ERR_FLOW_FENCED, drop_detail);
         expect_quiet("later frame");
+        fence_idle();
         fence_frame(12, 3, 1);
         expect_head(12, 3, offset + 1, MODE_OPEN);
         fence_ack(12, 3, MODE_OPEN, ACK_SEQUENCED);
@@ -112,13 +114,16 @@
       fence_frame(9, 3, 1);
       expect_head(9, 3, 0, MODE_OPEN);
       fence_ack(9, 3, MODE_OPEN, ACK_SEQUENCED);
+      fence_idle();
       fence_frame(12, 3, 1);
       expect_head(12, 3, 3, MODE_OPEN);
       fence_damage("u_acked_ack");
       fence_ack(12, 3, MODE_OPEN, ACK_SEQUENCED);
+      fence_idle();
       fence_frame(12, 3, 1);
       expect_head(12, 3, 4, MODE_OPEN);
       fence_damage("u_sent_head");
+      fence_idle();
       fence_frame(9, 3, 1);
       expect_head(9, 3, 1, MODE_OPEN);
       fence_ack(9, 3, MODE_OPEN, ACK_SEQUENCED);
@@ -149,6 +154,7 @@
           fence_damage("u_acked_ack");
           fence_ack(quad_dests[index], 0, MODE_OPEN, ACK_SEQUENCED);
         end
+        fence_idle();
         fence_frame(quad_dests[index], 0, 1);
         expect_head(quad_dests[index], 0, 1, MODE_OPEN);
       end

@@ -90,6 +90,7 @@
 
       // 9/1 sends and has acknowledged packets 0 and 1
       for (int unsigned seq = 0; seq < 2; seq++) begin
+        fence_idle();
         fence_frame(PENDING_DEST, PENDING_CLASS, 1);
         pending_expect_head(PENDING_DEST, PENDING_CLASS, seq, MODE_OPEN);
         fence_ack(PENDING_DEST, PENDING_CLASS, MODE_OPEN, ACK_SEQUENCED);
@@ -140,6 +141,7 @@
       if (u_dut.u_acked_head.scrub_pending) fail("write-back still waiting after the stream");
       fence_ack(PENDING_DEST, PENDING_CLASS, MODE_OPEN, ACK_SEQUENCED);
       fence_ack(PENDING_DEST, PENDING_CLASS, MODE_RESERVED, ACK_BOTH);
+      fence_idle();
       fence_frame(PENDING_DEST, PENDING_CLASS, 1);
       pending_expect_head(PENDING_DEST, PENDING_CLASS, 4, MODE_OPEN);
       if (pending_uncorrected != 2) fail("damaged word found again after its write-back");

@@ -18,6 +18,7 @@ package tb_admit_pkg;
     int unsigned open_count[][];
     int unsigned ordered_count[][];
     int unsigned reserved_count[][];
+    longint sent_period[][];
     bit held[];
     int unsigned credits[NUM_VCS];
 
@@ -30,27 +31,40 @@ package tb_admit_pkg;
       open_count = new[nodes];
       ordered_count = new[nodes];
       reserved_count = new[nodes];
+      sent_period = new[nodes];
       held = new[nodes];
       foreach (next_seq[dest]) begin
         next_seq[dest] = new[NUM_CLASSES];
         open_count[dest] = new[NUM_CLASSES];
         ordered_count[dest] = new[NUM_CLASSES];
         reserved_count[dest] = new[NUM_CLASSES];
+        sent_period[dest] = new[NUM_CLASSES];
         foreach (next_seq[dest][cls]) begin
           next_seq[dest][cls] = 0;
           open_count[dest][cls] = 0;
           ordered_count[dest][cls] = 0;
           reserved_count[dest][cls] = 0;
+          sent_period[dest][cls] = -2;
         end
         held[dest] = 1'b0;
       end
       foreach (credits[vc]) credits[vc] = VC_DEPTH;
     endfunction
 
-    function decision_e decide(int dest, int cls, int len, bit waited);
+    // idle periods counted from the cycle after reset, in which now is 0
+    static function longint period_of(longint cycle);
+      return cycle >>> IDLE_PERIOD_W;
+    endfunction
+
+    // no head of the flow sent in this period or the one before
+    function bit idle(int dest, int cls, longint cycle);
+      return sent_period[dest][cls] + 1 < period_of(cycle);
+    endfunction
+
+    function decision_e decide(int dest, int cls, int len, bit waited, longint cycle);
       int unsigned total;
       total = open_count[dest][cls] + ordered_count[dest][cls] + reserved_count[dest][cls];
-      if (total == 0 && !waited) return DECIDE_OPEN;
+      if (total == 0 && !waited && idle(dest, cls, cycle)) return DECIDE_OPEN;
       if (open_count[dest][cls] == 0 && reserved_count[dest][cls] == 0
           && ordered_count[dest][cls] < ordered_max)
         return DECIDE_ORDERED;
@@ -76,8 +90,9 @@ package tb_admit_pkg;
       return credits[vc_of(decision, cls)] > 0;
     endfunction
 
-    function void send_head(int dest, int cls, decision_e decision);
+    function void send_head(int dest, int cls, decision_e decision, longint cycle);
       next_seq[dest][cls] = (next_seq[dest][cls] + 1) % (1 << SEQ_W);
+      sent_period[dest][cls] = period_of(cycle);
       case (decision)
         DECIDE_OPEN: open_count[dest][cls]++;
         DECIDE_ORDERED: ordered_count[dest][cls]++;
@@ -121,7 +136,7 @@ package tb_admit_pkg;
       return total;
     endfunction
 
-    function bit idle();
+    function bit quiet();
       foreach (open_count[dest]) begin
         if (held[dest]) return 1'b0;
         foreach (open_count[dest][cls]) begin

@@ -110,6 +110,7 @@
         edge_expect_head(dest, cls, 0);
         fence_damage("u_acked_ack");
         fence_ack(dest, cls, MODE_OPEN, ACK_SEQUENCED);
+        fence_idle();
         fence_frame(dest, cls, 1);
         edge_expect_head(dest, cls, 1);
         edge_events.delete();
@@ -121,6 +122,7 @@
 
         // reset beside a fresh head
         drops_before = edge_drops;
+        fence_idle();
         edge_reset_beside_head(dest, cls, offset);
         if (edge_sent.size() != 0) begin
           sent_head_t head;
@@ -133,12 +135,14 @@
           end
           $display("offset %0d: head sent as seq 0 open", offset);
           fence_ack(dest, cls, MODE_OPEN, ACK_SEQUENCED);
+          fence_idle();
           fence_frame(dest, cls, 1);
           edge_expect_head(dest, cls, 1);
         end else begin
           if (edge_drops != drops_before + 1 || edge_count(ERR_FLOW_FENCED, drop_detail) != 1)
             fail($sformatf("offset %0d: head neither sent nor dropped and reported", offset));
           $display("offset %0d: head dropped as fenced", offset);
+          fence_idle();
           fence_frame(dest, cls, 1);
           edge_expect_head(dest, cls, 0);
         end

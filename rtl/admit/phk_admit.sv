@@ -303,6 +303,40 @@ module phk_admit
                           && !release_unheld[head_dest]))
       || reserving[head_dest];
 
+  // flows with a head sent in this idle period, and in this or the previous one
+  logic [FLOWS-1:0] sent_this_period;
+  logic [FLOWS-1:0] sent_recently;
+  logic [FLOWS-1:0] send_hit;
+  logic             period_start;
+  logic             period_end;
+  logic             head_idle;
+
+  assign period_start = (now[IDLE_PERIOD_W-1:0] == '0);
+  assign period_end   = (now[IDLE_PERIOD_W-1:0] == '1);
+
+  // Sends are taken from the table write a cycle late, to keep the decision off these flops. A
+  // send from the last cycle of a period therefore arrives in the first cycle of the next.
+  always_comb begin
+    for (int flow = 0; flow < FLOWS; flow ++) begin
+      send_hit[flow] = send_valid && (send_flow == FLOW_W'(flow));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_this_period <= '0;
+      sent_recently    <= '0;
+    end else if (period_end) begin
+      sent_this_period <= '0;
+      sent_recently    <= sent_this_period | send_hit;
+    end else begin
+      sent_this_period <= period_start ? '0 : (sent_this_period | send_hit);
+      sent_recently    <= sent_recently | send_hit;
+    end
+  end
+
+  assign head_idle = !sent_recently[head_flow] && !(send_valid && (send_flow == head_flow));
+
   // admission mode
   logic  head_wait;
   mode_e head_mode;
@@ -314,7 +348,7 @@ module phk_admit
   always_comb begin
     head_wait = 1'b0;
     head_mode = MODE_OPEN;
-    if (!open_busy && !ordered_busy && !reserved_busy && !waited) begin
+    if (!open_busy && !ordered_busy && !reserved_busy && !waited && head_idle) begin
       head_mode = MODE_OPEN;
     end else if (!open_busy && !reserved_busy && !ordered_full) begin
       head_mode = MODE_ORDERED;

@@ -36,7 +36,15 @@ module phk_admit_checker
     input logic     [                     14:0]                  lead,
     // verilator lint_off UNUSEDSIGNAL
     // the flow number of the smaller mesh leaves the top bits zero
-    input logic     [                      7:0]                  flow_reset_flow
+    input logic     [                      7:0]                  flow_reset_flow,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic     [               TIME_W-1:0]                  now,
+    input logic                                                  head_staged,
+    input logic                                                  head_fenced,
+    input logic                                                  stage_accept,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the destination, class and length of the staged head are used
+    input header_t                                               stage_hdr
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -348,6 +356,152 @@ module phk_admit_checker
   )))
   else $error("phk_admit: body flit birth differs from its head");
 
+  // admission mode of every head, from the rules of the specification and the heads and
+  // acknowledgements as the decision sees them
+
+  localparam int unsigned RES_FLITS = PAGE_FLITS * res_pages(NODES);
+
+  longint                   cycles;
+  longint                   sent_period     [FLOWS];
+  int unsigned              seen            [FLOWS] [3];
+  logic                     loose           [FLOWS];
+  logic                     ack_late_valid;
+  logic                     ack_later_valid;
+  ack_msg_t                 ack_late;
+  ack_msg_t                 ack_later;
+  logic        [FLOW_W-1:0] later_flow;
+  logic                     later_counts;
+  logic        [FLOW_W-1:0] reset_flow;
+  logic        [FLOW_W-1:0] reset_flow_q    [    2];
+  logic                     reset_q         [    2];
+  logic        [FLOW_W-1:0] stage_flow;
+  logic                     model_waited;
+  logic                     pick_valid;
+  logic                     pick_wait;
+  logic                     pick_loose;
+  mode_e                    pick_mode;
+  logic                     stage_wait;
+  mode_e                    stage_mode;
+  logic                     stage_loose;
+
+  assign later_flow = {ack_later.acker[DEST_W-1:0], ack_later.cls};
+  assign later_counts = ack_later_valid && ack_later.kind[0] && (ack_later.mode == MODE_OPEN
+      || ack_later.mode == MODE_ORDERED || ack_later.mode == MODE_RESERVED);
+  assign reset_flow = flow_reset_flow[FLOW_W-1:0];
+  assign stage_flow = {stage_hdr.dest[DEST_W-1:0], stage_hdr.cls};
+
+  // A head decided this cycle sees the heads decided before it, which are on the link by now,
+  // and the sequenced acknowledgements that arrived two cycles ago or earlier. One that finds
+  // nothing outstanding changes no count.
+  function automatic int unsigned seen_now(logic [FLOW_W-1:0] flow, int mode);
+    int unsigned count;
+    count = seen[flow][mode];
+    if (later_counts && later_flow == flow && int'(ack_later.mode) == mode && count != 0) count--;
+    if (link_head && link_flow == flow && int'(link_hdr.mode) == mode) count++;
+    return count;
+  endfunction
+
+  function automatic logic outstanding_now(logic [FLOW_W-1:0] flow);
+    return seen_now(flow, 0) != 0 || seen_now(flow, 1) != 0 || seen_now(flow, 2) != 0;
+  endfunction
+
+  // a head on the link was decided, and counts as sent, in the cycle before
+  always_comb begin
+    logic idle;
+    logic held_now;
+    idle = !(link_head && link_flow == stage_flow)
+        && (sent_period[stage_flow] + 1 < (cycles >>> IDLE_PERIOD_W));
+    held_now = held[stage_hdr.dest[DEST_W-1:0]] || (link_head && link_hdr.mode == MODE_RESERVED
+        && link_hdr.dest[DEST_W-1:0] == stage_hdr.dest[DEST_W-1:0]);
+    stage_wait = 1'b0;
+    if (!outstanding_now(stage_flow) && !model_waited && idle) begin
+      stage_mode = MODE_OPEN;
+    end else if (seen_now(
+            stage_flow, int'(MODE_OPEN)
+        ) == 0 && seen_now(
+            stage_flow, int'(MODE_RESERVED)
+        ) == 0 && seen_now(
+            stage_flow, int'(MODE_ORDERED)
+        ) < 255) begin
+      stage_mode = MODE_ORDERED;
+    end else if (!held_now && int'(stage_hdr.len) <= RES_FLITS
+                 && stage_hdr.dest[DEST_W-1:0] != node_id[DEST_W-1:0]) begin
+      stage_mode = MODE_RESERVED;
+    end else begin
+      stage_mode = MODE_OPEN;
+      stage_wait = 1'b1;
+    end
+    stage_loose = loose[stage_flow]
+        || (flow_reset_hit && reset_flow == stage_flow)
+        || (reset_q[0] && reset_flow_q[0] == stage_flow)
+        || (reset_q[1] && reset_flow_q[1] == stage_flow);
+  end
+
+  // A flow reset while packets of the flow are outstanding, or while one of its heads is being
+  // sent, leaves the outcome of the flow free, so its heads are not checked until it has
+  // drained.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles <= 0;
+      ack_late_valid <= 1'b0;
+      ack_later_valid <= 1'b0;
+      reset_q <= '{default: 1'b0};
+      model_waited <= 1'b0;
+      pick_valid <= 1'b0;
+      for (int flow = 0; flow < FLOWS; flow ++) begin
+        sent_period[flow] <= -2;
+        loose[flow] <= 1'b0;
+        for (int mode = 0; mode < 3; mode++) seen[flow][mode] <= 0;
+      end
+    end else begin
+      cycles <= cycles + 1;
+      ack_late_valid <= ack_valid;
+      ack_later_valid <= ack_late_valid;
+      reset_q[0] <= flow_reset_hit;
+      reset_q[1] <= reset_q[0];
+
+      if (link_head) sent_period[link_flow] <= (cycles - 1) >>> IDLE_PERIOD_W;
+      for (int flow = 0; flow < FLOWS; flow ++) begin
+        for (int mode = 0; mode < 3; mode++) seen[flow][mode] <= seen_now(FLOW_W'(flow), mode);
+        if (flow_reset_hit && reset_flow == FLOW_W'(flow)) begin
+          loose[flow] <= outstanding_now(FLOW_W'(flow));
+        end else if (loose[flow] && !outstanding_now(FLOW_W'(flow))) begin
+          loose[flow] <= 1'b0;
+        end
+      end
+      if (link_head && ((reset_q[0] && reset_flow_q[0] == link_flow)
+                        || (reset_q[1] && reset_flow_q[1] == link_flow))) begin
+        loose[link_flow] <= 1'b1;
+      end
+
+      if (head_staged && stage_accept) begin
+        model_waited <= 1'b0;
+      end else if (head_staged && !head_fenced && stage_wait) begin
+        model_waited <= 1'b1;
+      end
+      pick_valid <= head_staged && !head_fenced;
+    end
+    ack_late <= ack_msg;
+    ack_later <= ack_late;
+    reset_flow_q[0] <= reset_flow;
+    reset_flow_q[1] <= reset_flow_q[0];
+    pick_wait <= stage_wait;
+    pick_mode <= stage_mode;
+    pick_loose <= stage_loose;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) now == TIME_W'(cycles))
+  else $error("phk_admit: cycle counter %0d where reset gives %0d", now, TIME_W'(cycles));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_head |-> pick_loose || (pick_valid && !pick_wait && link_hdr.mode == pick_mode))
+  else
+    $error(
+        "phk_admit: head sent in mode %s where the rules give %s",
+        link_hdr.mode.name(),
+        !pick_valid ? "no head" : pick_wait ? "a wait" : pick_mode.name()
+    );
+
 endmodule
 
 bind phk_admit phk_admit_checker #(
@@ -380,5 +534,10 @@ bind phk_admit phk_admit_checker #(
     .fair_period    (cfg.fair_period),
     .fair_window    (cfg.fair_window),
     .lead           (lead),
-    .flow_reset_flow(8'(reset_flow))
+    .flow_reset_flow(8'(reset_flow)),
+    .now            (now),
+    .head_staged    (stage_valid && !in_packet && in_head),
+    .head_fenced    (head_fenced),
+    .stage_accept   (accept),
+    .stage_hdr      (in_flit.hdr)
 );

@@ -45,6 +45,10 @@ package phk_pkg;
   localparam int unsigned AGE_BAND_W = 7;
   localparam logic [EPOCH_W-1:0] AGE_TOP = EPOCH_W'((1 << AGE_W) - 1);
 
+  // admission idle periods of 2**IDLE_PERIOD_W cycles, longer than the acknowledgement round
+  // trip of the 8x8 build
+  localparam int unsigned IDLE_PERIOD_W = 7;
+
   // reorder store
   localparam int unsigned STORE_FLITS = 1024;
   localparam int unsigned PAGE_FLITS = 4;
