@@ -37,7 +37,8 @@ transfers and acknowledgements is explored.
    * - Admission
      - next number modulo 4, counts of outstanding packets by mode, the
        reservation, the waited flag and the count limit, with the rules in
-       order
+       order. Whether the flow is idle is chosen freely at every send, so an
+       open packet can be replaced by an ordered one at any time
    * - Adaptive path
      - an unordered set of two packets in flight (open and reserved packets)
    * - Escape path
@@ -169,8 +170,8 @@ are upper figures.
 ==============  ===============  ============  ==========
 Model           States           Rules fired   Time
 ==============  ===============  ============  ==========
-``order_msg``   2,471,120        14,825,456    140 s
-``order_pipe``  144,884          500,832       17 s
+``order_msg``   3,632,692        22,581,360    277 s
+``order_pipe``  144,884          500,832       20 s
 ==============  ===============  ============  ==========
 
 A copy of the message-level model with the earlier discard rule was run to

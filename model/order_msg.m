@@ -112,12 +112,13 @@ begin
        | (p.seq + SEQ_MOD - expected[s]) % SEQ_MOD < unsequenced(s);
 end;
 
-function decide(s: src_t): mode_t;
+-- whether the flow is idle depends on the cycles of its sends, so it is chosen freely
+function decide(s: src_t; idle: boolean): mode_t;
 begin
   if outstanding(s) >= COUNT_MAX then
     return WAIT;
   end;
-  if outstanding(s) = 0 & !source[s].waited then
+  if outstanding(s) = 0 & !source[s].waited & idle then
     return OPEN;
   end;
   if source[s].open_count = 0 & source[s].reserved_count = 0 then
@@ -514,27 +515,27 @@ end;
 
 ruleset s: src_t do
   rule "head must wait"
-    source[s].pending & !source[s].waited & decide(s) = WAIT
+    source[s].pending & !source[s].waited & decide(s, true) = WAIT
   ==>
   begin
     source[s].waited := true;
   end;
 end;
 
-ruleset s: src_t; err: boolean do
+ruleset s: src_t; err: boolean; idle: boolean do
   rule "head sent"
-    source[s].pending & decide(s) != WAIT
+    source[s].pending & decide(s, idle) != WAIT
     & status[s][source[s].next_seq] = FREE
-    & (decide(s) = RESERVED | !err)
-    & (decide(s) = ORDERED -> !escape_path[s].valid)
-    & (decide(s) != ORDERED -> !adaptive[ADAPTIVE_SLOTS-1].valid)
+    & (decide(s, idle) = RESERVED | !err)
+    & (decide(s, idle) = ORDERED -> !escape_path[s].valid)
+    & (decide(s, idle) != ORDERED -> !adaptive[ADAPTIVE_SLOTS-1].valid)
   ==>
   var p: packet_t;
   begin
     p.valid := true;
     p.src := s;
     p.seq := source[s].next_seq;
-    p.mode := decide(s);
+    p.mode := decide(s, idle);
     p.len := source[s].pending_len;
     p.err := err;
 
