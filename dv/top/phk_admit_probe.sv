@@ -1,5 +1,6 @@
 // The tile is a compiled library, so heads on the link from the admission unit into the local
-// router are passed out through DPI with the cycle they are on the link.
+// router, and the sequenced acknowledgements that reach the unit, are passed out through DPI
+// with their cycle.
 module phk_admit_probe
   import phk_pkg::*;
 (
@@ -11,8 +12,10 @@ module phk_admit_probe
     input logic  [  VC_W-1:0] link_vc,
     // verilator lint_off UNUSEDSIGNAL
     // only the head fields and birth are reported
-    input flit_t              link_flit
+    input flit_t              link_flit,
     // verilator lint_on UNUSEDSIGNAL
+    input logic               ack_valid,
+    input ack_msg_t           ack_msg
 );
 
   import "DPI-C" function void phk_admit_head_seen(
@@ -28,6 +31,14 @@ module phk_admit_probe
     input int unsigned mode
   );
 
+  import "DPI-C" function void phk_admit_ack_seen(
+    input int unsigned node,
+    input int unsigned seen_time,
+    input int unsigned acker,
+    input int unsigned cls,
+    input int unsigned mode
+  );
+
   ctrl_t   ctrl;
   header_t header;
 
@@ -40,6 +51,11 @@ module phk_admit_probe
                           32'(header.src), 32'(header.dest), 32'(header.cls), 32'(header.seq),
                           32'(header.len), 32'(header.mode));
 
+  always @(posedge clk)
+    if (rst_n && ack_valid && ack_msg.kind[0])
+      phk_admit_ack_seen(32'(node_id), 32'(now), 32'(ack_msg.acker), 32'(ack_msg.cls),
+                         32'(ack_msg.mode));
+
 endmodule
 
 bind phk_admit phk_admit_probe u_admit_probe (
@@ -49,5 +65,7 @@ bind phk_admit phk_admit_probe u_admit_probe (
     .now(now),
     .link_valid(to_router.valid),
     .link_vc(to_router.vc),
-    .link_flit(to_router.flit)
+    .link_flit(to_router.flit),
+    .ack_valid(ack_in.valid),
+    .ack_msg(ack_in.msg)
 );

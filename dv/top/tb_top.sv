@@ -124,6 +124,7 @@ module tb_top #(
   `include "phk_tb_tests_lost.svh"
   `include "phk_tb_tests_drain.svh"
   `include "phk_tb_tests_fair.svh"
+  `include "phk_tb_tests_lone.svh"
 
   initial begin
     string name;
@@ -194,6 +195,8 @@ module tb_top #(
       "fair_off": test_fair_off();
       "fair_saturate_alone": test_fair_saturate_alone();
       "fair_below_share": test_fair_below_share();
+      "lone_source": test_lone_source();
+      "latency_ordered": test_latency_ordered();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
