@@ -102,6 +102,32 @@ the acknowledgement mesh and are always accepted. An acknowledgement that
 finds nothing outstanding, or a release of a reservation that is not held,
 changes no table and is reported as ``PROTOCOL``.
 
+The idle condition of the open rule is kept in two flop vectors of one bit
+per flow. One marks the flows that sent a head in the current period of
+``2**IDLE_PERIOD_W`` cycles (128) and the other those that sent one in the
+current or the previous period. At the end of a period the first vector
+becomes the second and is cleared. The bits are set from the sent table
+write a cycle after the decision, which keeps the decision's late signals out
+of their inputs, so a send from the last cycle of a period is added to the
+second vector alone in the first cycle of the next. The decision reads the
+second vector at the staged flow, together with the pending table write of the
+previous cycle. The vectors cost 128 flops in the 4x4 build and 512 in the
+8x8 build. A flow reset leaves them as they are.
+
+At zero load a sequenced acknowledgement reaches the admission unit
+``6 + 5*H`` cycles after its head is on the local link (3 cycles for each data
+router and 2 for each acknowledgement router, measured at every distance of
+the 4x4 build by ``top/latency_ordered``). That is 76 cycles, or 79 from
+decision to decision, over the 14 hops of the 8x8 build, so the period of 128
+cycles is longer than every zero-load round trip and a flow that sends once
+per period or more often stays ordered. A flow whose packets are more than two
+periods apart sends each one open on the adaptive VCs, which keeps adaptive
+routing for the sparse flows of a loaded mesh. With every source saturated at
+8x8 with uniform destinations, a flow carries about one packet in 3,900
+cycles, so about 5% of the packets that find nothing outstanding follow
+another of their flow within the idle window (1.5 periods on average) and are
+sent ordered.
+
 The flow tables are in RAM behind the protected wrapper ``phk_ram_ecc``, which
 encodes every word with SECDED and keeps two copies written together (see the
 interface specification, State tables). Sends write the sent table and
@@ -156,19 +182,12 @@ A head enters either VC of the local link as soon as the VC has one credit,
 so it can follow the previous tail in the next cycle. Routers keep adaptive
 VCs atomic on their own output ports so that a packet holding escape VCs never
 waits behind another packet's tail. A packet in the router's local input holds
-no other VC, so that reason does not apply on the local link. The difference
-shows on a single flow whose sequenced acknowledgements return within one
-packet time, as they do for 20-flit packets between near nodes. Every packet
-of such a flow finds nothing outstanding and is sent open. With an atomic
-local VC each open head had to wait for the last credit of the previous
-packet, which returns three cycles after the tail is sent (link register,
-router stage 1 and buffer read, credit register). A stream of 20-flit packets
-therefore took 23 cycles per packet, 0.869 flit per cycle, while 2-flit
-packets stayed ordered at port rate because their acknowledgements never
-caught up. Now the head follows the tail at once, and the local router sends
+no other VC, so that reason does not apply on the local link. An open head
+that follows an open packet therefore does not wait for that packet's last
+credit, which returns three cycles after the tail is sent (link register,
+router stage 1 and buffer read, credit register), and the local router sends
 it on the adaptive VC of another productive port or on the escape VC of the
-dimension-order port while the previous packet's VC still waits for credits,
-so the stream runs at port rate.
+dimension-order port while the previous packet's VC still waits for credits.
 
 The fair share lead of the source (interface specification, Source fair
 share) is one 15-bit register in 1/16 cycle. The charge ``n * PERIOD`` of a

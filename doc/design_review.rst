@@ -200,10 +200,12 @@ phase, a head decided in that cycle is counted in ``DRAINED`` 3 cycles later,
 and the register block holds a ``DRAINED`` read for 8 cycles after the write,
 which leaves 6 cycles of margin. The bit can stay at 0 for ever only when the
 destination stops draining with ``STALL_LIMIT`` 0, a case that the progress
-bound leaves out. After the reset the first packet is sent open with number 0. A
-second packet sent while it is outstanding is reserved if the reservation is
-free and otherwise waits for the release of an earlier reserved packet, which
-always comes, and it waits in its slot until packet 0 is appended. A fence and a
+bound leaves out. After the reset the first packet takes number 0 and is sent
+open, or ordered when its flow sent a head in the last two idle periods. After
+an open packet 0, a second packet sent while it is outstanding is reserved if
+the reservation is free and otherwise waits for the release of an earlier
+reserved packet, which always comes, and it waits in its slot until packet 0 is
+appended. A fence and a
 reset of one flow that take effect in one cycle leave the flow reset in both
 units, and the start report of that fence only makes software pause the flow
 again. After every case ``RX_PACKETS`` less counters 13 to 15 equals the frames

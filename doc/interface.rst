@@ -450,10 +450,10 @@ flit is on the local link. Time at the source is divided into idle periods of
 flow is idle in a cycle when none of its heads was sent in that cycle's
 period before it or in the period before that. A flow that sent a head fewer
 than 128 cycles earlier is therefore never idle, and one that sent none for
-256 cycles always is. A flow reset does not change which heads count as sent.
-A source holds at most one reservation per destination, shared by its four
-classes. Open and reserved packets enter the mesh on the adaptive VC of their
-class and ordered packets on the escape VC.
+256 cycles always is. Every flow is idle after reset, and a flow reset does not
+change which heads count as sent. A source holds at most one reservation per
+destination, shared by its four classes. Open and reserved packets enter the
+mesh on the adaptive VC of their class and ordered packets on the escape VC.
 
 Open and ordered packets are in-order packets. They always reach the
 destination in sequence, because an open packet has no outstanding
@@ -1266,11 +1266,12 @@ The fabric has one clock and one synchronous active-low reset, ``rst_n``,
 which resets the whole fabric. ``rst_n`` must be low for at least one rising
 edge. Reset empties every buffer, queue and store, returns every credit
 counter to 16, sets every sequence number and expected number to 0, frees
-every reservation, clears the outstanding counts, sets the cycle counters
-``now`` to 0, fills the class 0 token buckets and returns every register to
-its reset value. Counters, ``IRQ_STATUS`` and the error log are cleared.
-Packets and frames in flight at reset are lost, and a frame partly
-transferred at either side is abandoned without a closing beat.
+every reservation, clears the outstanding counts and the heads sent in the
+idle periods, sets the cycle counters ``now`` to 0, fills the class 0 token
+buckets and returns every register to its reset value. Counters,
+``IRQ_STATUS`` and the error log are cleared. Packets and frames in flight at
+reset are lost, and a frame partly transferred at either side is abandoned
+without a closing beat.
 
 While ``rst_n`` is low, every ``s_axis_tready``, every ``m_axis_tvalid``,
 ``pready``, ``pslverr`` and ``irq`` are low, so no port accepts or offers a
@@ -1529,6 +1530,11 @@ Known limitations
   be put into discard by the region wait, although it drains.
 * A packet waiting at admission holds TREADY of its source low, so later frames
   from that source to other destinations wait behind it.
+* A flow that has been idle sends its next packet open, so a second packet
+  within the acknowledgement round trip is sent reserved (or waits, at the own
+  port) and a third waits. A source that starts sending short frames to many
+  idle flows can therefore wait about once per flow before its flows settle in
+  ordered mode.
 * Age levels count 16-cycle epochs and saturate at 2047 (32,752 cycles), and
   the 12-bit birth epoch wraps every 65,536 cycles. Heads that have waited
   32,752 cycles or more tie at level 2047 and are served by round robin,

@@ -60,7 +60,8 @@ a minute.
        waits and acknowledgements from several nodes, and unexpected
        acknowledgements reported as ``PROTOCOL`` without changing any flow,
        including releases in the cycle of a reserved head to their node and
-       in the cycle before (``release_window``)
+       in the cycle before (``release_window``), and the idle periods of the
+       open rule at their boundaries (``idle_period``)
    * - ``ack``
      - a mesh of ``phk_ack_router`` instances
      - every message delivered once to its destination on its XY path, with
@@ -528,6 +529,53 @@ a smaller value written later does not shorten leads already stamped.
        reads 0x00010000 and a write to it is answered with ``pslverr`` and
        leaves it unchanged.
 
+Admission modes
+---------------
+
+The admission checker predicts the mode of every head from the rules of the
+interface specification, with its own outstanding counts, the acknowledgements
+delayed by the two cycles in which they reach the decision, the reservation,
+the waited flag and the idle periods counted from reset, and stops the run on
+any other mode. It leaves a flow unchecked from a flow reset with packets of
+the flow outstanding, or beside one of its heads, until the flow has drained.
+The admission bench model applies the same rules and predicts every head
+exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Test
+     - Bench
+     - Check
+   * - ``idle_period``
+     - admit
+     - Pairs of heads of one flow, the first acknowledged before the second
+       is decided, in chosen cycles: the last cycle of a period and of the
+       next (ordered), the last cycle of a period and the first two
+       boundaries later (open, 129 cycles apart), the first cycle of a period
+       and the last of the next (ordered, 255 cycles), the first cycles of
+       periods two apart (open), and 168 cycles across two boundaries (open).
+       Every decision cycle is checked against the one intended. A flow reset
+       keeps the head sent before it, and reset clears every period.
+   * - ``lone_source_seed1``, ``lone_source_seed2``
+     - top, 4x4
+     - One source alone with every sink ready sends the traffic of the
+       lone-port finding, each case starting with every flow idle: 1,200
+       flits each of 1-, 2- and 4-flit frames to uniform destinations in
+       class 1, 1,200 one-flit frames to its own port in random classes, and
+       bursts of four 1- to 8-flit frames in two classes to one port, to two
+       ports in one class and in one flow. Every phase must reach 0.90 flit
+       per cycle at the ingress, from the first beat to the last.
+   * - ``latency_ordered``
+     - top, 4x4
+     - From every source to every port, a frame and, 4 cycles after its
+       sequenced acknowledgement reached the source, a second frame of the
+       same flow. The second head
+       must be sent ordered and reach the port within ``3*H + 8`` cycles.
+       The round trip from the first head on the local link to its
+       acknowledgement at the admission unit is printed per distance.
+
 Performance and reset tests
 ---------------------------
 
@@ -710,8 +758,8 @@ The ``ecc_egress`` test flips one or two bits of one payload word as it is
 written into the reorder store or a landing buffer of a random destination,
 twice for each of the four combinations. The sink of the destination is held
 low until the fault has been applied. For the landing buffer, three 100-flit
-packets first fill the in-order region, and the target has no earlier packet
-of its flow outstanding, so it is sent open and waits in its landing buffer. A fault that is not applied
+packets first fill the in-order region, and the target's flow is idle with no
+earlier packet outstanding, so it is sent open and waits in its landing buffer. A fault that is not applied
 within 500 cycles fails the test. The sink is then low for at most 920 cycles,
 so the progress bound is applied with ``R`` of 963 and ``STALL_LIMIT`` of
 ``1088 * 963``. Two flips fall inside the 256 data bits, and

@@ -98,8 +98,10 @@ The figures below were measured by the make target named beside each. Targets ar
 | One-flit packets through the egress | 1 flit per cycle in and out | 4,000 flits in 4,000 to 4,002 cycles, also in discard | `make test` (`egress/line_rate*`) |
 | One-flit packets on one router VC | 1 flit per cycle | passes with 3 to 16 flits buffered | `make test` (`router/escape_stream_deep`) |
 | One-flit heads through the admission unit | 1 head per cycle | 6,000 heads in 6,035 cycles | `make test` (`admit/busy_flows*`) |
-| Single-flow stream, 2-flit and 20-flit frames, 4x4 | 0.90 flit per cycle (test threshold) | 0.970 and 0.997 | `make test` (`top/stream`) |
-| Class shares at a port fed by every other source, 4x4, one class per source, over 9,400 flits (100 times W + 2L, L = 39) | class 0 at most its rate plus burst plus L and its weighted share of the rest, each class c > 0 at least (1 - C0_RATE/256) w_c / W of the flits less W + 2L | reset values: 4,119, 1,756, 1,753 and 1,772 flits against at most 4,189.8 and at least 1,668.5; `C0_RATE` 96, weights 2, 8, 4, 2: 4,186, 3,004, 1,471 and 739 against at most 4,321.5 and at least 2,843.5, 1,374.8 and 640.4 | `make test` (`top/hotspot_class0`) |
+| Single-flow stream, 2-flit and 20-flit frames, 4x4 | 0.90 flit per cycle (test threshold) | 0.970 and 0.996 | `make test` (`top/stream`) |
+| Lone source, 4x4, every sink ready, class 1 frames of full beats, each case starting with its flows idle | 0.90 flit per cycle in every phase (the stream threshold) | two seeds: 1-, 2- and 4-flit frames to uniform destinations 0.949 to 0.962, 0.984 to 1.000 and 0.981 to 1.000; 1-flit frames to the own port in random classes 0.991; bursts of four 1- to 8-flit frames in two classes to one port 0.966 to 0.972, to two ports in one class 0.966 to 0.980, in one flow 0.983 to 0.985 (before the idle condition of the open rule 0.368, 0.593, 0.810, 0.371, 0.443, 0.425 and 0.986 on the first seed) | `make test` (`top/lone_source_*`) |
+| Zero-load head latency of ordered heads, 4x4, 0 to 6 hops | at most 3H + 8 | 3H + 7 at every distance (256 second frames of a flow, each sent ordered 4 cycles after the acknowledgement of the first), with the acknowledgement back at the source 6 + 5H cycles after the first head left | `make test` (`top/latency_ordered`) |
+| Class shares at a port fed by every other source, 4x4, one class per source, over 9,400 flits (100 times W + 2L, L = 39) | class 0 at most its rate plus burst plus L and its weighted share of the rest, each class c > 0 at least (1 - C0_RATE/256) w_c / W of the flits less W + 2L | reset values: 4,120, 1,755, 1,750 and 1,775 flits against at most 4,189.8 and at least 1,668.5; `C0_RATE` 96, weights 2, 8, 4, 2: 4,244, 2,981, 1,464 and 711 against at most 4,321.5 and at least 2,843.5, 1,374.8 and 640.4 | `make test` (`top/hotspot_class0`) |
 | Class 0 profile at a loaded egress port, `C0_RATE` 128, `C0_BURST` 64, weights 1 and 7 | class 0 floor of the interface specification | 5,587 of 10,000 flits against 5,539 | `make test` (`egress/class0_profile`) |
 | Class 1 to 3 floor with `C0_BURST` 1000 | floor of the interface specification with the burst and reserved terms | 1,862, 1,865 and 1,878 flits against 1,521 | `make test` (`egress/class_shares_burst`) |
 | Constrained-random runs, 4x4, 3,400 frames offered per seed over four phases | every packet delivered once and in order within the progress bound, counters and error log as the model | 4 of 4 seeds pass (two with 1% malformed frames), 31,913 to 36,018 cycles and 3,099 to 3,196 frames delivered per seed | `make test` (`top/random_long_*`) |
@@ -121,7 +123,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 98.8% of lines and 97.3% of branches, all 77 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | with the escape bound of the fair share rule: 108,420 cells (40 macros), 6,994 flops, +211 ps at WC (an input route bit into the output credit counters and an output arbiter pointer, +1,310 ps at BC); the same flow gave 108,058 cells, 6,930 flops and +214 ps on the RTL before the rule, and 107,586 cells, 6,994 flops and +155 ps on the first form of the bound (one epoch later, cut over 128 epochs) | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 80,661 cells (62 macros), 8,880 flops, +441 ps (writer state into a descriptor macro write data pin) with the egress units joined through interfaces; the decide unit alone is 31,763 cells at +382 ps | `make synth BLOCK=egress`, `make synth BLOCK=egress_decide` |
-| Admission synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 18,298 cells (the figure of the last tile run), 250 ps in every path group | 19,218 cells, 2,631 flops, +869 ps with the fair share lead counter; 17,912 cells, 2,584 flops and +890 ps on the RTL before it in the same flow | `make synth BLOCK=admit` |
+| Admission synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 18,298 cells (the figure of the last tile run), 250 ps in every path group | 19,218 cells, 2,631 flops, +869 ps with the fair share lead counter, on the RTL before the idle condition of the open rule (not synthesized since, expected about 2,000 more cells and 512 more flops); 17,912 cells, 2,584 flops and +890 ps on the RTL before the lead counter in the same flow | `make synth BLOCK=admit` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the fix of design review row R9-3 (which adds 325 router cells): 223,992 cells (118 macros), 21,072 registers, over its budget; router 107,827 cells at +221 ps, egress 81,383 at +546 ps, admission 18,298 at +881 ps, ingress 8,760 at +698 ps, the rest above +1,400 ps | `make synth` |
 | 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | same run: 14,348,174 cells composed (64 tiles of 223,992 and 12,686 in the fabric logic, 813 registers), worst setup +221 ps at WC in the tile; the fabric, timed over liberty models of the tile, +289 ps at WC on a tile-to-tile link, hold -112 ps at WC and -126 ps at BC on the APB path from `penable` to `pready` before placement | `make synth` |
 | Gate level, 4x4 tile netlist (204,006 cells) with the ASAP7 cell models and the project's macro models | leaves reset from X with every control output known, and passes one top-level test | reset from X in Icarus: 10 control outputs of one tile netlist known and idle in the 64 cycles after reset (its neighbours and register block driven by the bench), and `pready`, `pslverr`, `irq` and the port handshakes of the fabric netlist known around a model of the tile; smoke test in Verilator on the fabric netlist with 16 tile netlist instances: 6 frames in order, 0 errors, 37 cycles after reset (initial state seeds 2 to 5 also pass on the netlist before the escape VC age fix), with nonblocking flop models in place of the library flop tables | `make gate_netlist`, `make gate` |
@@ -141,7 +143,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Place and route of the router input unit (one port) and allocators, 8x8 sizes | as above | allocators on the present RTL (second attempt, setup repair aimed 40 ps above zero): 31,686 cells, 3,469 um2, 31,529 of 31,529 nets routed, 0 violations, WC +15 ps setup and +72 ps hold, BC +1,045 and +36 ps; the first attempt failed WC setup by 27 ps. Input unit on the present RTL (second attempt, hold repair aimed 10 ps above zero): 11,126 cells, 3,480 um2, 10,997 of 10,997 nets routed, 0 violations, WC +884/+63 ps, BC +1,481/+7 ps; the first attempt failed BC hold by 2 ps | `make pnr BLOCK=router_input`, `make pnr BLOCK=router_alloc` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (134 s), `routes` 12 (172 s), `progress` 12 (18 s), `order` 11 (113 s), `packets` 10 (72 s), `framing` 10 (156 s) and `cover` 10 (73 s), and with four-deep buffers `deep_links` (120 s), `deep_packets` (521 s) and `deep_cover` (479 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
 | Deliberate test bugs | 30 rows caught, at most two waivers | missed: 27 of 30 killed and three waived, each of the three proved equivalent. M21 was proved equivalent with SymbiYosys (signal correspondence, no depth bound) in 21 s on a 2x2 miter of the admission unit, with both controls failing, and the same proof passes at 4x4 and 8x8 sizes. The five egress rows were killed again on the egress units joined through interfaces. M39 was killed by `router/random_seed1` in 308 s and M20 proved equivalent again with eqy in 256 s, and M40 was proved equivalent with SymbiYosys in 37 s with both controls failing, on the RTL before the fair share rule. `make mutants` ran whole in the last `.ci/run` on the present RTL: 27 killed, each by a test that passed in its test step, and M20, M21 and M40 proved equivalent again | `make mutants` (`dv/mutants/run.py --row` for the single rows) |
-| Ordering protocol models | no error or deadlock, and the packets of a flow retired in one discard period consecutive | message model 2,471,120 states, pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
+| Ordering protocol models | no error or deadlock, and the packets of a flow retired in one discard period consecutive | message model 3,632,692 states (277 s on two threads, with the idle condition of the open rule chosen freely), pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
 
 Every tile takes its node number on its `node_id` port, and no unit of the tile has the node number or its coordinates as a parameter, so one layout of each block stands for all 64 nodes of the 8x8 build. The blocks that use the node number (the ingress, the acknowledgement router, the egress decide and reader units and the router output units) are laid out with `node_id` as a port. Synthesis detail per unit and per pipeline stage and the layout of each block are in `syn/results.rst`.
 
@@ -154,6 +156,8 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A flit that arrives at 2047 keeps it however long it waits in its VC, because its side RAM word carries its arrival level (design review row R8-2). A flit that arrives below 2047 misreads only when its age reaches 3,968 epochs (5,120 after an arrival at 1024 or more) while it is held in the side RAM, three or more places behind its front, which takes a wait of just over 47,104 cycles behind earlier flits in an escape VC or behind a stalled body. It then reads 0 for up to 128 epochs and ranks as if it had waited 4,096 epochs less. The band of 128 epochs that reads 0 holds births that lead the clock by the fair share lead and the hop charges, up to 92 epochs in the 8x8 build. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the present RTL (run alone with the runner of `make test8`, 373 s and 384 s), with every one of 314 and 308 packets within its bound (closest 0.227 and 0.322 of it, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), the same figures as on the RTL before the stand-in birth, because their longest waits stay below the 65,008 cycles from which the stand-in changed a level on that RTL (63,472 with the band of 128 epochs). On the fair share RTL they pass again (every one of 314 and 308 packets within its bound, closest 0.225 and 0.313, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413). The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head, and `tier_age_top_escape`, `tier_age_escape_place`, `tier_age_escape_limit`, `tier_age_escape_limit_high`, `tier_age_top_edge`, `tier_age_escape_boundary` and `tier_age_escape_boundary_high` for flits that wait behind earlier packets in an escape VC).
 - With the escape bound of the fair share rule the router is 108,420 cells and 6,994 flops at synthesis, 362 cells over the 108,058 before the rule, and its worst path has 211 ps of slack before placement against the 250 ps asked (an input route bit into the output credit counters, which does not pass through the bound). The first form of the bound gave 107,586 cells and +155 ps on a path that did not pass through it either. The admission unit is 19,218 cells with the lead counter, 920 over the 18,298 of the last tile run, and its 9-by-12-bit charge product is the largest single part of the growth.
 - Before the fair share rule the router was 108,058 cells at synthesis, above its 90,000 and 1,313 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,930, meet their 7,000). The escape VC age fix alone gave 109,721 cells. Cuts in the switch allocator's arbiters (pair sharing in the age arbiter, one class pick, a reset value that lets synthesis drop a pointer bit) and the removal of the interface copies brought that to 107,733 cells and 6,925 flops, and the fix of design review row R9-3 added 325 cells and 5 flops. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 214 ps of slack before placement, below the 250 ps asked, and the output credit counters have 215 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, which is left to clock tree synthesis and hold repair.
+- The idle condition of the open rule keeps two bits per flow in flops, 512 flops in the 8x8 admission unit, with a 256-bit decoder of the sent flow, two gates or so per bit and a 256-to-1 read multiplexer, about 2,000 cells in all by estimate. The unit, the tile and the admission layout have not been synthesized or laid out since, and the tile was already over its cell budget. A RAM field holding the period of a flow's last send would cost fewer cells but widen the sent table macros.
+- The idle rule was measured on the 4x4 build only (`top/lone_source_*`, `top/latency_ordered`). In the 8x8 build a lone source with one-flit frames to its 63 peers finds the flow idle for about 5% of its packets (gaps of more than one to two periods), and a second and third packet within the round trip then cost a reservation and a wait, which by estimate leaves it near 0.9 flit per cycle; that case and `throughput8`, `fairness8` and `hotspot_far8` were not run on the rule. At 8x8 saturation with one class a flow carries about one packet in 3,900 cycles, so about 5% more of the packets that find nothing outstanding are expected to go ordered on the escape VCs, and about 1% with four classes.
 - `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
 - The tile misses its cell budget. `make synth`, run as one command on the RTL before the fix of design review row R9-3, gives the tile at 223,992 cells against 200,000 (118 macros, 21,072 registers): router 107,827, egress 81,383 (above its own 80,000), admission 18,298, ingress 8,760, tile statistics 5,057, acknowledgement router 2,168, other 499. The R9-3 fix adds 325 cells to the router. Rebuilding the admission drain counts as shift registers saved 2,516 cells and the arbiter cuts with the removal of the router interface copies 1,988, against growth in the router's age handling, so two rounds of cuts leave the tile 23,992 cells over. Every unit keeps at least 220 ps of WC setup slack (router +221 ps, egress +546 ps), below the 250 ps asked for the router only. Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. The fabric logic is 12,686 cells with 813 registers, +289 ps of WC setup slack on a tile-to-tile link and -112 ps of hold before placement on the APB path from `penable` to `pready`, so the composed 64-node design is 14,348,174 cells.
 - Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the ingress, the acknowledgement router, the egress pages unit (third attempt, at 25% utilization and a placement density of 0.40, after two runs stopped by the memory of the shared machine) and the egress writer (with the landing payload wired around it and hold repair aimed 10 ps above zero, after a 2 ps BC hold miss). The egress output stage, reader and descriptor units and the tile statistics block passed on the RTL before the egress units were joined through interfaces, whose logic is the same, and the egress landing unit only on the port delays before the skew allowance. The router input unit and allocators passed on the router RTL before the source fair share rule, whose band constant reaches the input unit through the package, and the crossbar on earlier router RTL. The router output unit with the escape bound passes on the present RTL (4,517 cells, 4,618 of 4,618 nets, 0 violations, WC +765/+15 ps, BC +1,564/+9 ps); an earlier run of it passed with the rule enable left unconnected in its wrapper and does not count. The register block passed on the RTL before the `FAIR` and `VERSION` registers. The admission unit with the fair share lead, on its third attempt at the placement density of the pages unit, routed all 22,065 nets with 0 violations (global routing without overflow, 18% of M2 and M3 used, 6,412 violations after the first detailed pass and 0 after five repair iterations at a peak of 12.1 GB) and met setup at both corners (WC +215 ps), but failed BC hold by 2 ps (total -3 ps), and its fourth attempt, with hold repair aimed 10 ps above zero, failed BC hold by 3 ps (total -5 ps), so the unit is listed as failing layout with -2 ps of BC hold as its best figure. The egress decide unit has not passed sign-off, with -2 ps of BC hold as its best figure (third run, +23/+7 ps at WC), and has not been laid out on the RTL joined through interfaces with hold repair aimed 10 ps above zero. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router and elaborate, and the crossbar has a flat wrapper of its own.
