@@ -368,7 +368,10 @@ module phk_admit_checker
   logic                     ack_late_valid;
   logic                     ack_later_valid;
   ack_msg_t                 ack_late;
+  // verilator lint_off UNUSEDSIGNAL
+  // the destination of the delayed message is checked on arrival
   ack_msg_t                 ack_later;
+  // verilator lint_on UNUSEDSIGNAL
   logic        [FLOW_W-1:0] later_flow;
   logic                     later_counts;
   logic        [FLOW_W-1:0] reset_flow;
