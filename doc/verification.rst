@@ -560,13 +560,13 @@ exactly.
        keeps the head sent before it, and reset clears every period.
    * - ``lone_source_seed1``, ``lone_source_seed2``
      - top, 4x4
-     - One source alone with every sink ready sends the traffic of the
-       lone-port finding, each case starting with every flow idle: 1,200
-       flits each of 1-, 2- and 4-flit frames to uniform destinations in
-       class 1, 1,200 one-flit frames to its own port in random classes, and
-       bursts of four 1- to 8-flit frames in two classes to one port, to two
-       ports in one class and in one flow. Every phase must reach 0.90 flit
-       per cycle at the ingress, from the first beat to the last.
+     - One source alone with every sink ready sends short frames to several
+       flows, each case starting with every flow idle: 1,200 flits each of 1-,
+       2- and 4-flit frames to uniform destinations in class 1, 1,200 one-flit
+       frames to its own port in random classes, and bursts of four 1- to
+       8-flit frames in two classes to one port, to two ports in one class and
+       in one flow. Every phase must reach 0.90 flit per cycle at the ingress,
+       from the first beat to the last.
    * - ``latency_ordered``
      - top, 4x4
      - From every source to every port, a frame and, 4 cycles after its
