@@ -432,8 +432,8 @@ takes the next 12-bit sequence number of its flow at the source, counting from
 0 after reset and wrapping at 4096. The source's admission unit then sends it
 in one of three modes, applying these rules in order:
 
-1. Open, if no earlier packet of the flow is outstanding and the packet has
-   not waited.
+1. Open, if no earlier packet of the flow is outstanding, the flow is idle
+   and the packet has not waited.
 2. Ordered, if no open or reserved packet of the flow is outstanding and
    fewer than 255 ordered packets of the flow are outstanding.
 3. Reserved, if this source's reservation at the destination is free, the
@@ -444,16 +444,26 @@ in one of three modes, applying these rules in order:
    ends the packet is sent ordered or reserved, by rules 2 and 3.
 
 A packet is outstanding from the cycle its head is sent into the router until
-the source receives its sequenced acknowledgement. A source holds at most one
-reservation per destination, shared by its four classes. Open and reserved
-packets enter the mesh on the adaptive VC of their class and ordered packets
-on the escape VC.
+the source receives its sequenced acknowledgement. A head is sent in the cycle
+in which the admission unit decides it, which is the cycle before its first
+flit is on the local link. Time at the source is divided into idle periods of
+128 cycles, each starting in a cycle in which bits [6:0] of ``now`` are 0. A
+flow is idle in a cycle when none of its heads was sent in that cycle's
+period before it or in the period before that. A flow that sent a head fewer
+than 128 cycles earlier is therefore never idle, and one that sent none for
+256 cycles always is. Every flow is idle after reset, and a flow reset does not
+change which heads count as sent. A source holds at most one reservation per
+destination, shared by its four classes. Open and reserved packets enter the
+mesh on the adaptive VC of their class and ordered packets on the escape VC.
 
 Open and ordered packets are in-order packets. They always reach the
 destination in sequence, because an open packet has no outstanding
 predecessor and the ordered packets of a flow share one path of FIFO
 channels. Only a reserved packet can arrive ahead of its predecessor, and it
-lands in space set aside for it.
+lands in space set aside for it. A packet that fails rule 1 only because its
+flow is not idle has nothing outstanding, so it meets rule 2 and is sent
+ordered. The idle condition keeps a flow that sends often in ordered mode
+between packets, and it does not change the ordering argument.
 
 Acknowledgements
 ~~~~~~~~~~~~~~~~
@@ -1264,9 +1274,10 @@ The fabric has one clock and one synchronous active-low reset, ``rst_n``,
 which resets the whole fabric. ``rst_n`` must be low for at least one rising
 edge. Reset empties every buffer, queue and store, returns every credit
 counter to 16, sets every sequence number and expected number to 0, frees
-every reservation, clears the outstanding counts, sets the cycle counters
-``now`` to 0, fills the class 0 token buckets and returns every register to
-its reset value. Counters, ``IRQ_STATUS`` and the error log are cleared.
+every reservation, clears the outstanding counts and the heads sent in the
+idle periods, sets the cycle counters ``now`` to 0, fills the class 0 token
+buckets and returns every register to its reset value. Counters,
+``IRQ_STATUS`` and the error log are cleared.
 
 ``rst_n`` reaches the logic through two registers, one in the fabric and one
 at each unit, so every tile and the register block are reset two edges late,
@@ -1539,6 +1550,11 @@ Known limitations
   be put into discard by the region wait, although it drains.
 * A packet waiting at admission holds TREADY of its source low, so later frames
   from that source to other destinations wait behind it.
+* A flow that has been idle sends its next packet open, so a second packet
+  within the acknowledgement round trip is sent reserved (or waits, at the own
+  port) and a third waits. A source that starts sending short frames to many
+  idle flows can therefore wait about once per flow before its flows settle in
+  ordered mode.
 * Age levels count 16-cycle epochs and saturate at 2047 (32,752 cycles), and
   the 12-bit birth epoch wraps every 65,536 cycles. Heads that have waited
   32,752 cycles or more tie at level 2047 and are served by round robin,
