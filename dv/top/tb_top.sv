@@ -72,6 +72,20 @@ module tb_top #(
     forever #5 clk = ~clk;
   end
 
+  // The reset registers of the fabric and the tiles start at random values like every other
+  // register, so a unit can run on its power-up state for the first edges. The checkers are
+  // therefore turned on only once the power-up reset has reached every unit.
+  bit checkers_on;
+
+  initial $assertoff;
+
+  always @(posedge clk) begin
+    if (!checkers_on && !env.in_reset) begin
+      checkers_on = 1'b1;
+      $asserton;
+    end
+  end
+
   // sample and step on the rising edge
   always @(posedge clk) begin
     env.edge_begin(rst_n);

@@ -77,23 +77,11 @@ module phk_fabric
   logic ports_active;
   logic csr_irq;
 
-  always @(posedge clk) begin
+  always_ff @(posedge clk) begin
     reset_q <= rst_n;
     csr_reset_q <= reset_q;
     ports_reset_q <= rst_n && reset_q;
   end
-
-`ifdef VERILATOR
-  // A simulation in Verilator starts every register at a random value, so the reset
-  // registers start low, as if rst_n had been sampled low before time zero. Otherwise the
-  // checkers of a unit would look at its power-up state before its reset arrives. The
-  // blocks above are plain always blocks because of this second writer.
-  initial begin
-    reset_q = 1'b0;
-    csr_reset_q = 1'b0;
-    ports_reset_q = 1'b0;
-  end
-`endif
 
   // ports idle from the cycle rst_n is low until the units have left reset
   assign ports_active = rst_n && ports_reset_q;

@@ -79,26 +79,13 @@ module phk_node
   logic ack_router_reset_q;
   logic stats_reset_q;
 
-  (* keep *) always @(posedge clk) tile_reset_q <= rst_n;
-  (* keep *) always @(posedge clk) ingress_reset_q <= rst_n;
-  (* keep *) always @(posedge clk) admit_reset_q <= rst_n;
-  (* keep *) always @(posedge clk) router_reset_q <= rst_n;
-  (* keep *) always @(posedge clk) egress_reset_q <= rst_n;
-  (* keep *) always @(posedge clk) ack_router_reset_q <= rst_n;
-  (* keep *) always @(posedge clk) stats_reset_q <= rst_n;
-
-`ifdef VERILATOR
-  // simulation starts in reset, as in phk_fabric
-  initial begin
-    tile_reset_q = 1'b0;
-    ingress_reset_q = 1'b0;
-    admit_reset_q = 1'b0;
-    router_reset_q = 1'b0;
-    egress_reset_q = 1'b0;
-    ack_router_reset_q = 1'b0;
-    stats_reset_q = 1'b0;
-  end
-`endif
+  (* keep *) always_ff @(posedge clk) tile_reset_q <= rst_n;
+  (* keep *) always_ff @(posedge clk) ingress_reset_q <= rst_n;
+  (* keep *) always_ff @(posedge clk) admit_reset_q <= rst_n;
+  (* keep *) always_ff @(posedge clk) router_reset_q <= rst_n;
+  (* keep *) always_ff @(posedge clk) egress_reset_q <= rst_n;
+  (* keep *) always_ff @(posedge clk) ack_router_reset_q <= rst_n;
+  (* keep *) always_ff @(posedge clk) stats_reset_q <= rst_n;
 
   // the entry register resets to the register block's reset values, so the first cycle after
   // reset already sees every port enabled
