@@ -273,13 +273,15 @@
     release_edge = env.reset_release;
     if (request.slverr || request.rdata != 32'(GAP_LIMIT_RESET))
       tb_fail($sformatf("GAP_LIMIT read after reset gave %08h error %0d", request.rdata, request.slverr));
-    if (request.t_start != release_edge || apb_waits(request) != 0)
-      tb_fail($sformatf("APB access after reset started at %0d with %0d wait states, reset ended at %0d",
-                        request.t_start, apb_waits(request), release_edge));
+    if (release_edge != env.reset_rise + RESET_STAGES)
+      tb_fail($sformatf("rst_n rose at %0d and reset ended at %0d", env.reset_rise, release_edge));
+    if (request.t_start != release_edge - 1 || apb_waits(request) != 0)
+      tb_fail($sformatf("APB access after reset set up after cycle %0d with %0d wait states, expected %0d",
+                        request.t_start, apb_waits(request), release_edge - 1));
     for (int p = 0; p < env.nodes; p++)
-      if (frames[p].t_first_in != release_edge + 1)
+      if (frames[p].t_first_in != release_edge)
         tb_fail($sformatf("port %0d took its first beat after reset at cycle %0d, expected %0d", p,
-                          frames[p].t_first_in, release_edge + 1));
+                          frames[p].t_first_in, release_edge));
     expect_read(REG_STALL_LIMIT, 32'(STALL_LIMIT_RESET), "STALL_LIMIT after reset");
     drain(20000);
     check_counters();
