@@ -69,7 +69,8 @@ formal:
 
 # blocks laid out one at a time, and the modules that make up the 8x8 design
 PNR_BLOCKS := egress_reader ack_router egress_desc tile_stats egress_writer egress_output \
-  ingress admit egress_pages egress_landing csr egress_decide
+  ingress admit egress_pages egress_landing csr egress_decide router_input router_alloc \
+  router_crossbar router_output
 SYNTH_BLOCKS := node fabric
 NUM_CORES ?= 3
 
