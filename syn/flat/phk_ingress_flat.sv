@@ -4,23 +4,23 @@ module phk_ingress_flat
     parameter int unsigned MESH_X = 8,
     parameter int unsigned MESH_Y = 8
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic         [   NODE_W-1:0] node_id,
-    input  cfg_t                         cfg,
-    input  logic         [   TIME_W-1:0] now,
-    input  logic                         s_axis_tvalid,
-    output logic                         s_axis_tready,
-    input  logic         [   DATA_W-1:0] s_axis_tdata,
-    input  logic         [   KEEP_W-1:0] s_axis_tkeep,
-    input  logic                         s_axis_tlast,
-    input  logic         [S_TUSER_W-1:0] s_axis_tuser,
-    output logic                         inject_valid,
-    input  logic                         inject_ready,
-    output inject_flit_t                 inject_flit,
-    output stat_inc_t                    stat_inc,
-    output err_evt_t                     stat_err,
-    output logic [NUM_ERR_KINDS-1:0]     stat_err_seen
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic         [       NODE_W-1:0] node_id,
+    input  cfg_t                             cfg,
+    input  logic         [       TIME_W-1:0] now,
+    input  logic                             s_axis_tvalid,
+    output logic                             s_axis_tready,
+    input  logic         [       DATA_W-1:0] s_axis_tdata,
+    input  logic         [       KEEP_W-1:0] s_axis_tkeep,
+    input  logic                             s_axis_tlast,
+    input  logic         [    S_TUSER_W-1:0] s_axis_tuser,
+    output logic                             inject_valid,
+    input  logic                             inject_ready,
+    output inject_flit_t                     inject_flit,
+    output stat_inc_t                        stat_inc,
+    output err_evt_t                         stat_err,
+    output logic         [NUM_ERR_KINDS-1:0] stat_err_seen
 );
 
   phk_axis_if #(.USER_W(S_TUSER_W)) s_axis ();

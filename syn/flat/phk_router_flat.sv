@@ -5,24 +5,24 @@ module phk_router_flat
     parameter int unsigned CLASSES = NUM_CLASSES,
     parameter int unsigned DEPTH   = VC_DEPTH
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic      [   NODE_W-1:0]           node_id,
-    input  cfg_t                                cfg,
-    input  logic      [   TIME_W-1:0]           now,
-    input  logic      [NUM_PORTS-1:0]           in_valid,
-    input  logic      [NUM_PORTS-1:0][VC_W-1:0] in_vc,
-    input  flit_t     [NUM_PORTS-1:0]           in_flit,
-    output logic      [NUM_PORTS-1:0]           in_credit_valid,
-    output logic      [NUM_PORTS-1:0][VC_W-1:0] in_credit_vc,
-    output logic      [NUM_PORTS-1:0]           out_valid,
-    output logic      [NUM_PORTS-1:0][VC_W-1:0] out_vc,
-    output flit_t     [NUM_PORTS-1:0]           out_flit,
-    input  logic      [NUM_PORTS-1:0]           out_credit_valid,
-    input  logic      [NUM_PORTS-1:0][VC_W-1:0] out_credit_vc,
-    output stat_inc_t                           stat_inc,
-    output err_evt_t                            stat_err,
-    output logic [NUM_ERR_KINDS-1:0]            stat_err_seen
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic      [       NODE_W-1:0]           node_id,
+    input  cfg_t                                    cfg,
+    input  logic      [       TIME_W-1:0]           now,
+    input  logic      [    NUM_PORTS-1:0]           in_valid,
+    input  logic      [    NUM_PORTS-1:0][VC_W-1:0] in_vc,
+    input  flit_t     [    NUM_PORTS-1:0]           in_flit,
+    output logic      [    NUM_PORTS-1:0]           in_credit_valid,
+    output logic      [    NUM_PORTS-1:0][VC_W-1:0] in_credit_vc,
+    output logic      [    NUM_PORTS-1:0]           out_valid,
+    output logic      [    NUM_PORTS-1:0][VC_W-1:0] out_vc,
+    output flit_t     [    NUM_PORTS-1:0]           out_flit,
+    input  logic      [    NUM_PORTS-1:0]           out_credit_valid,
+    input  logic      [    NUM_PORTS-1:0][VC_W-1:0] out_credit_vc,
+    output stat_inc_t                               stat_inc,
+    output err_evt_t                                stat_err,
+    output logic      [NUM_ERR_KINDS-1:0]           stat_err_seen
 );
 
   phk_link_if in_link[NUM_PORTS] ();

@@ -3,20 +3,20 @@ module phk_tile_stats_flat
 #(
     localparam int unsigned UNITS = 4
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  stat_inc_t [        UNITS-1:0] unit_inc,
-    input  err_evt_t  [        UNITS-1:0] unit_err,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  stat_inc_t [        UNITS-1:0]                    unit_inc,
+    input  err_evt_t  [        UNITS-1:0]                    unit_err,
     input  logic      [        UNITS-1:0][NUM_ERR_KINDS-1:0] unit_err_seen,
-    input  logic      [    MAX_NODES-1:0] admit_drained,
-    input  cfg_t                          csr_cfg,
-    input  logic                          csr_counters_clear,
-    input  logic                          csr_rd_valid,
-    input  logic      [COUNTER_IDX_W-1:0] csr_rd_index,
-    output logic                          csr_rd_ack,
-    output logic      [    COUNTER_W-1:0] csr_rd_data,
-    output logic      [NUM_ERR_KINDS-1:0] csr_err_seen,
-    output err_evt_t                      csr_err_first
+    input  logic      [    MAX_NODES-1:0]                    admit_drained,
+    input  cfg_t                                             csr_cfg,
+    input  logic                                             csr_counters_clear,
+    input  logic                                             csr_rd_valid,
+    input  logic      [COUNTER_IDX_W-1:0]                    csr_rd_index,
+    output logic                                             csr_rd_ack,
+    output logic      [    COUNTER_W-1:0]                    csr_rd_data,
+    output logic      [NUM_ERR_KINDS-1:0]                    csr_err_seen,
+    output err_evt_t                                         csr_err_first
 );
 
   phk_stat_if ingress_stat ();
