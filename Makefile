@@ -3,7 +3,7 @@ JOBS ?= $(shell nproc)
 BUILDS := 4x4 8x8
 VERILATOR_LINT := verilator --lint-only -Wall --top-module phk_fabric rtl/lint.vlt
 
-.PHONY: all ci lint lint8 elab elab8 test test8 coverage model formal mutants synth pnr gate_netlist gate clean
+.PHONY: all ci lint lint_wrappers lint8 elab elab8 test test8 coverage model formal mutants synth pnr gate_netlist gate clean
 
 all: lint elab test
 
@@ -13,7 +13,7 @@ ci:
 # Verilator needs over half an hour and 9 GB for the whole 8x8 fabric, so lint checks the 8x8
 # tile once, as the library that the 8x8 bench builds, and then the fabric around the wrapper
 # Verilator writes for it. lint8 is the flat check, outside CI.
-lint:
+lint: lint_wrappers
 	$(VERILATOR_LINT) -f rtl/fabric_4x4.f
 	mkdir -p $(BUILD)/lint
 	verilator -Wall --cc --lib-create phk_node --top-module phk_node rtl/lint.vlt \
@@ -23,6 +23,21 @@ lint:
 	@set -e; for build in $(BUILDS); do \
 	  echo "lint: slang $$build"; slang --quiet --top phk_fabric -f rtl/fabric_$$build.f; \
 	done
+
+# Each layout wrapper is also linted alone, over the file lists and parameters that
+# syn/config.mk gives its block and without the checkers, so that a unit input the
+# wrapper leaves undriven, or a unit output it drops, fails here and not in a layout.
+WRAPPER_BLOCKS := $(patsubst syn/flat/phk_%_flat.sv,%,$(wildcard syn/flat/phk_*_flat.sv))
+VERILATOR_WRAPPER_LINT = verilator --lint-only --quiet -Wall --top-module phk_$$(BLOCK)_flat \
+  rtl/lint.vlt syn/flat/lint.vlt
+
+lint_wrappers:
+	@status=0; for block in $(WRAPPER_BLOCKS); do \
+	  echo "lint: wrapper $$block"; \
+	  $(MAKE) -s --no-print-directory -f syn/config.mk BLOCK=$$block \
+	    --eval='lint_wrapper: ; @$(VERILATOR_WRAPPER_LINT) $$(LINT_PARAMS) $$(LINT_FILES)' \
+	    lint_wrapper || status=1; \
+	done; exit $$status
 
 lint8:
 	$(VERILATOR_LINT) -f rtl/fabric_8x8.f

@@ -79,6 +79,13 @@ export VERILOG_FILES = $(call unique,$(ASAP7_RAMS) \
 export VERILOG_TOP_PARAMS = $(PARAMS_$(BLOCK))
 export SDC_FILE = $(SYN_HOME)/constraint.sdc
 
+# The lint of a wrapper reads the same lists with the behavioural RAMs, because the
+# macros behind the ASAP7 RAM wrappers have no models.
+LINT_FILES = $(filter-out $(ASAP7_RAMS),$(VERILOG_FILES)) $(BEHAVIOURAL_RAMS)
+top_param_flags = $(if $(1),-G$(word 1,$(1))=$(word 2,$(1)) \
+  $(call top_param_flags,$(wordlist 3,$(words $(1)),$(1))))
+LINT_PARAMS = $(call top_param_flags,$(VERILOG_TOP_PARAMS))
+
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -42,11 +42,9 @@ module phk_router_alloc_flat
   phk_router_grant_if #(.CLASSES(CLASSES)) grant[NUM_PORTS] ();
   phk_router_request_if #(.CLASSES(CLASSES)) requests ();
 
-  // The tail flag is not read by the allocators, so it is tied off here.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
     assign front[port].valid = front_valid[port];
     assign front[port].head = front_head[port];
-    assign front[port].tail = '0;
     assign front[port].route = front_route[port];
     assign front[port].ordered = front_ordered[port];
     assign front[port].level = front_level[port];

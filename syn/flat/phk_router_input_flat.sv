@@ -35,6 +35,7 @@ module phk_router_input_flat
     output logic         [    PORT_W-1:0]             read_port,
     output logic         [VC_INDEX_W-1:0]             read_out_vc,
     output logic                                      read_head,
+    output logic                                      read_top,
     output logic         [VC_INDEX_W-1:0]             read_vc,
     output stored_flit_t                              read_flit,
     output logic                                      ecc_corrected,
@@ -83,6 +84,7 @@ module phk_router_input_flat
   assign read_port = read.port;
   assign read_out_vc = read.out_vc;
   assign read_head = read.head;
+  assign read_top = read.top;
   assign read_vc = read.vc;
   assign read_flit = read.flit;
 

@@ -2,7 +2,7 @@ module phk_router_output_flat
   import phk_pkg::*;
 #(
     parameter  int unsigned MESH_X     = 8,
-    parameter  int unsigned PORT       = PORT_EAST,
+    parameter  int unsigned PORT       = int'(PORT_EAST),
     parameter  int unsigned CLASSES    = NUM_CLASSES,
     parameter  int unsigned DEPTH      = VC_DEPTH,
     localparam int unsigned VCS        = 2 * CLASSES,
@@ -32,6 +32,7 @@ module phk_router_output_flat
     input  logic                          slot_valid,
     input  logic         [VC_INDEX_W-1:0] slot_vc,
     input  logic                          slot_head,
+    input  logic                          slot_top,
     input  logic         [    PORT_W-1:0] slot_source,
     input  logic         [VC_INDEX_W-1:0] slot_in_vc,
     input  stored_flit_t                  flit,
@@ -74,6 +75,7 @@ module phk_router_output_flat
   assign slot.valid = slot_valid;
   assign slot.vc = slot_vc;
   assign slot.head = slot_head;
+  assign slot.top = slot_top;
   assign slot.source = slot_source;
   assign slot.in_vc = slot_in_vc;
   assign slot.flit = flit;

@@ -9,7 +9,6 @@ module phk_tile_stats_flat
     input  err_evt_t  [        UNITS-1:0]                    unit_err,
     input  logic      [        UNITS-1:0][NUM_ERR_KINDS-1:0] unit_err_seen,
     input  logic      [    MAX_NODES-1:0]                    admit_drained,
-    input  cfg_t                                             csr_cfg,
     input  logic                                             csr_counters_clear,
     input  logic                                             csr_rd_valid,
     input  logic      [COUNTER_IDX_W-1:0]                    csr_rd_index,
@@ -39,7 +38,6 @@ module phk_tile_stats_flat
   assign egress_stat.err = unit_err[3];
   assign egress_stat.err_seen = unit_err_seen[3];
 
-  assign csr.cfg = csr_cfg;
   assign csr.counters_clear = csr_counters_clear;
   assign csr.rd_valid = csr_rd_valid;
   assign csr.rd_index = csr_rd_index;
