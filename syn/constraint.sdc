@@ -45,3 +45,69 @@ set_input_delay -min $input_min -clock clk -reference_pin $reference_pin \
   [all_inputs -no_clocks]
 set_output_delay -max $output_max -clock clk -reference_pin $reference_pin [all_outputs]
 set_output_delay -min $output_min -clock clk -reference_pin $reference_pin [all_outputs]
+
+# Drive and load
+# Every port gets the cell that drives it and the wire and cell inputs that it drives
+# outside the block, so that a block laid out alone sees real edges and loads at its
+# boundary. The loads are in fF, from a signal wire of about 0.17 fF/um and cell inputs
+# of 0.5 to 1.1 fF in the ASAP7 RVT Liberty files. The delay of a driving cell into its
+# load comes on top of the input delay.
+
+# A neighbour unit of the tile is laid out by this flow, which puts a buffer of at
+# least BUFx2 on every output port, and lies within about 50 um. The load is 50 um of
+# wire and three cell inputs.
+set unit_driver BUFx2_ASAP7_75t_R
+set unit_load 11
+
+# Links between tiles, the line card ports and the register block nets to every tile
+# are repeated wires, so the block sees the last repeater and one segment of about
+# 100 um before the first cell of the far side.
+set tile_driver BUFx4_ASAP7_75t_R
+set tile_load 19
+
+# A reset register drives rst_n over up to 100 um of wire, and the block buffers it
+# behind the port like any other input.
+set reset_driver DFFHQNx2_ASAP7_75t_R
+set reset_load 19
+
+# the last buffer of the clock tree outside and about 30 um of clock wire to the root
+set clock_driver BUFx4_ASAP7_75t_R
+set clock_load 5
+
+# ports that leave the tile
+set tile_port_patterns [dict create \
+  phk_ack_router_flat {in_* out_*} \
+  phk_csr_flat {p* irq tile_*} \
+  phk_egress_flat {m_axis_*} \
+  phk_egress_output_flat {m_axis_*} \
+  phk_fabric {s_axis_* m_axis_* p* irq} \
+  phk_ingress_flat {s_axis_*} \
+  phk_node {link_* ack_* s_axis_* m_axis_* csr_*} \
+  phk_router_flat {in_* out_*} \
+  phk_router_input_flat {in_*} \
+  phk_router_output_flat {out_*} \
+  phk_tile_stats_flat {csr_*}]
+set tile_inputs {}
+set tile_outputs {}
+if { [dict exists $tile_port_patterns $::env(DESIGN_NAME)] } {
+  foreach pattern [dict get $tile_port_patterns $::env(DESIGN_NAME)] {
+    lappend tile_inputs {*}[get_ports -quiet -filter "direction == input" $pattern]
+    lappend tile_outputs {*}[get_ports -quiet -filter "direction == output" $pattern]
+  }
+}
+
+# a later command on a port takes the place of an earlier one
+set_driving_cell -lib_cell $unit_driver -pin Y [all_inputs -no_clocks]
+set_load $unit_load [all_inputs -no_clocks]
+set_load $unit_load [all_outputs]
+if { [llength $tile_inputs] > 0 } {
+  set_driving_cell -lib_cell $tile_driver -pin Y $tile_inputs
+  set_load $tile_load $tile_inputs
+}
+if { [llength $tile_outputs] > 0 } {
+  set_load $tile_load $tile_outputs
+}
+set_driving_cell -lib_cell $reset_driver -from_pin CLK -pin QN [get_ports rst_n]
+set_load $reset_load [get_ports rst_n]
+set_driving_cell -lib_cell $clock_driver -pin Y [get_ports clk]
+set_load $clock_load [get_ports clk]

@@ -98,11 +98,20 @@ def netlist_ports(result_dir):
     return ports
 
 
-def port_delays(result_dir):
+def port_names(line):
+    match = re.search(r"\[get_ports \{([^}]*)\}\]\s*$", line)
+    if not match:
+        fail(f"unparsed port line: {line.strip()}")
+    return match.group(1).split()
+
+
+def port_constraints(result_dir):
     # the flow rewrites the constraints at every stage, and a port delay that has
     # lost its reference pin is timed against the ideal clock edge
     clocks = set()
     found = {(kind, bound): set() for kind in ("input", "output") for bound in ("min", "max")}
+    driven = set()
+    loaded = set()
     for line in read(result_dir / "6_final.sdc"):
         if line.startswith("create_clock"):
             match = re.search(r"-period\s+([\d.]+)\s.*\[get_ports \{([^}]*)\}\]\s*$", line)
@@ -123,18 +132,40 @@ def port_delays(result_dir):
                 fail(f"unparsed port delay: {line.strip()}")
             kind = "input" if line.startswith("set_input_delay") else "output"
             found[(kind, match.group(1))].update(match.group(2).split())
+        elif line.startswith("set_driving_cell"):
+            if not re.match(r"set_driving_cell\s.*-lib_cell\s+\S+\s.*-pin\s", line):
+                fail(f"driving cell without a cell and pin: {line.strip()}")
+            driven.update(port_names(line))
+        elif line.startswith("set_input_transition"):
+            match = re.match(r"set_input_transition\s.*?([\d.]+)\s+\[get_ports", line)
+            if not match or float(match.group(1)) <= 0:
+                fail(f"input transition without a positive value: {line.strip()}")
+            driven.update(port_names(line))
+        elif line.startswith("set_load"):
+            match = re.match(r"set_load\s.*?([\d.]+)\s+\[get_ports", line)
+            if not match or float(match.group(1)) <= 0:
+                fail(f"port load without a positive value: {line.strip()}")
+            loaded.update(port_names(line))
     if not clocks:
         fail("final constraints have no clock on a port")
 
-    # every data port needs its own minimum and maximum delay
+    # Every input, the clock too, needs a drive and the load of the wire outside, and
+    # every output its load. Every data port also needs its minimum and maximum delay.
     ports = netlist_ports(result_dir)
+    for kind, named, what in (("input", driven, "drive"), ("input", loaded, "load"),
+                              ("output", loaded, "load")):
+        missing = ports[kind] - named
+        if missing:
+            fail(f"{len(missing)} {kind} ports without a {what}, first {sorted(missing)[0]}")
+    inputs = len(ports["input"])
+    outputs = len(ports["output"])
     ports["input"] -= clocks
     for (kind, bound), named in found.items():
         missing = ports[kind] - named
         if missing:
             fail(f"{len(missing)} {kind} ports without a {bound} delay, "
                  f"first {sorted(missing)[0]}")
-    return len(ports["input"]) + len(ports["output"])
+    return len(ports["input"]) + len(ports["output"]), inputs, outputs
 
 
 def main():
@@ -144,11 +175,12 @@ def main():
     report_dir = Path(sys.argv[2])
     result_dir = Path(sys.argv[3])
 
-    delays = port_delays(result_dir)
+    delays, inputs, outputs = port_constraints(result_dir)
     violations, markers = route_violations(log_dir, report_dir)
     (routed, nets), slack, tns = final_timing(log_dir)
 
     print(f"{delays} ports with minimum and maximum delays against the reference pin")
+    print(f"{inputs} inputs with a drive and a load, {outputs} outputs with a load")
     print(f"nets routed {routed} of {nets}")
     print(f"router drc violations {violations} (markers {markers})")
     for corner in CORNERS:
