@@ -7,31 +7,31 @@ module phk_router_alloc_flat
     localparam int unsigned VC_INDEX_W = $clog2(VCS),
     localparam int unsigned SUM_W      = $clog2(VCS * DEPTH + 1)
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              xy_only,
-    input  logic   [NUM_CLASSES-1:0][  WEIGHT_W-1:0]          class_weight,
-    input  logic   [     RATE_W-1:0]                          c0_rate,
-    input  logic   [    BURST_W-1:0]                          c0_burst,
-    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]          front_valid,
-    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]          front_head,
-    input  route_t [  NUM_PORTS-1:0][       VCS-1:0]          front_route,
-    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]          front_ordered,
-    input  logic   [  NUM_PORTS-1:0][       VCS-1:0][AGE_W-1:0] front_level,
-    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]          active,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 xy_only,
+    input  logic   [NUM_CLASSES-1:0][  WEIGHT_W-1:0]             class_weight,
+    input  logic   [     RATE_W-1:0]                             c0_rate,
+    input  logic   [    BURST_W-1:0]                             c0_burst,
+    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]             front_valid,
+    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]             front_head,
+    input  route_t [  NUM_PORTS-1:0][       VCS-1:0]             front_route,
+    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]             front_ordered,
+    input  logic   [  NUM_PORTS-1:0][       VCS-1:0][ AGE_W-1:0] front_level,
+    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]             active,
     input  logic   [  NUM_PORTS-1:0][       VCS-1:0][PORT_W-1:0] alloc_port,
-    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]          alloc_escape,
-    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]          head_free,
-    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]          has_credit,
-    input  logic   [  NUM_PORTS-1:0][     SUM_W-1:0]          credit_sum,
-    output logic   [  NUM_PORTS-1:0]                          first_valid,
-    output logic   [  NUM_PORTS-1:0][VC_INDEX_W-1:0]          first_vc,
-    output logic   [  NUM_PORTS-1:0][    PORT_W-1:0]          first_port,
-    output logic   [  NUM_PORTS-1:0]                          first_escape,
-    output logic   [  NUM_PORTS-1:0]                          second_valid,
-    output logic   [  NUM_PORTS-1:0][VC_INDEX_W-1:0]          second_vc,
-    output logic   [  NUM_PORTS-1:0][    PORT_W-1:0]          second_port,
-    output logic   [  NUM_PORTS-1:0]                          second_escape
+    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]             alloc_escape,
+    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]             head_free,
+    input  logic   [  NUM_PORTS-1:0][       VCS-1:0]             has_credit,
+    input  logic   [  NUM_PORTS-1:0][     SUM_W-1:0]             credit_sum,
+    output logic   [  NUM_PORTS-1:0]                             first_valid,
+    output logic   [  NUM_PORTS-1:0][VC_INDEX_W-1:0]             first_vc,
+    output logic   [  NUM_PORTS-1:0][    PORT_W-1:0]             first_port,
+    output logic   [  NUM_PORTS-1:0]                             first_escape,
+    output logic   [  NUM_PORTS-1:0]                             second_valid,
+    output logic   [  NUM_PORTS-1:0][VC_INDEX_W-1:0]             second_vc,
+    output logic   [  NUM_PORTS-1:0][    PORT_W-1:0]             second_port,
+    output logic   [  NUM_PORTS-1:0]                             second_escape
 );
 
   phk_router_front_if #(.CLASSES(CLASSES)) front[NUM_PORTS] ();
@@ -42,11 +42,9 @@ module phk_router_alloc_flat
   phk_router_grant_if #(.CLASSES(CLASSES)) grant[NUM_PORTS] ();
   phk_router_request_if #(.CLASSES(CLASSES)) requests ();
 
-  // The tail flag is not read by the allocators, so it is tied off here.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
     assign front[port].valid = front_valid[port];
     assign front[port].head = front_head[port];
-    assign front[port].tail = '0;
     assign front[port].route = front_route[port];
     assign front[port].ordered = front_ordered[port];
     assign front[port].level = front_level[port];
