@@ -169,7 +169,12 @@ if { $::env(TIMING_STAGE) == "netlist" } {
   # The register block's reset register, the second after rst_n, drives that block alone,
   # whose net is buffered only in the block's own layout and timed there from its rst_n
   # port. The rst_n port and the net from the first reset register to the tiles are timed.
-  set_false_path -from [unit_reset_registers 2]
+  # The register block is flattened into the fabric netlist, so its register is found by name.
+  set csr_reset [get_cells -quiet {csr_reset_q*}]
+  if { [llength $csr_reset] != 1 } {
+    error "no single reset register of the register block in the fabric netlist"
+  }
+  set_false_path -from $csr_reset
 } elseif { $::env(TIMING_STAGE) == "final" } {
   source $::env(SCRIPTS_DIR)/load.tcl
   load_design 6_final.odb 6_final.sdc
