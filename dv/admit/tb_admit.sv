@@ -18,6 +18,7 @@ module tb_admit;
   localparam int unsigned COUNTS_CODE_W = COUNTS_W + secded_check_w(COUNTS_W);
   // the drain status follows a send or an acknowledgement within this many cycles
   localparam int unsigned DRAIN_SETTLE = 8;
+  localparam int unsigned IDLE_PERIOD = 8 * NODES;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -209,6 +210,7 @@ module tb_admit;
       "fair_shrink": ;
       "reset_one_edge": ;
       "idle_period": ;
+      "escape_stall": ;
       "ecc_tables": begin
         num_packets = 8000;
         max_len = 8;
@@ -249,6 +251,7 @@ module tb_admit;
   bit           model_waited;
   int unsigned  cycle;
   int unsigned  idle_cycles;
+  int unsigned  credits_start [NUM_VCS];
   inject_flit_t expected_flit     [      $];
   int unsigned  expected_vc       [      $];
   int unsigned  buffer_count      [NUM_VCS];
@@ -449,6 +452,7 @@ module tb_admit;
   always @(posedge clk) begin
     if (test_name == "fence" || test_name == "fence_pair" || test_name == "drain" ||
         test_name == "reset_edge" || test_name == "pending_lost" || test_name == "idle_period" ||
+        test_name == "escape_stall" ||
         traffic_test) begin
       // the fence and traffic tests drive the unit from their own processes
     end else if (!rst_n) begin
@@ -610,6 +614,7 @@ module tb_admit;
 
       // admission decision for the staged flit, then the ingress handshake
       reserved_go_dest = -1;
+      credits_start = model.credits;
       begin
         bit go;
         bit want_ready;
@@ -728,6 +733,7 @@ module tb_admit;
         last_ack_cycle = cycle;
       end
       if (link.credit_valid) model.credits[link.credit_vc]++;
+      model.count_stall(credits_start, link.credit_valid, int'(link.credit_vc));
 
       // ingress side
       if (inject.valid && inject.ready) begin
@@ -741,7 +747,7 @@ module tb_admit;
         flit_index = 0;
         packets_made++;
         if (pause_percent != 0 && $urandom_range(99) < pause_percent) begin
-          pause_until = cycle + $urandom_range(3 << IDLE_PERIOD_W, 2 << IDLE_PERIOD_W);
+          pause_until = cycle + $urandom_range(3 * IDLE_PERIOD, 2 * IDLE_PERIOD);
         end
       end
       if (inject.valid && !inject.ready) begin
@@ -1008,6 +1014,7 @@ module tb_admit;
   `include "tb_admit_pending_lost.svh"
   `include "tb_admit_traffic.svh"
   `include "tb_admit_idle.svh"
+  `include "tb_admit_stall.svh"
 
   // cycle counter for the age level
   always @(posedge clk) begin

@@ -14,12 +14,21 @@
   int unsigned fence_drops;
   int unsigned fence_uncorrected;
 
+  // credits of one vc held back until released in a chosen cycle
+  int          held_vc = -1;
+  int unsigned held_credits [$];
+  longint      held_release_at = -1;
+
   // link and counter monitor, credits returned one per cycle
   always @(posedge clk) begin
     if ((test_name == "fence" || test_name == "fence_pair" || test_name == "drain"
-         || test_name == "idle_period") && rst_n) begin
-      if (link.valid) begin
+         || test_name == "idle_period" || test_name == "escape_stall") && rst_n) begin
+      if (link.valid && int'(link.vc) == held_vc) begin
+        held_credits.push_back(int'(link.vc));
+      end else if (link.valid) begin
         fence_credits.push_back(int'(link.vc));
+      end
+      if (link.valid) begin
         if (link_ctrl.ftype[0]) begin
           fence_sent.push_back('{int'(link_hdr.dest), int'(link_hdr.cls), int'(link_hdr.seq),
                                  link_hdr.mode});
@@ -36,9 +45,12 @@
 
   always @(negedge clk) begin
     if (test_name == "fence" || test_name == "fence_pair" || test_name == "drain"
-        || test_name == "idle_period") begin
+        || test_name == "idle_period" || test_name == "escape_stall") begin
       link.credit_valid = 1'b0;
-      if (rst_n && fence_credits.size() != 0) begin
+      if (rst_n && held_credits.size() != 0 && held_release_at == longint'(now)) begin
+        link.credit_valid = 1'b1;
+        link.credit_vc = VC_W'(held_credits.pop_front());
+      end else if (rst_n && fence_credits.size() != 0) begin
         link.credit_valid = 1'b1;
         link.credit_vc = VC_W'(fence_credits.pop_front());
       end
@@ -114,7 +126,7 @@
 
   // every flow goes idle, so that the next packet of a flow with nothing outstanding is open
   task automatic fence_idle();
-    repeat (2 << IDLE_PERIOD_W) @(negedge clk);
+    repeat (2 * IDLE_PERIOD) @(negedge clk);
   endtask
 
   task automatic expect_head(int unsigned dest, int unsigned cls, int unsigned seq, mode_e mode);

@@ -1,11 +1,11 @@
   // Directed test of the idle periods of rule 1. Each pair of heads of one flow is decided in
   // chosen cycles around the period boundaries, the first acknowledged before the second.
-  localparam int unsigned IDLE_PERIOD = 1 << IDLE_PERIOD_W;
 
   int unsigned idle_link_now [$];
 
   always @(posedge clk) begin
-    if (test_name == "idle_period" && rst_n && link.valid && link_ctrl.ftype[0]) begin
+    if ((test_name == "idle_period" || test_name == "escape_stall") && rst_n && link.valid
+        && link_ctrl.ftype[0]) begin
       idle_link_now.push_back(int'(now));
     end
   end

@@ -21,6 +21,7 @@ package tb_admit_pkg;
     longint sent_period[][];
     bit held[];
     int unsigned credits[NUM_VCS];
+    int unsigned escape_quiet[NUM_CLASSES];
 
     function new(int unsigned nodes, int unsigned self, int unsigned ordered_max);
       this.nodes = nodes;
@@ -49,11 +50,12 @@ package tb_admit_pkg;
         held[dest] = 1'b0;
       end
       foreach (credits[vc]) credits[vc] = VC_DEPTH;
+      foreach (escape_quiet[cls]) escape_quiet[cls] = 0;
     endfunction
 
-    // idle periods counted from the cycle after reset, in which now is 0
-    static function longint period_of(longint cycle);
-      return cycle >>> IDLE_PERIOD_W;
+    // idle periods of 8 cycles per node, counted from the cycle after reset, in which now is 0
+    function longint period_of(longint cycle);
+      return cycle / (8 * nodes);
     endfunction
 
     // no head of the flow sent in this period or the one before
@@ -61,10 +63,25 @@ package tb_admit_pkg;
       return sent_period[dest][cls] + 1 < period_of(cycle);
     endfunction
 
+    // 64 cycles in a row, each starting with a flit on the escape vc of the class not yet
+    // credited, and none credited in it
+    function bit escape_stalled(int cls);
+      return escape_quiet[cls] >= 64;
+    endfunction
+
+    function void count_stall(int unsigned start[NUM_VCS], bit credit_valid, int unsigned credit_vc);
+      foreach (escape_quiet[cls]) begin
+        int unsigned vc;
+        vc = 2 * cls + 1;
+        if (start[vc] == VC_DEPTH || (credit_valid && credit_vc == vc)) escape_quiet[cls] = 0;
+        else escape_quiet[cls]++;
+      end
+    endfunction
+
     function decision_e decide(int dest, int cls, int len, bit waited, longint cycle);
       int unsigned total;
       total = open_count[dest][cls] + ordered_count[dest][cls] + reserved_count[dest][cls];
-      if (total == 0 && !waited && idle(dest, cls, cycle)) return DECIDE_OPEN;
+      if (total == 0 && !waited && (idle(dest, cls, cycle) || escape_stalled(cls))) return DECIDE_OPEN;
       if (open_count[dest][cls] == 0 && reserved_count[dest][cls] == 0
           && ordered_count[dest][cls] < ordered_max)
         return DECIDE_ORDERED;

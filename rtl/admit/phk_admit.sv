@@ -33,6 +33,8 @@ module phk_admit
   localparam logic [2:0] TABLE_SENT = 3'd0;
   localparam logic [2:0] TABLE_ACKED = 3'd1;
   localparam int unsigned NODE_LIMIT = NODES;
+  localparam int unsigned IDLE_PERIOD_W = idle_period_w(NODES);
+  localparam int unsigned STALL_COUNT_W = $clog2(ESCAPE_STALL_CYCLES + 1);
   // four classes of 255 ordered packets, and the one reserved packet of the destination
   localparam int unsigned IN_FLIGHT_W = $clog2(NUM_CLASSES * 255 + 2);
 
@@ -351,7 +353,34 @@ module phk_admit
     end
   end
 
-  assign head_idle = !sent_recently[head_flow] && !(send_valid && (send_flow == head_flow));
+  // A class whose local escape vc has held flits without a credit back for the stall time
+  // treats its flows as idle, so a flow with nothing outstanding goes open round the stall.
+  logic [NUM_CLASSES-1:0][STALL_COUNT_W-1:0] escape_stall_count;
+  logic [NUM_CLASSES-1:0]                    escape_held;
+  logic [NUM_CLASSES-1:0]                    escape_credited;
+  logic [NUM_CLASSES-1:0]                    escape_stalled;
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      escape_held[cls] = (credits[escape_vc(CLASS_W'(cls))] != CREDIT_W'(VC_DEPTH));
+      escape_credited[cls] = to_router.credit_valid &&
+          (to_router.credit_vc == escape_vc(CLASS_W'(cls)));
+      escape_stalled[cls] = (escape_stall_count[cls] == STALL_COUNT_W'(ESCAPE_STALL_CYCLES));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (!rst_n || !escape_held[cls] || escape_credited[cls]) begin
+        escape_stall_count[cls] <= '0;
+      end else if (!escape_stalled[cls]) begin
+        escape_stall_count[cls] <= escape_stall_count[cls] + 1'b1;
+      end
+    end
+  end
+
+  assign head_idle = (!sent_recently[head_flow] && !(send_valid && (send_flow == head_flow)))
+      || escape_stalled[in_flit.hdr.cls];
 
   // admission mode
   logic  head_wait;

@@ -52,6 +52,7 @@ module phk_admit_checker
   localparam int unsigned DEST_W = $clog2(NODES);
   localparam int unsigned FLOWS = NODES * NUM_CLASSES;
   localparam int unsigned FLOW_W = DEST_W + CLASS_W;
+  localparam int unsigned IDLE_PERIOD_W = idle_period_w(NODES);
 
   // verilator lint_off UNUSEDSIGNAL
   // fields outside ordering and flit type are the router's concern
@@ -431,6 +432,21 @@ module phk_admit_checker
   assign reset_flow = flow_reset_flow[FLOW_W-1:0];
   assign stage_flow = {stage_hdr.dest[DEST_W-1:0], stage_hdr.cls};
 
+  // cycles in a row in which the local escape vc of a class held a flit on the link then or
+  // before without its credit, and returned no credit
+  int unsigned escape_quiet[NUM_CLASSES];
+
+  always_ff @(posedge clk) begin
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (!rst_n || (credit[2*cls+1] == VC_DEPTH && !(link_valid && link_vc == VC_W'(2 * cls + 1)))
+          || (credit_valid && credit_vc == VC_W'(2 * cls + 1))) begin
+        escape_quiet[cls] <= 0;
+      end else begin
+        escape_quiet[cls] <= escape_quiet[cls] + 1;
+      end
+    end
+  end
+
   // A head decided this cycle sees the heads decided before it, which are on the link by now,
   // and the sequenced acknowledgements that arrived two cycles ago or earlier. One that finds
   // nothing outstanding changes no count.
@@ -450,8 +466,9 @@ module phk_admit_checker
   always_comb begin
     logic idle;
     logic held_now;
-    idle = !(link_head && link_flow == stage_flow)
-        && (sent_period[stage_flow] + 1 < (cycles >>> IDLE_PERIOD_W));
+    idle = (!(link_head && link_flow == stage_flow)
+            && (sent_period[stage_flow] + 1 < (cycles >>> IDLE_PERIOD_W)))
+        || (escape_quiet[stage_hdr.cls] >= ESCAPE_STALL_CYCLES);
     held_now = held[stage_hdr.dest[DEST_W-1:0]] || (link_head && link_hdr.mode == MODE_RESERVED
         && link_hdr.dest[DEST_W-1:0] == stage_hdr.dest[DEST_W-1:0]);
     stage_wait = 1'b0;

@@ -45,9 +45,9 @@ package phk_pkg;
   localparam int unsigned AGE_BAND_W = 7;
   localparam logic [EPOCH_W-1:0] AGE_TOP = EPOCH_W'((1 << AGE_W) - 1);
 
-  // admission idle periods of 2**IDLE_PERIOD_W cycles, longer than the acknowledgement round
-  // trip of the 8x8 build
-  localparam int unsigned IDLE_PERIOD_W = 7;
+  // admission idle period and escape stall time of the open rule
+  localparam int unsigned IDLE_CYCLES_PER_NODE = 8;
+  localparam int unsigned ESCAPE_STALL_CYCLES = 64;
 
   // reorder store
   localparam int unsigned STORE_FLITS = 1024;
@@ -80,6 +80,10 @@ package phk_pkg;
 
   function automatic int unsigned res_pages(int unsigned nodes);
     return (STORE_PAGES - INORDER_MIN_PAGES) / (nodes - 1);
+  endfunction
+
+  function automatic int unsigned idle_period_w(int unsigned nodes);
+    return $clog2(IDLE_CYCLES_PER_NODE * nodes);
   endfunction
 
   function automatic int unsigned inorder_pages(int unsigned nodes);
