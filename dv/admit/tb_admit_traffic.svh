@@ -341,6 +341,20 @@
       repeat ($urandom_range(900, 600)) @(posedge clk);
       for (int round = 0; round < 4; round++) begin
         if (round != 0) repeat ($urandom_range(250, 150)) @(posedge clk);
+
+        // The flow goes idle and then sends open, reserved and a third frame that waits, which
+        // a busy flow never does, because it stays ordered.
+        if (round % 2 == 0) begin
+          traffic_avoid_dest = dest;
+          repeat (2 * IDLE_PERIOD + traffic_ack_max + 50) @(posedge clk);
+          traffic_avoid_dest = -1;
+          waited_cycles = 0;
+          while (!(u_dut.stage_valid && !u_dut.in_packet && u_dut.in_head && u_dut.head_wait
+                   && int'(u_dut.head_flow) == traffic_flow(dest, cls)) && waited_cycles < 1000) begin
+            @(posedge clk);
+            waited_cycles++;
+          end
+        end
         $display("[%0d] FLOW_RESET %0d/%0d without the fence", traffic_tick, dest, cls);
         traffic_flow_reset(dest, cls, 1'b0);
       end
@@ -359,7 +373,7 @@
       $display("[%0d] fenced, drained after %0d cycles, FLOW_RESET %0d/%0d", traffic_tick,
                waited_cycles, dest, cls);
       traffic_flow_reset(dest, cls, 1'b0);
-      repeat (8) @(posedge clk);
+      repeat (2 * IDLE_PERIOD) @(posedge clk);
       traffic_avoid_dest = -1;
       repeat (2000) @(posedge clk);
 
