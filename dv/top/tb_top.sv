@@ -146,6 +146,7 @@ module tb_top #(
   `include "phk_tb_tests_ordered.svh"
   `include "phk_tb_tests_row.svh"
   `include "phk_tb_tests_reset.svh"
+  `include "phk_tb_tests_escape.svh"
 
   initial begin
     string name;
@@ -224,6 +225,7 @@ module tb_top #(
       "lone_source": test_lone_source();
       "stopped_sink_row": test_stopped_sink_row();
       "latency_ordered": test_latency_ordered();
+      "escape_stall_open": test_escape_stall_open();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
