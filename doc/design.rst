@@ -126,8 +126,9 @@ changes no table and is reported as ``PROTOCOL``.
 
 The idle condition of the open rule is kept in two flop vectors of one bit
 per flow. One marks the flows that sent a head in the current period of
-``2**IDLE_PERIOD_W`` cycles (128) and the other those that sent one in the
-current or the previous period. At the end of a period the first vector
+``2**idle_period_w(NODES)`` cycles (8 per node, so 128 in the 4x4 build and
+512 in the 8x8 build) and the other those that sent one in the current or the
+previous period. At the end of a period the first vector
 becomes the second and is cleared. The bits are set from the sent table
 write a cycle after the decision, which keeps the decision's late signals out
 of their inputs, so a send from the last cycle of a period is added to the
@@ -140,15 +141,29 @@ At zero load a sequenced acknowledgement reaches the admission unit
 ``6 + 5*H`` cycles after its head is on the local link (3 cycles for each data
 router and 2 for each acknowledgement router, measured at every distance of
 the 4x4 build by ``top/latency_ordered``). That is 76 cycles, or 79 from
-decision to decision, over the 14 hops of the 8x8 build, so the period of 128
-cycles is longer than every zero-load round trip and a flow that sends once
-per period or more often stays ordered. A flow whose packets are more than two
-periods apart sends each one open on the adaptive VCs, which keeps adaptive
-routing for the sparse flows of a loaded mesh. With every source saturated at
-8x8 with uniform destinations, a flow carries about one packet in 3,900
-cycles, so about 5% of the packets that find nothing outstanding follow
-another of their flow within the idle window (1.5 periods on average) and are
-sent ordered.
+decision to decision, over the 14 hops of the 8x8 build, so both periods are
+longer than every zero-load round trip and a flow that sends once per period
+or more often stays ordered. The period grows with the node count because a
+lone source spreads its packets over every other node. At line rate each flow
+then sends about once in ``NODES - 1`` cycles with geometric gaps, and with a
+period of 128 cycles in the 8x8 build many of its heads would find their flow
+idle, each of them starting again with an open packet and a wait. A flow whose
+packets are more than two periods apart sends each one open on the adaptive
+VCs, which keeps adaptive routing for the sparse flows of a loaded mesh. With
+every source saturated at 8x8 with uniform destinations, a flow carries about
+one packet in 3,900 cycles, so about 18% of the packets that find nothing
+outstanding follow another of their flow within the idle window (1.5 periods
+on average) and are sent ordered.
+
+Each class has a counter of 7 bits (28 flops in all) for the escape VC of the
+local link. It counts the cycles in which the credit count of that VC is below
+16 and no credit of the VC arrives, is cleared by a credit of the VC or when
+all 16 credits are back, and stops at 64. At 64 the class is stalled and the
+decision treats every flow of the class as idle, so a flow with nothing
+outstanding goes open on the adaptive VC instead of queueing behind a stopped
+sink's packets in the local escape VC. The counters read only the credit
+counts and the credit input, so they add one OR term per class to the idle
+input of the decision.
 
 The flow tables are in RAM behind the protected wrapper ``phk_ram_ecc``, which
 encodes every word with SECDED and keeps two copies written together (see the

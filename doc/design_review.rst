@@ -379,6 +379,23 @@ net reported, although S-1 leaves a configuration bit undriven. The review did
 not run the router, admission, top-level or 8x8 suites, synthesis, the formal
 tasks or the gate-level check.
 
+Rows M-1 to M-4 come from a review of the change that sends a packet open only
+when its flow is idle, rule 1 of Flows and admission modes. The review worked
+from the statement of work and the interface specification, and read neither
+the RTL, the testbenches nor the design description. It worked ordering
+across period boundaries (heads at cycles 127, 255 and 256, and at 0, 200 and
+383), open, reserved and ordered packets with a reservation shared by two
+classes, the own port, forced dimension order, fenced and unfenced flow
+resets, flows fenced at either end, a disabled destination and a port in
+discard. It also worked the store argument, the number range, the progress
+bound, acknowledgements and ``DRAINED``, a lone 4x4 source, the zero-load
+latency of a single stream, the source fair share and 8x8 saturation and
+fairness. Outside the rows these showed no fault. Its throughput figures came
+from a model of the admission rules written outside the project (one source,
+rules 1 to 4, a round trip of ``4H + 7`` cycles and ``6H + 11`` as a slow
+case), not from simulation, and the review ran no RTL. The fixes of rows M-1
+to M-4 are applied.
+
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
 .. list-table::
@@ -1968,3 +1985,91 @@ The last column names the test or run that covers each row, and says where it ha
        plan, the reference model and the bound tests. The rows of earlier
        review rounds keep the figures of their time.
      - documents and the model only, no test
+   * - M-1
+     - In the 4x4 build with ``STALL_LIMIT`` 4096, sink 3 holds TREADY low
+       from reset and port 0 sends 140 one-flit class 1 frames to port 3 at
+       line rate. 64 of them take descriptors, 5 sit in the output stage and
+       the rest fill the class 1 escape VCs of landing buffer 3 and routers
+       3, 2 and 1 and put about 6 in the local escape VC of router 0. From
+       cycle 400 port 0 sends a one-flit class 1 frame to port 1 every 64
+       cycles. Before the idle condition each of them went open on the free
+       adaptive VC and arrived in about 10 cycles. With it the second and
+       later ones go ordered and queue behind the port 3 packets until port 3
+       enters discard, about 3,700 cycles later, and TREADY of port 0 holds
+       every frame of the source for that time. The known limitation then
+       covers every flow that sent a head in its current or previous idle
+       period, the common shape of moderate traffic.
+     - major
+     - Fixed by the second proposal. While the escape VC of a class on the
+       local link has held flits for 64 cycles without a credit back, every
+       flow of the class counts as idle, so a flow with nothing outstanding
+       goes open on the adaptive VC (Flows and admission modes). The known
+       limitation now names the flows that still wait, those with packets on
+       the stalled escape VCs and those that are not idle while the stall
+       holds escape VCs beyond their source's router only.
+     - top ``escape_stall_open``, the case above, passes with all 51 frames
+       to port 1 delivered by cycle 3,612, the worst 12 cycles after it was
+       handed to the driver, and port 3 in discard from cycle 4,113. On the
+       RTL before the fix the second frame to port 1 is still not delivered
+       when port 3 enters discard. ``escape_stall_open_spaced`` sends the
+       port 1 frames 300 cycles apart and passes before and after the fix
+       (worst 12 cycles). Admission ``escape_stall`` decides a flow 63 and
+       64 cycles into a stall, also after a credit, and in another class. It
+       fails on the RTL before the fix with the flow sent ordered at 64
+       cycles
+   * - M-2
+     - The idle period of 128 cycles does not scale to the 8x8 build. A lone
+       8x8 source sending one-flit class 1 frames to 63 uniform destinations
+       at line rate sends a head of a flow every 63 cycles on average with
+       geometric gaps, so many heads find their flow idle, and each restarts
+       with an open packet, a reserved one and a wait. The review's model
+       gives 0.74 flit per cycle from corner node 0 and 0.92 from node 27,
+       against 0.99 and 0.995 with a period of 512 cycles.
+     - minor
+     - Fixed by the first proposal. The idle period is 8 cycles per node,
+       128 cycles in the 4x4 build and 512 in the 8x8 build, aligned on
+       ``now``. The design description estimates that about 18% of the
+       heads that find nothing outstanding at 8x8 saturation are then sent
+       ordered, against 5% before. Neither figure is measured.
+     - the lone-source test in the 8x8 bench from node 0 (seed 311), run
+       once and not listed: 0.837 flit per cycle for 1-flit frames to
+       uniform destinations, below 0.90 because each phase of 1,200 flits
+       starts with all 63 flows idle, 1.000 and 0.960 for 2- and 4-flit
+       frames, 0.980 to its own port and 0.969 to 1.000 in bursts.
+       ``throughput8`` and ``fairness8`` were not run again on the change,
+       and no 8x8 run measures the steady state of the review's case
+   * - M-3
+     - The specification does not say where the record of heads sent is
+       kept, how it is protected or what ``rst_n`` does to it. A flow reset
+       leaves it as it is, which rules out table 0, yet State tables says
+       that every per-flow word of the admission unit is a SECDED word in two
+       copies and has no row for the record. Whether a flow is idle in the
+       first cycle after ``rst_n``, or 65,536 cycles after its last head, is
+       not stated either. None of this can reorder a flow, but it decides
+       ``OPEN_SENT`` and ``ORDERED_SENT`` in a directed test.
+     - minor
+     - Fixed. Flows and admission modes says that ``rst_n`` makes every flow
+       idle, that the record is held in flops outside the state tables
+       without a code, that an error in it can change only whether a packet
+       with nothing outstanding is sent open or ordered, and that the wrap of
+       ``now`` falls on a period boundary. The record is two bit vectors
+       cleared at period boundaries and keeps no stamp.
+     - admission ``idle_period`` (a flow reset keeps the head sent before it,
+       and ``rst_n`` clears every period). The 4x4 counter test that the
+       review proposed is not written
+   * - M-4
+     - Sequence number range said that the outstanding packets of a flow are
+       at most one open and one reserved packet, or at most 255 ordered
+       packets. Rule 3 does not look at ordered packets, so when rule 2 fails
+       only on the cap a packet with a free reservation is sent reserved, and
+       256 are outstanding. This was there before the change.
+     - minor
+     - Reworded as proposed, with the reserved packet counted once in the
+       sum. The sum is 255 ordered packets (the cap, below the 256 places of
+       the 8x8 path) or 128 in the 4x4 build, the reserved packet, 64 with
+       in-order descriptors and 5 in the output stage, so the bound is 325
+       packets of a flow in the 8x8 build (326 before, which counted 256
+       places and the slot) and 198 in the 4x4 build.
+     - admission ``ordered_limit_seed1``, whose model sends a packet reserved
+       when only the cap fails (14 reserved of 1,500). No test holds 255
+       ordered packets and a reserved one in the fabric

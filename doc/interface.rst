@@ -446,15 +446,41 @@ in one of three modes, applying these rules in order:
 A packet is outstanding from the cycle its head is sent into the router until
 the source receives its sequenced acknowledgement. A head is sent in the cycle
 in which the admission unit decides it, which is the cycle before its first
-flit is on the local link. Time at the source is divided into idle periods of
-128 cycles, each starting in a cycle in which bits [6:0] of ``now`` are 0. A
-flow is idle in a cycle when none of its heads was sent in that cycle's
-period before it or in the period before that. A flow that sent a head fewer
-than 128 cycles earlier is therefore never idle, and one that sent none for
-256 cycles always is. Every flow is idle after reset, and a flow reset does not
-change which heads count as sent. A source holds at most one reservation per
+flit is on the local link. A source holds at most one reservation per
 destination, shared by its four classes. Open and reserved packets enter the
 mesh on the adaptive VC of their class and ordered packets on the escape VC.
+
+Time at the source is divided into idle periods of 8 cycles per node, which
+is 128 cycles in the 4x4 build and 512 cycles in the 8x8 build. A period
+starts in every cycle in which bits [6:0] of ``now`` (4x4 build) or bits
+[8:0] (8x8 build) are 0. A flow is idle in a cycle when either of these
+holds:
+
+* None of its heads was sent in that cycle's period before it or in the
+  period before that. A flow that sent a head less than one period earlier
+  is therefore not idle by this condition, and one that sent none for two
+  periods is.
+* The escape VC of its class on the local link, from the admission unit to
+  the router of the same node, is stalled.
+
+Flits are outstanding on the escape VC of class ``c`` of the local link in a
+cycle when the flits of that VC on the link in that cycle or earlier
+outnumber the credits of that VC returned before it. A cycle counts toward a
+stall of the VC when flits are outstanding on it and no credit of the VC is
+returned in the cycle. The VC is stalled in a cycle when each of the 64
+cycles before it counts. Each class is counted on its own, so a stall of one
+class makes no flow of another class idle. A packet of a stalled class that
+has nothing of its flow outstanding and has not waited is therefore sent open
+on the adaptive VC, and does not queue behind the flits that hold the escape
+VC.
+
+``rst_n`` makes every flow idle, and a flow reset does not change which heads
+count as sent. The record of heads sent is held in flops. It is not one of the
+state tables (see `State tables`_) and has no code, and an error in it can
+change only whether a packet with nothing outstanding is sent open or
+ordered. The record keeps no time stamp and periods follow the bits of
+``now``, whose wrap every 65,536 cycles falls on a period boundary in both
+builds, so the wrap does not change which flows are idle.
 
 Open and ordered packets are in-order packets. They always reach the
 destination in sequence, because an open packet has no outstanding
@@ -463,7 +489,8 @@ channels. Only a reserved packet can arrive ahead of its predecessor, and it
 lands in space set aside for it. A packet that fails rule 1 only because its
 flow is not idle has nothing outstanding, so it meets rule 2 and is sent
 ordered. The idle condition keeps a flow that sends often in ordered mode
-between packets, and it does not change the ordering argument.
+between packets, and it does not change the ordering argument, because a
+packet is sent open only when nothing of its flow is outstanding.
 
 Acknowledgements
 ~~~~~~~~~~~~~~~~
@@ -614,10 +641,11 @@ packets of one flow that are anywhere in the fabric span fewer than 4096
 numbers. They do, by a wide margin.
 
 * The outstanding packets of a flow are either at most one open and one
-  reserved packet, or at most 255 ordered packets. Rule 1 needs no packet
-  outstanding, a reservation admits one packet, rule 2 needs no open or
-  reserved packet outstanding and caps the ordered count, and a packet that
-  meets both rules 2 and 3 is sent ordered.
+  reserved packet, or at most 255 ordered packets and one reserved packet.
+  Rule 1 needs no packet outstanding, a reservation admits one packet, and
+  rule 2 needs no open or reserved packet outstanding and caps the ordered
+  count. Rule 3 does not look at ordered packets, so a packet that fails rule
+  2 only on the cap is sent reserved when the reservation is free.
 * Ordered packets that have not reached the egress decision stage sit in the
   escape VCs of one XY path. That path has ``H + 1`` router input VCs and one
   egress landing VC of 16 flits each, and every packet has at least one
@@ -630,8 +658,12 @@ numbers. They do, by a wide margin.
   most 70 packets of a flow are past the decision stage and not yet taken at
   the master port.
 
-At most 326 packets of one flow (198 in the 4x4 build) are therefore in the
-fabric at any time.
+The reserved packet of a flow is either in the mesh on adaptive VCs or in the
+source's slot, so it is counted once. A flow therefore has at most 255 ordered
+packets before the decision stage in the 8x8 build (the cap, below the 256
+places) or 128 in the 4x4 build, one reserved packet, 64 packets with
+in-order descriptors and 5 in the output stage. That is at most 325 packets of
+one flow in the fabric at any time in the 8x8 build and 198 in the 4x4 build.
 
 Progress bound
 ~~~~~~~~~~~~~~
@@ -1545,7 +1577,11 @@ Known limitations
 
 * While a port stops draining, or trickles one beat per stall interval,
   traffic between other ports that shares its escape VCs can be delayed by up
-  to about ``STALL_LIMIT`` cycles per stall event.
+  to about ``STALL_LIMIT`` cycles per stall event. This applies to a flow with
+  packets outstanding on the stalled escape VCs, whose next packets are sent
+  ordered behind them. It also applies to a flow that is not idle while the
+  stall holds escape VCs beyond its source's router but not the escape VC of
+  its class on the source's local link.
 * A sink that drains more slowly than 1088 beats per ``STALL_LIMIT`` cycles can
   be put into discard by the region wait, although it drains.
 * A packet waiting at admission holds TREADY of its source low, so later frames

@@ -534,8 +534,9 @@ Admission modes
 The admission checker predicts the mode of every head from the rules of the
 interface specification, with its own outstanding counts, the acknowledgements
 delayed by the two cycles in which they reach the decision, the reservation,
-the waited flag and the idle periods counted from reset, and stops the run on
-any other mode. It leaves a flow unchecked from a flow reset with packets of
+the waited flag, the idle periods counted from reset and the escape stall of
+each class counted from its own credit counts of the local link, and stops the
+run on any other mode. It leaves a flow unchecked from a flow reset with packets of
 the flow outstanding, or beside one of its heads, until the flow has drained.
 The admission bench model applies the same rules and predicts every head
 exactly.
@@ -557,6 +558,16 @@ exactly.
        periods two apart (open), and 168 cycles across two boundaries (open).
        Every decision cycle is checked against the one intended. A flow reset
        keeps the head sent before it, and reset clears every period.
+   * - ``escape_stall``
+     - admit
+     - A blocking flow sends a two-flit ordered packet on the class 1 escape
+       VC and its credits are held back. A class 1 flow that sent a head
+       earlier in the same period and has nothing outstanding is decided 63
+       cycles after the blocking head was on the link (ordered) and, in a
+       second round, 64 cycles after (open). With one credit returned 15
+       cycles after the head, the count starts again after it, and the flow
+       is decided 63 (ordered) and 64 (open) cycles after the credit cycle. A
+       class 2 flow decided 70 cycles after the class 1 head is sent ordered.
    * - ``lone_source_seed1``, ``lone_source_seed2``
      - top, 4x4
      - One source alone with every sink ready sends short frames to several
@@ -574,6 +585,17 @@ exactly.
        must be sent ordered and reach the port within ``3*H + 8`` cycles.
        The round trip from the first head on the local link to its
        acknowledgement at the admission unit is printed per distance.
+   * - ``escape_stall_open``, ``escape_stall_open_spaced``
+     - top, 4x4
+     - With ``STALL_LIMIT`` 4096, sink 3 holds TREADY low from the start and
+       port 0 sends 140 one-flit class 1 frames to port 3 at line rate, which
+       fill the store of port 3 and the escape VCs of the path back into
+       router 0. From cycle 400 port 0 sends a one-flit class 1 frame to
+       port 1 every 64 cycles (every 300 cycles in the spaced test) until
+       cycle 3,600. Every frame to port 1 must be delivered within 200
+       cycles of being handed to the driver, before port 3 enters discard,
+       and the worst delay is printed. Port 3 then drains again and every
+       frame is checked as in every other test.
 
 Performance and reset tests
 ---------------------------
