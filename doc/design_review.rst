@@ -2035,9 +2035,11 @@ The last column names the test or run that covers each row, and says where it ha
        once and not listed: 0.837 flit per cycle for 1-flit frames to
        uniform destinations, below 0.90 because each phase of 1,200 flits
        starts with all 63 flows idle, 1.000 and 0.960 for 2- and 4-flit
-       frames, 0.980 to its own port and 0.969 to 1.000 in bursts.
-       ``throughput8`` and ``fairness8`` were not run again on the change,
-       and no 8x8 run measures the steady state of the review's case
+       frames, 0.980 to its own port and 0.969 to 1.000 in bursts. With the
+       period of 128 cycles the same run gives 0.492, 0.766 and 0.889 for
+       1-, 2- and 4-flit frames, 0.987 to its own port and 0.947 to 0.984 in
+       bursts. ``throughput8`` and ``fairness8`` were not run again on the
+       change, and no 8x8 run measures the steady state of the review's case
    * - M-3
      - The specification does not say where the record of heads sent is
        kept, how it is protected or what ``rst_n`` does to it. A flow reset
