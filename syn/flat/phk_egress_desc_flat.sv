@@ -53,7 +53,7 @@ module phk_egress_desc_flat
   assign init.cls = init_cls;
 
   assign ready.next_valid = lookup_next_valid;
-  assign ready.next = '{bypass: 1'b0, drop: 1'b0, desc: lookup_next_desc};
+  assign ready.next = '{bypass: 1'b0, whole: 1'b0, drop: 1'b0, desc: lookup_next_desc};
 
   assign progress.valid = progress_valid;
   assign progress.desc = progress_desc;
