@@ -109,5 +109,14 @@ if { [llength $tile_outputs] > 0 } {
 }
 set_driving_cell -lib_cell $reset_driver -from_pin CLK -pin QN [get_ports rst_n]
 set_load $reset_load [get_ports rst_n]
-set_driving_cell -lib_cell $clock_driver -pin Y [get_ports clk]
 set_load $clock_load [get_ports clk]
+
+# The tile and the fabric are only timed before clock tree synthesis, where a driving cell
+# on the clock port would be charged the whole unbuffered clock net and their timing models
+# would carry that delay as a clock tree path of over 20 ns. Their clock port gets the
+# transition of the buffer instead.
+if { $::env(DESIGN_NAME) in {phk_node phk_fabric} } {
+  set_input_transition 20 [get_ports clk]
+} else {
+  set_driving_cell -lib_cell $clock_driver -pin Y [get_ports clk]
+}

@@ -276,13 +276,10 @@ foreach corner $::env(CORNERS) {
 
 # A block that stands as a black box in another gets a liberty model per corner. The
 # clock latency is taken out first, because the block that reads the model puts its
-# own latency on the clock pin. The driving cell of the clock port goes too, because
-# before clock tree synthesis it would be charged the whole unbuffered clock net of the
-# block, which the model then gives as a clock tree delay of tens of nanoseconds.
+# own latency on the clock pin.
 if { [info exists ::env(TIMING_MODEL_CELL)] && $::env(TIMING_MODEL_CELL) != "" } {
   set cell $::env(TIMING_MODEL_CELL)
   set_clock_latency 0 [get_clocks clk]
-  set_drive 0 [get_ports clk]
   foreach corner $::env(CORNERS) {
     write_timing_model -scene $corner -library_name ${cell}_$corner -cell_name $cell \
       $::env(RESULTS_DIR)/${cell}_$corner.lib

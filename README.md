@@ -27,7 +27,7 @@ Pherkad-NoC is an on-die direct-network switching fabric in SystemVerilog. The 8
 - A VC allocator that offers every free candidate output VC, and a separable request-grant-accept switch allocator with two iterations per slot, class 0 priority under a token bucket, weighted round robin for the other classes, and oldest-first selection by an age level that each sender puts on the link from a 12-bit birth epoch stamped at the ingress.
 - A source fair share term in the birth stamp: a source that injects more than one flit per `FAIR.PERIOD`/16 cycles is stamped up to `FAIR.WINDOW` epochs later than its presentation, so it loses contests downstream, while a source at or below that rate keeps its presentation time, and routers cut back on escape VCs the part of a lead that is still ahead of the clock, so that packets of other sources queued behind a led packet pay at most what it has already waited.
 - Input buffers that keep the side fields of only the three oldest unsent flits of each VC in registers, read ahead from a protected side RAM, so one VC can send a one-flit packet every cycle.
-- In-order delivery per flow through three admission modes (open, ordered on the escape network, reserved) and an egress reorder store of 32 KiB per port with end-to-end reservations, which writes and reads one flit every cycle.
+- In-order delivery per flow through three admission modes (open for a flow that has been idle, ordered on the escape network, reserved), so that a port streaming short frames to many flows keeps its rate, and an egress reorder store of 32 KiB per port with end-to-end reservations, which writes and reads one flit every cycle.
 - Per-flow admission tables and the egress descriptor and expected-number tables held in RAM as SECDED words in two copies, with single errors corrected, double errors in one copy logged with their table, and the damaged copy written back so that a fault is counted once. A word lost in both copies fences its flow (tables 0, 1 and 4) or retires its packet with its store space returned (tables 2 and 3), and every other flow runs on.
 - Ingress checks of destination, class, length, TKEEP, TLAST and idle gaps, with error tails for packets already in the mesh; egress stall timeout and port disable with discard at line rate.
 - APB registers with an identity and a version register, per-port counters, first-error capture, sticky status, a maskable interrupt, and a fence command, a drain status per destination and a reset command that recover one fenced flow while the others run. The register map for software is `include/phk_regs.h`.
@@ -57,7 +57,7 @@ make lint elab test coverage formal mutants
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` on the 4x4 fabric, on the tile at 8x8 sizes and on the 8x8 fabric over the tile's library wrapper, and slang on both builds (waivers in `rtl/lint.vlt`) |
+| `make lint` | Verilator `-Wall` on every layout wrapper of `syn/flat` over the files and parameters of its block, on the 4x4 fabric, on the tile at 8x8 sizes and on the 8x8 fabric over the tile's library wrapper, and slang on both builds (waivers in `rtl/lint.vlt` and `syn/flat/lint.vlt`) |
 | `make elab` | Yosys through `read_slang` on the 4x4 fabric: no latch, initial value, combinational loop, undriven or multiply driven net |
 | `make test` | every testbench under `dv/` with fixed seeds, built with coverage, and beside it the 8x8 bench without coverage running `smoke8` only, ending with the sum of both runs as `N passed, N failed` |
 | `make coverage` | line and branch coverage of `rtl/` merged over the last `make test`, per unit and overall, and the cover points of `dv/cover/` by name |
@@ -67,24 +67,24 @@ make lint elab test coverage formal mutants
 | `make test8` | every test of the 8x8 top-level bench: latency, throughput, fairness, far-source hot spot, malformed load and the corner cases (outside CI, up to an hour per test) |
 | `make model` | the Murphi models through rumur (installs it with apt if missing) |
 | `make synth` | ASAP7 synthesis and timing at both corners of the 8x8 design, as the tile (`node`) and the fabric with the tiles as black boxes (`fabric`), through OpenROAD-flow-scripts in `$FLOW_HOME`; `BLOCK=` picks one block of `syn/config.mk` |
-| `make pnr` | place and route of every block of the layout list, one at a time, each ending with the sign-off check `syn/signoff.py`; `BLOCK=` picks one |
+| `make pnr` | place and route of every block of the layout list (16 blocks, the router and the egress unit by unit), one at a time, each ending with the sign-off check `syn/signoff.py`, which also checks a drive and a load on every port; `BLOCK=` picks one |
 | `make gate_netlist`, `make gate` | the 4x4 tile and fabric netlists, then the gate-level checks of `dv/gate/`: a flop chain bench on the cell models in both simulators, reset from X in Icarus on one tile netlist and on the fabric netlist around a model of the tile, and the smoke test in Verilator on the fabric netlist over the tile netlist (outside CI) |
 
 Both top-level benches build the tile once as a Verilator library (`--lib-create`, file list `tile.f` in the bench folder) and the fabric and testbench over the wrapper that Verilator writes for it, which `dv/top8/tile_wrapper.py` reworks as described in `doc/verification.rst`. The 4x4 library is built with coverage. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here. A mutant in a tile unit rebuilds only the tile library on its copy and relinks the fabric objects of the product bench.
 
-The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, with the admission unit layout beside it, so every step ran slower than on an idle machine.
+The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, with two unit layouts and the tile timing beside it, so every step ran slower than on an idle machine.
 
 | Step | Wall time | Result |
 | --- | --- | --- |
-| `make lint` (beside `make test`) | 326 s | pass |
-| `make elab` (beside `make test`) | 302 s | pass |
-| `make test` | 1,760 s | 284 passed, 0 failed |
-| `make coverage` | 4 s | 98.8% of lines, 97.3% of branches, 77 checks pass |
-| `make mutants` | 1,063 s | 27 killed, each by a test the product passes in the test step, 3 waived, each proved equivalent |
-| `make formal` (three cores, beside the rest) | 651 s | 10 tasks pass |
-| whole run | about 2,820 s (47 minutes) | 400 passed, 0 failed |
+| `make lint` (beside `make test`) | 599 s | pass |
+| `make elab` (beside `make test`) | 550 s | pass |
+| `make test` | 2,381 s | 324 passed, 0 failed |
+| `make coverage` | 5 s | 98.9% of lines, 97.3% of branches, 77 checks pass |
+| `make mutants` | 1,492 s | 27 killed, each by a test the product passes in the test step, 3 waived, each proved equivalent |
+| `make formal` (three cores, beside the rest) | 968 s | 10 tasks pass |
+| whole run | about 4,200 s (70 minutes) | 440 passed, 0 failed |
 
-The slowest tests of that run were `top/fair_below_share` (296 s), `top/bound_weighted_class3` (169 s) and `top/bound_weighted_held` (168 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
+The slowest tests of that run were `top/fair_below_share` (337 s), `top/reset_edge_read` (235 s) and `top/bound_weighted_held` (198 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
 
 ## Measured results
 
@@ -99,7 +99,12 @@ The figures below were measured by the make target named beside each. Targets ar
 | One-flit packets on one router VC | 1 flit per cycle | passes with 3 to 16 flits buffered | `make test` (`router/escape_stream_deep`) |
 | One-flit heads through the admission unit | 1 head per cycle | 6,000 heads in 6,035 cycles | `make test` (`admit/busy_flows*`) |
 | Single-flow stream, 2-flit and 20-flit frames, 4x4 | 0.90 flit per cycle (test threshold) | 0.970 and 0.996 | `make test` (`top/stream`) |
-| Lone source, 4x4, every sink ready, class 1 frames of full beats, each case starting with its flows idle | 0.90 flit per cycle in every phase (the stream threshold) | two seeds: 1-, 2- and 4-flit frames to uniform destinations 0.949 to 0.962, 0.984 to 1.000 and 0.981 to 1.000; 1-flit frames to the own port in random classes 0.991; bursts of four 1- to 8-flit frames in two classes to one port 0.966 to 0.972, to two ports in one class 0.966 to 0.980, in one flow 0.983 to 0.985 (before the idle condition of the open rule 0.368, 0.593, 0.810, 0.371, 0.443, 0.425 and 0.986 on the first seed) | `make test` (`top/lone_source_*`) |
+| Lone source, 4x4, every sink ready, class 1 frames of full beats, each case starting with its flows idle | 0.90 flit per cycle in every phase (the stream threshold) | seeds 1 and 2 (sources 0 and 13): 1-, 2- and 4-flit frames to uniform destinations 0.927 to 0.963, 0.936 to 0.988 and 0.975 to 0.996; 1-flit frames to the own port in random classes 0.984 to 0.989; bursts of four 1- to 8-flit frames in two classes to one port 0.976 to 0.982, to two ports in one class 0.971 to 0.972, in one flow 0.989 to 0.990 (before the idle condition of the open rule 0.368, 0.593, 0.810, 0.371, 0.443, 0.425 and 0.986 on the first seed) | `make test` (`top/lone_source_*`) |
+| Lone source, 8x8, node 0, as the 4x4 row | 0.90 flit per cycle in every phase | fails in one phase: 1-, 2- and 4-flit frames to uniform destinations 0.837, 1.000 and 0.960, own port 0.980, bursts 0.969 to 1.000 (with the 128-cycle idle period of the 4x4 build 0.492, 0.766 and 0.889) | `make test8` (`top8/lone_source8`, known failing) |
+| Flow of a source whose local class 1 escape VC is stalled behind a stopped sink, 4x4, one frame to another port every 64 cycles | delivered, not held behind the stalled VC | 51 of 51 frames delivered by cycle 3,612 with a worst delay of 12 cycles, while the stopped port entered discard at cycle 4,113 (before the escape stall rule a frame was still undelivered then) | `make test` (`top/escape_stall_open*`) |
+| Flow reset without the fence, 4x4, written four times under load, four seeds | other flows of the source and of the fabric delivered once, in order and within the progress bound, TREADY of the source port not held | passes on four seeds (before the fix TREADY of port 11 stayed low from cycle 1,217 to 44,608 on the first seed) | `make test` (`top/flow_reset_unfenced_*`, `admit/reset_unfenced_*`) |
+| One-flit packets cut by a port disable or a stall entry | every packet counted once, as delivered or discarded | 90 top-level trials and 60 egress trials each for disable and stall pass (before the fix 10 of 60 egress disable trials counted a delivered packet as discarded too) | `make test` (`top/disable_count`, `egress/one_flit_*`) |
+| `FAIR` written under saturation, 4x4 | stamps and lead as Source fair share gives them | 0x00080FFF to 0x00100FFF, to 0x00400008, to 0x00080010, and 0x00200FFF to 0x001F0FFF pass, every head stamp matched (before the fix the lead grew to 4,048 where the rule gives 4,096) | `make test` (`top/fair_change_*`, `admit/fair_*`) |
 | Zero-load head latency of ordered heads, 4x4, 0 to 6 hops | at most 3H + 8 | 3H + 7 at every distance (256 second frames of a flow, each sent ordered 4 cycles after the acknowledgement of the first), with the acknowledgement back at the source 6 + 5H cycles after the first head left | `make test` (`top/latency_ordered`) |
 | Class shares at a port fed by every other source, 4x4, one class per source, over 9,400 flits (100 times W + 2L, L = 39) | class 0 at most its rate plus burst plus L and its weighted share of the rest, each class c > 0 at least (1 - C0_RATE/256) w_c / W of the flits less W + 2L | reset values: 4,120, 1,755, 1,750 and 1,775 flits against at most 4,189.8 and at least 1,668.5; `C0_RATE` 96, weights 2, 8, 4, 2: 4,244, 2,981, 1,464 and 711 against at most 4,321.5 and at least 2,843.5, 1,374.8 and 640.4 | `make test` (`top/hotspot_class0`) |
 | Class 0 profile at a loaded egress port, `C0_RATE` 128, `C0_BURST` 64, weights 1 and 7 | class 0 floor of the interface specification | 5,587 of 10,000 flits against 5,539 | `make test` (`egress/class0_profile`) |
@@ -113,35 +118,24 @@ The figures below were measured by the make target named beside each. Targets ar
 | Two error kinds in one cycle | every kind sets its status bit, one capture | passes: a single-bit and a double-bit error found by one state table read (`top/state_two_kinds`), two router checks (`router/ecc_two_kinds_*`) and two ingress checks on one beat (`ingress/two_checks`) | `make test` |
 | State table word lost in both copies, 4x4, tables 0 to 4 | tables 0, 1 and 4: flow fenced, no packet twice, out of order or silently lost, other flows unaffected, `FLOW_RESET` restarts the flow; tables 2 and 3: the packet retired and counted, no fence, other flows unaffected | passes in eight cases (`top/state_lost_*`): at the source 1 or 2 packets delivered and 4 or 5 frames dropped and counted, at the destination 1 delivered and 6 retired, three frames after the reset; another flow of the source or to the port took 519 to 552 cycles against 519 to 544 without the fault; for tables 2 and 3 the packet is retired and 4 later packets of its flow are delivered, the other flow taking 541 and 542 cycles against 544 and 548 (a rate the test prints but does not judge for these tables) | `make test` (`top/state_lost_*`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
-| Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | 3H + 7 at every distance (256 frames) | `make test8` (`top8/latency8`) |
-| Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | with the source fair share rule at its reset values: 0.318, 0.332 and 0.325 at offered 0.4, 0.5 and 1.0 (10,000-cycle window at 1.0); the four-class mix 0.375, 0.396 and 0.408 (before the rule 0.327 at 1.0 and 0.406 for the mix) | `make test8` (`top8/throughput8`, known failing) |
-| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | over 40,000 cycles with the source fair share rule at its reset values: adaptive 0.870 to 1.315 of the mean, dimension order beside it 0.911 to 1.123, length sampling alone 0.994 to 1.006, every source but the four corners within 0.870 to 1.125 (before the rule: adaptive 0.841 to 1.324, dimension order 0.877 to 1.178) | `make test8` (`top8/fairness8`, known failing) |
-| Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | with the source fair share rule at its reset values, which were not set on this case: adaptive 0.882 to 1.135, dimension order 0.945 to 1.134 (14 to 18 frames per source in the 20,000-cycle window, so one frame is 0.063 of the mean; before the rule adaptive 0.882 to 1.071) | `make test8` (`top8/hotspot_far8`) |
-| Class shares at a port fed by every other source, 8x8 | as the 4x4 row | reset values: 4,147, 1,783, 1,736 and 1,734 flits; `C0_RATE` 96, weights 2, 8, 4, 2: 4,169, 2,967, 1,525 and 739, all within their bounds | `make test8` (`top8/hotspot_class0_8`) |
+| Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | on the RTL before the idle condition of the open rule, not run since: 3H + 7 at every distance (256 frames) | `make test8` (`top8/latency8`) |
+| Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | on the RTL before the idle condition of the open rule, not run since: with the source fair share rule at its reset values: 0.318, 0.332 and 0.325 at offered 0.4, 0.5 and 1.0 (10,000-cycle window at 1.0); the four-class mix 0.375, 0.396 and 0.408 (before the rule 0.327 at 1.0 and 0.406 for the mix) | `make test8` (`top8/throughput8`, known failing) |
+| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | on the RTL before the idle condition of the open rule, not run since: over 40,000 cycles with the source fair share rule at its reset values: adaptive 0.870 to 1.315 of the mean, dimension order beside it 0.911 to 1.123, length sampling alone 0.994 to 1.006, every source but the four corners within 0.870 to 1.125 (before the rule: adaptive 0.841 to 1.324, dimension order 0.877 to 1.178) | `make test8` (`top8/fairness8`, known failing) |
+| Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | on the RTL before the idle condition of the open rule, not run since: with the source fair share rule at its reset values, which were not set on this case: adaptive 0.882 to 1.135, dimension order 0.945 to 1.134 (14 to 18 frames per source in the 20,000-cycle window, so one frame is 0.063 of the mean; before the rule adaptive 0.882 to 1.071) | `make test8` (`top8/hotspot_far8`) |
+| Class shares at a port fed by every other source, 8x8 | as the 4x4 row | on the RTL before the idle condition of the open rule, not run since: reset values: 4,147, 1,783, 1,736 and 1,734 flits; `C0_RATE` 96, weights 2, 8, 4, 2: 4,169, 2,967, 1,525 and 739, all within their bounds | `make test8` (`top8/hotspot_class0_8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
-| Line and branch coverage of `rtl/` over `make test` | 90% each | 98.8% of lines and 97.3% of branches, all 77 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 90% each | 98.9% of lines and 97.3% of branches, all 77 cover points hit | `make coverage` |
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps of setup slack in every path group | with the escape bound of the fair share rule: 108,420 cells (40 macros), 6,994 flops, +211 ps at WC (an input route bit into the output credit counters and an output arbiter pointer, +1,310 ps at BC); the same flow gave 108,058 cells, 6,930 flops and +214 ps on the RTL before the rule, and 107,586 cells, 6,994 flops and +155 ps on the first form of the bound (one epoch later, cut over 128 epochs) | `make synth BLOCK=router` |
 | Egress synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops, 250 ps in every path group | 80,661 cells (62 macros), 8,880 flops, +441 ps (writer state into a descriptor macro write data pin) with the egress units joined through interfaces; the decide unit alone is 31,763 cells at +382 ps | `make synth BLOCK=egress`, `make synth BLOCK=egress_decide` |
-| Admission synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 18,298 cells (the figure of the last tile run), 250 ps in every path group | 19,218 cells, 2,631 flops, +869 ps with the fair share lead counter, on the RTL before the idle condition of the open rule (not synthesized since, expected about 2,000 more cells and 512 more flops); 17,912 cells, 2,584 flops and +890 ps on the RTL before the lead counter in the same flow | `make synth BLOCK=admit` |
-| Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | RTL before the fix of design review row R9-3 (which adds 325 router cells): 223,992 cells (118 macros), 21,072 registers, over its budget; router 107,827 cells at +221 ps, egress 81,383 at +546 ps, admission 18,298 at +881 ps, ingress 8,760 at +698 ps, the rest above +1,400 ps | `make synth` |
-| 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | same run: 14,348,174 cells composed (64 tiles of 223,992 and 12,686 in the fabric logic, 813 registers), worst setup +221 ps at WC in the tile; the fabric, timed over liberty models of the tile, +289 ps at WC on a tile-to-tile link, hold -112 ps at WC and -126 ps at BC on the APB path from `penable` to `pready` before placement | `make synth` |
-| Gate level, 4x4 tile netlist (204,006 cells) with the ASAP7 cell models and the project's macro models | leaves reset from X with every control output known, and passes one top-level test | reset from X in Icarus: 10 control outputs of one tile netlist known and idle in the 64 cycles after reset (its neighbours and register block driven by the bench), and `pready`, `pslverr`, `irq` and the port handshakes of the fabric netlist known around a model of the tile; smoke test in Verilator on the fabric netlist with 16 tile netlist instances: 6 frames in order, 0 errors, 37 cycles after reset (initial state seeds 2 to 5 also pass on the netlist before the escape VC age fix), with nonblocking flop models in place of the library flop tables | `make gate_netlist`, `make gate` |
-| Place and route of the ingress, 8x8 sizes, whole, on the present RTL and the port delays with the 20 ps skew allowance | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 9,813 cells, 1,281 um2, 9,546 of 9,546 nets routed, 0 violations, WC +737 ps setup and +24 ps hold, BC +1,538 ps and +12 ps | `make pnr BLOCK=ingress` |
-| Place and route of the acknowledgement router, 8x8 sizes, whole, on the present RTL and the present port delays | as above | 2,343 cells, 306 um2, 2,187 of 2,187 nets, 0 violations, WC +1,391 and +25 ps, BC +1,850 and +14 ps | `make pnr BLOCK=ack_router` |
-| Place and route of the egress output stage, 8x8 sizes, unit by unit because the egress is past 40,000 cells, on the present port delays and the RTL before the egress units were joined through interfaces (same logic, other port names) | as above | 9,347 cells, 1,288 um2, 9,249 of 9,249 nets, 0 violations, WC +1,085 and +1 ps, BC +1,562 and +3 ps | `make pnr BLOCK=egress_output` |
-| Place and route of the egress landing buffers, 8x8 sizes, unit by unit | as above | 15,522 cells (7 macros, 50 hold buffers), 3,868 um2, 15,188 of 15,188 nets, 0 violations, WC +762 and +83 ps, BC +1,425 and +7 ps | `make pnr BLOCK=egress_landing` |
-| Place and route of the egress reader, descriptor tables and writer, 8x8 sizes, unit by unit | as above | RTL before the egress interfaces: reader 1,274 cells, desc 2,772 cells (4 macros), writer 2,899 cells, every net routed, 0 violations, worst WC +936 ps setup and 0 ps hold, worst BC +1,527 ps and 0 ps (an input wired straight to an output) | `make pnr BLOCK=egress_reader`, `egress_desc`, `egress_writer` |
-| Place and route of the tile statistics block, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | 5,665 cells, 730 um2, 5,606 of 5,606 nets, 0 violations, WC +922 and +19 ps, BC +1,638 and +9 ps | `make pnr BLOCK=tile_stats` |
-| Place and route of the egress decide unit with the ready and acknowledgement queues, 8x8 sizes, on the port delays with the 20 ps skew allowance | as above | fails (second attempt): 25,500 cells at synthesis, -30 ps of WC setup slack after global routing (total -3,173 ps) from `vc_idle[0]` into a ready queue entry, 713 hold buffers, then stopped in detailed routing when the machine ran out of memory (peak 10.1 GB), so no sign-off result (first attempt: -9 ps WC setup at sign-off) | `make pnr BLOCK=egress_decide` |
-| Place and route of the egress reader, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | 1,193 cells, 127 um2, 1,191 of 1,191 nets, 0 violations, WC +1,074 and +22 ps, BC +1,567 and +3 ps | `make pnr BLOCK=egress_reader` |
-| Place and route of the egress descriptor tables, 8x8 sizes, on the present RTL and the port delays with the 20 ps skew allowance | as above | 3,261 cells (4 macros, 62 hold buffers), 1,492 um2, 2,909 of 2,909 nets, 0 violations, WC +1,141 and +20 ps, BC +1,588 and +2 ps | `make pnr BLOCK=egress_desc` |
-| Place and route of the egress writer, 8x8 sizes, on the present RTL, where the landing payload and the link target page are wired around the writer at its parent, with hold repair aimed 10 ps above zero | as above | passes on the third attempt: 2,911 cells, 385 um2, 2,671 of 2,671 nets, 0 violations, WC +1,019 and +55 ps, BC +1,537 and +12 ps (the first attempt failed BC hold by 2 ps on the payload wire through the unit, the second stopped in global routing at the hold buffer limit) | `make pnr BLOCK=egress_writer` |
-| Place and route of the egress pages unit, 8x8 sizes, on the present RTL, at 25% utilization and a placement density of 0.40 | as above | passes on the third attempt: 19,538 cells, 2,384 um2, 18,228 of 18,228 nets, 0 violations, WC +789 and +9 ps, BC +1,404 and +4 ps. Global routing shows no overflow (M2 29% and M3 25% used), and detailed routing went from 6,759 violations after the first pass to 0 in four repair iterations at a peak of 7.6 GB, so the two earlier runs at 40% were stopped by the memory of the shared machine, not by congestion | `make pnr BLOCK=egress_pages` |
-| Place and route of the router output unit (east port), 8x8 sizes, on the present RTL with the escape bound of the fair share rule | as above | 4,517 cells, 561 um2, 4,618 of 4,618 nets, 0 violations, WC +765 and +15 ps, BC +1,564 and +9 ps | `make pnr BLOCK=router_output` |
-| Place and route of the router crossbar, 8x8 sizes, through its flat wrapper on an 80 by 80 um die with pins on M4 to M7, on the RTL before the router units dropped their interface copies | as above | 17,624 cells, 1,548 um2, 18,642 of 18,642 nets routed, 0 violations, WC +1,256 ps setup and +49 ps hold, BC +1,669 ps and +5 ps (second attempt, hold repair aimed 10 ps above zero; the first failed BC hold by 1 ps) | `make pnr BLOCK=router_crossbar` |
-| Place and route of the router input unit (one port) and allocators, 8x8 sizes | as above | allocators on the present RTL (second attempt, setup repair aimed 40 ps above zero): 31,686 cells, 3,469 um2, 31,529 of 31,529 nets routed, 0 violations, WC +15 ps setup and +72 ps hold, BC +1,045 and +36 ps; the first attempt failed WC setup by 27 ps. Input unit on the present RTL (second attempt, hold repair aimed 10 ps above zero): 11,126 cells, 3,480 um2, 10,997 of 10,997 nets routed, 0 violations, WC +884/+63 ps, BC +1,481/+7 ps; the first attempt failed BC hold by 2 ps | `make pnr BLOCK=router_input`, `make pnr BLOCK=router_alloc` |
-| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (134 s), `routes` 12 (172 s), `progress` 12 (18 s), `order` 11 (113 s), `packets` 10 (72 s), `framing` 10 (156 s) and `cover` 10 (73 s), and with four-deep buffers `deep_links` (120 s), `deep_packets` (521 s) and `deep_cover` (479 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
+| Admission synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 18,298 cells (the figure of the last tile run), 250 ps in every path group | tile run on the RTL with the idle condition of the open rule and the flow reset mend, before the escape stall counters: 23,675 cells (16 macros), 3,417 registers, +812 ps into the unit; the unit alone on the RTL with the flow reset mend and before the idle condition 20,917 cells, 2,905 registers, +742 ps; 19,218 cells, 2,631 flops and +869 ps with the fair share lead counter before both | `make synth BLOCK=admit` |
+| Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | on the RTL with the registered reset and the block constraints with drive and load, before the escape stall counters of the admission unit: 230,430 cells (118 macros), 22,116 registers, over its budget; router 107,493 cells, egress 82,816, admission 23,675, ingress 8,777, tile statistics 5,212, acknowledgement router 1,904, other 553; WC setup +149 ps (a link input through the switch allocator into an output arbiter pointer), every other unit above +500 ps, `rst_n` into the seven tile reset registers timed with +2,154 ps or more | `make synth` |
+| 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | same run: 14,760,324 cells composed (64 tiles of 230,430 and 12,804 in the fabric logic, 835 registers), worst setup +149 ps at WC in the tile; the fabric, timed over liberty models of the tile, +231 ps at WC on a tile-to-tile link with `rst_n`, the fabric reset register and the port gating timed among its paths, hold -50 ps at WC and -73 ps at BC before placement on line-card inputs wired into the tiles | `make synth` |
+| Gate level, 4x4 tile netlist (204,006 cells) with the ASAP7 cell models and the project's macro models | leaves reset from X with every control output known, and passes one top-level test | on the RTL before the reset registers of the fabric and the tiles, not run since: reset from X in Icarus: 10 control outputs of one tile netlist known and idle in the 64 cycles after reset (its neighbours and register block driven by the bench), and `pready`, `pslverr`, `irq` and the port handshakes of the fabric netlist known around a model of the tile; smoke test in Verilator on the fabric netlist with 16 tile netlist instances: 6 frames in order, 0 errors, 37 cycles after reset (initial state seeds 2 to 5 also pass on the netlist before the escape VC age fix), with nonblocking flop models in place of the library flop tables | `make gate_netlist`, `make gate` |
+| Place and route, 8x8 sizes, on the present RTL and the block constraints with a drive and a load on every port, 12 blocks: router output (east port, with the stand-in multiplexer now kept), input (one port) and crossbar, ingress, acknowledgement router, tile statistics, admission unit, and the egress landing, reader, descriptor, writer and output units | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 pass, each on its first attempt on these constraints, every net routed with 0 violations: router output 4,568 cells, WC +589/+73 ps, BC +1,487/+26 ps; router input 11,193 cells, +642/+85, +1,362/+14; crossbar 17,301 cells, +1,197/+132, +1,700/+41; ingress 9,811 cells, +683/+77, +1,517/+28; acknowledgement router 2,343 cells, +1,318/+79, +1,812/+38; tile statistics 5,772 cells, +955/+70, +1,650/+35; admission 27,921 cells (16 macros), +234/+69, +1,198/+25; egress landing 15,598 cells, +634/+76, +1,363/0; reader 1,418 cells, +1,038/+67, +1,541/+10; descriptor 4,230 cells (7 macros), +1,009/+45, +1,513/+7; writer 2,903 cells, +952/+105, +1,494/+28; output stage 9,346 cells, +1,019/+47, +1,531/+24 (setup/hold, WC then BC) | `make pnr BLOCK=<block>` |
+| Place and route of the egress decide unit, 8x8 sizes, on the present RTL and constraints | as above | no result: 32,006 cells at synthesis, -1 ps of WC setup and +19 ps of hold after global routing, and both runs stopped in detailed routing when the shared machine ran out of memory (11.4 GB and 12.0 GB peaks). On earlier RTL and constraints its best figure was -2 ps of BC hold | `make pnr BLOCK=egress_decide` |
+| Place and route of the allocators, the egress pages unit and the register block, 8x8 sizes | as above | not run on the constraints with drive and load. On the earlier constraints without them the allocators passed (31,686 cells, WC +15/+72 ps, BC +1,045/+36 ps), the pages unit passed (19,538 cells, +789/+9, +1,404/+4) and the register block passed on the RTL before the `FAIR` and `VERSION` registers | `make pnr BLOCK=router_alloc`, `egress_pages`, `csr` |
+| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (180 s), `routes` 12 (209 s), `progress` 12 (23 s), `order` 11 (162 s), `packets` 10 (69 s), `framing` 10 (335 s) and `cover` 10 (95 s), and with four-deep buffers `deep_links` (167 s), `deep_packets` (821 s) and `deep_cover` (759 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
 | Deliberate test bugs | 30 rows caught, at most two waivers | missed: 27 of 30 killed and three waived, each of the three proved equivalent. M21 was proved equivalent with SymbiYosys (signal correspondence, no depth bound) in 21 s on a 2x2 miter of the admission unit, with both controls failing, and the same proof passes at 4x4 and 8x8 sizes. The five egress rows were killed again on the egress units joined through interfaces. M39 was killed by `router/random_seed1` in 308 s and M20 proved equivalent again with eqy in 256 s, and M40 was proved equivalent with SymbiYosys in 37 s with both controls failing, on the RTL before the fair share rule. `make mutants` ran whole in the last `.ci/run` on the present RTL: 27 killed, each by a test that passed in its test step, and M20, M21 and M40 proved equivalent again | `make mutants` (`dv/mutants/run.py --row` for the single rows) |
 | Ordering protocol models | no error or deadlock, and the packets of a flow retired in one discard period consecutive | message model 3,632,692 states (277 s on two threads, with the idle condition of the open rule chosen freely), pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
 
@@ -156,14 +150,18 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A flit that arrives at 2047 keeps it however long it waits in its VC, because its side RAM word carries its arrival level (design review row R8-2). A flit that arrives below 2047 misreads only when its age reaches 3,968 epochs (5,120 after an arrival at 1024 or more) while it is held in the side RAM, three or more places behind its front, which takes a wait of just over 47,104 cycles behind earlier flits in an escape VC or behind a stalled body. It then reads 0 for up to 128 epochs and ranks as if it had waited 4,096 epochs less. The band of 128 epochs that reads 0 holds births that lead the clock by the fair share lead and the hop charges, up to 92 epochs in the 8x8 build. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the present RTL (run alone with the runner of `make test8`, 373 s and 384 s), with every one of 314 and 308 packets within its bound (closest 0.227 and 0.322 of it, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), the same figures as on the RTL before the stand-in birth, because their longest waits stay below the 65,008 cycles from which the stand-in changed a level on that RTL (63,472 with the band of 128 epochs). On the fair share RTL they pass again (every one of 314 and 308 packets within its bound, closest 0.225 and 0.313, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413). The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head, and `tier_age_top_escape`, `tier_age_escape_place`, `tier_age_escape_limit`, `tier_age_escape_limit_high`, `tier_age_top_edge`, `tier_age_escape_boundary` and `tier_age_escape_boundary_high` for flits that wait behind earlier packets in an escape VC).
 - With the escape bound of the fair share rule the router is 108,420 cells and 6,994 flops at synthesis, 362 cells over the 108,058 before the rule, and its worst path has 211 ps of slack before placement against the 250 ps asked (an input route bit into the output credit counters, which does not pass through the bound). The first form of the bound gave 107,586 cells and +155 ps on a path that did not pass through it either. The admission unit is 19,218 cells with the lead counter, 920 over the 18,298 of the last tile run, and its 9-by-12-bit charge product is the largest single part of the growth.
 - Before the fair share rule the router was 108,058 cells at synthesis, above its 90,000 and 1,313 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,930, meet their 7,000). The escape VC age fix alone gave 109,721 cells. Cuts in the switch allocator's arbiters (pair sharing in the age arbiter, one class pick, a reset value that lets synthesis drop a pointer bit) and the removal of the interface copies brought that to 107,733 cells and 6,925 flops, and the fix of design review row R9-3 added 325 cells and 5 flops. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 214 ps of slack before placement, below the 250 ps asked, and the output credit counters have 215 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, which is left to clock tree synthesis and hold repair.
-- The idle condition of the open rule keeps two bits per flow in flops, 512 flops in the 8x8 admission unit, with a 256-bit decoder of the sent flow, two gates or so per bit and a 256-to-1 read multiplexer, about 2,000 cells in all by estimate. The unit, the tile and the admission layout have not been synthesized or laid out since, and the tile was already over its cell budget. A RAM field holding the period of a flow's last send would cost fewer cells but widen the sent table macros.
-- The idle rule was measured on the 4x4 build only (`top/lone_source_*`, `top/latency_ordered`). In the 8x8 build a lone source with one-flit frames to its 63 peers finds the flow idle for about 5% of its packets (gaps of more than one to two periods), and a second and third packet within the round trip then cost a reservation and a wait, which by estimate leaves it near 0.9 flit per cycle; that case and `throughput8`, `fairness8` and `hotspot_far8` were not run on the rule. At 8x8 saturation with one class a flow carries about one packet in 3,900 cycles, so about 5% more of the packets that find nothing outstanding are expected to go ordered on the escape VCs, and about 1% with four classes.
+- The idle condition of the open rule keeps two bits per flow in flops (512 in the 8x8 admission unit) and a 7-bit escape stall counter per class. In the 8x8 build a lone source that starts each 1,200-flit phase with its 63 flows idle reaches 0.837 flit per cycle with 1-flit frames, against 0.90 (`top8/lone_source8`, known failing), because the first packets of each idle flow go open, the second reserved and a third within the round trip waits, holding TREADY. With 2- and 4-flit frames it reaches 1.000 and 0.960, and the 4x4 cases pass. At 8x8 saturation the 512-cycle idle period is expected to send more heads ordered on the escape VCs than before (a review estimate of 18% to 24% of heads against 5% to 6%), and `throughput8`, `fairness8`, `hotspot_far8`, `latency8` and `hotspot_class0_8` have not been run on the rule.
 - `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
-- The tile misses its cell budget. `make synth`, run as one command on the RTL before the fix of design review row R9-3, gives the tile at 223,992 cells against 200,000 (118 macros, 21,072 registers): router 107,827, egress 81,383 (above its own 80,000), admission 18,298, ingress 8,760, tile statistics 5,057, acknowledgement router 2,168, other 499. The R9-3 fix adds 325 cells to the router. Rebuilding the admission drain counts as shift registers saved 2,516 cells and the arbiter cuts with the removal of the router interface copies 1,988, against growth in the router's age handling, so two rounds of cuts leave the tile 23,992 cells over. Every unit keeps at least 220 ps of WC setup slack (router +221 ps, egress +546 ps), below the 250 ps asked for the router only. Hold is -145 ps at both corners before placement, from `link_in_vc[0]` straight into a router buffer macro address pin, because the 5 ps minimum input delay meets the 100 ps ideal clock latency and the 50 ps hold time of the macro; it is left to clock tree synthesis and hold repair. The fabric logic is 12,686 cells with 813 registers, +289 ps of WC setup slack on a tile-to-tile link and -112 ps of hold before placement on the APB path from `penable` to `pready`, so the composed 64-node design is 14,348,174 cells.
-- Place and route (`make pnr`) has passed sign-off on the present RTL and the port delays with the 20 ps skew allowance for the ingress, the acknowledgement router, the egress pages unit (third attempt, at 25% utilization and a placement density of 0.40, after two runs stopped by the memory of the shared machine) and the egress writer (with the landing payload wired around it and hold repair aimed 10 ps above zero, after a 2 ps BC hold miss). The egress output stage, reader and descriptor units and the tile statistics block passed on the RTL before the egress units were joined through interfaces, whose logic is the same, and the egress landing unit only on the port delays before the skew allowance. The router input unit and allocators passed on the router RTL before the source fair share rule, whose band constant reaches the input unit through the package, and the crossbar on earlier router RTL. The router output unit with the escape bound passes on the present RTL (4,517 cells, 4,618 of 4,618 nets, 0 violations, WC +765/+15 ps, BC +1,564/+9 ps); an earlier run of it passed with the rule enable left unconnected in its wrapper and does not count. The register block passed on the RTL before the `FAIR` and `VERSION` registers. The admission unit with the fair share lead, on its third attempt at the placement density of the pages unit, routed all 22,065 nets with 0 violations (global routing without overflow, 18% of M2 and M3 used, 6,412 violations after the first detailed pass and 0 after five repair iterations at a peak of 12.1 GB) and met setup at both corners (WC +215 ps), but failed BC hold by 2 ps (total -3 ps), and its fourth attempt, with hold repair aimed 10 ps above zero, failed BC hold by 3 ps (total -5 ps), so the unit is listed as failing layout with -2 ps of BC hold as its best figure. The egress decide unit has not passed sign-off, with -2 ps of BC hold as its best figure (third run, +23/+7 ps at WC), and has not been laid out on the RTL joined through interfaces with hold repair aimed 10 ps above zero. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router and elaborate, and the crossbar has a flat wrapper of its own.
+- The tile misses its cell budget. `make synth` on the RTL with the registered reset, before the escape stall counters of the admission unit, gives the tile at 230,430 cells against 200,000 (118 macros, 22,116 registers): router 107,493, egress 82,816 (above its own 80,000), admission 23,675, ingress 8,777, tile statistics 5,212, acknowledgement router 1,904, other 553. The admission unit grew by 5,377 cells over the 18,298 of the last tile run, from the flow reset mend (256 owed flags) and the idle record of the open rule (512 flags). The router has +149 ps of WC setup slack in the tile run, with the drive and load of the block constraints on the tile ports, below the 250 ps asked (+211 ps alone before them), and every other unit keeps +505 ps or more. Hold is -108 ps at WC and -127 ps at BC before placement, from a link input straight into a router buffer macro data pin, which is left to clock tree synthesis and hold repair. The fabric logic is 12,804 cells with 835 registers and +231 ps of WC setup slack on a tile-to-tile link, so the composed 64-node design is 14,760,324 cells. The tile timing was repeated on the synthesized netlist after the clock port of the tile and the fabric was given an input transition in place of a driving cell, which had put a clock tree path of about 21 ns into the tile model and failed the fabric by 20 ns; the node figures were the same.
+- Place and route (`make pnr`) has not passed for every block on the present RTL and the block constraints with a drive and a load on every port. Twelve blocks pass, each on its first attempt on these constraints, among them the admission unit, which missed BC hold by 2 ps on the constraints before them. The egress decide unit has no result: both runs were stopped in detailed routing when the machine, shared with two other layouts and a CI run, ran out of memory (12.0 GB peak), with -1 ps of WC setup slack after global routing. The allocators, the egress pages unit and the register block were not laid out on these constraints, and their last passes were on the constraints without drive and load. The drive cost the router output and input units 176 ps and 242 ps of WC setup against their earlier layouts, on their flit inputs. Ten of the twelve (all but the admission unit and the egress reader) ran on the RTL before the `whole` bit of the egress ready entry and before the admission changes, neither of which they hold or read. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router, and every wrapper is linted by `make lint`.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
 - The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 204,000 cells (204,006 in the tile netlist), about 3.3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
-- The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 30 minutes per corner on a loaded machine. The models behind the fabric figures were written by a run whose script was edited while it ran and ended with a Tcl error after writing them; the timing step was repeated on the committed script without writing models and gave the same tile figures.
+- The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 12 minutes per corner beside other runs. The fabric is never placed, so its reset net from the fabric reset register to the 64 tiles is timed without wire delay.
+- `make gate_netlist` and `make gate` have not been run since `rst_n` was registered at the fabric and at every unit of the tile, so the gate-level figures are of the RTL before it. The gate benches were changed for the new reset timing but not run.
+- In simulation the reset registers of the fabric and the tiles start at random values like every other register, so a unit can run on its power-up state for the first edges before the power-up reset reaches it. The top bench therefore turns the assertions on only when the power-up reset has reached every unit (`$assertoff` until then).
+- The egress checker stands down its in-sequence check for a flow reset without the fence until the next `FLOW_RESET` of that flow that follows a `FLOW_FENCE`, or `rst_n`, because the egress cannot tell when the packets sent before such a reset have all arrived. The admission checker keeps its checks on and predicts the `PROTOCOL` reports, and stops checking the mode of a flow reset with packets outstanding until it drains.
+- The one-edge reset gating of the router and tile statistics checkers (`one_accept_per_slot`, `one_grant_per_slot`, `answer_follows_request`) has no test that fails without it, because the state those checks compare is itself reset. The FIFO and skid checkers needed no change, and their tests (`prim/fifo_reset_edge`, `prim/skid_reset_edge`) pass on the old and the new checkers alike.
+- Review rows M-3 and M-4 of the mode rule have no test of their own: the counter test of the idle record after `rst_n` and a fenced reset, and an 8x8 case with 255 ordered packets and one reserved packet outstanding.
 - Reset from X is checked in Icarus on one tile netlist, with the bench driving its neighbours and the register block, and on the fabric netlist around a model of the tile, not on the 16-tile netlist fabric: Icarus needs 1.64 GB per tile netlist to compile it, about 26.6 GB for the fabric, and about 11 GB to run it. The smoke test runs in Verilator over the tile netlist built once as a library, not in Icarus, for the same reason (16 tile instances in one Verilator model passed 10 GB).
 - Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The write-back adds a path from the egress decision into the write-back register of the expected-number RAMs, which the tile run above times at +436 ps or more. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops.
 - A word lost in both copies fences its flow at the source (tables 0 and 1) or at the destination (table 4, read for a reserved head) until software writes `FLOW_RESET`. Software fences the flow at its source with `FLOW_FENCE` and resets it once the bit of its destination in the source's `DRAINED` word reads 1 (design review row F-2). That status is kept per destination at the source, so the other classes from the source to that destination must be stopped while the flow drains. The procedure is tested in the admission and register benches (`admit/drain_*`, `csr/*`) and at the top level (`top/state_drain_*`), for flows fenced at the source and at the destination while every other source sends. A second fence start in one cycle at the admission unit is reported a cycle late, and when a head and an acknowledgement both start fences in each of two consecutive cycles, the start of the second acknowledgement is not reported and its flow is named by its next dropped frame (row F-4, now specified). The drain counts add about 6,100 cells and 716 flops to the admission unit (`make synth BLOCK=admit`, 20,069 cells against 13,925), which would take the tile past its 200,000-cell target, and `make synth BLOCK=node` has not been run again. The admission and egress fence a flow when both copies in the RAM of one reader are lost, although the other reader's RAM may still hold the word (row F-5). The specification now states this rule, and a second read from the other reader's RAM before the fence is not built.
@@ -177,7 +175,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - `phk_fabric` has no line or branch counted as hit, and `phk_egress` has its protocol-error report uncovered. Both are inside the overall figures.
 - A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog. The egress ECC counter increments saturate at 7 per cycle.
 - A second double-bit payload error in a flit that is already poisoned is not counted, because routers pass a poisoned payload on with its check bits unchanged and cannot tell a new error from the first.
-- While a port stops draining, traffic between other ports that shares its escape VCs can be delayed for up to about the stall limit before discard starts. `top/stopped_sink_row` shows this in one mesh row, where no frame from the second port reaches the third for 3,530 cycles after the sink of the fourth stops, and it is listed in `dv/known_failures.txt`.
+- A sink that stops draining still stalls traffic between other ports: packets to it that wait in escape VCs hold them until the stall limit puts its port in discard, so traffic between other ports that needs those VCs (ordered packets, and packets that fall back to them) can be delayed for up to about the stall limit. Mending it needs space at the destination for every packet in the mesh (an end-to-end reservation of store space for in-order packets as well), which is not built. A source whose own local escape VC of a class is stalled for 64 cycles sends the next packet of a flow with nothing outstanding open, round the stall (`top/escape_stall_open`), but its packets already in that VC, and flows with packets outstanding, still wait. `top/stopped_sink_row` shows this in one mesh row, where no frame from the second port reaches the third for 3,530 cycles after the sink of the fourth stops, and it is listed in `dv/known_failures.txt`.
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
 - The 48-pair layout of the 8x8 malformed-load measurement in `make test8` has not been run. The figure in the results table was summed over 27 pairs with the same method on the RTL before this round.
