@@ -118,11 +118,11 @@ The figures below were measured by the make target named beside each. Targets ar
 | Two error kinds in one cycle | every kind sets its status bit, one capture | passes: a single-bit and a double-bit error found by one state table read (`top/state_two_kinds`), two router checks (`router/ecc_two_kinds_*`) and two ingress checks on one beat (`ingress/two_checks`) | `make test` |
 | State table word lost in both copies, 4x4, tables 0 to 4 | tables 0, 1 and 4: flow fenced, no packet twice, out of order or silently lost, other flows unaffected, `FLOW_RESET` restarts the flow; tables 2 and 3: the packet retired and counted, no fence, other flows unaffected | passes in eight cases (`top/state_lost_*`): at the source 1 or 2 packets delivered and 4 or 5 frames dropped and counted, at the destination 1 delivered and 6 retired, three frames after the reset; another flow of the source or to the port took 519 to 552 cycles against 519 to 544 without the fault; for tables 2 and 3 the packet is retired and 4 later packets of its flow are delivered, the other flow taking 541 and 542 cycles against 544 and 548 (a rate the test prints but does not judge for these tables) | `make test` (`top/state_lost_*`) |
 | 1% malformed frames, 4x4 | no good packet lost or reordered | passes (`malformed_random`, two seeds, 640 frames each) | `make test` |
-| Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | on the RTL before the idle condition of the open rule, not run since: 3H + 7 at every distance (256 frames) | `make test8` (`top8/latency8`) |
-| Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | on the RTL before the idle condition of the open rule, not run since: with the source fair share rule at its reset values: 0.318, 0.332 and 0.325 at offered 0.4, 0.5 and 1.0 (10,000-cycle window at 1.0); the four-class mix 0.375, 0.396 and 0.408 (before the rule 0.327 at 1.0 and 0.406 for the mix) | `make test8` (`top8/throughput8`, known failing) |
-| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | on the RTL before the idle condition of the open rule, not run since: over 40,000 cycles with the source fair share rule at its reset values: adaptive 0.870 to 1.315 of the mean, dimension order beside it 0.911 to 1.123, length sampling alone 0.994 to 1.006, every source but the four corners within 0.870 to 1.125 (before the rule: adaptive 0.841 to 1.324, dimension order 0.877 to 1.178) | `make test8` (`top8/fairness8`, known failing) |
-| Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | on the RTL before the idle condition of the open rule, not run since: with the source fair share rule at its reset values, which were not set on this case: adaptive 0.882 to 1.135, dimension order 0.945 to 1.134 (14 to 18 frames per source in the 20,000-cycle window, so one frame is 0.063 of the mean; before the rule adaptive 0.882 to 1.071) | `make test8` (`top8/hotspot_far8`) |
-| Class shares at a port fed by every other source, 8x8 | as the 4x4 row | on the RTL before the idle condition of the open rule, not run since: reset values: 4,147, 1,783, 1,736 and 1,734 flits; `C0_RATE` 96, weights 2, 8, 4, 2: 4,169, 2,967, 1,525 and 739, all within their bounds | `make test8` (`top8/hotspot_class0_8`) |
+| Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | 3H + 7 at every distance (256 frames of 1 to 4 flits) | `make test8` (`top8/latency8`) |
+| Saturation throughput, 8x8, one class, uniform destinations, 1 to 39 flits | at least 0.40 flit per cycle per node | with the source fair share rule at its reset values: 0.317, 0.324 and 0.324 at offered 0.4, 0.5 and 1.0 (10,000-cycle window at 1.0); the four-class mix 0.377, 0.403 and 0.403 (on the RTL before the idle condition of the open rule 0.325 at 1.0 and 0.408 for the mix) | `make test8` (`top8/throughput8`, known failing) |
+| Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | over 40,000 cycles with the source fair share rule at its reset values: adaptive 0.867 to 1.246 of the mean, dimension order beside it 0.904 to 1.109, length sampling alone 0.995 to 1.008, every source but the four corners (1.193 to 1.246) within 0.867 to 1.142 (on the RTL before the idle condition of the open rule adaptive 0.870 to 1.315; before the fair share rule adaptive 0.841 to 1.324, dimension order 0.877 to 1.178) | `make test8` (`top8/fairness8`, known failing) |
+| Far-source hot spot, 8x8, 63 sources in class 1 to port 0 | every source within 15% of the mean | with the source fair share rule at its reset values, which were not set on this case: adaptive 0.882 to 1.071, dimension order 0.882 to 1.134 (14 to 18 frames per source in the 20,000-cycle window, so one frame is 0.063 of the mean; on the RTL before the idle condition of the open rule adaptive 0.882 to 1.135) | `make test8` (`top8/hotspot_far8`) |
+| Class shares at a port fed by every other source, 8x8 | as the 4x4 row | reset values: 4,126, 1,738, 1,764 and 1,772 flits against at most 4,189.8 and at least 1,668.5; `C0_RATE` 96, weights 2, 8, 4, 2: 4,223, 2,932, 1,489 and 756 against at most 4,321.5 and at least 2,843.5, 1,374.8 and 640.4 | `make test8` (`top8/hotspot_class0_8`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | RTL before this round's admission and egress changes, summed over 27 seed pairs (seeds 6 to 32): fall 0.0041 of the all-good rate against a share of 0.0063, spread of the sum 0.0015; single pairs range from -0.0134 to 0.0202 | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | previous RTL: truncated wormhole, double-bit head in a router buffer, full store with escape, disable in flight, trickling sink and two ackers pass | `make test8` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each | 98.9% of lines and 97.3% of branches, all 77 cover points hit | `make coverage` |
@@ -144,13 +144,13 @@ Every tile takes its node number on its `node_id` port, and no unit of the tile 
 ## Known issues
 
 Each line is a failing test, an unmet target, a check not yet run or a weakness found during the work.
-- Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.325 flit per cycle per node against 0.40 (`throughput8`, four classes 0.408), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.870 to 1.315 of the mean with adaptive routing (`fairness8`) and 0.911 to 1.123 with dimension order, where length sampling alone accounts for 0.994 to 1.006, both with the source fair share rule at its reset values. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
-- The fairness spread arises at the source router. Before the fair share rule every edge source was above the mean (1.017 to 1.324) and the ring next to the edge lowest (0.841 to 0.958), because a local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decided 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design (0.831 to 1.316 and 0.811 to 1.265). The source fair share rule stamps a source that sends more than one flit per `FAIR.PERIOD`/16 cycles up to `FAIR.WINDOW` epochs later. It was tried in two forms, each missing 15%. With the stamp taken from the send cycle the spread was 0.862 to 1.160, but a head held at admission lost the age of its wait, `hotspot_far8` left its limit (0.882 to 1.197) and a stamp could pass the progress bound. With the stamp taken from the presentation cycle, which is the design, it was 0.871 to 1.185 without the escape bound of the routers, and the design with the bound gives 0.870 to 1.315: every source within 0.870 to 1.125 except the four corners (1.199 to 1.315). The bound is kept, because without it the packets of other sources queued behind a led packet in an escape VC pay its lead. The maps and the settings tried are in the verification plan, sections Fairness map and Source fair share measurements.
+- Two 8x8 performance targets are missed (`make test8`). Saturation throughput with one class is 0.324 flit per cycle per node against 0.40 (`throughput8`, four classes 0.403), and over 40,000 cycles at offered load 1.0 the accepted throughput per source spans 0.867 to 1.246 of the mean with adaptive routing (`fairness8`) and 0.904 to 1.109 with dimension order, where length sampling alone accounts for 0.995 to 1.008, both with the source fair share rule at its reset values. Earlier attempts are in design review rows DR-7 and R6-1 to R6-4. A router with input buffers shared by the eight VCs of a port, the pool tracked at every sender including the admission unit, every escape VC held to 16 words of its receiver, a 14-bit birth epoch of 32-cycle epochs and its units joined through interfaces was built and passes the router, admission and 4x4 top-level suites (with the discard rule fix), but it is not part of the design. It reaches 0.366 flit per cycle per node (four classes 0.416) and a spread of 0.784 to 1.229 (dimension order 0.817 to 1.283) at 8x8, short of both targets, and `make synth BLOCK=router` gives 163,620 cells, 10,847 flops and -1,053 ps of setup slack at the slow corner (the pool tracker's room update after the first allocation iteration), against 101,662 cells, 7,000 flops and a positive margin for the router here. Its formal task `deep_packets` did not finish depth 11 in 2,400 s.
+- The fairness spread arises at the source router. Before the fair share rule every edge source was above the mean (1.017 to 1.324) and the ring next to the edge lowest (0.841 to 0.958), because a local head at an edge column router finds its first output VC free almost at once (0.4 to 8.3 cycles per head in a 6,000-cycle window, against 14 to 32 inside the edge), and the age already decided 87% of the contests that local ports lose. Two changes of the switch decision did not help and are not part of the design (0.831 to 1.316 and 0.811 to 1.265). The source fair share rule stamps a source that sends more than one flit per `FAIR.PERIOD`/16 cycles up to `FAIR.WINDOW` epochs later. It was tried in two forms, each missing 15%. With the stamp taken from the send cycle the spread was 0.862 to 1.160, but a head held at admission lost the age of its wait, `hotspot_far8` left its limit (0.882 to 1.197) and a stamp could pass the progress bound. With the stamp taken from the presentation cycle, which is the design, it was 0.871 to 1.185 without the escape bound of the routers, and the design with the bound gave 0.870 to 1.315 (every source within 0.870 to 1.125 except the four corners, 1.199 to 1.315) before the idle condition of the open rule, and gives 0.867 to 1.246 with it (every source within 0.867 to 1.142 except the four corners, 1.193 to 1.246). The bound is kept, because without it the packets of other sources queued behind a led packet in an escape VC pay its lead. The maps and the settings tried are in the verification plan, sections Fairness map and Source fair share measurements.
 - `hotspot_far8` delivers only 14 to 18 frames per source in its 20,000-cycle window, so one frame moves a source by 0.063 of the mean and the verdict has little resolution (a 100,000-cycle window gave 0.983 to 1.033). Per-source spreads at saturation depend on the window: the same fairness seed gives 0.666 to 1.445 over 6,000 cycles and 0.841 to 1.324 over 40,000.
 - Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A flit that arrives at 2047 keeps it however long it waits in its VC, because its side RAM word carries its arrival level (design review row R8-2). A flit that arrives below 2047 misreads only when its age reaches 3,968 epochs (5,120 after an arrival at 1024 or more) while it is held in the side RAM, three or more places behind its front, which takes a wait of just over 47,104 cycles behind earlier flits in an escape VC or behind a stalled body. It then reads 0 for up to 128 epochs and ranks as if it had waited 4,096 epochs less. The band of 128 epochs that reads 0 holds births that lead the clock by the fair share lead and the hop charges, up to 92 epochs in the 8x8 build. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the present RTL (run alone with the runner of `make test8`, 373 s and 384 s), with every one of 314 and 308 packets within its bound (closest 0.227 and 0.322 of it, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), the same figures as on the RTL before the stand-in birth, because their longest waits stay below the 65,008 cycles from which the stand-in changed a level on that RTL (63,472 with the band of 128 epochs). On the fair share RTL they pass again (every one of 314 and 308 packets within its bound, closest 0.225 and 0.313, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413). The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head, and `tier_age_top_escape`, `tier_age_escape_place`, `tier_age_escape_limit`, `tier_age_escape_limit_high`, `tier_age_top_edge`, `tier_age_escape_boundary` and `tier_age_escape_boundary_high` for flits that wait behind earlier packets in an escape VC).
 - With the escape bound of the fair share rule the router is 108,420 cells and 6,994 flops at synthesis, 362 cells over the 108,058 before the rule, and its worst path has 211 ps of slack before placement against the 250 ps asked (an input route bit into the output credit counters, which does not pass through the bound). The first form of the bound gave 107,586 cells and +155 ps on a path that did not pass through it either. The admission unit is 19,218 cells with the lead counter, 920 over the 18,298 of the last tile run, and its 9-by-12-bit charge product is the largest single part of the growth.
 - Before the fair share rule the router was 108,058 cells at synthesis, above its 90,000 and 1,313 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,930, meet their 7,000). The escape VC age fix alone gave 109,721 cells. Cuts in the switch allocator's arbiters (pair sharing in the age arbiter, one class pick, a reset value that lets synthesis drop a pointer bit) and the removal of the interface copies brought that to 107,733 cells and 6,925 flops, and the fix of design review row R9-3 added 325 cells and 5 flops. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 214 ps of slack before placement, below the 250 ps asked, and the output credit counters have 215 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, which is left to clock tree synthesis and hold repair.
-- The idle condition of the open rule keeps two bits per flow in flops (512 in the 8x8 admission unit) and a 7-bit escape stall counter per class. In the 8x8 build a lone source that starts each 1,200-flit phase with its 63 flows idle reaches 0.837 flit per cycle with 1-flit frames, against 0.90 (`top8/lone_source8`, known failing), because the first packets of each idle flow go open, the second reserved and a third within the round trip waits, holding TREADY. With 2- and 4-flit frames it reaches 1.000 and 0.960, and the 4x4 cases pass. At 8x8 saturation the 512-cycle idle period is expected to send more heads ordered on the escape VCs than before (a review estimate of 18% to 24% of heads against 5% to 6%), and `throughput8`, `fairness8`, `hotspot_far8`, `latency8` and `hotspot_class0_8` have not been run on the rule.
+- The idle condition of the open rule keeps two bits per flow in flops (512 in the 8x8 admission unit) and a 7-bit escape stall counter per class. In the 8x8 build a lone source that starts each 1,200-flit phase with its 63 flows idle reaches 0.837 flit per cycle with 1-flit frames, against 0.90 (`top8/lone_source8`, known failing), because the first packets of each idle flow go open, the second reserved and a third within the round trip waits, holding TREADY. With 2- and 4-flit frames it reaches 1.000 and 0.960, and the 4x4 cases pass. On the rule `throughput8` gives 0.324 flit per cycle per node against 0.325 before it and `fairness8` a spread of 0.867 to 1.246 against 0.870 to 1.315, and `latency8`, `hotspot_far8` and `hotspot_class0_8` pass.
 - `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
 - The tile misses its cell budget. `make synth` on the RTL with the registered reset, before the escape stall counters of the admission unit, gives the tile at 230,430 cells against 200,000 (118 macros, 22,116 registers): router 107,493, egress 82,816 (above its own 80,000), admission 23,675, ingress 8,777, tile statistics 5,212, acknowledgement router 1,904, other 553. The admission unit grew by 5,377 cells over the 18,298 of the last tile run, from the flow reset mend (256 owed flags) and the idle record of the open rule (512 flags). The router has +149 ps of WC setup slack in the tile run, with the drive and load of the block constraints on the tile ports, below the 250 ps asked (+211 ps alone before them), and every other unit keeps +505 ps or more. Hold is -108 ps at WC and -127 ps at BC before placement, from a link input straight into a router buffer macro data pin, which is left to clock tree synthesis and hold repair. The fabric logic is 12,804 cells with 835 registers and +231 ps of WC setup slack on a tile-to-tile link, so the composed 64-node design is 14,760,324 cells. The tile timing was repeated on the synthesized netlist after the clock port of the tile and the fabric was given an input transition in place of a driving cell, which had put a clock tree path of about 21 ns into the tile model and failed the fabric by 20 ns; the node figures were the same.
 - Place and route (`make pnr`) has not passed for every block on the present RTL and the block constraints with a drive and a load on every port. Twelve blocks pass, each on its first attempt on these constraints, among them the admission unit, which missed BC hold by 2 ps on the constraints before them. The egress decide unit has no result: both runs were stopped in detailed routing when the machine, shared with two other layouts and a CI run, ran out of memory (12.0 GB peak), with -1 ps of WC setup slack after global routing. The allocators, the egress pages unit and the register block were not laid out on these constraints, and their last passes were on the constraints without drive and load. The drive cost the router output and input units 176 ps and 242 ps of WC setup against their earlier layouts, on their flit inputs. Ten of the twelve (all but the admission unit and the egress reader) ran on the RTL before the `whole` bit of the egress ready entry and before the admission changes, neither of which they hold or read. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router, and every wrapper is linted by `make lint`.
