@@ -131,7 +131,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | Admission synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 18,298 cells (the figure of the last tile run), 250 ps in every path group | tile run on the RTL with the idle condition of the open rule and the flow reset mend, before the escape stall counters: 23,675 cells (16 macros), 3,417 registers, +812 ps into the unit; the unit alone on the RTL with the flow reset mend and before the idle condition 20,917 cells, 2,905 registers, +742 ps; 19,218 cells, 2,631 flops and +869 ps with the fair share lead counter before both | `make synth BLOCK=admit` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | on the RTL with the registered reset and the block constraints with drive and load, before the escape stall counters of the admission unit: 230,430 cells (118 macros), 22,116 registers, over its budget; router 107,493 cells, egress 82,816, admission 23,675, ingress 8,777, tile statistics 5,212, acknowledgement router 1,904, other 553; WC setup +149 ps (a link input through the switch allocator into an output arbiter pointer), every other unit above +500 ps, `rst_n` into the seven tile reset registers timed with +2,154 ps or more | `make synth` |
 | 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | same run: 14,760,324 cells composed (64 tiles of 230,430 and 12,804 in the fabric logic, 835 registers), worst setup +149 ps at WC in the tile; the fabric, timed over liberty models of the tile, +231 ps at WC on a tile-to-tile link with `rst_n`, the fabric reset register and the port gating timed among its paths, hold -50 ps at WC and -73 ps at BC before placement on line-card inputs wired into the tiles | `make synth` |
-| Gate level, 4x4 tile netlist (204,006 cells) with the ASAP7 cell models and the project's macro models | leaves reset from X with every control output known, and passes one top-level test | on the RTL before the reset registers of the fabric and the tiles, not run since: reset from X in Icarus: 10 control outputs of one tile netlist known and idle in the 64 cycles after reset (its neighbours and register block driven by the bench), and `pready`, `pslverr`, `irq` and the port handshakes of the fabric netlist known around a model of the tile; smoke test in Verilator on the fabric netlist with 16 tile netlist instances: 6 frames in order, 0 errors, 37 cycles after reset (initial state seeds 2 to 5 also pass on the netlist before the escape VC age fix), with nonblocking flop models in place of the library flop tables | `make gate_netlist`, `make gate` |
+| Gate level, 4x4 tile netlist (207,359 cells) with the ASAP7 cell models and the project's macro models | leaves reset from X with every control output known, and passes one top-level test | on the present RTL with the reset registers of the fabric and the tiles: the flop chain bench passes on the cell models in Icarus and Verilator (200 cycles, 0 errors); reset from X in Icarus: 10 control outputs of one tile netlist known and idle in the 64 cycles after reset (its neighbours and register block driven by the bench), and `pready`, `pslverr`, `irq` and the port handshakes of the fabric netlist (4,550 cells) known around a model of the tile, 0 errors; smoke test in Verilator on the fabric netlist with 16 tile netlist instances: 6 frames in order, 0 errors, 37 cycles after reset, with nonblocking flop models in place of the library flop tables | `make gate_netlist`, `make gate` |
 | Place and route, 8x8 sizes, on the present RTL and the block constraints with a drive and a load on every port, 12 blocks: router output (east port, with the stand-in multiplexer now kept), input (one port) and crossbar, ingress, acknowledgement router, tile statistics, admission unit, and the egress landing, reader, descriptor, writer and output units | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 pass, each on its first attempt on these constraints, every net routed with 0 violations: router output 4,568 cells, WC +589/+73 ps, BC +1,487/+26 ps; router input 11,193 cells, +642/+85, +1,362/+14; crossbar 17,301 cells, +1,197/+132, +1,700/+41; ingress 9,811 cells, +683/+77, +1,517/+28; acknowledgement router 2,343 cells, +1,318/+79, +1,812/+38; tile statistics 5,772 cells, +955/+70, +1,650/+35; admission 27,921 cells (16 macros), +234/+69, +1,198/+25; egress landing 15,598 cells, +634/+76, +1,363/0; reader 1,418 cells, +1,038/+67, +1,541/+10; descriptor 4,230 cells (7 macros), +1,009/+45, +1,513/+7; writer 2,903 cells, +952/+105, +1,494/+28; output stage 9,346 cells, +1,019/+47, +1,531/+24 (setup/hold, WC then BC) | `make pnr BLOCK=<block>` |
 | Place and route of the egress decide unit, 8x8 sizes, on the present RTL and constraints | as above | no result: 32,006 cells at synthesis, -1 ps of WC setup and +19 ps of hold after global routing, and both runs stopped in detailed routing when the shared machine ran out of memory (11.4 GB and 12.0 GB peaks). On earlier RTL and constraints its best figure was -2 ps of BC hold | `make pnr BLOCK=egress_decide` |
 | Place and route of the allocators, the egress pages unit and the register block, 8x8 sizes | as above | not run on the constraints with drive and load. On the earlier constraints without them the allocators passed (31,686 cells, WC +15/+72 ps, BC +1,045/+36 ps), the pages unit passed (19,538 cells, +789/+9, +1,404/+4) and the register block passed on the RTL before the `FAIR` and `VERSION` registers | `make pnr BLOCK=router_alloc`, `egress_pages`, `csr` |
@@ -157,7 +157,6 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
 - The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 204,000 cells (204,006 in the tile netlist), about 3.3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 12 minutes per corner beside other runs. The fabric is never placed, so its reset net from the fabric reset register to the 64 tiles is timed without wire delay.
-- `make gate_netlist` and `make gate` have not been run since `rst_n` was registered at the fabric and at every unit of the tile, so the gate-level figures are of the RTL before it. The gate benches were changed for the new reset timing but not run.
 - In simulation the reset registers of the fabric and the tiles start at random values like every other register, so a unit can run on its power-up state for the first edges before the power-up reset reaches it. The top bench therefore turns the assertions on only when the power-up reset has reached every unit (`$assertoff` until then).
 - The egress checker stands down its in-sequence check for a flow reset without the fence until the next `FLOW_RESET` of that flow that follows a `FLOW_FENCE`, or `rst_n`, because the egress cannot tell when the packets sent before such a reset have all arrived. The admission checker keeps its checks on and predicts the `PROTOCOL` reports, and stops checking the mode of a flow reset with packets outstanding until it drains.
 - The one-edge reset gating of the router and tile statistics checkers (`one_accept_per_slot`, `one_grant_per_slot`, `answer_follows_request`) has no test that fails without it, because the state those checks compare is itself reset. The FIFO and skid checkers needed no change, and their tests (`prim/fifo_reset_edge`, `prim/skid_reset_edge`) pass on the old and the new checkers alike.
