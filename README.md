@@ -134,7 +134,8 @@ The figures below were measured by the make target named beside each. Targets ar
 | Gate level, 4x4 tile netlist (207,359 cells) with the ASAP7 cell models and the project's macro models | leaves reset from X with every control output known, and passes one top-level test | on the present RTL with the reset registers of the fabric and the tiles: the flop chain bench passes on the cell models in Icarus and Verilator (200 cycles, 0 errors); reset from X in Icarus: 10 control outputs of one tile netlist known and idle in the 64 cycles after reset (its neighbours and register block driven by the bench), and `pready`, `pslverr`, `irq` and the port handshakes of the fabric netlist (4,550 cells) known around a model of the tile, 0 errors; smoke test in Verilator on the fabric netlist with 16 tile netlist instances: 6 frames in order, 0 errors, 37 cycles after reset, with nonblocking flop models in place of the library flop tables | `make gate_netlist`, `make gate` |
 | Place and route, 8x8 sizes, on the present RTL and the block constraints with a drive and a load on every port, 12 blocks: router output (east port, with the stand-in multiplexer now kept), input (one port) and crossbar, ingress, acknowledgement router, tile statistics, admission unit, and the egress landing, reader, descriptor, writer and output units | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 pass, each on its first attempt on these constraints, every net routed with 0 violations: router output 4,568 cells, WC +589/+73 ps, BC +1,487/+26 ps; router input 11,193 cells, +642/+85, +1,362/+14; crossbar 17,301 cells, +1,197/+132, +1,700/+41; ingress 9,811 cells, +683/+77, +1,517/+28; acknowledgement router 2,343 cells, +1,318/+79, +1,812/+38; tile statistics 5,772 cells, +955/+70, +1,650/+35; admission 27,921 cells (16 macros), +234/+69, +1,198/+25; egress landing 15,598 cells, +634/+76, +1,363/0; reader 1,418 cells, +1,038/+67, +1,541/+10; descriptor 4,230 cells (7 macros), +1,009/+45, +1,513/+7; writer 2,903 cells, +952/+105, +1,494/+28; output stage 9,346 cells, +1,019/+47, +1,531/+24 (setup/hold, WC then BC) | `make pnr BLOCK=<block>` |
 | Place and route of the egress decide unit, 8x8 sizes, on the present RTL and constraints | as above | no result: 32,006 cells at synthesis, -1 ps of WC setup and +19 ps of hold after global routing, and both runs stopped in detailed routing when the shared machine ran out of memory (11.4 GB and 12.0 GB peaks). On earlier RTL and constraints its best figure was -2 ps of BC hold | `make pnr BLOCK=egress_decide` |
-| Place and route of the allocators, the egress pages unit and the register block, 8x8 sizes | as above | not run on the constraints with drive and load. On the earlier constraints without them the allocators passed (31,686 cells, WC +15/+72 ps, BC +1,045/+36 ps), the pages unit passed (19,538 cells, +789/+9, +1,404/+4) and the register block passed on the RTL before the `FAIR` and `VERSION` registers | `make pnr BLOCK=router_alloc`, `egress_pages`, `csr` |
+| Place and route of the allocators, 8x8 sizes, on the present RTL and constraints | as above | passes on the first attempt: 32,151 cells, every net routed with 0 violations, WC +5/+101 ps, BC +1,045/+51 ps (worst WC setup from `in_matched_q` of the switch allocator into the `first_escape` output) | `make pnr BLOCK=router_alloc` |
+| Place and route of the egress pages unit and the register block, 8x8 sizes | as above | not run on the constraints with drive and load. On the earlier constraints without them the pages unit passed (19,538 cells, +789/+9, +1,404/+4) and the register block passed on the RTL before the `FAIR` and `VERSION` registers | `make pnr BLOCK=egress_pages`, `csr` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass: with two-deep buffers `links` at depth 13 (180 s), `routes` 12 (209 s), `progress` 12 (23 s), `order` 11 (162 s), `packets` 10 (69 s), `framing` 10 (335 s) and `cover` 10 (95 s), and with four-deep buffers `deep_links` (167 s), `deep_packets` (821 s) and `deep_cover` (759 s) at depth 11, in the last `.ci/run`; none converges under induction | `make formal` |
 | Deliberate test bugs | 30 rows caught, at most two waivers | missed: 27 of 30 killed and three waived, each of the three proved equivalent. M21 was proved equivalent with SymbiYosys (signal correspondence, no depth bound) in 21 s on a 2x2 miter of the admission unit, with both controls failing, and the same proof passes at 4x4 and 8x8 sizes. The five egress rows were killed again on the egress units joined through interfaces. M39 was killed by `router/random_seed1` in 308 s and M20 proved equivalent again with eqy in 256 s, and M40 was proved equivalent with SymbiYosys in 37 s with both controls failing, on the RTL before the fair share rule. `make mutants` ran whole in the last `.ci/run` on the present RTL: 27 killed, each by a test that passed in its test step, and M20, M21 and M40 proved equivalent again | `make mutants` (`dv/mutants/run.py --row` for the single rows) |
 | Ordering protocol models | no error or deadlock, and the packets of a flow retired in one discard period consecutive | message model 3,632,692 states (277 s on two threads, with the idle condition of the open rule chosen freely), pipeline model 144,884 states, both clean (the pipeline model keeps the admission timing before its stage register) | `make model` |
