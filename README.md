@@ -154,7 +154,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The idle condition of the open rule keeps two bits per flow in flops (512 in the 8x8 admission unit) and a 7-bit escape stall counter per class. In the 8x8 build a lone source that starts each 1,200-flit phase with its 63 flows idle reaches 0.837 flit per cycle with 1-flit frames, against 0.90 (`top8/lone_source8`, known failing), because the first packets of each idle flow go open, the second reserved and a third within the round trip waits, holding TREADY. With 2- and 4-flit frames it reaches 1.000 and 0.960, and the 4x4 cases pass. On the rule `throughput8` gives 0.324 flit per cycle per node against 0.325 before it and `fairness8` a spread of 0.867 to 1.246 against 0.870 to 1.315, and `latency8`, `hotspot_far8` and `hotspot_class0_8` pass.
 - `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
 - The tile misses its cell budget. `make synth` on the RTL with the registered reset, before the escape stall counters of the admission unit, gives the tile at 230,430 cells against 200,000 (118 macros, 22,116 registers): router 107,493, egress 82,816 (above its own 80,000), admission 23,675, ingress 8,777, tile statistics 5,212, acknowledgement router 1,904, other 553. The admission unit grew by 5,377 cells over the 18,298 of the last tile run, from the flow reset mend (256 owed flags) and the idle record of the open rule (512 flags). The router has +149 ps of WC setup slack in the tile run, with the drive and load of the block constraints on the tile ports, below the 250 ps asked (+211 ps alone before them), and every other unit keeps +505 ps or more. Hold is -108 ps at WC and -127 ps at BC before placement, from a link input straight into a router buffer macro data pin, which is left to clock tree synthesis and hold repair. The fabric logic is 12,804 cells with 835 registers and +231 ps of WC setup slack on a tile-to-tile link, so the composed 64-node design is 14,760,324 cells. The tile timing was repeated on the synthesized netlist after the clock port of the tile and the fabric was given an input transition in place of a driving cell, which had put a clock tree path of about 21 ns into the tile model and failed the fabric by 20 ns; the node figures were the same.
-- Place and route (`make pnr`) has not passed for every block on the present RTL and the block constraints with a drive and a load on every port. Twelve blocks pass, each on its first attempt on these constraints, among them the admission unit, which missed BC hold by 2 ps on the constraints before them. The egress decide unit has no result: both runs were stopped in detailed routing when the machine, shared with two other layouts and a CI run, ran out of memory (12.0 GB peak), with -1 ps of WC setup slack after global routing. The allocators, the egress pages unit and the register block were not laid out on these constraints, and their last passes were on the constraints without drive and load. The drive cost the router output and input units 176 ps and 242 ps of WC setup against their earlier layouts, on their flit inputs. Ten of the twelve (all but the admission unit and the egress reader) ran on the RTL before the `whole` bit of the egress ready entry and before the admission changes, neither of which they hold or read. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router, and every wrapper is linted by `make lint`.
+- Place and route (`make pnr`) has not passed for every block on the present RTL and the block constraints with a drive and a load on every port. Thirteen blocks pass, each on its first attempt on these constraints, among them the admission unit, which missed BC hold by 2 ps on the constraints before them, and the allocators. The egress decide unit has no result: both runs were stopped in detailed routing when the machine, shared with two other layouts and a CI run, ran out of memory (12.0 GB peak), with -1 ps of WC setup slack after global routing. The egress pages unit and the register block were not laid out on these constraints, and their last passes were on the constraints without drive and load. The drive cost the router output and input units 176 ps and 242 ps of WC setup against their earlier layouts, on their flit inputs. Ten of the twelve (all but the admission unit and the egress reader) ran on the RTL before the `whole` bit of the egress ready entry and before the admission changes, neither of which they hold or read. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router, and every wrapper is linted by `make lint`.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
 - The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 204,000 cells (204,006 in the tile netlist), about 3.3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 12 minutes per corner beside other runs. The fabric is never placed, so its reset net from the fabric reset register to the 64 tiles is timed without wire delay.
