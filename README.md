@@ -72,19 +72,19 @@ make lint elab test coverage formal mutants
 
 Both top-level benches build the tile once as a Verilator library (`--lib-create`, file list `tile.f` in the bench folder) and the fabric and testbench over the wrapper that Verilator writes for it, which `dv/top8/tile_wrapper.py` reworks as described in `doc/verification.rst`. The 4x4 library is built with coverage. Verilator 5.052 compiles a parameterised hierarchical block into the top-level model again, so `--hierarchical` does not help here. A mutant in a tile unit rebuilds only the tile library on its copy and relinks the fabric objects of the product bench.
 
-The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, with two unit layouts and the tile timing beside it, so every step ran slower than on an idle machine.
+The runner starts the tests of a bench as soon as that bench is built, prints each test's wall time (`PASS top/trickle_sink 162 s`), and lets a simulation write its log line by line with a progress line every 20,000 cycles, so the log of a test stopped at the 600-second limit shows how far it ran. The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, with two unit layouts, 8x8 simulations and engineering builds beside it, so every step ran slower than on an idle machine.
 
 | Step | Wall time | Result |
 | --- | --- | --- |
-| `make lint` (beside `make test`) | 599 s | pass |
-| `make elab` (beside `make test`) | 550 s | pass |
-| `make test` | 2,381 s | 324 passed, 0 failed |
+| `make lint` (beside `make test`) | 1,181 s | pass |
+| `make elab` (beside `make test`) | 1,059 s | pass |
+| `make test` | 3,102 s | 324 passed, 0 failed |
 | `make coverage` | 5 s | 98.9% of lines, 97.3% of branches, 77 checks pass |
-| `make mutants` | 1,492 s | 27 killed, each by a test the product passes in the test step, 3 waived, each proved equivalent |
-| `make formal` (three cores, beside the rest) | 968 s | 10 tasks pass |
-| whole run | about 4,200 s (70 minutes) | 440 passed, 0 failed |
+| `make mutants` | 1,246 s | 27 killed, each by a test the product passes in the test step, 3 waived, each proved equivalent |
+| `make formal` (three cores, beside the rest) | 1,834 s | 10 tasks pass |
+| whole run | about 4,300 s (72 minutes) | 440 passed, 0 failed |
 
-The slowest tests of that run were `top/fair_below_share` (337 s), `top/reset_edge_read` (235 s) and `top/bound_weighted_held` (198 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
+The slowest tests of that run were `top/fair_below_share` (324 s), `top/reset_edge_read` (257 s) and `top/dead_sink` (202 s), against the runner's limit of 600 s. Randomization in Verilator 5.052 runs z3 as a separate process, and every `randomize()` call is a round trip to it, so these tests spend more of their wall time waiting on a busy machine.
 
 ## Measured results
 
