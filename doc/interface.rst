@@ -777,10 +777,10 @@ in `Beats and bytes`_. A gap error occurs when TVALID has been low for
 last beat.
 
 After a body error the packet is either dropped whole, if its head has not
-left the ingress, or closed with an error tail as its flit ``k + 1``, where
-``k`` is the index of the beat on which a body error was found, or the number
-of beats transferred before a gap. The tail never lies beyond the declared
-length. Which one happens depends on internal
+left the ingress, or closed with an error tail as its flit ``k``, where ``k``
+(counted from 1) is the beat on which a body error was found, or as its flit
+``k + 1`` after a gap that follows ``k`` beats. The tail never lies beyond the
+declared length. Which one happens depends on internal
 timing and is free. In both cases the rest of the frame, up to the beat with
 TLAST, is accepted and discarded. A frame with a body error on its first beat
 is always dropped whole.
