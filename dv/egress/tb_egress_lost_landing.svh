@@ -8,9 +8,30 @@
   // one for the packet in the take cycle or earlier, the table write falls no later than the
   // cycle after the read, so the read finds nothing and the packet is delivered. A later one
   // leaves the word lost at the take and the packet is retired.
+  //
+  // With +error_flag=1 the lost progress word reads back with the error flag set, so a
+  // packet taken with the live word of the take cycle must still leave with a clear flag.
   int lost_watch_desc = -1;
   longint lost_take_cycle = -1;
   longint lost_progress_cycle = -1;
+
+  // The error flag is bit 1 of the progress word, above the error tail. The second bit is
+  // taken from the rest of the code word, so each copy holds a double error.
+  localparam int unsigned PROGRESS_ERROR_BIT = 1;
+
+  function automatic logic [PROGRESS_CODE_W-1:0] error_flag_and_one_more();
+    int unsigned other;
+    other = $urandom_range(PROGRESS_CODE_W - 2);
+    if (other >= PROGRESS_ERROR_BIT) other++;
+    return (PROGRESS_CODE_W'(1) << PROGRESS_ERROR_BIT) | (PROGRESS_CODE_W'(1) << other);
+  endfunction
+
+  task automatic damage_progress_error_flag(int unsigned desc);
+    u_dut.u_desc.u_progress.gen_copy[0].u_ram.memory[desc] ^= error_flag_and_one_more();
+    u_dut.u_desc.u_progress.gen_copy[1].u_ram.memory[desc] ^= error_flag_and_one_more();
+    desc_damage++;
+    expect_uncorrected++;
+  endtask
 
   always @(posedge clk) begin
     if (rst_n && lost_watch_desc >= 0) begin
@@ -26,11 +47,14 @@
     int unsigned table_number = 3;
     int unsigned entry = 0;
     int unsigned slot = 0;
+    int unsigned error_flag = 0;
+    int unsigned replaced = 0;
     int unsigned target_key;
     int unsigned desc;
     tb_packet blocker;
     tb_packet target;
     longint discards_before;
+    longint marked_before;
     longint release_cycle;
     int unsigned walks_before;
     int unsigned retirements_before;
@@ -42,7 +66,9 @@
     void'($value$plusargs("table=%d", table_number));
     void'($value$plusargs("entry=%d", entry));
     void'($value$plusargs("slot=%d", slot));
+    void'($value$plusargs("error_flag=%d", error_flag));
     if (!(table_number inside {2, 3})) model.fail($sformatf("no descriptor table %0d", table_number));
+    if (error_flag && table_number != 3) model.fail("the error flag is held in table 3 only");
     target_key = tb_model::key(2, 1);
 
     void'(make(2, 1, 3));
@@ -74,6 +100,7 @@
       desc = slot ? INORDER_DESCRIPTORS + 2 : last_init_desc[target_key];
 
       discards_before = counters[CNT_TX_DISCARDS];
+      marked_before = counters[CNT_TX_ERROR_PACKETS];
       walks_before = walks_done;
       retirements_before = lost_retirements;
       doubles_before = double_reports[7];
@@ -81,7 +108,8 @@
       lost_take_cycle = -1;
       lost_progress_cycle = -1;
       lost_watch_desc = int'(desc);
-      damage_descriptor(table_number, desc);
+      if (error_flag) damage_progress_error_flag(desc);
+      else damage_descriptor(table_number, desc);
 
       // release the port and the tail
       release_cycle = cycle;
@@ -116,6 +144,12 @@
                    double_reports[7] - doubles_before);
           faults++;
         end
+        if (counters[CNT_TX_ERROR_PACKETS] != marked_before) begin
+          $display("%s: TX_ERROR_PACKETS rose by %0d", what,
+                   counters[CNT_TX_ERROR_PACKETS] - marked_before);
+          faults++;
+        end
+        if (lost_progress_cycle == lost_take_cycle) replaced++;
       end else begin
         if (target.first_beat_cycle >= 0) begin
           $display("%s: %s reached the port", what, target.name());
@@ -151,5 +185,6 @@
       end
       check_store_empty(what);
     end
+    if (error_flag && replaced == 0) model.fail("no progress word arrived in the take cycle");
     if (faults != 0) model.fail($sformatf("%0d faults in 24 rounds", faults));
   endtask

@@ -221,6 +221,8 @@ module phk_egress_reader
     end
   end
 
+  // A progress word for the head in the take cycle replaces the whole table 3 read, error
+  // flag included, because that read may come from a word lost in both copies.
   always_ff @(posedge clk) begin
     if (load) begin
       bypass_q <= ready.head.bypass;
@@ -232,7 +234,7 @@ module phk_egress_reader
       last_page_q <= progress_head ? progress.page : lookup.last_page;
       written_q <= progress_head ? progress.written : lookup.written;
       complete_q <= progress_head ? progress.tail : lookup.complete;
-      error_q <= lookup.error || (progress_head && progress.error);
+      error_q <= progress_head ? progress.error : lookup.error;
       error_tail_q <= progress_head ? progress.error_tail : lookup.error_tail;
       declared_pages_q <= lookup.pages;
       src_q <= lookup.src;
