@@ -446,7 +446,10 @@ the 4x4 build unless the row says otherwise.
      - A descriptor word is lost while the tail flit of its packet is still on
        the link, at a running, stalled and disabled port. A progress word
        written in the cycle of the take replaces the lost read, and the packet
-       is delivered.
+       is delivered. In ``lost_landing_progress_error_flag`` and
+       ``lost_landing_progress_error_flag_slot`` the lost word reads back with
+       the error flag set, and the packet still leaves with the flag clear
+       and no ``TX_ERROR_PACKETS`` count.
    * - F-2
      - ``drain_seed1``, ``drain_seed2``, ``reset_edge``
      - admit

@@ -166,7 +166,6 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Reset from X is checked in Icarus on one tile netlist, with the bench driving its neighbours and the register block, and on the fabric netlist around a model of the tile, not on the 16-tile netlist fabric: Icarus needs 1.64 GB per tile netlist to compile it, about 26.6 GB for the fabric, and about 11 GB to run it. The smoke test runs in Verilator over the tile netlist built once as a library, not in Icarus, for the same reason (16 tile instances in one Verilator model passed 10 GB).
 - Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The write-back adds a path from the egress decision into the write-back register of the expected-number RAMs, which the tile run above times at +436 ps or more. The admission reservation flags stay in flops, because a flag per destination in RAM would still need a valid bit per destination in flops.
 - A word lost in both copies fences its flow at the source (tables 0 and 1) or at the destination (table 4, read for a reserved head) until software writes `FLOW_RESET`. Software fences the flow at its source with `FLOW_FENCE` and resets it once the bit of its destination in the source's `DRAINED` word reads 1 (design review row F-2). That status is kept per destination at the source, so the other classes from the source to that destination must be stopped while the flow drains. The procedure is tested in the admission and register benches (`admit/drain_*`, `csr/*`) and at the top level (`top/state_drain_*`), for flows fenced at the source and at the destination while every other source sends. A second fence start in one cycle at the admission unit is reported a cycle late, and when a head and an acknowledgement both start fences in each of two consecutive cycles, the start of the second acknowledgement is not reported and its flow is named by its next dropped frame (row F-4, now specified). The drain counts add about 6,100 cells and 716 flops to the admission unit (`make synth BLOCK=admit`, 20,069 cells against 13,925), which would take the tile past its 200,000-cell target, and `make synth BLOCK=node` has not been run again. The admission and egress fence a flow when both copies in the RAM of one reader are lost, although the other reader's RAM may still hold the word (row F-5). The specification now states this rule, and a second read from the other reader's RAM before the fence is not built.
-- A progress word (table 3) lost in both copies while the writer's progress word for the same packet arrives in the cycle the reader takes it is replaced by the live word, as specified, but the reader still ORs the error flag of the damaged read into the packet, so a good packet can leave error-marked. This was found by an egress test written for later work (a lost table 3 word on seed 2, a 13-flit open packet delivered with its error flag set) and is not mended on this RTL.
 - A descriptor word (table 2 or 3) lost in both copies retires its packet unread and returns its pages from a loss record (row F-1). The record is kept in RAM with SECDED in one copy (three more macros in the 8x8 build), and a single-bit error in it is corrected but not counted. A double-bit error in the record word when its table word is lost as well is not specified, because three copies of one descriptor are then damaged, and the egress checker stops the simulation at it. Every state table RAM keeps the value of a read that meets a pending write-back in a register of the word width. The egress has not been synthesized since these changes, so its flop count in the results table predates them. A lost progress word holds the reader for one cycle per page of its packet, up to 72 cycles. The egress bench (`egress/lost_*`, `egress/lost_landing_*`) retires such packets with their tail still on the link, also with the writer's last progress word arriving in the first cycle of the walk, and delivers the packet when the progress word is written in the cycle of the take (row F-11). The retirement reports only `ECC_DOUBLE`, which does not name the flow, also where the source and class are known (row F-9).
 - The cycle-level Murphi model lets its sources see the egress decision of the same cycle. The admission unit sees acknowledgements a cycle later through its stage register, and that a later view can only remove sends is argued in the ordering model document, not checked by a model.
 - The egress class tiers act per packet. The class 0 floor of the interface specification holds only while `C0_BURST` is at least L + C0_RATE/256 (L + 4) and no reserved packet is sent, and it is not proven for a head chosen in the cycle after a class 0 charge. The floor of classes 1 to 3 carries a term R_c for reserved packets charged before they are sent, up to 720 flits in the 4x4 build and 504 in the 8x8 build. Egress `large_head_class0_priority` and `large_head` check each 288-flit head against the progress bound only, because the specification gives class 3 0.0625 of the port at `C0_RATE` 192 with classes 0 to 2 backlogged, and the 2,475-cycle bound the test used before came from the oldest-first admission of review row DR-2. Their worst waits are 3,851 and 1,934 cycles.
