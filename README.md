@@ -133,7 +133,7 @@ The figures below were measured by the make target named beside each. Targets ar
 | 8x8 design, 64 tiles and the fabric with the register block, before placement | synthesized and timed | same run: 14,760,324 cells composed (64 tiles of 230,430 and 12,804 in the fabric logic, 835 registers), worst setup +149 ps at WC in the tile; the fabric, timed over liberty models of the tile, +231 ps at WC on a tile-to-tile link with `rst_n`, the fabric reset register and the port gating timed among its paths, hold -50 ps at WC and -73 ps at BC before placement on line-card inputs wired into the tiles | `make synth` |
 | Gate level, 4x4 tile netlist (207,359 cells) with the ASAP7 cell models and the project's macro models | leaves reset from X with every control output known, and passes one top-level test | on the present RTL with the reset registers of the fabric and the tiles: the flop chain bench passes on the cell models in Icarus and Verilator (200 cycles, 0 errors); reset from X in Icarus: 10 control outputs of one tile netlist known and idle in the 64 cycles after reset (its neighbours and register block driven by the bench), and `pready`, `pslverr`, `irq` and the port handshakes of the fabric netlist (4,550 cells) known around a model of the tile, 0 errors; smoke test in Verilator on the fabric netlist with 16 tile netlist instances: 6 frames in order, 0 errors, 37 cycles after reset, with nonblocking flop models in place of the library flop tables | `make gate_netlist`, `make gate` |
 | Place and route, 8x8 sizes, on the present RTL and the block constraints with a drive and a load on every port, 12 blocks: router output (east port, with the stand-in multiplexer now kept), input (one port) and crossbar, ingress, acknowledgement router, tile statistics, admission unit, and the egress landing, reader, descriptor, writer and output units | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 12 pass, each on its first attempt on these constraints, every net routed with 0 violations: router output 4,568 cells, WC +589/+73 ps, BC +1,487/+26 ps; router input 11,193 cells, +642/+85, +1,362/+14; crossbar 17,301 cells, +1,197/+132, +1,700/+41; ingress 9,811 cells, +683/+77, +1,517/+28; acknowledgement router 2,343 cells, +1,318/+79, +1,812/+38; tile statistics 5,772 cells, +955/+70, +1,650/+35; admission 27,921 cells (16 macros), +234/+69, +1,198/+25; egress landing 15,598 cells, +634/+76, +1,363/0; reader 1,452 cells, +870/+66, +1,471/+10; descriptor 4,230 cells (7 macros), +1,009/+45, +1,513/+7; writer 2,903 cells, +952/+105, +1,494/+28; output stage 9,346 cells, +1,019/+47, +1,531/+24 (setup/hold, WC then BC) | `make pnr BLOCK=<block>` |
-| Place and route of the egress decide unit, 8x8 sizes, on the present RTL and constraints | as above | no result: 32,006 cells at synthesis, -1 ps of WC setup and +19 ps of hold after global routing, and both runs stopped in detailed routing when the shared machine ran out of memory (11.4 GB and 12.0 GB peaks). On earlier RTL and constraints its best figure was -2 ps of BC hold | `make pnr BLOCK=egress_decide` |
+| Place and route of the egress decide unit, 8x8 sizes, on the present RTL and constraints | as above | passes: 33,741 cells (8 macros), every net routed with 0 violations, WC +62/+42 ps, BC +1,097/+23 ps, 12.6 GB peak, with the machine shared only with engineering builds (the two runs before it were stopped in detailed routing when the machine ran out of memory) | `make pnr BLOCK=egress_decide` |
 | Place and route of the allocators, 8x8 sizes, on the present RTL and constraints | as above | passes on the first attempt: 32,151 cells, every net routed with 0 violations, WC +5/+101 ps, BC +1,045/+51 ps (worst WC setup from `in_matched_q` of the switch allocator into the `first_escape` output) | `make pnr BLOCK=router_alloc` |
 | Place and route of the register block, 8x8 sizes, on the present RTL and constraints | as above | passes on the first attempt: 19,276 cells, every net routed with 0 violations, WC +824/+74 ps, BC +1,520/+20 ps | `make pnr BLOCK=csr` |
 | Place and route of the egress pages unit, 8x8 sizes, on the present RTL and constraints | as above | passes on the first attempt: 19,510 cells, every net routed with 0 violations, WC +649/+45 ps, BC +1,335/+22 ps | `make pnr BLOCK=egress_pages` |
@@ -155,7 +155,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - The idle condition of the open rule keeps two bits per flow in flops (512 in the 8x8 admission unit) and a 7-bit escape stall counter per class. In the 8x8 build a lone source that starts each 1,200-flit phase with its 63 flows idle reaches 0.837 flit per cycle with 1-flit frames, against 0.90 (`top8/lone_source8`, known failing), because the first packets of each idle flow go open, the second reserved and a third within the round trip waits, holding TREADY. With 2- and 4-flit frames it reaches 1.000 and 0.960, and the 4x4 cases pass. On the rule `throughput8` gives 0.324 flit per cycle per node against 0.325 before it and `fairness8` a spread of 0.867 to 1.246 against 0.870 to 1.315, and `latency8`, `hotspot_far8` and `hotspot_class0_8` pass.
 - `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
 - The tile misses its cell budget. `make synth` on the RTL with the registered reset, before the escape stall counters of the admission unit, gives the tile at 230,430 cells against 200,000 (118 macros, 22,116 registers): router 107,493, egress 82,816 (above its own 80,000), admission 23,675, ingress 8,777, tile statistics 5,212, acknowledgement router 1,904, other 553. The admission unit grew by 5,377 cells over the 18,298 of the last tile run, from the flow reset mend (256 owed flags) and the idle record of the open rule (512 flags). The router has +149 ps of WC setup slack in the tile run, with the drive and load of the block constraints on the tile ports, below the 250 ps asked (+211 ps alone before them), and every other unit keeps +505 ps or more. Hold is -108 ps at WC and -127 ps at BC before placement, from a link input straight into a router buffer macro data pin, which is left to clock tree synthesis and hold repair. The fabric logic is 12,804 cells with 835 registers and +231 ps of WC setup slack on a tile-to-tile link, so the composed 64-node design is 14,760,324 cells. The tile timing was repeated on the synthesized netlist after the clock port of the tile and the fabric was given an input transition in place of a driving cell, which had put a clock tree path of about 21 ns into the tile model and failed the fabric by 20 ns; the node figures were the same.
-- Place and route (`make pnr`) has not passed for every block on the present RTL and the block constraints with a drive and a load on every port. Fifteen blocks pass, each on its first attempt on these constraints, among them the admission unit, which missed BC hold by 2 ps on the constraints before them, the allocators, the register block and the egress pages unit. The egress decide unit has no result: both runs were stopped in detailed routing when the machine, shared with two other layouts and a CI run, ran out of memory (12.0 GB peak), with -1 ps of WC setup slack after global routing. The drive cost the router output and input units 176 ps and 242 ps of WC setup against their earlier layouts, on their flit inputs. Ten of the twelve (all but the admission unit and the egress reader) ran on the RTL before the `whole` bit of the egress ready entry and before the admission changes, neither of which they hold or read. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router, and every wrapper is linted by `make lint`.
+- Place and route (`make pnr`) passes for all sixteen blocks on the present RTL and the block constraints with a drive and a load on every port, fifteen of them on their first attempt on these constraints, among them the admission unit, which missed BC hold by 2 ps on the constraints before them. The egress decide unit passed on its third run on these constraints, after two runs were stopped in detailed routing when the shared machine ran out of memory. It needs about 12.6 GB. The drive cost the router output and input units 176 ps and 242 ps of WC setup against their earlier layouts, on their flit inputs. Ten of the twelve (all but the admission unit and the egress reader) ran on the RTL before the `whole` bit of the egress ready entry and before the admission changes, neither of which they hold or read. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router, and every wrapper is linted by `make lint`.
 - Paths that run through two or more egress units in one cycle (listed in `syn/results.rst`) are timed whole only by `make synth BLOCK=egress`. Each unit layout times its own part against the port budgets, which do not add up to one cycle for such a path. The 20 ps skew allowance on every port also leaves a wire from an input straight to an output at -40 ps of hold before repair, so such wires get hold buffers (713 in the egress decide unit, and every output bit of the router crossbar will need them).
 - The 4x4 build cannot be placed and routed whole on these machines. It is 16 tiles of about 204,000 cells (204,006 in the tile netlist), about 3.3 million cells, while a 60,000-cell ASAP7 run already takes about 18 GB of the machine's 24. Layout is therefore done block by block at 8x8 sizes, and the 4x4 tile and fabric go no further than their synthesized netlists (`make gate_netlist`).
 - The fabric is timed in OpenSTA over a liberty model of the tile that the tile's timing step writes, about 12 minutes per corner beside other runs. The fabric is never placed, so its reset net from the fabric reset register to the 64 tiles is timed without wire delay.
