@@ -1860,11 +1860,62 @@ frame, cycle or counter that differs.
        tenth, for the frame lengths drawn. The gap of a window runs from its
        start to its end, so a window without a delivery gives its whole
        length.
+   * - ``lone_source_classes_seed1``, ``lone_source_classes_seed2``
+     - One source sends and every sink is ready. After 320 cycles without a
+       transfer at any port, more than two idle periods, so that every flow
+       is idle, it sends 1,200 1-flit frames of full beats back to back, each
+       to a destination drawn from the 15 other ports in a class drawn from 0
+       to 3 (60 flows). After another 320 idle cycles it sends 600 2-flit
+       frames in the same way. Each phase prints its rate at the ingress and
+       the packets of the source sent open, reserved and ordered and those
+       that waited at admission, read from its counters. Every phase must
+       take at least 0.90 flit per cycle, the threshold of ``lone_source``.
+       The tests run sources 1 and 8 as ``lone_source`` with ``+classes``.
+   * - ``stopped_sink_unlimited_seed1`` to ``_seed4``
+     - ``STALL_LIMIT`` is 0 and ``FAIR`` 0x00400004. The sink of port 0
+       holds TREADY low throughout, so the port never enters discard. Ports
+       1, 4 and 5 each send 14 class 1 frames of 20 to 60 flits to port 0,
+       and at cycle 2,500 of the test port 15 sends a 30-flit class 1 frame
+       and a 3-flit class 2 frame to it. From then on until cycle 50,000, every 150 to 250
+       cycles, a frame of 1 to 12 flits goes from a port drawn from 2, 3 and
+       6 to 13 to a port drawn from 1 to 15, in a class drawn from 0 to 3.
+       Every other sink is ready. Frames to port 0 are free. Every other
+       frame must be delivered once and in order, with its last beat taken
+       within ``3*H + 8 + (n - 1) + 300`` cycles of being handed to its
+       driver: the zero-load head latency of the interface specification,
+       the other ``n - 1`` beats at one per cycle, and a margin of twice the
+       shortest spacing, so that a frame can wait behind the whole of the
+       previous one. A frame held for a few hundred cycles more than in an
+       idle fabric therefore fails. After the first late frame the run goes
+       on for 6,000 cycles, ahead of the progress watchdog, and then reports
+       each late frame as delivered after its delay or still held. Port 0
+       must count no stall event. The tests run as ``stopped_sink_row`` with
+       ``+unlimited``.
 
 ``stopped_sink_row`` is listed in ``dv/known_failures.txt``. On the present
 RTL no frame from B reaches C for 3,530 cycles after D stops, against at most
 27 cycles before, and 0.062 flit per cycle is delivered against 0.463. The
 known limitations of the interface specification describe this delay.
+
+``lone_source_classes_seed1`` and ``_seed2`` are listed in
+``dv/known_failures.txt``. Source 1 (seed 335) takes 0.846 flit per cycle
+with 1-flit frames and 0.923 with 2-flit frames, and source 8 (seed 334)
+0.838 and 0.957. In the 1-flit phase source 1 sends 137 packets open, 33
+reserved and 1,030 ordered, and 12 wait at admission with TREADY low. The
+figure depends on the order in which the flows are drawn. Ten runs of sources
+1, 2, 4 and 8 gave 0.838 to 0.943 with 1-flit frames and 0.906 to 0.976 with
+2-flit frames, and two of the ten pass.
+
+``stopped_sink_unlimited_seed1`` is listed in ``dv/known_failures.txt``. Of
+118 seeds tried (401 to 518) only seed 482 fails. There a 1-flit class 1
+frame from port 6 to port 8, handed to its driver at bench cycle 6,486, is not
+delivered within its limit of 317 cycles and is still held 6,318 cycles
+later. It was handed over 196 cycles after the previous frame of its flow, so
+the flow was not idle, and it was the one packet that node 6 sent ordered.
+Its dimension-order path runs west through routers 5 and 4, whose class 1
+escape VCs it shares with the packets of port 5 held for port 0. The other
+seeds deliver every frame within 43 cycles, at least 294 cycles inside the
+limit. Seeds 401 to 403 are kept as ``_seed2`` to ``_seed4`` and pass.
 
 8x8 bench
 ---------

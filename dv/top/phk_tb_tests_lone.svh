@@ -82,6 +82,10 @@
     real rate;
     string slow;
 
+    if ($test$plusargs("classes")) begin
+      test_lone_source_classes();
+      return;
+    end
     if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 90;
     if (!$value$plusargs("src=%d", src)) src = $urandom_range(NODES - 1);
     dest = $urandom_range(NODES - 2);
@@ -136,6 +140,74 @@
     labels.push_back($sformatf("bursts in one flow to port %0d class %0d", dest, cls));
     lone_phase(src, labels[labels.size() - 1], frames, rate);
     rates.push_back(rate);
+
+    slow = "";
+    foreach (rates[i]) begin
+      $display("%-60s %.3f", labels[i], rates[i]);
+      if (rates[i] * 100.0 >= real'(min_rate)) continue;
+      if (slow != "") slow = {slow, ", "};
+      slow = {slow, $sformatf("%s %.3f", labels[i], rates[i])};
+    end
+    check_counters();
+    check_kinds();
+    if (slow != "") tb_fail($sformatf("lone source %0d below %0d%% of the port rate: %s", src, min_rate, slow));
+  endtask
+
+  localparam int unsigned LONE_IDLE_CYCLES = 320;
+
+  // admission counters of one node: waits, then packets sent open, reserved and ordered
+  task automatic lone_modes(int unsigned node, output longint counts[4]);
+    int unsigned index[4];
+    logic [31:0] value;
+    index = '{CNT_ADMIT_WAITS, CNT_OPEN_SENT, CNT_RESERVED_SENT, CNT_ORDERED_SENT};
+    foreach (index[i]) begin
+      read_counter(node, index[i], value);
+      counts[i] = value;
+    end
+  endtask
+
+  // 1-flit frames of full beats to the 15 other ports in random classes, then 2-flit frames
+  // of the same kind. Each phase starts after 320 cycles without a transfer at any port, over
+  // two idle periods, so every one of the 60 flows is idle when its first head is decided.
+  task automatic test_lone_source_classes();
+    int unsigned src;
+    int unsigned min_rate;
+    int unsigned sizes[2];
+    phk_tb_frame frames[$];
+    string labels[$];
+    real rates[$];
+    real rate;
+    string slow;
+    longint earlier[4];
+    longint later[4];
+
+    if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 90;
+    if (!$value$plusargs("src=%d", src)) src = $urandom_range(NODES - 1);
+    for (int p = 0; p < env.nodes; p++) begin
+      env.drivers[p].idle_pct = 0;
+      env.sinks[p].mode = SINK_ALWAYS;
+    end
+    env.model.drain_interval = 1;
+
+    sizes = '{1, 2};
+    foreach (sizes[k]) begin
+      frames.delete();
+      for (int i = 0; i < int'(LONE_FLITS / sizes[k]); i++) begin
+        int unsigned to;
+        to = $urandom_range(NODES - 2);
+        if (to >= src) to++;
+        frames.push_back(env.generators[src].make_directed(src, to, $urandom_range(NUM_CLASSES - 1), sizes[k],
+                                                           KEEP_W));
+      end
+      lone_modes(src, earlier);
+      while (env.now - env.last_activity < LONE_IDLE_CYCLES) @(posedge clk);
+      labels.push_back($sformatf("%0d-flit frames, uniform destinations and classes", sizes[k]));
+      lone_phase(src, labels[labels.size() - 1], frames, rate);
+      rates.push_back(rate);
+      lone_modes(src, later);
+      $display("lone source %0d, %0d-flit frames: %0d sent open, %0d reserved, %0d ordered, %0d waited at admission",
+               src, sizes[k], later[1] - earlier[1], later[2] - earlier[2], later[3] - earlier[3], later[0] - earlier[0]);
+    end
 
     slow = "";
     foreach (rates[i]) begin

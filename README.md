@@ -152,7 +152,8 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - Age levels count 16-cycle epochs up to 2047 (32,752 cycles), so heads that have waited longer tie at the top level and are served by round robin. A flit granted at level 2047 is sent on with a stand-in birth that reads 2047 at the next input, and every later flit of its packet is held at 2047 and sent the same way, so a packet that reached the top level keeps it at every later router (design review rows R7-1 and R8-1). A flit that arrives at 2047 keeps it however long it waits in its VC, because its side RAM word carries its arrival level (design review row R8-2). A flit that arrives below 2047 misreads only when its age reaches 3,968 epochs (5,120 after an arrival at 1024 or more) while it is held in the side RAM, three or more places behind its front, which takes a wait of just over 47,104 cycles behind earlier flits in an escape VC or behind a stalled body. It then reads 0 for up to 128 epochs and ranks as if it had waited 4,096 epochs less. The band of 128 epochs that reads 0 holds births that lead the clock by the fair share lead and the hop charges, up to 92 epochs in the 8x8 build. With the hot spot of 288-flit packets from 63 sources in every class, classes 1 to 3 receive 0.1875 of the port with the reset values and wait up to 96,768 cycles, so most of their heads tie at 2047, and such waits are bounded only by conditions 2 and 3 of the progress bound. `top8/bound_hotspot8` and `top8/bound_hotspot_mixed8` pass on the present RTL (run alone with the runner of `make test8`, 373 s and 384 s), with every one of 314 and 308 packets within its bound (closest 0.227 and 0.322 of it, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413 of the mean, printed and not judged), the same figures as on the RTL before the stand-in birth, because their longest waits stay below the 65,008 cycles from which the stand-in changed a level on that RTL (63,472 with the band of 128 epochs). On the fair share RTL they pass again (every one of 314 and 308 packets within its bound, closest 0.225 and 0.313, longest waits 29,629 and 40,930 cycles, spreads 0.670 to 1.340 and 0.345 to 2.413). The age order is tested in the router bench (`tier_age_long_wait`, `tier_age_hot_spot`, `tier_age_top_hold`, `tier_age_top_next` for a head that crosses two routers past the zero band and the wrap, and `tier_age_top_body` for the body flits behind such a head, and `tier_age_top_escape`, `tier_age_escape_place`, `tier_age_escape_limit`, `tier_age_escape_limit_high`, `tier_age_top_edge`, `tier_age_escape_boundary` and `tier_age_escape_boundary_high` for flits that wait behind earlier packets in an escape VC).
 - With the escape bound of the fair share rule the router is 108,420 cells and 6,994 flops at synthesis, 362 cells over the 108,058 before the rule, and its worst path has 211 ps of slack before placement against the 250 ps asked (an input route bit into the output credit counters, which does not pass through the bound). The first form of the bound gave 107,586 cells and +155 ps on a path that did not pass through it either. The admission unit is 19,218 cells with the lead counter, 920 over the 18,298 of the last tile run, and its 9-by-12-bit charge product is the largest single part of the growth.
 - Before the fair share rule the router was 108,058 cells at synthesis, above its 90,000 and 1,313 cells above the 106,745 that are 5% over the 101,662 of the RTL with the 9-bit birth epoch (its flops, 6,930, meet their 7,000). The escape VC age fix alone gave 109,721 cells. Cuts in the switch allocator's arbiters (pair sharing in the age arbiter, one class pick, a reset value that lets synthesis drop a pointer bit) and the removal of the interface copies brought that to 107,733 cells and 6,925 flops, and the fix of design review row R9-3 added 325 cells and 5 flops. Its worst path (a header bit of an arriving head, through the check of header copy a and the first allocation iteration, into an output arbiter pointer) has 214 ps of slack before placement, below the 250 ps asked, and the output credit counters have 215 ps. Hold before placement is -145 ps at both corners from `in_vc[0]` into a buffer macro address pin, which is left to clock tree synthesis and hold repair.
-- The idle condition of the open rule keeps two bits per flow in flops (512 in the 8x8 admission unit) and a 7-bit escape stall counter per class. In the 8x8 build a lone source that starts each 1,200-flit phase with its 63 flows idle reaches 0.837 flit per cycle with 1-flit frames, against 0.90 (`top8/lone_source8`, known failing), because the first packets of each idle flow go open, the second reserved and a third within the round trip waits, holding TREADY. With 2- and 4-flit frames it reaches 1.000 and 0.960, and the 4x4 cases pass. On the rule `throughput8` gives 0.324 flit per cycle per node against 0.325 before it and `fairness8` a spread of 0.867 to 1.246 against 0.870 to 1.315, and `latency8`, `hotspot_far8` and `hotspot_class0_8` pass.
+- The idle condition of the open rule keeps two bits per flow in flops (512 in the 8x8 admission unit) and a 7-bit escape stall counter per class. In the 8x8 build a lone source that starts each 1,200-flit phase with its 63 flows idle reaches 0.837 flit per cycle with 1-flit frames, against 0.90 (`top8/lone_source8`, known failing), because the first packets of each idle flow go open, the second reserved and a third within the round trip waits, holding TREADY. With 2- and 4-flit frames it reaches 1.000 and 0.960, and the 4x4 cases of `top/lone_source` pass. On the rule `throughput8` gives 0.324 flit per cycle per node against 0.325 before it and `fairness8` a spread of 0.867 to 1.246 against 0.870 to 1.315, and `latency8`, `hotspot_far8` and `hotspot_class0_8` pass.
+- In the 4x4 build a lone source that sends 1-flit frames of full beats back to back to the 15 other ports in random classes (60 flows, every one idle at the start) takes 0.846 flit per cycle at node 1 (seed 335) and 0.838 at node 8 (seed 334), against 0.90 (`top/lone_source_classes_seed1` and `_seed2`, known failing). As in the 8x8 case, the first packet of an idle flow goes open, a second within the round trip goes reserved, and the reservation is held per destination for all four classes, so a further packet to that destination waits. Node 1 sends 137 of the 1,200 packets open, 33 reserved and 1,030 ordered, and 12 wait at admission with TREADY low. With 2-flit frames the two nodes reach 0.923 and 0.957. The figure depends on the flows drawn, and over ten runs of nodes 1, 2, 4 and 8 it spans 0.838 to 0.943, with two runs passing.
 - `make gate` runs its Verilator steps with nonblocking flop models (`dv/gate/asap7_seq_verilator.v`) in place of the sequential tables of the ASAP7 cell library, because Verilator 5.052 evaluates those tables so that a flop can take the value that the flop before it loads on the same edge. The flop chain bench passes on the library models in Icarus and on the replacements in Verilator, and fails on the library models in Verilator (1,360 errors). With the library models, the smoke test on the present netlists fails with 4 beats whose TUSER differs and changes with the initial state seed, and with the replacements it passes. Only the eight flop cells with a Q or QN output have replacements. That covers the present netlists, whose flops are all `DFFHQx4_ASAP7_75t_R` with no latch or clock gate, but a netlist with any other sequential cell will not build in Verilator.
 - The tile misses its cell budget. `make synth` on the RTL with the registered reset, before the escape stall counters of the admission unit, gives the tile at 230,430 cells against 200,000 (118 macros, 22,116 registers): router 107,493, egress 82,816 (above its own 80,000), admission 23,675, ingress 8,777, tile statistics 5,212, acknowledgement router 1,904, other 553. The admission unit grew by 5,377 cells over the 18,298 of the last tile run, from the flow reset mend (256 owed flags) and the idle record of the open rule (512 flags). The router has +149 ps of WC setup slack in the tile run, with the drive and load of the block constraints on the tile ports, below the 250 ps asked (+211 ps alone before them), and every other unit keeps +505 ps or more. Hold is -108 ps at WC and -127 ps at BC before placement, from a link input straight into a router buffer macro data pin, which is left to clock tree synthesis and hold repair. The fabric logic is 12,804 cells with 835 registers and +231 ps of WC setup slack on a tile-to-tile link, so the composed 64-node design is 14,760,324 cells. The tile timing was repeated on the synthesized netlist after the clock port of the tile and the fabric was given an input transition in place of a driving cell, which had put a clock tree path of about 21 ns into the tile model and failed the fabric by 20 ns; the node figures were the same.
 - Place and route (`make pnr`) has not passed for every block on the present RTL and the block constraints with a drive and a load on every port. Fourteen blocks pass, each on its first attempt on these constraints, among them the admission unit, which missed BC hold by 2 ps on the constraints before them, the allocators and the register block. The egress decide unit has no result: both runs were stopped in detailed routing when the machine, shared with two other layouts and a CI run, ran out of memory (12.0 GB peak), with -1 ps of WC setup slack after global routing. The egress pages unit was not laid out on these constraints, and its last pass was on the constraints without drive and load. The drive cost the router output and input units 176 ps and 242 ps of WC setup against their earlier layouts, on their flit inputs. Ten of the twelve (all but the admission unit and the egress reader) ran on the RTL before the `whole` bit of the egress ready entry and before the admission changes, neither of which they hold or read. The router unit wrappers in `syn/flat` are built on the unit interfaces of the router, and every wrapper is linted by `make lint`.
@@ -176,7 +177,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - `phk_fabric` has no line or branch counted as hit, and `phk_egress` has its protocol-error report uncovered. Both are inside the overall figures.
 - A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog. The egress ECC counter increments saturate at 7 per cycle.
 - A second double-bit payload error in a flit that is already poisoned is not counted, because routers pass a poisoned payload on with its check bits unchanged and cannot tell a new error from the first.
-- A sink that stops draining still stalls traffic between other ports: packets to it that wait in escape VCs hold them until the stall limit puts its port in discard, so traffic between other ports that needs those VCs (ordered packets, and packets that fall back to them) can be delayed for up to about the stall limit. Mending it needs space at the destination for every packet in the mesh (an end-to-end reservation of store space for in-order packets as well), which is not built. A source whose own local escape VC of a class is stalled for 64 cycles sends the next packet of a flow with nothing outstanding open, round the stall (`top/escape_stall_open`), but its packets already in that VC, and flows with packets outstanding, still wait. `top/stopped_sink_row` shows this in one mesh row, where no frame from the second port reaches the third for 3,530 cycles after the sink of the fourth stops, and it is listed in `dv/known_failures.txt`.
+- A sink that stops draining still stalls traffic between other ports: packets to it that wait in escape VCs hold them until the stall limit puts its port in discard, so traffic between other ports that needs those VCs (ordered packets, and packets that fall back to them) can be delayed for up to about the stall limit. Mending it needs space at the destination for every packet in the mesh (an end-to-end reservation of store space for in-order packets as well), which is not built. A source whose own local escape VC of a class is stalled for 64 cycles sends the next packet of a flow with nothing outstanding open, round the stall (`top/escape_stall_open`), but its packets already in that VC, and flows with packets outstanding, still wait. `top/stopped_sink_row` shows this in one mesh row, where no frame from the second port reaches the third for 3,530 cycles after the sink of the fourth stops, and it is listed in `dv/known_failures.txt`. With `STALL_LIMIT` 0 a stopped sink never enters discard, so such a delay has no end. `top/stopped_sink_unlimited_seed1` (seed 482, known failing) stops the sink of port 0 while ports 1, 4 and 5 send to it, and a 1-flit class 1 frame from port 6 to port 8, sent ordered because its flow had sent a frame 196 cycles before, is still held 6,318 cycles after it was handed to its driver, against a limit of 317. Only 1 of 118 seeds tried fails, and seeds 401 to 403 pass with every frame within 43 cycles.
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
 - The 48-pair layout of the 8x8 malformed-load measurement in `make test8` has not been run. The figure in the results table was summed over 27 pairs with the same method on the RTL before this round.
