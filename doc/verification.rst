@@ -1870,7 +1870,7 @@ frame, cycle or counter that differs.
        the packets of the source sent open, reserved and ordered and those
        that waited at admission, read from its counters. Every phase must
        take at least 0.90 flit per cycle, the threshold of ``lone_source``.
-       The tests run sources 1 and 8 as ``lone_source`` with ``+classes``.
+       The tests run sources 1 and 8.
    * - ``stopped_sink_unlimited_seed1`` to ``_seed4``
      - ``STALL_LIMIT`` is 0 and ``FAIR`` 0x00400004. The sink of port 0
        holds TREADY low throughout, so the port never enters discard. Ports
@@ -1889,12 +1889,11 @@ frame, cycle or counter that differs.
        idle fabric therefore fails. After the first late frame the run goes
        on for 6,000 cycles, ahead of the progress watchdog, and then reports
        each late frame as delivered after its delay or still held. Port 0
-       must count no stall event. The tests run as ``stopped_sink_row`` with
-       ``+unlimited``.
+       must count no stall event.
 
 ``stopped_sink_row`` is listed in ``dv/known_failures.txt``. On the present
-RTL no frame from B reaches C for 3,530 cycles after D stops, against at most
-27 cycles before, and 0.062 flit per cycle is delivered against 0.463. The
+RTL no frame from B reaches C for 3,542 cycles after D stops, against at most
+28 cycles before, and 0.060 flit per cycle is delivered against 0.454. The
 known limitations of the interface specification describe this delay.
 
 ``lone_source_classes_seed1`` and ``_seed2`` are listed in

@@ -82,10 +82,6 @@
     real rate;
     string slow;
 
-    if ($test$plusargs("classes")) begin
-      test_lone_source_classes();
-      return;
-    end
     if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 90;
     if (!$value$plusargs("src=%d", src)) src = $urandom_range(NODES - 1);
     dest = $urandom_range(NODES - 2);

@@ -52,10 +52,6 @@
     int unsigned flits[$];
     phk_tb_observed seen;
 
-    if ($test$plusargs("unlimited")) begin
-      test_stopped_sink_unlimited();
-      return;
-    end
     if (!$value$plusargs("row=%d", row)) row = $urandom_range(MESH_Y - 1);
     port_a = row * MESH_X;
     port_b = port_a + 1;

@@ -224,6 +224,8 @@ module tb_top #(
       "disable_count": test_disable_count();
       "lone_source": test_lone_source();
       "stopped_sink_row": test_stopped_sink_row();
+      "lone_source_classes": test_lone_source_classes();
+      "stopped_sink_unlimited": test_stopped_sink_unlimited();
       "latency_ordered": test_latency_ordered();
       "escape_stall_open": test_escape_stall_open();
       default: tb_fail($sformatf("unknown test %s", name));

@@ -177,7 +177,7 @@ Each line is a failing test, an unmet target, a check not yet run or a weakness 
 - `phk_fabric` has no line or branch counted as hit, and `phk_egress` has its protocol-error report uncovered. Both are inside the overall figures.
 - A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog. The egress ECC counter increments saturate at 7 per cycle.
 - A second double-bit payload error in a flit that is already poisoned is not counted, because routers pass a poisoned payload on with its check bits unchanged and cannot tell a new error from the first.
-- A sink that stops draining still stalls traffic between other ports: packets to it that wait in escape VCs hold them until the stall limit puts its port in discard, so traffic between other ports that needs those VCs (ordered packets, and packets that fall back to them) can be delayed for up to about the stall limit. Mending it needs space at the destination for every packet in the mesh (an end-to-end reservation of store space for in-order packets as well), which is not built. A source whose own local escape VC of a class is stalled for 64 cycles sends the next packet of a flow with nothing outstanding open, round the stall (`top/escape_stall_open`), but its packets already in that VC, and flows with packets outstanding, still wait. `top/stopped_sink_row` shows this in one mesh row, where no frame from the second port reaches the third for 3,530 cycles after the sink of the fourth stops, and it is listed in `dv/known_failures.txt`. With `STALL_LIMIT` 0 a stopped sink never enters discard, so such a delay has no end. `top/stopped_sink_unlimited_seed1` (seed 482, known failing) stops the sink of port 0 while ports 1, 4 and 5 send to it, and a 1-flit class 1 frame from port 6 to port 8, sent ordered because its flow had sent a frame 196 cycles before, is still held 6,318 cycles after it was handed to its driver, against a limit of 317. Only 1 of 118 seeds tried fails, and seeds 401 to 403 pass with every frame within 43 cycles.
+- A sink that stops draining still stalls traffic between other ports: packets to it that wait in escape VCs hold them until the stall limit puts its port in discard, so traffic between other ports that needs those VCs (ordered packets, and packets that fall back to them) can be delayed for up to about the stall limit. Mending it needs space at the destination for every packet in the mesh (an end-to-end reservation of store space for in-order packets as well), which is not built. A source whose own local escape VC of a class is stalled for 64 cycles sends the next packet of a flow with nothing outstanding open, round the stall (`top/escape_stall_open`), but its packets already in that VC, and flows with packets outstanding, still wait. `top/stopped_sink_row` shows this in one mesh row, where no frame from the second port reaches the third for 3,542 cycles after the sink of the fourth stops, and it is listed in `dv/known_failures.txt`. With `STALL_LIMIT` 0 a stopped sink never enters discard, so such a delay has no end. `top/stopped_sink_unlimited_seed1` (seed 482, known failing) stops the sink of port 0 while ports 1, 4 and 5 send to it, and a 1-flit class 1 frame from port 6 to port 8, sent ordered because its flow had sent a frame 196 cycles before, is still held 6,318 cycles after it was handed to its driver, against a limit of 317. Only 1 of 118 seeds tried fails, and seeds 401 to 403 pass with every frame within 43 cycles.
 - The Murphi models leave out several classes and destinations, credits and disabled ports. The message model leaves out error tails on in-order packets, and the pipeline model leaves out discard and the bypass.
 - In the long random runs, port enables change only while the fabric is idle, and the error log check accepts any record of an erroring frame near the first one instead of predicting it exactly. With long sink stalls the progress bound reaches millions of cycles and no longer constrains.
 - The 48-pair layout of the 8x8 malformed-load measurement in `make test8` has not been run. The figure in the results table was summed over 27 pairs with the same method on the RTL before this round.
