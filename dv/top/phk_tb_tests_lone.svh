@@ -46,6 +46,35 @@
              label, frames.size(), flits, last - first + 1, rate, delivered);
   endtask
 
+  // frames of full beats to uniform other ports, in class 1 or in a random class per frame
+  function automatic void lone_uniform(int unsigned src, int unsigned size, bit random_class,
+                                       ref phk_tb_frame frames[$]);
+    frames.delete();
+    for (int i = 0; i < int'(LONE_FLITS / size); i++) begin
+      int unsigned to;
+      int unsigned cls;
+      to = $urandom_range(NODES - 2);
+      if (to >= src) to++;
+      cls = random_class ? $urandom_range(NUM_CLASSES - 1) : 1;
+      frames.push_back(env.generators[src].make_directed(src, to, cls, size, KEEP_W));
+    end
+  endfunction
+
+  // every phase at the threshold, then the counter and error kind checks
+  task automatic lone_verdict(int unsigned src, int unsigned min_rate, string labels[$], real rates[$]);
+    string slow;
+    slow = "";
+    foreach (rates[i]) begin
+      $display("%-60s %.3f", labels[i], rates[i]);
+      if (rates[i] * 100.0 >= real'(min_rate)) continue;
+      if (slow != "") slow = {slow, ", "};
+      slow = {slow, $sformatf("%s %.3f", labels[i], rates[i])};
+    end
+    check_counters();
+    check_kinds();
+    if (slow != "") tb_fail($sformatf("lone source %0d below %0d%% of the port rate: %s", src, min_rate, slow));
+  endtask
+
   // bursts of four frames of 1 to 8 flits, the burst k to dests[k % 2] in classes[k % 2]
   function automatic void lone_bursts(int unsigned src, int unsigned dests[2], int unsigned classes[2],
                                       ref phk_tb_frame frames[$]);
@@ -80,7 +109,6 @@
     string labels[$];
     real rates[$];
     real rate;
-    string slow;
 
     if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 90;
     if (!$value$plusargs("src=%d", src)) src = $urandom_range(NODES - 1);
@@ -98,13 +126,7 @@
     // class 1 to the other ports
     sizes = '{1, 2, 4};
     foreach (sizes[k]) begin
-      frames.delete();
-      for (int i = 0; i < int'(LONE_FLITS / sizes[k]); i++) begin
-        int unsigned to;
-        to = $urandom_range(NODES - 2);
-        if (to >= src) to++;
-        frames.push_back(env.generators[src].make_directed(src, to, 1, sizes[k], KEEP_W));
-      end
+      lone_uniform(src, sizes[k], 0, frames);
       labels.push_back($sformatf("%0d-flit frames, uniform destinations", sizes[k]));
       lone_phase(src, labels[labels.size() - 1], frames, rate);
       rates.push_back(rate);
@@ -137,16 +159,7 @@
     lone_phase(src, labels[labels.size() - 1], frames, rate);
     rates.push_back(rate);
 
-    slow = "";
-    foreach (rates[i]) begin
-      $display("%-60s %.3f", labels[i], rates[i]);
-      if (rates[i] * 100.0 >= real'(min_rate)) continue;
-      if (slow != "") slow = {slow, ", "};
-      slow = {slow, $sformatf("%s %.3f", labels[i], rates[i])};
-    end
-    check_counters();
-    check_kinds();
-    if (slow != "") tb_fail($sformatf("lone source %0d below %0d%% of the port rate: %s", src, min_rate, slow));
+    lone_verdict(src, min_rate, labels, rates);
   endtask
 
   localparam int unsigned LONE_IDLE_CYCLES = 320;
@@ -173,7 +186,6 @@
     string labels[$];
     real rates[$];
     real rate;
-    string slow;
     longint earlier[4];
     longint later[4];
 
@@ -187,14 +199,7 @@
 
     sizes = '{1, 2};
     foreach (sizes[k]) begin
-      frames.delete();
-      for (int i = 0; i < int'(LONE_FLITS / sizes[k]); i++) begin
-        int unsigned to;
-        to = $urandom_range(NODES - 2);
-        if (to >= src) to++;
-        frames.push_back(env.generators[src].make_directed(src, to, $urandom_range(NUM_CLASSES - 1), sizes[k],
-                                                           KEEP_W));
-      end
+      lone_uniform(src, sizes[k], 1, frames);
       lone_modes(src, earlier);
       while (env.now - env.last_activity < LONE_IDLE_CYCLES) @(posedge clk);
       labels.push_back($sformatf("%0d-flit frames, uniform destinations and classes", sizes[k]));
@@ -205,14 +210,5 @@
                src, sizes[k], later[1] - earlier[1], later[2] - earlier[2], later[3] - earlier[3], later[0] - earlier[0]);
     end
 
-    slow = "";
-    foreach (rates[i]) begin
-      $display("%-60s %.3f", labels[i], rates[i]);
-      if (rates[i] * 100.0 >= real'(min_rate)) continue;
-      if (slow != "") slow = {slow, ", "};
-      slow = {slow, $sformatf("%s %.3f", labels[i], rates[i])};
-    end
-    check_counters();
-    check_kinds();
-    if (slow != "") tb_fail($sformatf("lone source %0d below %0d%% of the port rate: %s", src, min_rate, slow));
+    lone_verdict(src, min_rate, labels, rates);
   endtask
