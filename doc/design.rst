@@ -18,7 +18,7 @@ Module                  Function
 ``phk_fabric``          flat ports, tile array, register block
 ``phk_node``            one tile, its units and its counters
 ``phk_ingress``         AXI4-Stream slave, frame checks, flit building, error tails
-``phk_admit``           sequence numbers, admission modes, reservations, injection
+``phk_admit``           sequence numbers, routing mode, held space, injection
 ``phk_router``          five-port VC router
 ``phk_egress``          landing buffers, reorder store, AXI4-Stream master, discard
 ``phk_ack_router``      one node of the acknowledgement mesh
@@ -31,9 +31,10 @@ Each unit has its own directory under ``rtl`` with a file list, and
 
 Units meet through SystemVerilog interfaces with modports: ``phk_link_if``
 for flits and credits, ``phk_inject_if`` from ingress to admission,
-``phk_ack_if`` for acknowledgements, ``phk_axis_if`` for the streams,
-``phk_stat_if`` for counter increments and error events, ``phk_csr_if`` from
-the register block to each tile and ``phk_apb_if`` for the bus. The units
+``phk_space_if`` for acknowledgements and space messages, ``phk_axis_if``
+for the streams, ``phk_stat_if`` for counter increments and error events,
+``phk_csr_if`` from the register block to each tile and ``phk_apb_if`` for
+the bus. The units
 inside the router meet through the router interfaces listed under Router,
 Unit wiring. Types, widths and register constants are in the package
 ``phk_pkg``. Every unit has a checker module bound to it that holds its
@@ -65,11 +66,11 @@ ingress, first beat to flit                  1
 admission stage and table read               1
 admission decision and link register         1
 each router on the path, link included       3
-egress bypass to the output register         1
+egress decision and bypass to the output      2
 ===========================================  ======
 
 A packet crossing ``H`` links passes ``H + 1`` routers, which gives
-``3*H + 7``.
+``3*H + 8``.
 
 Reset distribution
 ------------------
@@ -109,136 +110,164 @@ carried in the header and the byte count of each beat in the payload word.
 Admission
 ---------
 
-The admission unit keeps, per destination and class, the next 12-bit sequence
-number and the counts of packets sent and acknowledged in each mode, and per
-destination the state of this source's reservation in flops. A flow's
-outstanding packets in a mode are its sent count less its acknowledged count,
-modulo the width of the field (2 bits for open and reserved, 8 for ordered).
-The mode rules are applied in order (open, ordered, reserved, wait). A waiting
-packet holds the ingress until an acknowledgement makes it eligible, and it is
-then sent ordered or reserved. The unit encodes both control and header
-copies, sets the first route from its own position and drives the router's
-local input through a link register with credits, on VC ``2c`` for open and
-reserved packets and ``2c+1`` for ordered ones. Acknowledgements arrive from
-the acknowledgement mesh and are always accepted. An acknowledgement that
-finds nothing outstanding, or a release of a reservation that is not held,
-changes no table and is reported as ``PROTOCOL``.
+The admission unit (``phk_admit``) takes one flit per cycle from the ingress
+into a stage register and decides it in the next cycle. A head is decided
+against two kinds of state: the flow words in the state tables (next sequence
+number, sent count and acknowledged count) and the space held at its
+destination, kept in flops per destination. A head is sent when the free
+space at its destination covers its cost, open when nothing of its flow is
+outstanding and ordered otherwise. The mode only chooses the VC.
 
-The idle condition of the open rule is kept in two flop vectors of one bit
-per flow. One marks the flows that sent a head in the current period of
-``2**idle_period_w(NODES)`` cycles (8 per node, so 128 in the 4x4 build and
-512 in the 8x8 build) and the other those that sent one in the current or the
-previous period. At the end of a period the first vector
-becomes the second and is cleared. The bits are set from the sent table
-write a cycle after the decision, which keeps the decision's late signals out
-of their inputs, so a send from the last cycle of a period is added to the
-second vector alone in the first cycle of the next. The decision reads the
-second vector at the staged flow, together with the pending table write of the
-previous cycle. The vectors cost 128 flops in the 4x4 build and 512 in the
-8x8 build. A flow reset leaves them as they are.
+Space state
+~~~~~~~~~~~
 
-At zero load a sequenced acknowledgement reaches the admission unit
-``6 + 5*H`` cycles after its head is on the local link (3 cycles for each data
-router and 2 for each acknowledgement router, measured at every distance of
-the 4x4 build by ``top/latency_ordered``). That is 76 cycles, or 79 from
-decision to decision, over the 14 hops of the 8x8 build, so both periods are
-longer than every zero-load round trip and a flow that sends once per period
-or more often stays ordered. The period grows with the node count because a
-lone source spreads its packets over every other node. At line rate each flow
-then sends about once in ``NODES - 1`` cycles with geometric gaps, and with a
-period of 128 cycles in the 8x8 build many of its heads would find their flow
-idle, each of them starting again with an open packet and a wait. A flow whose
-packets are more than two periods apart sends each one open on the adaptive
-VCs, which keeps adaptive routing for the sparse flows of a loaded mesh. With
-every source saturated at 8x8 with uniform destinations, a flow carries about
-one packet in 3,900 cycles, so about 18% of the packets that find nothing
-outstanding follow another of their flow within the idle window (1.5 periods
-on average) and are sent ordered.
+=================  =====  ===================================================
+Register           Bits   Content, per destination
+=================  =====  ===================================================
+``lease_q``        8      pages granted from the pool and not returned
+``used_q``         9      cost of packets sent and not acknowledged
+``asked_q``        1      request outstanding, from its decision to its grant
+``give_q``         8      pages returned and not yet sent in a RETURN
+``ask_q``          1      REQUEST waiting to be sent
+``need_q``         8      pages of that request
+``ask_cls_q``      2      class of that request
+``pick_q``         1      destination picked for the next message
+=================  =====  ===================================================
 
-Each class has a counter of 7 bits (28 flops in all) for the escape VC of the
-local link. It counts the cycles in which the credit count of that VC is below
-16 and no credit of the VC arrives, is cleared by a credit of the VC or when
-all 16 credits are back, and stops at 64. At 64 the class is stalled and the
-decision treats every flow of the class as idle, so a flow with nothing
-outstanding goes open on the adaptive VC instead of queueing behind a stopped
-sink's packets in the local escape VC. The counters read only the credit
-counts and the credit input, so they add one OR term per class to the idle
-input of the decision.
+Free space is ``share + lease - used``, with ``share_pages(NODES)`` for other
+destinations and ``OWN_SHARE_PAGES`` for the own port. ``DRAINED`` bit ``d``
+is ``used_q[d] == 0`` straight from the flops, one cycle after a send or an
+acknowledgement.
 
-The flow tables are in RAM behind the protected wrapper ``phk_ram_ecc``, which
-encodes every word with SECDED and keeps two copies written together (see the
-interface specification, State tables). Sends write the sent table and
-acknowledgements the acknowledged table, so a send and an acknowledgement of
-different flows are written in the same cycle. Each table has one pair of
-copies read for the head and one read for the acknowledgement, four pairs in
-all, and a flag per flow in flops, cleared at reset, says whether the table has
-an entry for the flow yet (a flow without one reads as zero). The reservation
-flags stay in flops, because a RAM of one bit per destination would need a
-valid flag per destination in flops as well.
+The unit takes at most one message per cycle, registers it, and applies it
+in the next cycle. A message to a destination other than that of the staged
+head goes through one shared update: the state of its origin is read through
+a 64-to-1 mux, the message is applied (an ACK takes its pages from ``used``,
+a GRANT adds to ``lease`` and clears ``asked``), and a wanted ACK or a RECALL
+then returns ``min(lease, free)`` into ``give_q``. The result is written back
+to the origin by decode. A message from the destination of the staged head is
+applied to the head's copy instead, after the decision (see below). The
+unit keeps a lease while no message asks for it, so a stream that comes back
+to a destination finds its holding there.
 
-The wrapper also writes damaged words back. In the cycle a read returns, the
-unit marks it as used (``rd_check``) with the same condition that qualifies
-its error counts. A used read that finds an error in one or both copies, and
-is not lost in both, loads a write-back register with the address, the
-damaged copies and the decoded word. The register writes those copies in the
-first cycle without a functional write, which always takes the port. It is
-not loaded when the word was written in the read cycle or is written in the
-return cycle, and a functional write of its word while it waits clears it, so
-a stale value is never written. A read of the word while the write-back waits,
-or in the cycle it is done, returns the value held for the write-back, and the
-wrapper masks the error flags of the copies being written back so that the
-fault is counted once. A read registers that value with its address, because a
-write-back done in the read cycle can be followed at once by another. A copy
-found damaged while its word waits is added to the waiting write-back, and the
-word is reported lost only when no write-back of it is pending. The bound
-checker compares every write-back with the last functional write of its word.
+Decision
+~~~~~~~~
 
-A flit from the ingress first enters a stage register, and a head's table
-words are read as it enters. The head is decided from the stage in the next
-cycle, so admission takes two cycles and still sends one flit every cycle.
+The staged head keeps a copy of the space at its destination in registers
+(``head_lease_q``, ``head_used_q``, ``head_free_q``, ``head_asked_q``, for the
+destination ``space_dest_q``). The copy is loaded a cycle ahead, when a head
+to another destination enters the stage, from the state after the message of
+that cycle. The decision of that cycle is at another destination, so it does
+not reach the load. Otherwise the copy follows its destination on its own,
+with the decision and then the message of each cycle applied to it.
 
-=====================  ==================================================================
-Step                   Timing
-=====================  ==================================================================
-head enters the stage  both tables read at its flow
-head decided           RAM words, with the writes of the entry cycle and of this cycle
-                       forwarded when they name the same flow; a waiting head keeps its
-                       words in registers that follow every write and reset of its flow
-head sent              sent table written one cycle later with the new sequence number
-                       and count
-acknowledgement        both tables read at its flow as it arrives, checked and counted
-                       a cycle later with the two writes before forwarded, and the
-                       acknowledged table written in the cycle after that
-=====================  ==================================================================
+The decision compares ``head_free_q`` with the cost registered at load, so no
+64-way structure lies in series with it. A head that fits goes when its VC
+has a credit. When no request is outstanding at the destination, a request
+is made in two cases:
 
-A head of the same flow can therefore follow the previous head in the next
-cycle, and an acknowledgement reaches the decision two cycles after it arrives,
-one cycle later than a release, which acts on the flops at once.
+* the head does not fit, and ``free + POOL - lease`` covers its cost
+* the head is sent and leaves less free space than its cost, and
+  ``free + POOL - lease`` counted after the send still covers that cost
 
-A head enters either VC of the local link as soon as the VC has one credit,
-so it can follow the previous tail in the next cycle. Routers keep adaptive
-VCs atomic on their own output ports so that a packet holding escape VCs never
-waits behind another packet's tail. A packet in the router's local input holds
-no other VC, so that reason does not apply on the local link. An open head
-that follows an open packet therefore does not wait for that packet's last
-credit, which returns three cycles after the tail is sent (link register,
-router stage 1 and buffer read, credit register), and the local router sends
-it on the adaptive VC of another productive port or on the escape VC of the
-dimension-order port while the previous packet's VC still waits for credits.
+The request first returns ``min(lease, free)`` and then asks for
+``min(72, POOL - lease, max(cost - free, share + lease))`` pages, counted
+after the send and the return, with the class of the head. ``SPACE_REQUESTS``
+counts the requests. A head that no grant could cover makes no request and
+waits for the acknowledgements of the packets before it. A head that does
+not fit counts once in ``ADMIT_WAITS``.
 
-The fair share lead of the source (interface specification, Source fair
-share) is one 15-bit register in 1/16 cycle. The charge ``n * PERIOD`` of a
-head is multiplied out as the head loads into the stage and held, saturated
-at the largest lead of 64 epochs, so the send cycle only adds, compares with
-the window of that cycle and selects. A saturation at the window of the load
-cycle would undercharge a head that waits across a write of a larger
-window. The stamp ``t_p + floor(L / 16)`` and the age levels of the stamp and
-of the presented birth are formed beside the mode decision, which only
-selects between them, and the stamp of a head is held for the body and tail
-flits of its packet. The checker rebuilds the lead a cycle late from the heads
-on the link and the declared lengths that loaded into the stage. It checks
-the lead against the window, every head's birth against the rule and the
-births of body and tail flits against their head.
+The outcomes of the decision (wait, wait and ask, send, send and ask, fit and
+wait for a credit) are each worked out with the message of the cycle applied
+after them, and the decision only selects one. The credit and the flow words
+from the tables, which arrive late, therefore pass only that select. An ACK,
+GRANT or RECALL of the cycle sees the change made by the decision, so a head
+that fits is sent before a return of the same cycle, and a grant that covers
+a waiting head is used in the next cycle before any later message of that
+destination. When the head fits but waits for a credit, a wanted ACK or a
+RECALL returns only the free lease beyond its cost, so that the granted
+pages stay with the head.
+
+The state update decodes ``space_dest_q`` and takes ``lease``, ``used`` and
+``asked`` of that destination and its return from the copy, the origin of
+the message from the shared update, and holds every other destination.
+
+Outgoing messages
+~~~~~~~~~~~~~~~~~
+
+The unit sends REQUEST and RETURN on ``space_out``. The queue is held in
+place per destination: all returns at a destination are merged into
+``give_q``, and a destination holds at most one REQUEST, because a request is
+made only while ``asked_q`` is clear and ``asked_q`` stays set until the grant.
+At most ``2 * NODES`` messages (128 in the 8x8 build) wait at any time, and
+each counter is bounded, ``give_q`` by the pool size because its pages come
+from the lease, so the queue can never overflow.
+
+The send takes two cycles. A round-robin arbiter over the destinations with
+something pending registers its choice in ``pick_q``, and in the next cycle
+the output register loads the RETURN of that destination when ``give_q`` is
+not 0, otherwise its REQUEST, and clears what it sent. The counts are read in
+the send cycle, so pages returned after the pick go out in the same RETURN.
+A decision writes its return and its request in the same cycle, so its
+RETURN always goes ahead of its REQUEST. A picked destination stays pending
+until it is sent, because only the send clears its counts. It is therefore
+left out of the next choice, unless a REQUEST remains behind the RETURN being
+sent, so one message per cycle can leave. The pick is held while
+``space_out`` is stalled. A message made by a decision is valid on
+``space_out`` three cycles after the decision. Incoming messages are
+always accepted (``space_in.ready`` is 1), and no update on the receive side
+depends on ``space_out``, so the receive side never waits for the send side.
+
+Flow words and unexpected messages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tables are read a cycle ahead for a head at its load and for an ACK at
+its arrival, with the writes of the two cycles before forwarded. The sent
+table word is the 12-bit sequence number and an 8-bit sent count, and the
+acknowledged word an 8-bit count, enough for the at most 65 packets that one
+flow can have outstanding.
+
+An ACK is checked in two parts in the cycle after it arrives. Its space part
+is applied when ``used``, after the decision of that cycle, covers its pages,
+and its flow part when its flow has a packet outstanding. A GRANT is applied
+when a request is outstanding after the decision and the lease after the
+decision's return stays within the pool. A RECALL is always applied. REQUEST
+or RETURN messages, and messages from an origin beyond the mesh, are never
+applied. Each unexpected part raises ``PROTOCOL`` with the origin, class, flow
+bit, pages bit and the low two bits of the kind.
+
+A word lost in both copies fences its flow in ``fenced_q``. The frames of a
+fenced flow are dropped at the stage, a waiting head included, whose request
+stays outstanding. Acknowledgements of a fenced flow have their flow part
+absorbed and their space part applied. ``FLOW_FENCE`` sets the fence and
+``FLOW_RESET`` clears it with the flow's words. A flow reset changes no space
+state.
+
+Timing
+~~~~~~
+
+``make synth BLOCK=admit`` synthesizes the unit alone at 8x8 sizes, with the
+table RAMs as ASAP7 macros, and times it against the 2.5 ns clock at both
+corners. The figures below are from that run.
+
+=================================  ==========  ==========
+Figure                             WC          BC
+=================================  ==========  ==========
+cells, the 16 RAM macros included  36,176
+flops                              4,449
+worst setup slack                  +463 ps     +1,376 ps
+=================================  ==========  ==========
+
+The slowest path at WC runs from the acknowledged table read through the ECC
+decode, the outstanding count, the mode and the VC credit to the select of the
+decision's outcomes, and from there through the sum of ``give_q``. The other state of the copy and the
+destinations ends close behind it (``lease_q`` +513 ps, ``head_free_q``
++596 ps). At BC the slowest path runs from the same read to ``inject_ready``.
+
+Because the message arbiter registers its pick, no path runs from ``give_q``
+through the round robin over 64 destinations back into ``give_q``. The
+arbiter paths end at ``pick_q`` and the arbiter mask with +1,047 ps at WC, and
+the send from ``pick_q`` into the output register has +1,921 ps.
 
 Router
 ------
@@ -563,30 +592,33 @@ Egress
 
 The egress is built from the landing buffers (``phk_egress_landing``), the
 head decision (``phk_egress_decide``), the writer, the page list, the
-descriptor tables, the ready FIFO, the reader and the output stage. The ready
-FIFO and the acknowledgement queue belong to the decision unit, which drives
-the acknowledgement port of the egress. The units meet through the interfaces
-in the table. The configuration fields, the error reports and the page list
-signals stay flat ports.
+descriptor tables, the reader with its class queues (``phk_egress_reader``,
+``phk_egress_classes``), the output stage and the grant unit
+(``phk_egress_grant``). The decision unit owns the expected numbers, the
+waiting packets, the acknowledgement queue and the message port of the egress.
+The units meet through the interfaces in the table. The configuration fields,
+the error reports, the page list signals and the grant unit's message, wanted
+flag and recall reports stay flat ports.
 
 =============================  ====================================  ==========================================
 Interface                      Modports                              Content
 =============================  ====================================  ==========================================
-``phk_egress_heads_if``        ``landing``, ``decide``, ``writer``   front two entries of every landing VC,
+``phk_egress_heads_if``        ``landing``, ``decide``, ``writer``   front three entries of every landing VC,
                                                                      and the head on the link with its VC
 ``phk_egress_admit_if``        ``decide``, ``writer``                taken head (VC, descriptor, store or
-                                                                     drop), and the idle and lookahead flags
-                                                                     of every landing VC
+                                                                     drop), and the idle, lookahead and
+                                                                     leaving flags of every landing VC
 ``phk_egress_init_if``         ``decide``, ``tables``                static descriptor word written at the
                                                                      decision
-``phk_egress_ready_if``        ``queue`` (decision), ``reader``,     ready FIFO head, empty flag, pop and
-                               ``tables``                            count, and the entry behind the head
-``phk_egress_retire_if``       ``reader``, ``decide``                descriptor, region pages, slot and
-                                                                     release acknowledgement of a retired
-                                                                     packet, the slot class query and the
-                                                                     acknowledgement room
-``phk_egress_port_if``         ``decide``, ``output_stage``          bypass valid and beat, head wait, and the
-                                                                     idle, flit and discard state of the port
+``phk_egress_ready_if``        ``decide``, ``reader``, ``tables``    appends of a cycle (decided head and
+                                                                     promoted packet) with their classes, and
+                                                                     the entry the reader holds next
+``phk_egress_retire_if``       ``reader``, ``decide``                descriptor of a packet the reader has
+                                                                     delivered or retired
+``phk_egress_port_if``         ``decide``, ``output_stage``          bypass capture and valid, bypass beat,
+                                                                     and the idle and discard state of the
+                                                                     port (the flit flag goes to the reader
+                                                                     flat)
 ``phk_egress_progress_if``     ``tx`` (writer), ``rx``               progress word of each stored flit
 ``phk_egress_lookup_if``       ``reader``, ``tables``                table words of the reader's next packet
 ``phk_egress_read_if``         ``tx`` (reader), ``rx`` (output)      store read with its side fields and data,
@@ -597,7 +629,8 @@ Interface                      Modports                              Content
 The landing payload reaches the store and the bypass beat in ``phk_egress``
 itself, so it crosses no port of the writer or the decision unit. The bypass
 beat takes its data from the arrival payload and its side fields from the
-arrival entry.
+arrival entry, and the output stage keeps it in a register while the head is
+decided.
 
 Landing buffers
 ~~~~~~~~~~~~~~~
@@ -608,7 +641,7 @@ The landing buffers and the store are SECDED protected.
 
 A landed flit is corrected and split in two. Its payload is written on every
 arrival into the payload RAM, one 1R1W RAM of 128 words addressed by VC and
-slot. Its control and header fields go to one of three front registers of its
+slot. Its control and header fields go to one of four front registers of its
 VC, or to the side RAM behind them when the front is full, and the side RAM
 keeps those fields as two coded copies. The decision stage and the writer see
 only the front registers. When the writer pops a flit it reads the payload, so
@@ -628,262 +661,351 @@ flits of the packet, so the packet leaves with its error flag.
 Head decision
 ~~~~~~~~~~~~~
 
-All heads pass one decision stage, one per cycle, which reads the expected
-number per source and class and the reserved slot table, with the previous
-decision forwarded. A reserved head is written into its source's slot. An
-in-order head is admitted when the in-order region has pages for its declared
-length and one of the 64 in-order descriptors is free. Among the waiting
-in-order heads the class tiers below choose a class, and within the class the
-head that reached the front of its landing VC first is taken. The chosen head
-is held until it is admitted, and pages freed while it does not fit are kept
-for it. An admitted in-order head, or a slot holding the
-expected number, is appended to the ready FIFO, the expected number advances,
-and a sequenced acknowledgement is queued. The slot of the flow is checked
-after every append, every retirement and every slot write. A reserved head
-that is not yet expected is written into its slot in discard too. A slot
-appended while the port is in discard gets a ready FIFO entry marked for
-dropping, so the reader retires the packet, frees its pages and sends its
-release even if the port has left discard by then. An unreserved head that
-does not carry the expected number fires an assertion and is reported as a
-protocol error.
+Every head passes a selection stage and a decision stage, one head per cycle.
+The selection takes a landed head by round robin over the landing VCs, or,
+when none waits, the head on the link into an empty VC. It reads the expected
+number of the head's flow, and the head is decided in the next cycle. Every
+decided head is taken and gets a free descriptor, so the stages never stall.
+The checker asserts that a descriptor is always free, which holds because the
+space that the sources hold and the pool add up to 256 pages and every packet
+costs at least 2.
 
-The expected numbers are held in RAM, so a head cannot read its own entry in
-the cycle of its decision. Two protected RAMs (``phk_ram_ecc``, each itself
-two copies with SECDED) of ``NODES * 4`` words hold the same numbers, and a
-flag per flow in flops, cleared at reset, says whether the flow has an entry
-yet (a flow without one expects 0). Every decision writes both RAMs a cycle
-later, from registers, to keep the SECDED encoder off the decision path, and
-every read forwards the writes that have not reached the RAM yet. The
-selection RAM is read every cycle, so its errors are counted only in a
-reserved decision that uses the word from RAM, and those of the check RAM in
-the cycle after an open or ordered decision.
+A landed head can be selected at the front of a VC that is idle in the
+writer, or behind the tail of the packet being written when that tail is
+first or second in its VC and no decided packet waits behind it. A head
+behind a second tail is decided in the cycle in which the writer can pop the
+tail, so the writer goes on to the head without a gap, and a head whose tail
+is not popped in that cycle waits in the writer as the next packet. One VC of
+back-to-back packets of two flits or more thus fills the store at one flit per
+cycle (egress ``line_rate_one_vc_short``). Were heads taken only behind a
+first tail, each would be decided after the pop of its tail, and one VC of
+two-flit packets would run at two flits in three cycles.
 
-=========================  ===============================================================
-Head                       Expected number in the decision
-=========================  ===============================================================
-open or ordered            its own sequence number, which the admission rules make the
-                           expected one; the second copy is read in the decision and
-                           compared a cycle later, with the write of the decision before
-                           forwarded, which raises the protocol error
-reserved                   first copy, read in the cycle before for the head chosen then,
-                           with the writes of that cycle and the cycle before forwarded,
-                           the newer first, when they name the same flow
-=========================  ===============================================================
+The VC of the head under decision is not selected again in that cycle, except
+for the head right behind a one-flit head, which is offered in its place. That
+head is second in its VC when the VC is idle in the writer, or third when the
+head under decision is second behind a tail that the writer pops in the same
+cycle (``vc_leaving``). The writer then holds at most one decided packet behind
+the one it writes, and one VC alone brings a head to every decision. Four
+front registers per VC keep the third entry visible while a refill from the
+side RAM is in flight, because a refill reaches the front registers two cycles
+after its read.
 
-A selection register names one reserved head waiting at the front of its VC,
-and it is kept until that head is decided. Both the kept head and the next
-candidate of a round-robin arbiter are looked up every cycle, and the
-decision picks one, so a reserved head can follow another in the next cycle.
-A reserved head is only decided from the selection register, so its number is
-compared with the expected one before the decision picks a head.
-A reserved head therefore waits at least two cycles in its landing buffer,
-and it is never decided straight off the link. In discard the reserved heads
-leave through the selection too. A predecessor appended one cycle before the
-reserved head's decision is seen through the newer forwarded write, two
-cycles before through the older one and, three or more cycles before, through
-the RAM. An unreserved head that breaks the rule still
-moves its flow's expected number past its own. The reserved slot table stays
-in flops because the append of every in-order head checks the slot of its own
-source. The cycle-level ordering model still reads the expected number in the
-decision cycle, so the read a cycle ahead is checked by the egress tests
-(``reserved_after_append`` sweeps the reserved decision across the cycles
-after its predecessor's append) and not by the model.
+===========================  ===============================================================
+Head                         Outcome at the decision
+===========================  ===============================================================
+expected                     appended to the ready queue of its class, expected number
+                             advances; retired with its acknowledgement in discard
+ahead (1 to 2048)            stored in its pages and marked waiting with its descriptor
+behind                       retired with its acknowledgement, ``PROTOCOL``
+fenced flow or lost word     retired with its acknowledgement, a lost word starts the fence
+===========================  ===============================================================
 
-Class tiers
-~~~~~~~~~~~
+A retired head is dropped by the writer as it lands and holds no page. Its
+descriptor carries only its acknowledgement.
 
-At a loaded port the store and the landing VCs set the pace, not the router.
-The in-order region fills with admitted packets, the heads that do not fit
-wait at the front of their landing VCs, and the router's local output can only
-send on the VCs that the egress drains. The class of each admitted packet
-therefore decides the port's flit slots, because packets leave the ready FIFO
-in admission order. The egress applies the tiers of the interface
-specification when it chooses a waiting in-order head, counting whole packets
-by their declared length.
+The expected numbers are held in two banks (``phk_ram_ecc``, each of two copies
+with SECDED) of ``NODES * 4`` words. The decisions write one bank and the
+promotions the other, so a decision and a promotion of another flow can both
+advance their flows in one cycle. A flag per flow in flops names the bank of
+the newest word, and a second flag, cleared at reset and by a flow reset, says
+whether the flow has a word yet (a flow without one expects 0). Both banks are
+read at the selected flow, and only the read of the named bank is used and
+checked for errors. The writes are made a cycle after their decision from
+registers, to keep the SECDED encoder off the decision path, and the decision
+forwards the writes of the last two cycles, newest first. A flow reset drops
+the forwarded writes of its flow.
 
-The class 0 bucket gains ``C0_RATE / 256`` flit for every flit sent on the
-port, up to ``C0_BURST`` flits, and starts full after reset. A class 0 head is
-in profile when the bucket holds its declared length, or when the bucket is
-full and the packet is longer than the burst. An in-profile head is chosen
-first and its length is taken from the bucket, which may go negative. A class
-0 head chosen by the round robin is also charged to the bucket when the
-bucket holds it, so the gain is not lost while class 0 waits for its turn.
+A head that is selected straight off the link and found expected while the
+queues are empty and the output is idle goes to the output register in the
+cycle after its decision, from the beat kept at its selection, while the store
+is written in parallel. The table read therefore adds one cycle to the
+zero-load latency of the tile.
 
-Otherwise each class has a quota in flits. The requesting classes with a
-positive quota are served in round-robin order from a pointer, and the pointer
-stays on a class until its quota is spent. The declared length of the chosen
-head is taken from the quota of its class, so a long packet leaves a debt.
-When no requesting class has a positive quota, every quota gains its class
-weight, up to the weight. A class of weight 0 therefore never gains quota and
-is chosen only when no class of nonzero weight requests, by the same pointer.
+Promotion
+~~~~~~~~~
 
-A class requests when one of its two landing VCs holds a waiting in-order
-head. While at least 16 pages of the in-order region are in use, a class also
-requests while either of its landing VCs is writing a packet or holds flits,
-and a chosen class without a waiting head is held until its next head lands or
-its landing VCs run empty. Most landing VCs of a loaded port are busy with
-admitted packets, so the favoured class would otherwise seldom have a head
-waiting at the moment of the decision, and the store holds enough work for the
-port meanwhile. Class 0 is treated the same way in the first tier. While one
-of its landing VCs is busy and the bucket is above zero it is chosen in
-profile and held, and its next head is charged to the bucket whatever its
-length, so the debt stays under one packet. A class 0 head in profile is also
-taken while another class waits for its next head. In the same state a refill
-that leaves every requesting class without quota uses the decision cycle
-without choosing, which keeps the shares exact when packets are longer than
-the weights. Below 16 pages a refill always chooses, so an idle port never
-waits for quota.
+Each descriptor holds the flow, declared length and sequence number of its
+packet, and the waiting, due and flush flags. After the decision of an
+expected head, the waiting descriptors are matched against its flow and next
+number, and the match is marked due. One promotion register holds the packet
+promoted in a cycle. A promoted packet is appended, or appended as a drop
+entry in discard, its flow's next number is written to the promotion bank, and
+the waiting descriptors are matched against that number too. Its match is
+loaded into the promotion register at once, so a chain of one flow is promoted
+at one packet per cycle, and any other match is marked due. When no chain
+continues, a round-robin arbiter over the due and flush flags loads the next
+packet. A promotion waits while a head of its own flow is being decided, so a
+decision never meets a number that changes in its cycle, and the head that
+then waits is found by the promotion in the next cycle.
 
-Each decision is charged to the bucket or the quota in the next cycle, which
-keeps the adders off the decision path. The full flag of the bucket and the flags of nonzero
-weight are registered from the configuration, so a new ``C0_BURST`` or
-``CLASS_WEIGHT`` reaches the decision a cycle later. The bucket is not used in the cycle
-after a class 0 charge. A quota can be overdrawn by one packet in that cycle,
-and the debt is carried into the next round. Reserved heads and heads taken
-straight off the link are charged to the quota of their class. Heads retired
-in discard are not charged.
+A flow reset or a fence start marks every waiting or due descriptor of its
+flow for flushing. Flushed packets pass through the promotion register without
+advancing the number and are appended as drop entries, so the reader frees
+their pages and sends their acknowledgements. A packet that would wait in the
+cycle of its flow's reset is flushed with them.
 
-A 288-flit packet leaves its class in debt for many rounds, and its next head
-waits until the other classes have been served for those rounds. With a high
-``C0_RATE`` and class 0 backlogged this wait is several drains of the store
-(3,851 cycles at ``C0_RATE`` 192 in egress ``large_head_class0_priority``,
-``make test``), so such heads are bounded by the progress bound of the
-interface specification and not by a store drain.
+Acknowledgements
+~~~~~~~~~~~~~~~~
+
+A descriptor is kept until the acknowledgement of its packet has been sent,
+and the acknowledgement queue is a FIFO of descriptors, 128 deep, so it never
+overflows. A head retired at its decision and a packet finished by the reader
+join it in one cycle, from a push register. The message is built from the
+flow and declared length kept with the descriptor (``pages`` is the cost of
+the declared length). It takes the wanted flag in the cycle it leaves the
+queue, set when the grant unit's chosen request does not fit and the
+acknowledgement goes to a source other than the chosen one. One message per
+cycle leaves from a register on ``space_out``. When an acknowledgement and a
+GRANT or RECALL of the grant unit both wait, they take turns.
+
+The decision unit reports every acknowledgement sent with the wanted flag to
+the grant unit in the next cycle, from a register. The grant unit then sets
+the recall flag of its source, as a RECALL would, and makes no RECALL to that
+source for the same chosen request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port of the grant unit
+     - Direction
+     - Meaning
+   * - ``wanted``
+     - out
+     - the chosen request does not fit the pool
+   * - ``chosen_source``
+     - out
+     - source of the chosen request, valid with ``wanted``
+   * - ``wanted_sent``
+     - in
+     - an acknowledgement with the wanted flag left the queue in the cycle
+       before
+   * - ``wanted_source``
+     - in
+     - destination of that acknowledgement
+
+Note that a RECALL made in the cycle in which an acknowledgement with the
+wanted flag leaves the queue can still go to the same source, because the
+report comes one cycle later. That RECALL returns only the pages freed at the
+source after the acknowledgement.
+
+One-flit packets at the port rate need the whole message port for their
+acknowledgements, so every GRANT and RECALL then costs the port one packet. When every source sends one-flit packets to the port as fast as its
+space allows, the sources keep running short and asking, and the port carries
+4,000 packets in 4,857 cycles beside 207 grants and 695 recalls (egress
+``line_rate_hot``). At the port rate offered by the sources together, no
+source runs short and the port runs at one packet per cycle (egress
+``line_rate``).
+
+The grant unit takes ``space_in`` directly, and its ``PROTOCOL`` reports join
+those of the decision, with the message detail of the interface
+specification.
+
+Class queues and tiers
+~~~~~~~~~~~~~~~~~~~~~~
+
+The reader keeps one ready queue per class and chooses the class of its next
+packet by the tiers of the interface specification, counting whole packets by
+their declared length. Each queue keeps its append order. The queues are
+linked lists threaded through the descriptors, so their storage is one entry
+per descriptor whatever the mix of classes.
 
 ==================  ===========================================================
 State               Content
 ==================  ===========================================================
+front               entry at the head of each class queue (flags, declared
+                    length, descriptor)
+tail, count         last descriptor and number of entries of each queue
+following           per descriptor, the entry queued behind it in its class
+staged              the entry the reader takes next, with its table words read
+choice              class chosen for the entry after the staged one
 bucket              22-bit signed, 1/256 flit
 quota               12 bits signed per class, flits, never below -1024
 pointer             class the weighted round robin serves next
-hold                chosen class and whether it was chosen in profile
 ==================  ===========================================================
+
+An entry holds the bypass, whole, drop and fenced flags, the declared length and
+the descriptor. The flops of the queues are one entry for each of the 128
+descriptors (20 bits each) and the four fronts, against four queues of 128
+entries had each class its own FIFO.
+
+The reader takes the staged entry. The tables read the entry staged for the
+next cycle, which comes from the registered choice and the registered fronts
+only, so the tier logic is not on the table read address. When the staged
+entry is taken, the front of the chosen class moves into the staged register
+and the fronts of the queues advance through the following table. One packet
+therefore leaves per cycle whatever the sequence of classes, and one-flit
+packets of four classes in turn reach the port one per cycle (egress
+``class_line_rate``). An append to idle queues goes to the reader straight
+from the push register, and a packet promoted in the same cycle, of any class,
+is staged when the reader takes the head at once.
+
+The class 0 bucket gains ``C0_RATE / 256`` flit for every flit sent on the
+port, up to ``C0_BURST`` flits, and starts full after reset. A class 0 packet
+is in profile when the bucket holds its declared length, or when the bucket is
+full and the packet is longer than the burst. An in-profile packet is chosen
+first and its length is taken from the bucket, which may go negative by less
+than one packet. Class 0 out of profile competes in the weighted round robin
+without cost to the bucket.
+
+Otherwise each class with a packet queued has a quota in flits. The classes
+with a positive quota are served in round-robin order from a pointer, and the
+pointer stays on a class until its quota is spent. The declared length of the
+chosen packet is taken from the quota of its class, so a long packet leaves a
+debt. When no class with a packet waiting at the egress has a positive quota,
+every quota gains its class weight, up to the weight, in every cycle and not
+only when a class is chosen. A class of weight 0 therefore never gains quota
+and is chosen only when no class of nonzero weight has a packet, by the same
+pointer. A refill that frees no queued class when the choice is due costs the
+choice a cycle while the reader has more than three flits left, which keeps
+the shares exact for packets longer than the weights. With fewer flits left
+the round robin chooses among the classes of nonzero weight, so the port never
+waits for quota.
+
+The next class is chosen only when the reader has at most 4 flits left of its
+current and staged packets, so the bucket and the quotas are those of the
+moment the packet is needed. Each choice is charged to the bucket or the
+quota in the next cycle, which keeps the adders off the choice. A choice in
+that cycle sees the bucket less the pending charge and not full, and a quota
+can be overdrawn by one packet, the debt carried into the next round. The full
+flag of the bucket and the flags of nonzero weight are registered from the
+configuration, so a new ``C0_BURST`` or ``CLASS_WEIGHT`` reaches the choice a
+cycle later. Packets marked for dropping and packets chosen in discard are not
+charged, and in discard the choice goes round the classes without the tiers.
+
+A 288-flit packet leaves its class in debt for many rounds, and its next head
+waits until the other classes have been served for those rounds. With a high
+``C0_RATE`` and class 0 backlogged this wait is several drains of the store
+(5,057 cycles at ``C0_RATE`` 192 in egress ``large_head_class0_priority``,
+``make test``), so such heads are bounded by the progress bound of the
+interface specification and not by a store drain.
 
 Store
 ~~~~~
 
-The store is 1024 flits in 256 pages of 4 flits, with ``res_pages(NODES)``
-pages per other source as its reserved slot and the remaining
-``inorder_pages(NODES)`` pages as the in-order region, managed by a free
-list. It writes one flit and reads one flit every cycle. The reader keeps off
-the newest flit of a writer progress word for one cycle, because that flit
-is written to the store in the same cycle. Because the ASAP7
-one-port macros cannot read and write in one cycle, the wrapper builds it from
-1R1W register files or from one-port banks with writes steered away from the
-bank being read.
+The store is 1024 flits in 256 pages of 4 flits, managed by one free list for
+every packet. It writes one flit and reads one flit every cycle. The reader
+keeps off the newest flit of a writer progress word for one cycle, because that
+flit is written to the store in the same cycle. Because the ASAP7 one-port
+macros cannot read and write in one cycle, the wrapper builds it from 1R1W
+register files or from one-port banks with writes steered away from the bank
+being read.
 
 Output
 ~~~~~~
 
-Packets leave the ready FIFO in order and are sent cut-through, so a frame
+Packets leave each class queue in order and are sent cut-through, so a frame
 may pause when its flits are still arriving. The descriptor fields are held
-in two protected RAMs (``phk_ram_ecc``), one written when a head is admitted
-(declared pages, source, class) and one with every writer progress word (first and last page,
-flits written, tail seen, error, error tail). Both are read a cycle ahead for
-the entry that will head the ready FIFO, with the write of the cycle before
-forwarded, and a flag per descriptor in flops says whether its progress word
-is valid yet. The read address comes only from entries the FIFO already
-holds, which keeps the head decision off it. A head pushed into an empty FIFO
-was initialized in the cycle of its push, so its static word comes from the
-forwarded write and its progress word is still empty, and the reader takes it
-at once. The one exception is a promoted reserved slot pushed alone during
-discard, which the reader takes a cycle later, after its read. The same words are read again while a head waits, so their
-errors are counted only in the cycle the reader takes the packet, and only
-for words that did not come from the forwarded write. When the ready FIFO is empty and the output is idle, an in-order
-head decided in its arrival cycle goes from the link to the output register
-in the next cycle while the store is written in parallel. A head decided from
-its front register goes through the store, because its payload is in the
-payload RAM. The
+in two protected RAMs (``phk_ram_ecc``), one written when a head is stored
+(declared pages, source, class) and one with every writer progress word
+(first and last page, flits written, tail seen, error, error tail). Both are
+read a cycle ahead for the entry the reader holds next, with the write of the
+cycle before forwarded, and a flag per descriptor in flops says whether its
+progress word is valid yet. The read address comes only from registers of the
+reader, which keeps the head decision and the tier choice off it. A head
+appended to idle queues was initialized in the cycle of its push, so its
+static word comes from the forwarded write and its progress word is still
+empty, and the reader takes it at once. A promoted packet appended alone to idle
+queues is taken a cycle later, after its read. The same words are read again while an entry waits, so
+their errors are counted only in the cycle the reader takes the packet, and
+only for words that did not come from the forwarded write. The
 output sets TUSER from the header and the error flag from the control word
 of any flit of the packet (error tail or poison).
 
-The reader frees the descriptor or slot of a packet, returns its last pages
-and queues its release in the cycle it reads the last flit from the store.
+The reader returns the last pages of a packet and hands its descriptor to the
+acknowledgement queue in the cycle it reads the last flit from the store.
 Store reads return into a beat queue of ``BEAT_DEPTH`` (4) beats ahead of the
 output register, and a read is issued only while the queue and the read in
 flight hold fewer than 4 beats. At most 5 beats therefore wait behind the
-store, and with one-beat frames a stopped sink holds 5 packets whose
-descriptors are already free.
+store, and with one-beat frames a stopped sink holds 5 packets that are
+already acknowledged.
 
 Lost descriptor words
 ~~~~~~~~~~~~~~~~~~~~~
 
-Beside its two tables the descriptor unit keeps a loss record, which is used
-only when a table word is lost in both copies. The record is held in two more
-1R1W wrappers with SECDED check bits in one copy, and it is read at the
-lookup address in the same cycle as the tables, so it arrives with the table
-words.
-
-==============  ===================================  ===================  =========================
-RAM             Word                                 Written              Macros at 8x8
-==============  ===================================  ===================  =========================
-``u_declared``  declared page count, per in-order    when the head is     2 ``fakeregfile_32x46``
-                descriptor (64 words of 13 bits)     admitted
-``u_chain``     first and last page, per descriptor  with every progress  1 ``fakeregfile_128x64``
-                (128 words of 22 bits at 8x8)        word
-==============  ===================================  ===================  =========================
+Beside its two tables the descriptor unit keeps a loss record, the first and
+last page of every packet, which is used only when a progress word is lost in
+both copies. The record is held in one more 1R1W wrapper (``u_chain``, 128
+words of 22 bits, one ``fakeregfile_128x64`` at 8x8) with SECDED check bits in
+one copy, written with every progress word and read at the lookup address in
+the same cycle as the tables. The cost, source and class of the packet need no
+record, because the acknowledgement is built from the fields the decision
+unit keeps with the descriptor.
 
 The record needs no forwarding. A record word is used only when its table
 word came from the RAM, and that already rules out a write of the descriptor
 in the read cycle or in the take cycle. A single-bit error in the record is
 corrected by its decoder. It is neither counted nor written back, because the
-word is read for one retirement only and the next init or progress write of
-the descriptor replaces it. A double-bit error in the record word that a
-retirement uses has no outcome of its own (the interface specification leaves
-it unspecified), and the checker stops at such a read. The RAM wrappers flag
-the lost read in the cycle the reader takes the packet, and the reader then
-retires the packet without reading it.
+word is read for one retirement only and the next progress write of the
+descriptor replaces it. A double-bit error in the record word that a
+retirement uses has no outcome of its own, and the checker stops at such a
+read. The RAM wrappers flag the lost read in the cycle the reader takes the
+packet, and the reader then retires the packet without reading it.
 
 ==================  ============================================================
 Word lost           Retirement
 ==================  ============================================================
 static only         abandoned as a dropped entry, with the chain taken from the
-                    progress word and the region share from the record, one cycle
+                    progress word, one cycle
 progress            writer stopped in the first cycle, then the chain walked from
                     the first page of the record to its last, one page returned
-                    per cycle, region share and descriptor with the last page
+                    per cycle, the descriptor handed to the acknowledgement queue
+                    with the last page
 ==================  ============================================================
 
 The walk uses the page lookup of the reader, which is idle because nothing is
-read, and takes at most 72 cycles for an in-order packet. A progress word for
-the packet in the take cycle replaces the table 3 read, which then counts
-nothing and is never taken as lost, and the reader uses the live word. The
-packet is then read as usual, or abandoned in one cycle as for a lost static
-word when its static word is lost. A progress word that arrives in the
-first cycle of the walk moves its last page, so a page linked in the cycle
-before the writer stopped is still returned. A reserved packet takes its
-source from its slot index and, when the static word is lost, its class from
-the slot table of the decision stage, which the release message needs. The
-retirement counts in ``TX_DISCARDS`` and raises no event of its own. The
-checker holds every page returned by a walk to its owner and asserts that the
-last page of the walk is the only page the descriptor still held.
+read, and takes at most 72 cycles. A progress word for the packet in the take
+cycle replaces the table 3 read, which then counts nothing and is never taken
+as lost, and the reader uses the live word. A progress word that arrives in
+the first cycle of the walk moves its last page, so a page linked in the cycle
+before the writer stopped is still returned. The retirement counts in
+``TX_DISCARDS`` and raises no event of its own. The checker holds every page
+returned by a walk to its owner and asserts that the last page of the walk is
+the only page the descriptor still held.
 
 Discard
 ~~~~~~~
 
-A stall counter counts cycles with TVALID high and TREADY low, and a second
-counts the cycles the chosen in-order head has waited for region space. When
-either reaches ``stall_limit`` the port enters discard. The reader retires the
-interrupted packet and then every entry of the ready FIFO in turn, and frees
-their pages. A one-flit packet that took the bypass is the exception, because
-its beat with TLAST is already in the output register. Its ready FIFO entry is
-marked whole at the decision, and the reader finishes it as delivered once its
-progress word arrives, so it is counted once, in ``TX_PACKETS``. Heads that
-carry the expected number of their flow are retired from the landing buffers
-at line rate without store space, each with its acknowledgements. Reserved
-heads that are not yet expected are written into their slots as outside
-discard, and packets already in their slots keep their pages until their
-numbers become expected. The port leaves discard only when the ready FIFO is
-empty and the reader is idle, besides the conditions of the interface
-specification for the closing beat. A disabled port is in discard in the same
-way.
+A stall counter counts cycles with TVALID high and TREADY low, and when it
+reaches ``stall_limit`` the port enters discard. The reader retires the
+interrupted packet and then every entry of the four class queues, one per
+cycle, and frees their pages, each with its acknowledgement. A one-flit packet
+that took the bypass is the exception, because its beat with TLAST is already
+in the output register. Its entry is marked whole at the decision, and the
+reader finishes it as delivered once its progress word arrives, so it is
+counted once, in ``TX_PACKETS``. Heads that carry the expected number of their
+flow are retired at their decision and dropped by the writer as they land,
+each with its acknowledgement. Heads ahead of their number are stored and wait
+as outside discard, and a packet promoted in discard is appended as a drop
+entry, which the reader retires even if the port has left discard by then. The
+port leaves discard only when the class queues and the push register of the
+decision are empty and the reader is idle, besides the conditions of the
+interface specification for the closing beat. A disabled port is in discard in
+the same way.
 
-Acknowledgements
-~~~~~~~~~~~~~~~~
+Synthesis
+~~~~~~~~~
 
-The egress queues sequenced acknowledgements and releases and sends one
-message per cycle to the acknowledgement mesh, merging a sequenced
-acknowledgement and a release for the same packet into ``ACK_BOTH``.
+The table gives ``make synth BLOCK=<unit>`` at 8x8 sizes, with the slack of
+the worst setup path at the slow corner before placement and a clock of
+2.5 ns. Cells include the RAM macros. The promotion match over 128
+descriptors and the descriptor find-first of the decision unit stay off its
+worst paths (about +890 ps into the promotion register), so no stage was added
+for them.
+
+=================  =======  =========  ==========  ========  ====================================
+Unit               Cells    Registers  Area (um2)  WC setup  Worst path
+=================  =======  =========  ==========  ========  ====================================
+``egress_decide``  59,518   6,516      9,804       +719 ps   expected number read address to the
+                                                             ``retired`` output
+``egress_reader``  36,406   2,917      4,436       +939 ps   ``progress_desc`` input to the
+                                                             following table of the class queues
+``egress_desc``    2,797    322        1,756       +1281 ps  progress table read to the
+                                                             ``lookup_written`` output
+``egress_output``  9,149    1,685      1,351       +1357 ps  ``stall_limit`` input to the
+                                                             ``stall_event`` output
+=================  =======  =========  ==========  ========  ====================================
 
 Acknowledgement mesh
 --------------------
@@ -915,23 +1037,14 @@ flag marks the flits of the dropped frame. A sequenced acknowledgement of a
 fenced flow writes nothing, and its underflow check is masked. The release
 part still acts on the reservation flags.
 
-At the egress only the selection read of a reserved head can start a fence.
-A lost word in the check read after an open or ordered head is harmless,
-because that head writes the word again a cycle later with its own number,
-so only the protocol check is masked for that read. The fence flag of the
-selected reserved head is read from the registered selection flow, beside
-the table read, and a fenced or lost selection is retired at the decision
-through the discard path (no store, both acknowledgements in one message).
-An open or ordered head of a fenced flow takes the normal in-order path, but
-its ready FIFO entry is marked for dropping and it is kept off the bypass, so
-the reader retires it as it does a promoted slot in discard and returns its
-pages, region share and descriptor. Only a fenced flow marks an in-order entry
-for dropping (a promoted slot has a slot descriptor), so the reader reports
-such a retirement as ``FLOW_FENCED`` without the start bit. The decision stage
-does the same for a head of a fenced flow that it retires. The head that
-starts the fence raises ``EGRESS_DROP`` beside the start. The fence flag of
-each landing VC head is looked up in parallel with the head selection, which
-adds a 256-to-1 multiplexer per VC in the 8x8 build beside the decision path.
+At the egress every head decision reads the expected number of its flow, and a
+read that finds the word lost in the named bank starts the fence. The head is
+retired at its decision with its acknowledgement and reports ``EGRESS_DROP``
+beside the start, and the waiting packets of the flow are flushed through the
+promotion register as drop entries marked fenced, so the reader reports each
+as ``FLOW_FENCED`` without the start bit. Later heads of the flow are retired
+at their decision and report the fence the same way. The fence flag is read
+in the decision cycle from the registered flow of the selected head.
 
 A fence at the admission unit starts either at a head or at an
 acknowledgement, and both can start in one cycle. The unit reports one event

@@ -396,6 +396,68 @@ rules 1 to 4, a round trip of ``4H + 7`` cycles and ``6H + 11`` as a slow
 case), not from simulation, and the review ran no RTL. The fixes of rows M-1
 to M-4 are applied.
 
+Rows H-1 to H-12 come from a review of the change that holds destination
+space, in which every packet enters the mesh only into reorder store space
+that its source already holds at the destination, by a standing share and
+leases from a pool, the egress restores order by sequence number for every
+packet, and the mode chooses only the route. The review worked from the
+statement of work and the interface specification (End-to-end ordering,
+Classes and arbitration, Errors, Flow reset, Stall and discard, Registers,
+Simultaneous events, Known limitations) at both builds, and read the
+admission part of the design description, the package, the admission and
+grant testbenches and the lone-source top-level tests, but no RTL body. It
+worked two sources waiting for 72-page grants at one destination, an ACK and
+a GRANT to one source in consecutive cycles, an idle period boundary at a
+decision, a flow reset with waiting packets, a stopped sink with the stall
+limit off and at 4096, the number range and the widths of the space fields,
+the egress message queue, the quotas of the grant unit and the rate of a lone
+port. Rows H-1 to H-6 are faults and rows H-7 to H-12 hold. Rate figures
+marked as from the review's model come from a model of the admission rules
+written outside the project (one source, every sink ready, an
+acknowledgement ``4H + 11 + (n - 1)`` cycles after its head and a grant
+``2H + 10`` or ``2H + 20`` cycles after its request, one head at a time). Two
+of them were measured on the admission unit itself, in a copy of
+``tb_admit`` with two cases added outside the tree. The top-level 4x4 bench
+does not build on this branch, because the fabric does not yet instantiate
+the acknowledgement router with its space ports, so no top-level test was
+run. The review added the rule "acknowledgement beside an asking decision"
+to ``space_msg`` and the model ``space_quota``, each with broken copies, and
+runs broken copies on one thread, because ``broken_no_return_at_request``
+failed with ``"no deadlock"`` instead of its own message in one run of four
+on two threads. That copy leaves out the new rule, which only shortens
+traces and would otherwise reach the deadlock first. ``make model`` passes
+all 19 checks.
+
+Rows H-13 to H-26 come from a review of the revised held-space rules. A
+source returns lease only with a request, after a wanted acknowledgement and
+on a RECALL, which the grant unit sends to every other lease holder while its
+chosen request does not fit. A request is also made after a send that leaves
+less free space than its cost, only when ``free + POOL - lease`` covers that
+cost, for ``min(72, POOL - lease, max(c - free, share + lease))`` pages. A
+decision acts before a message of its destination in the same cycle, a head
+that fits and waits only for a credit keeps its cost when lease is returned,
+and the egress sends acknowledgements and grant unit messages through one
+port in round robin. The review worked from the interface specification and
+the rows above, read the admission and grant testbench scripts that it names
+as read in full, and opened no RTL body. It worked rows H-7 to H-12 again on
+the revised rules and rewrote those whose rules are gone. Rows H-13 to H-17
+are faults and rows H-18 to H-26 hold.
+
+Rate figures come from ``model/space_rate.py``, a cycle model of the rules
+added by this review. It keeps the one-message ports of both ends, the sink
+at one flit per cycle and the grant unit with its recalls, and leaves out
+classes, credits, reordering and every contention in the meshes. A head
+reaches the egress decision ``3H + 6`` cycles after it is sent and a message
+takes ``H + 4`` cycles, so without queueing an acknowledgement reaches its
+source ``4H + 11 + (n - 1)`` cycles after its head and a grant ``2H + 10``
+cycles after its request. Its variant ``earlier`` restores the give-back
+after every acknowledgement while a request is outstanding and drops the
+request after a send, and the one-flow check at 0.97 fails on it (0.412 at
+one hop, 0.154 to the own port), so the model sees the fault of row H-1. The
+review ran no RTL, top-level or Murphi check. The Murphi models of ``make
+model`` are being brought to the revised rules on another branch, so a row
+that names a Murphi check names one still to be written there.
+
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
 .. list-table::
@@ -2075,3 +2137,685 @@ The last column names the test or run that covers each row, and says where it ha
      - admission ``ordered_limit_seed1``, whose model sends a packet reserved
        when only the cap fails (14 reserved of 1,500). No test holds 255
        ordered packets and a reserved one in the fabric
+   * - H-1
+     - In the 4x4 build port 5 sends 1-flit class 1 frames back to back in
+       one flow to port 9, one hop away. The share of 12 pages holds 6
+       packets, and an acknowledgement comes back about 15 cycles after its
+       head, so the seventh head asks for 2 pages. While the request is
+       outstanding every acknowledgement gives back ``min(lease, free)``, so
+       the pages it frees go to the pool and not to the waiting head, and
+       once the grant has arrived the lease is again only the need of one
+       head. The lease of a source at a destination therefore never grows
+       beyond one head's need, and a flow can keep no more packets
+       outstanding than its share and that need allow. The admission unit
+       itself, in a copy of ``tb_admit`` with acknowledgements 15 cycles
+       after their heads and grants 12 cycles after their requests, sends
+       3,000 such packets at 0.305 flit per cycle. To its own port (2 pages,
+       acknowledgements after 11 cycles, grants after 10) it sends at 0.125.
+       The review's model gives for one flow 0.72 to 0.74 with 2-flit frames
+       at one hop and 0.36 to 0.38 at six hops in the 4x4 build, so the
+       ``stream`` test (400 2-flit frames, 0.90) fails, and 0.08 to 0.19 for
+       1-flit frames at one hop in the 8x8 build, where the share holds a
+       single 1-flit packet. A lone 8x8 port sending the 1,200 1-flit frames
+       of ``lone_source8`` from node 0 to uniform destinations runs at 0.33
+       to 0.38 by the model (10 seeds), against 0.837 on the earlier rules.
+       The 4x4 phases of ``lone_source_classes`` (1- and 2-flit frames to 60
+       flows) hold at 0.998, because 6 packets per destination cover the
+       round trip there.
+     - critical
+     - Adopted in the specification (Destination space). A source returns free
+       lease only with a request, after an acknowledgement that carries
+       wanted, and on a RECALL (H-2), so the pages that acknowledgements free
+       while a request is outstanding stay with it. A request is made for a
+       head that does not fit and also after a send that leaves less free
+       space than the packet just sent, when nothing is asked. After its
+       return it asks for
+       ``min(72, POOL - lease, max(c - free, share + lease))``, so the holding
+       of a stream doubles at each request (12, 24, 48 and 86 pages in the 4x4
+       build, 2, 4, 8 and so on up to 130 in the 8x8 build). The review had
+       proposed returns with a request, after a wanted acknowledgement and at
+       the start of an idle period also while a request is outstanding. A copy
+       of ``space_msg`` with that rule (the give-back after every
+       acknowledgement removed, the idle return allowed while a request is
+       outstanding, and the invariant "a waiting source holds no free lease"
+       removed) found no deadlock and no short grant at the base, three-source
+       and two-destination sizes (8,444,886 states for the last, in 834 s).
+       With it the review's model gave 0.94 to 0.98 for one flow at one hop in
+       both builds, 0.96 to 0.98 to the own port, 0.83 (node 0) and 0.885
+       (node 27) for a lone 8x8 port over 15,000 1-flit frames to 60
+       destinations and 0.38 to 0.43 for the 1,200-frame phase of
+       ``lone_source8``, which the request after a send raised to 0.70 to 0.79
+       from node 0. These figures are of the proposal, and the rates of the
+       adopted rule are still to be measured.
+     - top ``stream`` (4x4, seed 5) and top8 ``lone_source8`` (seed 311),
+       both at 0.90 and not run, because the 4x4 bench does not build on
+       this branch and the 8x8 bench is too large for the review. Admission
+       test to add, ``one_flow_rate``: 3,000 1-flit packets to node 9,
+       acknowledgements 15 cycles after their heads, grants 12 cycles after
+       their requests, at least 0.97 flit per cycle, and ``own_port_rate``
+       the same to node 5 with 11 and 10 cycles. Both fail on the present
+       admission unit (0.305 and 0.125, seed 1). The model copy of the
+       proposal must become a check of ``make model`` if it is adopted
+   * - H-2
+     - A port that visits a destination less often than once per idle
+       period has its lease there returned between visits, so every packet
+       above the standing share waits at admission for a request round trip
+       with TREADY low. In the 4x4 build port 5 alone sends 49-flit class 1
+       frames to uniform destinations among the 15 others. Each costs 13
+       pages against a share of 12, a destination comes round every 735
+       cycles on average, and the idle period is 128 cycles, so about 91% of
+       the heads ask and wait. The review's model gives 0.76 to 0.78 flit per
+       cycle (0.66 to 0.68 with the slower grant), 0.82 with 64-flit frames
+       and 0.89 with 128-flit frames. In the 8x8 build every frame above 8
+       flits costs more than the share of 2 pages and the period is 512
+       cycles. Node 27 alone reaches 0.44 with 9-flit frames to 63
+       destinations, 0.55 with 16-flit frames, 0.68 with 32-flit frames and
+       0.60 with the lengths of ``throughput8`` (1 to 39 flits). The same
+       wait falls on most packets at 8x8 saturation, where a source comes
+       back to a destination every few thousand cycles, so ``throughput8``,
+       already at 0.327 against 0.40, will fall further. Known limitations
+       give the latency and the 8x8 saturation but not the rate of a lone
+       port, which the statement of work sets at one flit per cycle.
+     - major
+     - Adopted in the specification (Destination space). There is no idle
+       return, and a source keeps its lease until the destination needs it.
+       While its chosen request does not fit, the grant unit sends a RECALL to
+       every other source whose lease there is above 0, at most one per source
+       for each chosen request and one message per cycle, and the source
+       answers with a RETURN of ``min(lease, free)``. RECALL is message kind
+       4, the kind field grows to 3 bits and the message to 26 bits, and a
+       RECALL carries pages, class and wanted 0. Step 5 of the store argument
+       and step 4 of the progress bound count the recalls, all sent within
+       ``2 * NODES`` cycles of the choice, in place of ``2 * I``.
+     - top-level tests to add. ``lone_source_long`` (4x4, seeds 1 and 2):
+       port 5 alone, every sink ready, 600 49-flit class 1 frames to
+       uniform destinations among the 15 others, then 300 64-flit frames,
+       each phase after 320 idle cycles, at least 0.90 flit per cycle at the
+       ingress from the first beat to the last. ``lone_source_medium8``
+       (8x8, seed 312): node 27 alone, 1,000 9-flit and then 500 16-flit
+       class 1 frames to uniform destinations, each phase after 1,100 idle
+       cycles, at least 0.90. By the review's model both fail on the present
+       rules. ``throughput8`` to be run again on the change
+   * - H-3
+     - In the 4x4 build source 2 holds a lease of 40 pages at port 9 and one
+       packet of 52 pages (205 to 208 flits) there, so its free space is 0.
+       A 288-flit head (72 pages) to port 9 is decided in the cycle in which
+       the acknowledgement of the 52-page packet is applied. If both act on
+       the state before that cycle, the decision returns ``min(40, 0) = 0``
+       and asks for 72, while the acknowledgement finds no request
+       outstanding and no wanted flag and gives nothing back. The source is
+       left with ``used`` 0, a free lease of 40 and a head that needs 72, and
+       the pool of port 9 has at most 34 free pages. Source 2 has no other
+       packet at port 9, so no acknowledgement with wanted reaches it, and
+       it makes no idle return while its request is outstanding. The head
+       waits for ever, and because the chosen request holds the grant unit,
+       so does every later request at port 9. With a wanted acknowledgement
+       in the same cycle both sides return ``min(lease, free)`` of the same
+       state instead, for example 10 pages each from a lease of 10, which
+       leaves the 8-bit lease at 246. Simultaneous events allows both,
+       because its row for an acknowledgement or grant meeting a head
+       decision says only that the head is sent at once or waits. The
+       admission unit holds the decision for a cycle in these cases (design
+       description, Decision), so the RTL is as intended, but the reference
+       model and any other implementation follow the specification.
+     - major
+     - Adopted in the specification. Destination space (rule 5 of the
+       admission unit) and Simultaneous events say that a decision and an
+       arriving ACK, GRANT or RECALL of the same destination in one cycle both
+       act, the decision first and the message seeing its change. The
+       Murphi model runs every event as its own step, so it covers both
+       orders but not two events reading the same earlier state, and its
+       earlier rule "acknowledgement beside an asking decision" went with the
+       give-back it needed.
+     - admission ``give_with_head`` (a wanted acknowledgement in the cycle of
+       a head's decision: the head is sent and the return is 8 pages, not
+       12), ``ack_meets_ask`` and ``grant_then_recall`` (a RECALL right after
+       a grant, then a wanted acknowledgement while the head waits for a
+       credit). The first and third fail on a broken copy whose return
+       ignores the send of its cycle, and ``ack_meets_ask`` on one in which a
+       request waits out an acknowledgement
+   * - H-4
+     - The class quotas of the grant unit are not defined for a class of
+       weight 0. The rule takes the need of every chosen request from the
+       quota of its class, and a class of weight 0 is chosen without a
+       positive quota and never gains. With ``CLASS_WEIGHT`` 0x04040400 and
+       ten 288-flit requests of class 0 alone at a destination, the class 0
+       quota falls to -720 and keeps falling, so "a quota can fall to -71"
+       is false and a field sized by it wraps. When class 0 is then given
+       weight 4, its next request waits for 181 refills instead of
+       ``ceil(72 / 4) = 18``. The reset value of the quotas is not given, and
+       a class written to weight 0 with a positive quota is still one "with
+       a pending request and a positive quota". The model of the grant
+       testbench charges only choices of a class of nonzero weight, serves
+       only such classes by quota and starts every quota at 0.
+     - minor
+     - Adopted in the specification. Destination space says that a choice of a
+       class of weight 0 is not charged, that only classes of nonzero weight
+       are served by quota, and that every quota is 0 after reset, so a quota
+       never falls below -71.
+     - ``space_quota`` (3 classes, weights 0 to 2 written at any time,
+       needs 1 to 3) passes with the invariant "quota never below one less
+       than the largest need" and an assertion that a request of a weighted
+       class waits at most ``ceil(need / weight)`` refills.
+       ``broken_weight_zero_charged`` charges choices of weight 0 classes and
+       fails on the invariant. ``broken_weight_zero_refills`` does the same
+       without the invariant and fails on the assertion (class 0 charged 3
+       at weight 0, then given weight 1, waits 4 refills)
+   * - H-5
+     - In the 4x4 build ports 1 to 4 and 6 to 15 send 1-flit class 1 frames
+       back to back to port 0. Each source can keep 6 packets in its share,
+       84 in all against the 25 or so that keep sink 0 busy, so port 0
+       delivers a packet and queues an acknowledgement in every cycle. Port
+       5 then sends a 64-flit frame to port 0 (16 pages, need 4), which the
+       pool of 74 free pages grants at once. Simultaneous events lets the
+       egress send acknowledgements and grants in any order, so an egress
+       that sends queued acknowledgements first holds the grant for as long
+       as the stream lasts. Port 5 keeps TREADY low all that time and its
+       frames to other ports wait. The progress bound covers this only
+       through ``M``, which then has no bound. The queue size is not given
+       either. Up to 128 acknowledgements can be queued at once (discard
+       entry retires every packet of the ready queues in one cycle), and a
+       grant can be queued for every source with a request pending, up to
+       ``NODES``.
+     - major
+     - Adopted in the specification. Acknowledgements and space messages say
+       that the egress sends from its acknowledgement queue and from its grant
+       unit (GRANT and RECALL) through one message port, taking the two in
+       round robin when both have a message, so neither waits more than one
+       cycle for the other.
+     - top-level test to add, ``grant_beside_acks`` (4x4, seeds 1 and 2):
+       the traffic above for 20,000 cycles with every sink ready, port 5's
+       frame handed to its driver at cycle 5,000. Its first beat must be
+       taken at port 5 within 300 cycles and its last beat delivered within
+       600 cycles, and every frame must be delivered once and in order
+   * - H-6
+     - In the 4x4 build with ``STALL_LIMIT`` 0 the sink of port 0 stops.
+       Port 1 sends two 288-flit frames to port 0. The first needs 60 pages
+       beyond its share and is granted, leaving 14 in the pool, and the
+       second asks for 72 and is never granted. Port 2 has never sent to
+       port 0 and sends one 60-flit frame to it (15 pages, need 3), then
+       1-flit frames to port 3. Its request waits behind the chosen request
+       of port 1 for ever, and so do its frames to port 3. Known limitations
+       say that traffic from a port to a stopped port waits once the space of
+       that port at the stopped port is used up, which does not cover port 2.
+       Apart from this the limitation holds. Every packet taken by port 0
+       owns its space, so no store waits, the mesh drains, and traffic
+       between ports that send nothing to port 0 is not affected.
+     - minor
+     - Adopted in the specification. Known limitations say that a head from
+       ``s`` to the stopped port that does not fit in the free space of ``s``
+       there holds every later frame of ``s``, and with ``STALL_LIMIT`` 0
+       waits for ever once the pool there is held by packets in the stopped
+       store, even when ``s`` has never sent to that port. Every head above
+       the standing share (48 flits in the 4x4 build, 8 in the 8x8 build) is
+       then such a head.
+     - top-level test to add, ``stopped_sink_pool`` (4x4, seed 1): the case
+       above, and port 6 sends 1-flit frames to port 7 every 100 cycles.
+       Until cycle 30,000 every frame from 6 to 7 must be delivered within
+       ``3*H + 8 + 100`` cycles of being handed to its driver, and port 2
+       must not take its first frame to port 3. ``STALL_LIMIT`` is then
+       written to 4096, port 0 must enter discard within 4,200 cycles, and
+       every frame from port 2 to port 3 must then be delivered once and in
+       order
+   * - H-7
+     - Two sources wait for 72-page grants at one destination. In the 4x4
+       build sources 1 and 2 send 288-flit heads to port 9 with nothing
+       there. Each asks for ``min(72, 74, max(60, 12)) = 60``, source 1 is
+       granted and the pool keeps 14, and the chosen request of source 2 does
+       not fit. Port 9 sends source 1 a RECALL, which finds its 72 pages in
+       use and returns nothing, and every acknowledgement of port 9 carries
+       wanted. The next 288-flit head of source 1 finds free 0, and
+       ``0 + 74 - 60 = 14`` is below 72, so neither that head nor the send
+       before it asks. The acknowledgement of the first packet frees 72 pages
+       and, being wanted, returns 60 of them, the head asks for 60 again, and
+       source 2 is granted the 60 that came back. The two sources take turns
+       with one such packet at port 9 at a time, as Known limitations say. In
+       the 8x8 build the needs are 70 against 128 pages, with the same
+       outcome. No deadlock or starvation arises, and ``lease`` stays within
+       the pool, because the grant unit grants only from free pool pages.
+     - holds
+     - holds, by the argument of the case. The text is rewritten for the
+       revised rules, under which an acknowledgement no longer gives lease
+       back while a request is outstanding.
+     - Murphi, to be carried into ``space_msg`` on the revised rules: two
+       sources, a share of 2, a pool of 4 and costs up to 4, with the
+       invariants "space conserved at every destination" and "no deadlock"
+       and the liveness "every source drains to every destination whose sink
+       runs". Model run ``space_rate.py hot --dest 0 --flits 288 --count 20``
+       delivers the 300 packets of 15 sources at 0.878 flit per cycle
+   * - H-8
+     - An ACK and a GRANT of one destination reach one source in different
+       cycles, because an egress sends one message per cycle, messages
+       between two endpoints keep their order and the admission unit takes
+       one message per cycle. In the 4x4 build source 2 holds a lease of 13
+       at port 9 and a 100-flit packet there (25 pages, free 0) and decides a
+       288-flit head. ``0 + 74 - 13 = 61`` is below 72, so the head waits
+       without asking. The ACK of 25 pages (not wanted) leaves free 25, and
+       the head, decided again, returns 13 and asks for
+       ``min(72, 74, max(60, 12)) = 60``. The GRANT of 60 leaves free 72, and
+       the head is sent at its next decision. A wanted ACK or a RECALL of port
+       9 applied in the cycle after the GRANT meets that decision, which acts
+       first by rule 5, so the return takes only what is free after the send.
+       An ACK from port 9 and a GRANT from port 10 change different
+       destinations.
+     - holds
+     - holds, by the argument of the case. The text is rewritten for the
+       revised rules.
+     - admission ``grant_then_recall`` (read in full), which gives a waiting
+       100-flit head its GRANT and then a RECALL, and later a GRANT and then
+       a wanted ACK while the head's VC has no credit, and checks that the
+       head is sent within 6 cycles of its grant and that no return takes its
+       pages (no return in the first part, a return of 2 and a lease of 17 in
+       the second)
+   * - H-9
+     - The idle return is gone, so an idle period boundary no longer meets a
+       decision. A RECALL or a wanted ACK of the destination of a decision in
+       the same cycle takes its place. In the 4x4 build source 5 holds a lease
+       of 13 at port 9 with nothing used (free 25) and decides a 100-flit head
+       (25 pages) in the cycle in which a RECALL from port 9 is applied. The
+       decision acts first. The head is sent, free falls to 0, and because
+       ``0 + 74 - 13 = 61`` covers 25 the decision asks ahead, returning
+       ``min(13, 0) = 0`` and asking for ``min(72, 61, max(25, 25)) = 25``.
+       The RECALL then returns nothing. A RECALL applied one cycle earlier
+       returns 13, and the head then waits and asks for
+       ``max(25 - 12, 12) = 13``. Both keep ``used`` within ``held``. Both
+       acting on the state before the cycle would send into 25 pages and
+       return 13, leaving ``used`` 25 against 12 held, which rule 5 excludes.
+     - holds
+     - holds, by rule 5 of the admission unit. The text is rewritten for the
+       revised rules.
+     - admission ``give_with_head`` (read in full), which decides a 16-flit
+       head that fits in the cycle of a wanted ACK of its destination and
+       checks that the head is sent in that decision and the return leaves
+       its pages (return of 8, lease 30). Admission test to add,
+       ``recall_edge`` (seed 1): the case above with the RECALL applied one
+       cycle before, in and one cycle after the decision. One cycle before, a
+       RETURN of 13 and a REQUEST of 13 must be sent and the head must wait.
+       In the same cycle and one cycle after, the head must be sent with a
+       REQUEST of 25 and no RETURN. ``used`` must never exceed ``12 + lease``
+   * - H-10
+     - A flow reset while waiting packets of the flow are promoted. In the
+       4x4 build flow 2 to 9 in class 1 has packets 10 to 14 waiting at port
+       9 for packet 9, which is in the mesh. They hold at least 10 pages of
+       source 2, so ``used`` of source 2 at port 9 is not 0 and bit 9 of
+       ``DRAINED`` of node 2 reads 0 until all of them are delivered or
+       retired. Step 4 of the procedure therefore never meets a waiting
+       packet or a promotion of the flow, and with a single 9-bit ``used``
+       per destination the bit covers the four classes. A reset made
+       without the procedure is not specified, and its effect on other
+       sources through the held pages is stated in Flow reset. The case uses
+       no rule that the revision changed.
+     - holds
+     - holds, by the argument of the case, on the earlier and the revised
+       rules.
+     - top-level test to add, ``reset_at_drained`` (4x4, seeds 1 and 2):
+       flow 2 to 9 in class 1 sends 30 frames of 1 to 8 flits while sink 9
+       is ready one cycle in four, then the procedure of Flow reset is run
+       with ``FLOW_RESET`` written in the cycle after ``DRAINED`` first reads
+       1. No packet of the flow may be retired by the reset (no
+       ``EGRESS_DROP``), the next frame of the flow must take number 0 and
+       be delivered, and the other classes from 2 to 9 must lose nothing
+   * - H-11
+     - Number range and field widths on the revised rules. The doubling of a
+       request is cut at ``POOL - lease``, and a GRANT that would take
+       ``lease`` above the pool size is unexpected, so ``lease`` is at most
+       the pool size and a source holds at most ``share + pool`` pages at a
+       destination (86 in the 4x4 build, 130 in the 8x8 build, 76 and 130 at
+       the own port), as before. A lease kept while idle is held longer but
+       is no larger. Every packet costs at least 2, so at most 43 and 65
+       packets of one flow are outstanding, and with 5 in the output stage
+       and one at admission 49 and 71 are in the fabric, far inside the 2,048
+       numbers that the egress lets wait. ``lease`` (8 bits) is at most 128,
+       ``used`` (9 bits) at most 130, a RETURN carries at most 128 pages and
+       any other message at most 72, and the egress holds at most 128
+       packets.
+     - holds
+     - holds, by the argument of the case. The text is rewritten for the
+       revised rules.
+     - admission test to add, ``lease_ceiling`` (seed 1): 3,000 1-flit
+       packets to node 9 with acknowledgements 60 cycles after their heads
+       and grants 12 cycles after their requests. The needs must be 12, 24
+       and 38 in that order, ``lease`` must reach 74 and never exceed it, no
+       REQUEST may follow, and no more than 43 packets may be outstanding.
+       Murphi, to be carried into ``space_msg``: the assertion "more packets
+       outstanding in one flow than its space allows" at
+       ``(share + pool) / 2`` and the invariant "store within capacity and
+       descriptors", with the broken copies ``broken_send_short`` and
+       ``broken_least_cost_one``
+   * - H-12
+     - A stopped sink with ``STALL_LIMIT`` 4096 and a full pool. In the 8x8
+       build port 0 stops while its pool is leased out, part to sources whose
+       packets wait in its ready queues and part to sources that hold free
+       lease there and send nothing, and three sources have requests pending.
+       While the chosen request does not fit, port 0 sends a RECALL to every
+       lease holder, and those with free lease return it. At discard entry
+       every packet of the ready queues is retired and acknowledged with
+       wanted, so their sources return those pages, and the requests are
+       granted in turn. A packet waiting for a predecessor at entry keeps its
+       pages until the predecessor lands, which it does because the mesh
+       never waits for a store, and is then retired. No store, VC or grant
+       waits for the stopped sink beyond the stall limit, and only the
+       sources that send to port 0 wait until then.
+     - holds
+     - holds, by the argument of the case. The text is rewritten for the
+       revised rules, in which the RECALL takes the place of the idle return.
+     - ``space_order`` (discard entry and exit at any time, with the
+       invariants "ready queues empty in discard" and "no deadlock" and the
+       liveness "every packet sent can be delivered or retired"), and its
+       broken copies ``broken_discard_keeps_queue`` and
+       ``broken_append_in_discard``. Grant bench ``recall_idle`` (read in
+       full), in which a chosen request that does not fit draws one RECALL to
+       each of two holders of free lease, both return, and no RECALL is sent
+       while nothing is chosen
+   * - H-13
+     - RECALLs take the message port of a hot spot egress from its
+       acknowledgements. In the 4x4 build ports 1 to 15 each send 2,000
+       1-flit class 1 frames back to back to port 0, every sink ready. Each
+       source runs short of its share of 12 pages and asks ahead, the pool is
+       soon leased out, and most chosen requests do not fit, so each draws a
+       RECALL to every other holder. A 1-flit packet needs one acknowledgement
+       per cycle, and the egress sends one message per cycle in round robin
+       with the GRANTs and RECALLs, so the sink can run no faster than the
+       acknowledgements. The model gives port 0 0.775 flit per cycle (30,000
+       acknowledgements, 1,521 GRANTs and 7,184 RECALLs in 38,721 cycles),
+       port 5 as the hot spot 0.761, and port 27 of the 8x8 build with 63
+       sources of 300 frames 0.675 (7,800 RECALLs). Without RECALLs, as under
+       the earlier rules, the 4x4 figure is 0.974. 2-flit frames still reach
+       1.000, because they need an acknowledgement only every other cycle.
+     - major
+     - An acknowledgement with the wanted flag returns free lease at its
+       source as a RECALL does and follows every earlier GRANT on the same
+       path, so it can stand for the RECALL. Grant unit rule 4 gains two
+       sentences: the recall flag of a source is also set when an
+       acknowledgement with the wanted flag is sent to it, and no RECALL is
+       made for a source while an acknowledgement to it waits in the
+       acknowledgement queue. Step 5 of the store argument holds as written.
+       In step 4 of the progress bound the RECALLs of a choice are then sent
+       within ``256 + 2 * NODES`` cycles, because the queue holds at most 128
+       acknowledgements and sends at least one in two cycles. The model then
+       gives 0.966 in the 4x4 build (790 GRANTs, 216 RECALLs) and 0.829 in
+       the 8x8 build. The rest of the loss is GRANT traffic beside one
+       acknowledgement per cycle, which one message port cannot carry. The
+       designers must either let the egress send two messages per cycle, or
+       give these figures for a hot spot of 1-flit packets in Known
+       limitations and Performance.
+     - top-level test to add, ``hot_spot_short`` (4x4, seeds 1 and 2): the
+       traffic above, with port 0 delivering at least 0.95 flit per cycle
+       from its first beat to its last and every frame delivered once and in
+       order. Model run ``space_rate.py hot --dest 0 --flits 1 --count 2000
+       --at-least 0.95`` fails on the revised rules (0.775) and passes with
+       ``--variant ack_recalls`` (0.966). Top8 test to add,
+       ``hot_spot_short8`` (seed 1): 63 ports, 300 frames each to port 27,
+       rate checked against the figure the designers state
+   * - H-14
+     - The chosen source is sent wanted acknowledgements and returns lease
+       that its own request does not need. In the 4x4 build sources 5 and 10
+       each send 3,000 1-flit class 1 frames back to back to port 9. Both
+       keep asking ahead, and the pool of 74 is soon leased out, so most
+       chosen requests do not fit and every acknowledgement of port 9 carries
+       wanted, those to the chosen source included. Say source 5 holds a
+       lease of 36 with free 0, asks for ``min(72, 38, 48) = 38`` and is
+       chosen. Each of its next 18 acknowledgements returns its 2 pages, so
+       it sends nothing to port 9 until its lease is gone, and then its grant
+       brings the same pages back. Step 5 already says that the chosen
+       request needs no page of its own source's lease. The model gives port
+       9 0.888 flit per cycle (6,000 acknowledgements, 387 GRANTs and 245
+       RECALLs).
+     - minor
+     - Grant unit rule 3 sets the wanted flag only in acknowledgements to
+       sources other than the chosen one. Step 5 holds as written. The model
+       then gives 0.910, and 0.945 with the fix of row H-13 as well.
+     - egress test to add, ``wanted_other`` (seed 1): sources 1 and 2 hold
+       leases of 40 and 34 at the port, source 1 asks for 20 and is chosen
+       with the pool at 0, and packets of both sources are delivered in turn.
+       Every acknowledgement to source 1 must carry wanted 0 and every one to
+       source 2 wanted 1 until the grant. Model run ``space_rate.py hot
+       --dest 9 --sources 5,10 --flits 1 --count 3000`` with and without
+       ``--variant spare_chosen``
+   * - H-15
+     - A lone 8x8 port starts slowly. The 8x8 share of 2 pages holds one
+       1-flit packet, and a source builds its lease at each destination by
+       its first few requests there. A port that starts with no lease, as
+       after reset, waits at admission on many of its first visits to each
+       of the 63 destinations. For the 1,200 1-flit frames to uniform
+       destinations of the first phase of ``lone_source8`` (seed 311) the
+       model gives 0.771 from node 0 and 0.830 from node 27, then 1.000 for
+       the 2- and 4-flit phases after it, and 0.970 over 15,000 1-flit frames
+       from node 0. With 9-flit frames (3 pages) every first visit waits for
+       a request round trip, and 1,000 such frames from node 27 run at 0.880
+       (65 waits), the 16-flit phase after them at 1.000. Both
+       ``lone_source8`` and ``lone_source_medium8`` (row H-2) require 0.90 in
+       every phase, so both fail their first phase. Known limitations give
+       the wait of a single stream and of a packet above the share, but not
+       the rate of a lone port that starts cold.
+     - major
+     - The designers must choose. If the rules stand, Known limitations give
+       the rate of a cold start in the 8x8 build (about 0.77 with 1-flit
+       frames and 0.88 with 9-flit frames over the first 1,200 and 9,000
+       flits), and both tests send the frames of their first phase once
+       unmeasured before the measured phases. A larger first request is not
+       enough: with a least need of 8 pages the model gives 0.890 for the
+       1-flit phase from node 0.
+     - top8 ``lone_source8`` (seed 311) and ``lone_source_medium8`` (seed
+       312), not run. Model runs ``space_rate.py phases --side 8 --src 0
+       --flits 1,2,4 --count 1200 --seed 311`` and ``space_rate.py phases
+       --side 8 --src 27 --flits 9,16 --count 9000 --seed 312``
+   * - H-16
+     - A flow of 1-flit frames from port 0 to port 63 of the 8x8 build (14
+       hops) needs about ``4H + 11 = 67`` packets outstanding to run at one
+       flit per cycle, but its source can hold at most 130 pages there, 65
+       packets of 2 pages. The held space alone caps the flow near 0.97, and
+       the model gives 0.898 over 3,000 frames and 0.938 over 10,000, against
+       0.973 with 2-flit frames. Sequence number range gives the 65 packets
+       but not the rate.
+     - minor
+     - Known limitations state that a flow of 1-flit packets runs at most 65
+       packets per acknowledgement round trip, which is below one flit per
+       cycle over about 13 hops or more in the 8x8 build.
+     - top8 test to add, ``diagonal_flow`` (seed 1): 10,000 1-flit class 1
+       frames from port 0 to port 63, then 3,000 2-flit frames, every sink
+       ready. ``used`` of node 0 at node 63 (state probe) must never exceed
+       130, every frame must be delivered once and in order, and the 2-flit
+       phase must reach 0.95 flit per cycle
+   * - H-17
+     - A head that the holding of its source covers asks anyway and gives
+       back the pages it is waiting for. In the 4x4 build a stream of 1-flit
+       packets from source 5 to port 9 has reached a lease of 74 and stops
+       with 41 packets outstanding (free 4), and a RECALL then returns those
+       4 pages, leaving a lease of 70 and free 0 against 82 held. Its next
+       head has 288 flits. No grant could cover the head while free is below
+       ``72 - (74 - 70) = 68``, so it waits. Once 34 packets are
+       acknowledged, free is 68 and the head asks. It returns 68 pages and
+       asks for ``min(72, 72, max(72, 14)) = 72``, although two more
+       acknowledgements would have sent it from its own holding of 82. The
+       head then waits for a grant, behind any other chosen request at port
+       9, which can take the 68 pages first. This is safe, only slower.
+     - minor
+     - Rule 2 makes a request for a head that does not fit only when
+       ``share + lease`` is also below ``c``, so a head that its source's
+       holding covers waits for the acknowledgements of the earlier packets.
+       If its lease is recalled or returned on a wanted acknowledgement
+       meanwhile, the holding falls below ``c`` and the head asks then. Step
+       7 holds, because those packets drain by steps 2 to 4.
+     - admission test to add, ``own_cover`` (seed 1): the case above, with
+       acknowledgements held until the 41 packets are out and the lease is
+       74, then the RECALL, the 288-flit head and the acknowledgements one per
+       cycle. After the RETURN of 4 no RETURN and no REQUEST may be sent, and
+       the head must be sent within 6 cycles of the 36th acknowledgement. The
+       present rule sends a RETURN of 68 and a REQUEST of 72 after the 34th
+   * - H-18
+     - Two sources each hold lease that the chosen request of the other
+       needs. In the 4x4 build source 1 waits with a 288-flit head at port 9,
+       its request chosen there, and holds a free lease of 30 at port 10.
+       Source 2 waits with a 288-flit head at port 10, its request chosen
+       there, and holds a free lease of 30 at port 9. Port 9 sends a RECALL
+       to source 2 and port 10 one to source 1. Each admission unit applies
+       its RECALL whatever its waiting head, because a return depends only on
+       the state at the destination of the message, so both return 30 pages,
+       both requests are granted and both heads are sent. Pages in use at the
+       other port come back by wanted acknowledgements. The same holds for any
+       cycle of sources and destinations, because no return waits for a head.
+     - holds
+     - holds, by the argument of the case.
+     - Murphi, to be carried into ``space_msg`` at two destinations (size
+       ``two``) on the revised rules, with the invariant "no deadlock".
+       Top-level test to add, ``crossed_leases`` (4x4, seed 1): port 1 sends
+       200 1-flit frames to port 10 and port 2 200 to port 9, with acks
+       delayed by holding sinks 9 and 10 ready one cycle in two, so that
+       both hold leases (state probe). After both have drained, port 1 sends
+       a 288-flit frame to port 9 and port 2 one to port 10 in the same
+       cycle. Both must be delivered within 2,000 cycles, and each port must
+       have sent a RECALL
+   * - H-19
+     - A RECALL that reaches a source after its lease was returned, for
+       example on a wanted acknowledgement sent just before it, returns
+       ``min(0, free) = 0`` and sends nothing. A RECALL never reaches a lease
+       granted after it, because a GRANT to that source is made only after
+       the chosen request is granted and the next one chosen, and it follows
+       the RECALL on the same path. A RECALL can reach a source whose own
+       request has been chosen since. It then returns free lease that the
+       request does not need, and the grant still covers the head, because
+       the head asked with ``lease`` or ``free`` at 0 and ``free`` never
+       falls below its value at the request. An admission unit never finds a
+       RECALL unexpected, and its RETURN is at most its ``lease``, which is
+       at most the lease the egress holds for it, so no RETURN is unexpected.
+     - holds
+     - holds, by the argument of the case.
+     - grant bench ``recall_chosen`` and ``recall_once`` (read in full),
+       which check that the chosen source is never recalled and that each
+       holder is recalled once for each chosen request. Admission test to
+       add, ``late_recall`` (seed 1): a RECALL from node 9 with lease 0 and
+       nothing used must send nothing and report nothing. Then a 100-flit
+       head to node 9 with a 60-flit packet outstanding there asks (free 0),
+       a RECALL arrives, then its GRANT. The head must be sent within 6
+       cycles of the grant, and ``used`` must never exceed ``12 + lease``
+   * - H-20
+     - Request, grant, recall and return cycling. In the 4x4 build source 5
+       waits with a 100-flit head at port 9, holding only its share, and is
+       granted 13. Port 9 chooses the request of source 6 next, which does
+       not fit, and sends source 5 a RECALL at once, while the head has no
+       credit on its VC. Were the RECALL to take ``min(lease, free)``, the 13
+       granted pages would go back, the head would ask again, and with the
+       credit late each time it could be granted and recalled for ever. Rule
+       4 keeps the 25 pages of a head that fits and waits only for a credit,
+       so it is sent when the credit comes. Rule 5 sends a head that a GRANT
+       covers before a later message of its destination acts, and a head
+       that does not fit keeps the free pages it had at its request, so every
+       grant covers the head it was asked for and no cycle arises.
+     - holds
+     - holds, by rules 4 and 5 of the admission unit.
+     - admission ``grant_then_recall`` (read in full, see row H-8). Murphi
+       rule to add to ``space_msg``: "head covered by a grant waits for a
+       credit", with the liveness "every source drains" and a broken copy in
+       which a RECALL takes ``min(lease, free)`` from such a head, which must
+       fail on the liveness
+   * - H-21
+     - A need cut by ``POOL - lease``. In the 4x4 build a stream from
+       source 5 to port 9 with a lease of 36 sends a 1-flit packet that
+       leaves free 0 and asks ahead for ``min(72, 38, max(2, 48)) = 38``, so
+       it holds the whole pool and asks no more there, because
+       ``free + 74 - 74`` covers no cost that free does not. The cut never
+       goes below ``c - free``, because a request is made only when
+       ``free + POOL - lease >= c``, and never to 0, because ``c`` is above
+       ``free`` in both cases of rule 2. When another source needs the pool,
+       the RECALL and the wanted acknowledgements bring it back (row H-14
+       gives the cost), and a chosen request with a cut need needs no page of
+       its own source's lease.
+     - holds
+     - holds, by the argument of the case.
+     - admission ``lease_ceiling`` (row H-11), whose needs 12, 24 and 38
+       show the doubling and the cut. Admission ``cover_check`` (read in
+       full) checks that no request is made while no grant could cover the
+       head, and that the head is sent within 6 cycles of the acknowledgement
+       that covers it
+   * - H-22
+     - Messages in flight at reset and at a flow reset. ``rst_n`` empties the
+       acknowledgement mesh and the message queues of both ends, returns
+       every lease to its pool and clears the requests and the recall flags,
+       at the same edges at every tile, so a GRANT, RETURN or RECALL on its
+       way is lost together with the state it would change, and no page is
+       lost or counted twice. A ``FLOW_RESET`` or ``FLOW_FENCE`` changes no
+       space state, and a message in flight is applied as usual. A waiting
+       head dropped by a fence leaves its request outstanding, and its grant
+       only raises the lease, which a later RECALL or wanted acknowledgement
+       can take back.
+     - holds
+     - holds, by the argument of the case.
+     - top-level test to add, ``reset_in_recall`` (4x4, seed 1): ports 1 and
+       2 send 288-flit frames to port 9, and ``rst_n`` is low for one edge in
+       the cycle in which port 9 sends its first RECALL (probe). After reset
+       every port sends 50 frames of 1 to 288 flits to uniform destinations.
+       Every frame must be delivered once and in order, no ``PROTOCOL`` may
+       be reported, and at the end the pool of every port and the leases
+       held there must add up to 74 (state probe)
+   * - H-23
+     - The rate of one flow. In the 4x4 build a flow of 3,000 1-flit frames
+       from port 5 to port 9 (one hop) grows its holding from 12 to 24 and
+       48 pages by two requests ahead, and the model gives 0.995 flit per
+       cycle. From port 0 to port 15 (six hops) it reaches 86 pages by three
+       requests and gives 0.984 (0.889 over 400 frames, 0.959 with 400 2-flit
+       frames), to the own port 0.990, and 400 2-flit frames at one hop, as
+       in the ``stream`` test, give 0.994. In the 8x8 build one hop gives
+       0.987. The fault of row H-1 is mended, apart from row H-16.
+     - holds
+     - holds, by the argument of the case.
+     - admission ``one_flow_rate`` and ``own_port_rate`` (read in full),
+       which send 3,000 1-flit packets to node 9 and to the own node with
+       acknowledgements after 15 and 11 cycles and grants after 12 and 10,
+       and require at least 0.97. Admission test to add,
+       ``far_flow_rate`` (seed 1): the same from node 0 to node 15 with
+       acknowledgements after 35 cycles and grants after 22, at least 0.97.
+       Model runs ``space_rate.py flow --dest 9 --at-least 0.97`` and
+       ``--dest 5``, which pass, and fail with ``--variant earlier`` (0.412
+       and 0.154)
+   * - H-24
+     - A lone 4x4 port. Port 5 alone sends 3,000 1- and 2-flit frames to the
+       15 other ports (the 60 flows of ``lone_source_classes`` in space
+       terms, because space is kept per destination), and the model gives
+       1.000, with 1-flit frames only 0.996. Every destination is visited
+       about once in 15 packets, so the share of 12 covers most of the round
+       trip and the leases kept between visits cover the rest. With 49-flit
+       frames (13 pages), as in ``lone_source_long``, each destination waits
+       once, at its first visit, and the model gives 0.992, and 0.988 with
+       64-flit frames. The fault of row H-2 is mended in the 4x4 build.
+     - holds
+     - holds, by the argument of the case.
+     - top ``lone_source_classes`` (seeds 335 and 334, read in full), whose
+       phases start after 320 idle cycles and require 0.90, not run. Top
+       ``lone_source_long`` of row H-2, to add. Model runs ``space_rate.py
+       lone --flits 1,2 --count 3000`` and ``--flits 49 --count 600``
+   * - H-25
+     - A hot spot of 288-flit frames. Ports 1 to 15 of the 4x4 build each
+       send 20 such frames to port 0. The pool holds one lease of 60 at a
+       time, so the port carries one packet at a time with an
+       acknowledgement, a return and a grant between them, as Known
+       limitations say, and the model gives 0.878 flit per cycle (0.864 for
+       63 sources at port 27 of the 8x8 build). Each grant is followed by a
+       RECALL to the source just granted, whose pages are all in use and
+       which returns nothing (299 RECALLs for 300 grants). That costs one
+       message per 288-flit packet. Requests are served in turn, so no
+       source starves.
+     - holds
+     - holds, as Known limitations state.
+     - model run ``space_rate.py hot --dest 0 --flits 288 --count 20``.
+       Top-level test to add, ``hot_spot_long`` (4x4, seed 1): the traffic
+       above, every frame delivered once and in order, port 0 at least 0.85
+       flit per cycle, and no source's frame delivered twice between two
+       frames of another source that were waiting at admission
+   * - H-26
+     - A stopped sink with ``STALL_LIMIT`` 0 and requests made ahead. In the
+       4x4 build port 0 stops while ports 1 and 2 stream 1-flit frames to it.
+       Both ask ahead, and once the store of port 0 holds their holdings the
+       chosen request, made ahead with no head waiting for it, never fits. It
+       holds the grant unit of port 0 for ever, so any port whose head to
+       port 0 does not fit waits for ever with TREADY low, as Known
+       limitations say. The request made ahead does not stop its own port,
+       but the next head of that port to port 0 does not fit and waits.
+       RECALLs of port 0 go only to sources that hold lease there and change
+       only their state at port 0, so traffic between ports that send
+       nothing to port 0 is not affected. With ``STALL_LIMIT`` 4096 port 0
+       enters discard and every request is granted (row H-12).
+     - holds
+     - holds, as Known limitations state.
+     - ``stopped_sink_pool`` of row H-6, to add, with ports 1 and 2
+       streaming 1-flit frames to port 0 from cycle 0

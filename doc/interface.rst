@@ -125,7 +125,8 @@ stable from the cycle TVALID rises until the beat is transferred. The fabric
 samples only transferred beats and does not check stability. TREADY does not
 depend combinationally on TVALID or on the mesh, and it can be low for any
 number of cycles. It is low during reset, while the admission unit holds a
-waiting packet from this port, and while the ingress buffer is full. Frames
+packet from this port that waits for space, and while the ingress buffer is
+full. Frames
 may follow each other without idle cycles. Dropped frames are accepted in the
 same way as good frames and then discarded.
 
@@ -191,7 +192,7 @@ Header field  Bits  Meaning
 ``cls``       2     class
 ``seq``       12    sequence number within the flow
 ``len``       9     declared length in flits, 1 to 288
-``mode``      2     admission mode: open 0, ordered 1, reserved 2
+``mode``      2     routing mode: open 0, ordered 1
 ``route``     4     remaining direction at the router that reads it, ``dx``
                     then ``dy``, each none 0, plus 1 or minus 2
 ============  ====  ===========================================================
@@ -217,8 +218,8 @@ is idle.
 Routing
 -------
 
-Every packet takes a minimal path. At every router, the head of an open or
-reserved packet may leave on the adaptive VC of its class on any productive
+Every packet takes a minimal path. At every router, the head of an open
+packet may leave on the adaptive VC of its class on any productive
 port (one that reduces the distance) or on the escape VC of its class on the
 dimension-order port (X first, then Y, then the local port). Such a head may
 return from an escape VC to an adaptive VC at the next router. Between
@@ -307,54 +308,57 @@ one of its granted VCs by round robin over its eight VCs, whatever their
 class or level, so a head at level 2047 can wait behind younger flits of the
 same input port.
 
-The egress port applies the same tiers to whole packets when it admits the
-heads waiting in its landing buffers into the store, because at a loaded port
-the store decides the order in which flits leave. There the bucket gains
-``C0_RATE / 256`` flit for every flit sent on the port, and the weighted round
-robin counts declared lengths. A class 0 packet is in profile when the bucket
-holds its declared length or is full. While at least 16 pages of the
-in-order region are in use and a class 0 packet is arriving at the port, class
-0 also takes the first tier with the bucket above zero and the port waits for
-that packet. A class 0 packet is charged to the bucket
-whenever the bucket holds it, whichever tier chose it, so the bucket can go
-below zero by less than one packet. Within a class the head that landed first
-is taken.
+The reader of the egress applies the same tiers to whole packets when it
+chooses the class of its next packet among the four class ready queues (see
+`Reorder store`_), because at a loaded port the order in which packets leave
+the store decides the flit slots of the port. There the bucket gains
+``C0_RATE / 256`` flit for every flit sent on the port, up to ``C0_BURST``
+flits, and starts full after reset. The weighted round robin counts declared
+lengths, and a class of weight 0 is served only when no class of nonzero
+weight has a packet ready. A class 0 packet is in profile when the bucket
+holds its declared length or is full. A class 0 packet chosen in profile is
+charged its declared length, so the bucket can go below zero by less than one
+packet, and one chosen out of profile costs the bucket nothing. A class takes
+part in the choice from the cycle its packet is appended, whether or not the
+packet's flits have landed, so the reader never holds the port for a class
+that has no packet in its queue. Within a class the packets leave in append
+order.
 
 The shares below hold over a window in which the master port transfers ``T``
-flits and every class has frames to the port waiting at its sources. ``W`` is
-the sum of the weights, ``L`` is the longest packet in flits, and ``R_c`` is the sum of the declared lengths
-of the reserved packets of class ``c`` whose heads reached the port before the
-end of the window and whose sequenced acknowledgement had not been sent by
-then. A reserved head is charged when it is written to its slot, which can be
-long before it is sent. A head decided while the port is in discard is not
-charged, including a reserved head written to its slot then. Each other source holds at most one reservation at the
-port, so ``R_c`` is at most ``(NODES - 1) * 4 * res_pages(NODES)`` flits (720
-in the 4x4 build and 504 in the 8x8 build).
+flits and every class has a packet in its ready queue whenever the reader
+chooses. ``W`` is the sum of the weights and ``L`` is the longest packet in
+flits.
 
 =============  ==================================================================
 Class          Flits in the window
 =============  ==================================================================
 ``c > 0``      at least ``(1 - C0_RATE/256) * w_c / W * T - W - 2 * L -
-               w_c / W * (C0_BURST + L) - R_c``
+               w_c / W * (C0_BURST + L)``
 0, first tier  at most ``C0_RATE/256 * T + C0_BURST + L``
 0, total       at most the first tier and ``w_0 / W`` of the rest, and at least
-               ``(C0_RATE/256 + (1 - C0_RATE/256) * w_0 / W) * T - W - 2 * L -
-               R_0`` when ``C0_BURST`` is at least
-               ``L + C0_RATE/256 * (L + 4)`` and no reserved packet is sent
+               ``(C0_RATE/256 + (1 - C0_RATE/256) * w_0 / W) * T - W - 2 * L``
+               when ``C0_BURST`` is at least ``L + C0_RATE/256 * (L + 4)``
 =============  ==================================================================
 
 The term ``w_c / W * (C0_BURST + L)`` is the part of the weighted tier that
 class 0 can take with a full bucket at the start of the window and one packet
-of debt at its end.
+of debt at its end. The bucket stops gaining while it is full. While class 0
+has a packet ready, the bucket is below that packet's length whenever the
+reader starts a packet of another class, and it gains at most
+``C0_RATE/256 * (L + 4)`` flits before the next choice, so under the condition
+of the table it does not fill and no gain is lost.
 
-The bucket stops gaining while it is full, and it can fill while a head of
-another class waits for store space. Such a wait sends at most ``L + 3`` flits
-of in-order packets, so a bucket that starts the wait below one class 0 packet
-does not fill when ``C0_BURST`` meets the condition in the table. Reserved
-packets sent during the wait add to the gain, and a head chosen in the cycle
-after a class 0 charge starts its wait with the bucket of that cycle, so the
-class 0 floor is not guaranteed while reserved packets are sent at the port
-and is not proven for the second case.
+Which packets are in the store is decided at the sources, because a packet
+enters the mesh only into space its source holds (see `Destination space`_).
+The standing share of a source is used by its frames in the order they are
+accepted at its port, whatever their class, and the pool is granted by the
+weighted round robin over classes in pages. The shares of the table are
+therefore guaranteed only while every class keeps a packet ready at the
+reader. A class whose packets wait at admission behind those of other classes,
+or whose sources hold no free space at the port, can receive less than its
+share of the port although its frames wait at the sources. When the pool
+limits the port, as for a hot spot of long packets, the classes share the
+port by the pages granted to them.
 
 Source fair share
 ~~~~~~~~~~~~~~~~~
@@ -424,262 +428,459 @@ stamped under a larger window keep their lead when the window shrinks.
 End-to-end ordering
 -------------------
 
-Flows and admission modes
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Flows and routing modes
+~~~~~~~~~~~~~~~~~~~~~~~
 
 Frames dropped at the ingress take no sequence number. Every other packet
 takes the next 12-bit sequence number of its flow at the source, counting from
-0 after reset and wrapping at 4096. The source's admission unit then sends it
-in one of three modes, applying these rules in order:
+0 after reset or a flow reset and wrapping at 4096. A packet enters the mesh
+only into reorder store space that its source already holds at the
+destination (see `Destination space`_), so the admission unit waits only for
+space. A head is sent in the cycle in which the admission unit decides it,
+which is the cycle before its first flit is on the local link. A packet is
+outstanding from that cycle until its acknowledgement reaches the source.
 
-1. Open, if no earlier packet of the flow is outstanding, the flow is idle
-   and the packet has not waited.
-2. Ordered, if no open or reserved packet of the flow is outstanding and
-   fewer than 255 ordered packets of the flow are outstanding.
-3. Reserved, if this source's reservation at the destination is free, the
-   destination is not the source's own port, and the packet has at most
-   ``4 * res_pages(NODES)`` flits (48 flits in the 4x4 build, 8 flits in the
-   8x8 build). A port holds no reservation for its own traffic.
-4. Otherwise the packet waits and the ingress holds TREADY low. When the wait
-   ends the packet is sent ordered or reserved, by rules 2 and 3.
+The mode of a packet chooses its route and nothing else. A packet is sent
+open, on the adaptive VC of its class, when no packet of its flow is
+outstanding, and ordered, on the escape VC of its class, otherwise. The
+ordered packets of a flow share one path of FIFO channels, but an ordered
+packet can overtake the open packet before it, so packets of a flow can reach
+the egress out of sequence. The egress restores the order of every flow by
+sequence number (see `Reorder store`_).
 
-A packet is outstanding from the cycle its head is sent into the router until
-the source receives its sequenced acknowledgement. A head is sent in the cycle
-in which the admission unit decides it, which is the cycle before its first
-flit is on the local link. A source holds at most one reservation per
-destination, shared by its four classes. Open and reserved packets enter the
-mesh on the adaptive VC of their class and ordered packets on the escape VC.
+Destination space
+~~~~~~~~~~~~~~~~~
 
-Time at the source is divided into idle periods of 8 cycles per node, which
-is 128 cycles in the 4x4 build and 512 cycles in the 8x8 build. A period
-starts in every cycle in which bits [6:0] of ``now`` (4x4 build) or bits
-[8:0] (8x8 build) are 0. A flow is idle in a cycle when either of these
-holds:
+The reorder store of every destination is divided among the sources in pages
+of 4 flits. Each source holds a standing share at every destination, and the
+rest of the store is the pool of the destination, from which a source leases
+pages while it needs more than its share.
 
-* None of its heads was sent in that cycle's period before it or in the
-  period before that. A flow that sent a head less than one period earlier
-  is therefore not idle by this condition, and one that sent none for two
-  periods is.
-* The escape VC of its class on the local link, from the admission unit to
-  the router of the same node, is stalled.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 15 15
 
-Flits are outstanding on the escape VC of class ``c`` of the local link in a
-cycle when the flits of that VC on the link in that cycle or earlier
-outnumber the credits of that VC returned before it. A cycle counts toward a
-stall of the VC when flits are outstanding on it and no credit of the VC is
-returned in the cycle. The VC is stalled in a cycle when each of the 64
-cycles before it counts. Each class is counted on its own, so a stall of one
-class makes no flow of another class idle. A packet of a stalled class that
-has nothing of its flow outstanding and has not waited is therefore sent open
-on the adaptive VC, and does not queue behind the flits that hold the escape
-VC.
+   * - Figure
+     - Rule
+     - 4x4 build
+     - 8x8 build
+   * - Cost of a packet of ``n`` flits (declared length)
+     - ``max(2, ceil(n / 4))`` pages
+     - 2 to 72
+     - 2 to 72
+   * - Standing share of each other source, ``share_pages(NODES)``
+     - ``floor((256 - 72 - 2) / (NODES - 1))`` pages
+     - 12
+     - 2
+   * - Standing share of the own port, ``OWN_SHARE_PAGES``
+     - 2 pages
+     - 2
+     - 2
+   * - Pool, ``pool_pages(NODES)``
+     - ``256 - (NODES - 1) * share - 2`` pages
+     - 74
+     - 128
+   * - Descriptors per egress, ``DESCRIPTORS``
+     - ``256 / 2``
+     - 128
+     - 128
 
-``rst_n`` makes every flow idle, and a flow reset does not change which heads
-count as sent. The record of heads sent is held in flops. It is not one of the
-state tables (see `State tables`_) and has no code, and an error in it can
-change only whether a packet with nothing outstanding is sent open or
-ordered. The record keeps no time stamp and periods follow the bits of
-``now``, whose wrap every 65,536 cycles falls on a period boundary in both
-builds, so the wrap does not change which flows are idle.
+Source ``s`` holds ``held = share + lease`` pages at destination ``d``, where
+``share`` is its standing share there and ``lease`` is the number of pages
+granted to it from the pool of ``d`` and not yet returned. Its ``used`` pages
+are the costs of its packets sent to ``d`` and not yet acknowledged, and its
+``free`` pages are ``held - used``. The admission unit keeps ``lease`` (8
+bits), ``used`` (9 bits) and a request flag per destination. The egress keeps
+the free pages of its pool, the lease and a recall flag of every source, and
+at most one pending request per source.
 
-Open and ordered packets are in-order packets. They always reach the
-destination in sequence, because an open packet has no outstanding
-predecessor and the ordered packets of a flow share one path of FIFO
-channels. Only a reserved packet can arrive ahead of its predecessor, and it
-lands in space set aside for it. A packet that fails rule 1 only because its
-flow is not idle has nothing outstanding, so it meets rule 2 and is sent
-ordered. The idle condition keeps a flow that sends often in ordered mode
-between packets, and it does not change the ordering argument, because a
-packet is sent open only when nothing of its flow is outstanding.
+At every destination, in every cycle, the pages held by all sources and the
+free pages of the pool add up to 256. Pages in a GRANT or RETURN on its way
+belong to neither end, so a grant counts at the source from the cycle it
+arrives and a return counts in the pool from the cycle it arrives. The pool
+is never below 0 free pages, and at every source ``used`` never exceeds
+``held`` and ``lease`` never exceeds the pool size. The pool can always grant
+a packet of the largest cost.
 
-Acknowledgements
-~~~~~~~~~~~~~~~~
+The admission unit of ``s`` follows these rules at every destination ``d``,
+where ``c`` is the cost of the head decided and ``POOL`` the pool size.
 
-The destination's egress returns acknowledgements to the source on a separate
-acknowledgement mesh, whose sinks at the admission units always accept. A
-sequenced acknowledgement is sent when a packet is appended to the egress
-ready queue in order, or when it is retired without delivery. A release
-returns the reservation when a reserved packet has been delivered or retired.
-When both fall together they travel as one message. Every message names the
-acknowledging node, the class and the mode of the packet.
+1. A head is sent in the cycle it is decided when ``free >= c``, and ``c`` is
+   added to ``used``. Otherwise the head waits, holding TREADY of its port
+   low, counts once in ``ADMIT_WAITS``, and is sent in the first cycle in
+   which ``free >= c``.
+2. When no request of ``s`` at ``d`` is outstanding, a request is made in the
+   decision of a head that does not fit, and in the decision of a head that
+   is sent and leaves ``free`` below its own cost ``c``. In that decision the
+   source first returns ``r = min(lease, free)`` pages, with a RETURN when
+   ``r`` is above 0, and then sends a REQUEST with the class of the head for
+   ``need = min(72, POOL - lease, max(c - free, share + lease))`` pages. Both
+   ``free`` and ``lease`` are counted after the send, if the head was sent,
+   and after the return. A request is made only when a grant could cover the
+   head, that is when ``free + POOL - lease >= c``, a sum that the return does
+   not change. Otherwise nothing is returned or asked, and the head waits for
+   the acknowledgements of the earlier packets of its source at ``d``, which
+   free enough pages because ``share + POOL`` is at least 72.
+3. A request is outstanding from its decision until its GRANT arrives, whether
+   or not its head has been sent by then. A GRANT of ``g`` pages adds ``g`` to
+   ``lease``. A grant that arrives after its head was sent, or after the head
+   was dropped by a fence, only raises the lease.
+4. The source also returns ``r = min(lease, free)`` pages, with a RETURN when
+   ``r`` is above 0, after an acknowledgement from ``d`` that carries the
+   wanted flag and when a RECALL from ``d`` arrives, whether or not a request
+   is outstanding. When a head to ``d`` fits and waits only for a VC credit,
+   such a return leaves its cost, ``r = min(lease, free - c)``, so the pages
+   that a grant brought for it stay with it. It returns lease at no other time, so a source keeps its
+   free lease while no other source needs it.
+5. A decision and an arriving ACK, GRANT or RECALL of the same destination in
+   one cycle both act. The decision acts first, and the message sees the
+   change made by the decision. A waiting head is decided again in every
+   cycle, and the admission unit takes at most one message per cycle, so a
+   head that a grant covers is sent before a later message of its
+   destination can return the granted pages.
 
-For the release, and wherever a descriptor or slot is held until delivery, a
-packet counts as delivered when its last flit is read from the reorder store,
-or, for a one-flit packet sent past the store, when the reader takes it. Its
-descriptor or slot is freed in that cycle and its release is queued, before
-the frame is taken at the master port. The output stage behind the store holds at most 5
-beats (4 in the beat queue, counting the beat returning from the store read,
-and 1 in the output register), so at most 5 packets of a port have been
-counted as delivered and not yet taken at the port.
+A request made after a send lets a stream ask ahead of its next packet.
+Asking for at least ``share + lease`` doubles the holding of a source that
+keeps running short, from 12 to 24, 48 and 86 pages in the 4x4 build and
+from 2 to 4, 8 and so on up to 130 pages in the 8x8 build, so a stream
+reaches the holding that its round trip needs after a few requests.
 
-An acknowledgement that the source does not expect comes from a fault of the
-destination or of the acknowledgement mesh, or from a flow reset without the
-fence (see `Flow reset`_). A sequenced part is
-unexpected when no packet of the named flow is outstanding in the named mode,
-or the mode is not one of the three. A release is unexpected when the source
-holds no reservation at the acknowledging node. The admission unit leaves its
-tables unchanged for the unexpected part, applies any expected part, and
-reports ``PROTOCOL``. Other flows and destinations are not affected. The
-outcome of an unexpected sequenced part is not specified when the head of a
-packet of the same flow and mode is sent to the router in the cycle in which
-the acknowledgement reaches the admission unit or in the next cycle, because
-the two meet in the tables. A release that reaches the admission unit in the
-cycle in which the head of a reserved packet to the same destination is sent
-to the router, or in the cycle before, is always unexpected, because that
-reservation was free when the head was decided and its own release can only
-follow the packet's delivery. It is reported as ``PROTOCOL`` and the new
-reservation stays held.
+When a waiting head asks, either ``lease`` or ``free`` is 0 after the
+return. When ``lease`` is 0, nothing is returned until the grant arrives, so
+``free`` only grows while the head waits. When ``free`` is 0, later returns
+take only pages freed after the request, and ``need`` covers ``c``. Because a request is made only when
+``POOL - lease`` covers ``c - free``, ``need`` is never below ``c - free``. In
+both cases ``free`` is at least ``c`` when the grant arrives, and the head is
+sent then at the latest. A waiting head is also sent before the
+grant arrives when acknowledgements free enough pages.
+
+Every change of the space state at the source, and of the pool and leases at
+the destination, is made when its event is handled (a decision or an arriving
+message). The message it causes then waits in the queue of its endpoint, and
+the RETURN of a decision is sent before its REQUEST.
+
+The grant unit of ``d`` follows these rules.
+
+1. It chooses one pending request at a time and holds it until the pool has
+   ``need`` free pages. It then sends a GRANT of ``need`` pages to the source
+   of the request, takes ``need`` from the pool, adds it to the lease of that
+   source and chooses the next request.
+2. A RETURN of ``r`` pages adds ``r`` to the pool and takes ``r`` from the
+   lease of its source.
+3. While the chosen request does not fit, every acknowledgement that ``d``
+   sends to a source other than the chosen one carries the wanted flag, and
+   no other acknowledgement does. The chosen source keeps its pages, because
+   its own lease never stands between its request and the pool.
+4. While the chosen request does not fit, the grant unit sends a RECALL to
+   every source other than the chosen one whose lease at ``d`` is above 0, at
+   most one RECALL per cycle and at most one per source for each chosen
+   request. The recall flag of a source is set when its RECALL is made, or
+   when an acknowledgement with the wanted flag is sent to it, because that
+   acknowledgement makes the source return as a RECALL would. Every flag is
+   cleared when the next request is chosen. The conditions are
+   taken in the cycle the RECALL is made, so a RECALL can reach a source
+   whose lease has since been returned, which then returns nothing.
+5. Requests are chosen by weighted round robin over classes, with class ``c``
+   receiving ``CLASS_WEIGHT`` field ``c`` pages per round, and by round robin
+   over sources within a class. Each class has a quota in pages, 0 after
+   reset. The classes of nonzero weight that have a pending request and a
+   positive quota are served in round-robin order from a pointer, which stays
+   on a class until its quota is spent or it has no request pending. The need
+   of a request chosen so is taken from the quota of its class, so a quota
+   never falls below -71. When no class of nonzero weight with a pending
+   request has a positive quota, every quota gains its class weight, up to
+   the weight. A class of weight 0 is chosen only when no class of nonzero
+   weight has a pending request, never gains quota and is not charged for its
+   choices. Within a class the sources are served in node order, from the
+   source after the one last chosen in that class.
+
+The grant unit works in the same way while the port is in discard or
+disabled. No lease grows while the chosen request waits, because only that
+request can be granted, so one RECALL per source is enough.
+
+A pending request of class ``c`` of nonzero weight ``w_c`` is therefore chosen
+after at most ``NODES - 1`` choices of its own class, with at most
+``ceil(72 / w_c)`` refills of the quotas between two choices of its class. Over
+a window in which every class has a request pending at every choice, class
+``c`` receives at least ``w_c / W`` of the ``G`` pages granted in the window,
+less ``2 * w_c + 499`` pages, where ``W`` is the sum of the weights.
+
+Acknowledgements and space messages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The egress of every destination and the admission unit of every source
+exchange five kinds of message on the acknowledgement mesh, which is separate
+from the data mesh. Each node has two endpoints on it, the admission unit and
+the egress. Each endpoint sends at most one message per cycle and always
+accepts the messages that reach it. The egress sends from its acknowledgement
+queue and from its grant unit (GRANT and RECALL) through one message port,
+taking the two in round robin when both have a message, so neither waits
+more than one cycle for the other. An acknowledgement takes its wanted flag
+in the cycle it is chosen for the port, so a RECALL that leaves ahead of an
+acknowledgement queued before it never meets an older flag. Messages are
+routed in XY order, so the messages from one endpoint to another arrive in
+the order they were sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 22 35 18 14
+
+   * - Kind
+     - From, to
+     - Sent
+     - ``pages``
+     - ``cls``
+   * - ACK
+     - egress of ``d`` to admission of ``s``
+     - once for every packet, when it is delivered or retired without
+       delivery
+     - cost of the packet
+     - class of the packet
+   * - GRANT
+     - egress of ``d`` to admission of ``s``
+     - when the chosen request of ``s`` fits in the pool
+     - ``need`` of the request
+     - class of the request
+   * - REQUEST
+     - admission of ``s`` to egress of ``d``
+     - when no request of ``s`` at ``d`` is outstanding and a head to ``d``
+       does not fit, or is sent and leaves less free space than its cost
+     - ``need``
+     - class of the head
+   * - RETURN
+     - admission of ``s`` to egress of ``d``
+     - with a request, after an acknowledgement that carries the wanted flag,
+       and on a RECALL (see `Destination space`_)
+     - lease pages returned
+     - 0
+   * - RECALL
+     - egress of ``d`` to admission of ``s``
+     - while the chosen request of another source does not fit, once per
+       chosen request, when ``s`` holds lease at ``d``
+     - 0
+     - 0
+
+A message is 26 bits, listed from the most significant bit down.
+
+==========  ====  ============================================================
+Field       Bits  Content
+==========  ====  ============================================================
+``dest``    6     node the message is routed to
+``origin``  6     node that sent it
+``kind``    3     ACK 0, GRANT 1, REQUEST 2, RETURN 3, RECALL 4
+``cls``     2     class
+``pages``   8     pages, as in the table above
+``wanted``  1     set in an ACK sent while a chosen request of the
+                  destination does not fit, 0 in every other message
+==========  ====  ============================================================
+
+A packet counts as delivered when its last flit is read from the reorder
+store, or, for a one-flit packet sent past the store, when the reader takes
+it. Its descriptor and pages are freed and its acknowledgement is queued in
+that cycle, before the frame is taken at the master port. The output stage
+behind the store holds at most 5 beats (4 in the beat queue, counting the beat
+returning from the store read, and 1 in the output register), so at most 5
+packets of a port have been acknowledged and not yet taken at the port. A
+packet is retired without delivery when it is discarded, dropped after an
+error tail, retired as behind its expected number, retired by a flow reset or
+a fence, or retired after a lost descriptor word. Every packet sends exactly
+one acknowledgement. A packet keeps at least 2 pages of its source until its
+acknowledgement arrives, so at most 128 acknowledgements of one destination
+are queued at its egress or on their way.
+
+An acknowledgement has two parts at the source. The space part returns its
+pages from ``used`` to ``free`` at the acknowledging destination. The flow
+part takes one from the outstanding count of the flow of the named
+destination and class. The two parts are checked and applied separately.
+
+A message that the state of its receiver does not allow comes from a fault of
+the sender or of the acknowledgement mesh, or from a flow reset without the
+fence (see `Flow reset`_). The receiver leaves its state unchanged for the
+unexpected part, applies any expected part, and reports ``PROTOCOL``. Other
+flows, sources and destinations are not affected.
+
+==========  ====================  ============================================
+Receiver    Message               Unexpected when
+==========  ====================  ============================================
+admission   ACK, space part       its pages exceed ``used`` at its origin
+admission   ACK, flow part        no packet of the flow (origin, class) is
+                                  outstanding
+admission   GRANT                 no request of the source at its origin is
+                                  outstanding, or ``lease`` plus its pages
+                                  would exceed the pool size
+admission   RECALL                never
+egress      REQUEST               a request of its origin is pending or
+                                  chosen, or ``need`` is 0 or above 72
+egress      RETURN                its pages exceed the lease of its origin
+==========  ====================  ============================================
+
+The pages of an acknowledgement whose flow part is unexpected therefore still
+return to ``free``, and no space is lost at the source. The outcome of an
+unexpected flow part is not specified when a head of the same flow is sent to
+the router in the cycle in which the acknowledgement reaches the admission
+unit or in the next cycle, because the two meet in the tables.
 
 Reorder store
 ~~~~~~~~~~~~~
 
-Each egress holds a reorder store of 1024 flits (32 KiB) in pages of 4 flits,
-which writes one flit and reads one flit every cycle whatever the packet
-boundaries.
+Each egress holds a reorder store of 1024 flits (32 KiB) in 256 pages of 4
+flits and 128 descriptors. The store writes one flit and reads one flit every
+cycle whatever the packet boundaries.
 
-.. list-table::
-   :header-rows: 1
+Every head passes one decision stage, one head per cycle, and is taken at its
+decision whatever the state of the store, because its source holds space for
+it. A taken head gets a descriptor, and its flits are written as they land
+into pages from the free page list, at most its cost in pages. Neither the
+pages nor the descriptors can run out, because the space held at a
+destination and its pool add up to 256 pages and every packet costs at least
+2.
 
-   * - Part of the store
-     - 4x4 build
-     - 8x8 build
-   * - Reserved slot per other source, ``res_pages(NODES)``
-     - 12 pages
-     - 2 pages
-   * - Reserved slots in all
-     - 180 pages
-     - 126 pages
-   * - In-order region, ``inorder_pages(NODES)``
-     - 76 pages
-     - 130 pages
-   * - In-order descriptors
-     - 64
-     - 64
+The egress keeps the expected number of every flow (source and class), 0
+after reset. At its decision a head is compared with the expected number of
+its flow, with ``a = (seq - expected) mod 4096``.
 
-Every head passes one decision stage, one head per cycle. A reserved head is
-always taken into its source's slot. An in-order head is taken only when the
-in-order region has room for its whole declared length and a descriptor is
-free. Among the waiting in-order heads the class tiers of the egress (see
-Classes and arbitration) choose a class, and within the class the head that
-reached the front of its landing VC first is chosen (the lower VC first when
-two did so in the same cycle). The chosen head is held until it is taken, and
-while it does not fit no other in-order head is taken. When a reserved head and an in-order head are both ready, the decision
-stage alternates between the two kinds.
-An in-order head always carries the expected number of its flow, so it is
-appended to the ready queue when taken. After every append, every retirement
-and every slot write, the source's slot is checked and its packet is appended
-if it holds the expected number. A reserved packet is dropped instead of
-delivered when its error tail has arrived before its output started, or when
-its number becomes expected while the port is in discard. It keeps its number
-and its pages in its slot until its number becomes expected, and is then
-appended like any other packet, which sends its sequenced acknowledgement. It
-is dropped when it reaches the head of the ready queue, which frees its pages
-and sends its release. The expected number therefore never skips such a
-packet and a drop never leaves a gap. Packets leave the ready queue in the
-order they were appended.
+=================  ===========================================================
+``a``              Head
+=================  ===========================================================
+0                  expected, appended to the ready queue of its class, and
+                   the expected number advances by one
+1 to 2048          ahead, waits in its pages with its descriptor
+2049 to 4095       behind, unexpected, retired at its decision with its
+                   acknowledgement, ``PROTOCOL`` reported, expected number
+                   unchanged
+=================  ===========================================================
+
+In discard an expected head is retired instead of appended (see `Stall and
+discard`_), and the heads of a flow fenced at the destination are retired
+without the comparison (see `Words lost in both copies`_).
+
+After every append or retirement of an expected packet, the waiting packet of
+the same flow that holds the new expected number, if there is one, becomes
+expected and is promoted. A promoted packet is appended, or retired when the
+port is in discard, and the expected number advances again. The egress
+promotes at most one waiting packet per cycle, beside the head decided in
+that cycle, and a promotion of the flow of that head waits one cycle, so a
+head is never compared with an expected number that changes in its own
+cycle. A chain of waiting packets of one flow is promoted at up to one
+packet per cycle. When waiting packets of several flows are due, the order is free,
+and every waiting packet is promoted within 128 cycles of the append or
+retirement of the packet before it in its flow. The expected number never
+skips a packet, so a retirement never leaves a gap in what follows it.
+
+There are four ready queues, one per class, and each keeps its packets in
+append order. The reader chooses the class of its next packet by the tiers of
+the egress (see `Classes and arbitration`_) and takes the oldest packet of
+that class. A packet is read cut-through, so its frame can start before its
+last flits have landed. A packet whose error tail arrived before its output
+started is retired when the reader takes it, instead of delivered.
 
 No state of the store blocks the packet it waits for
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Take an egress and a flow whose expected packet ``E`` has not yet been
-appended. The argument has six steps.
+Take an egress ``d`` and a flow whose expected packet ``E`` has not yet been
+appended or retired. The argument has seven steps.
 
-1. Every packet taken by the egress owns its space. A reserved packet owns its
-   slot, because its source holds the reservation until the packet is
-   delivered or retired. An in-order packet is taken only with space for its
-   declared length and a descriptor. The store writes one flit per cycle,
-   which is the rate of the link into the egress, so the flits of a packet
-   that has been taken always leave the landing buffer.
-2. Every packet in the in-order region is in the ready queue, because an
-   in-order packet is appended when it is taken. Reserved packets that are not
-   yet expected occupy only their own slots.
-3. The ready queue drains. Its packets leave in order at the sink's rate, and
-   the output of a packet waits only for the packet's own later flits. Those
-   flits travel in VCs that the packet holds alone, the escape network drains
-   by induction in XY order, and at the egress they are written as they land
-   (step 1), so they always arrive.
-4. The in-order region therefore empties once the sink has accepted at most
-   the 1024 flits held by the store. The region holds at least 72 pages, room
-   for one packet of the maximum 288 flits, and every descriptor belongs to a
-   packet in the ready queue, so the chosen in-order head fits once the
-   region has emptied. Because other heads are held back while it does not
-   fit, freed pages are kept for it. A waiting head of a class of nonzero
-   weight is chosen within one round of the weighted round robin once its
-   class has regained a positive quota, which takes at most
-   ``(debt + w_c) / w_c`` rounds after a long packet left the class in debt.
-   In a round every other class is chosen only until its quota of at most its
-   weight is spent, plus the class 0 heads the bucket allows, and at most one head of
-   its own class (in the other landing VC) is ahead of it. Every in-order head
-   of a class of nonzero weight that reaches the front of its landing VC is
-   therefore taken after a bounded number of region drains. A head of a class
-   of weight 0 is chosen only when no class of nonzero weight requests, so its
-   wait is bounded only by the traffic of the other classes.
-5. A reserved head is taken within two decisions of reaching the decision
-   stage, because the stage alternates between reserved and in-order heads,
-   and the slot check after every append, retirement and slot write appends it
-   as soon as it is expected. A reserved packet to be dropped is appended at
-   that point and dropped at the head of the ready queue, so a drop never
-   leaves a gap.
-6. If the sink stops draining, the stall rules put the port in discard after
-   ``STALL_LIMIT`` cycles. In discard every head that carries the expected
-   number of its flow is retired from the landing buffers at line rate without
-   store space, and a reserved head that is not yet expected is written to its
-   own slot at the same rate (step 1).
+1. Every packet taken by the egress owns its space. Its source had free pages
+   for its cost when it sent the head and keeps them until the
+   acknowledgement arrives, so the packets that hold space at ``d`` never need
+   more than the 256 pages and 128 descriptors of the store. Every head is
+   therefore taken at its decision, and the store writes one flit per cycle,
+   which is the rate of the link into the egress, so the landing buffers
+   always drain.
+2. The mesh never waits for a store. The escape network drains by induction
+   in XY order, because the link into every egress drains (step 1), and every
+   adaptive packet can fall back to the escape VC of its class at every
+   router. Every packet in the mesh therefore reaches its egress.
+3. A waiting packet waits only for earlier packets of its own flow. Each of
+   them was sent before it and is either in the mesh, which it leaves by step
+   2, or already taken at ``d``. So ``E`` reaches ``d`` and is appended, or
+   retired, at its decision, and the waiting packets behind it are promoted
+   one by one, each within 128 cycles of the one before.
+4. The ready queues drain at the rate of the sink, or by discard once the
+   sink has stopped for ``STALL_LIMIT`` cycles. A packet being read waits only
+   for its own later flits, which arrive by step 2. The reader serves every
+   class that has a packet ready, except that a class of weight 0 is served
+   only when no class of nonzero weight has one. With ``STALL_LIMIT`` 0 a
+   stopped sink holds its packets, and only the sources that send to it wait
+   for it.
+5. A chosen request at ``d`` waits only for pool pages that come back without
+   a new grant, because only the chosen request can be granted. Its need is
+   at most the pool size less the lease of its own source, which cannot grow
+   while it waits, so it needs no page of that lease. A pool page that is not
+   free is in a RETURN on its way, which arrives, or in the lease of a source.
+   A page leased to a source ``s`` other than the chosen one is (i) used by a
+   packet of ``s`` to ``d``, which is delivered or retired by steps 2 to 4
+   and whose acknowledgement carries the wanted flag, so ``s`` returns its
+   free lease, or (ii) free at ``s``, which returns it when the RECALL of the
+   choice arrives. The grant unit sends the RECALLs one per cycle and each
+   waits at most one cycle for the acknowledgement queue, so all of them are
+   sent within ``2 * NODES`` cycles of the choice. A RECALL follows on the
+   same path every GRANT sent to ``s`` before it, so it also finds a lease
+   granted just before the choice. A source can send into free lease until
+   the RECALL or the first acknowledgement with the wanted flag reaches it,
+   and those packets come back by (i) in turn. After that it holds no free
+   lease at ``d`` while the request waits, because every later
+   acknowledgement carries the wanted flag, and it sends only into its share.
+   The chosen request is therefore granted once the packets that held pages
+   at ``d`` when it was chosen, and those sent to ``d`` before their source
+   received the RECALL or an acknowledgement with the wanted flag, have been
+   acknowledged and the returns have arrived.
+6. Every pending request is chosen after a bounded number of choices, by the
+   weighted round robin (see `Destination space`_). A request of a class of
+   weight 0 is chosen only when no class of nonzero weight has a request
+   pending, so its wait is bounded only by the requests of the other classes.
+7. A head waiting at admission is sent at the latest when the grant of its
+   request arrives, because ``free`` plus the grant covers its cost (see
+   `Destination space`_). A head that no grant could cover makes no request
+   and is sent at the latest when the acknowledgements of the earlier packets
+   of its source at ``d`` have arrived, and those packets drain by steps 2
+   to 4. Its request is sent at its first decision, or, when its
+   source already has a request outstanding at ``d`` for an earlier head,
+   when the grant of that request arrives.
 
-The landing buffers therefore always drain (steps 1, 4, 5 and 6), so ``E``
-reaches the egress even while the store is full and ``E`` travels on the
-escape network. If ``E`` is an in-order packet it is taken and appended by
-steps 2 and 4. If ``E`` is reserved it is in its slot and is appended or
-retired by step 5. A full store holds only packets in the ready queue and
-packets in their own slots, and neither waits for ``E``.
+The store of ``d`` therefore waits only for the mesh and for its sink, the
+mesh never waits for a store, and a source waits at admission only for the
+packets at ``d`` to drain and for the grants chosen before its own. A full
+store holds only packets in the ready
+queues and waiting packets whose predecessors are on their way, and none of
+them waits for a packet that cannot arrive.
 
 Sequence number range
 ~~~~~~~~~~~~~~~~~~~~~
 
-The egress compares 12-bit numbers modulo 4096, which is safe while the
-packets of one flow that are anywhere in the fabric span fewer than 4096
-numbers. They do, by a wide margin.
+The egress compares 12-bit numbers modulo 4096 and lets a head up to 2048
+ahead of the expected number wait, which is safe while the packets of one
+flow in the fabric span at most 2048 numbers. They do, by a wide margin.
 
-* The outstanding packets of a flow are either at most one open and one
-  reserved packet, or at most 255 ordered packets and one reserved packet.
-  Rule 1 needs no packet outstanding, a reservation admits one packet, and
-  rule 2 needs no open or reserved packet outstanding and caps the ordered
-  count. Rule 3 does not look at ordered packets, so a packet that fails rule
-  2 only on the cap is sent reserved when the reservation is free.
-* Ordered packets that have not reached the egress decision stage sit in the
-  escape VCs of one XY path. That path has ``H + 1`` router input VCs and one
-  egress landing VC of 16 flits each, and every packet has at least one
-  flit, so at most ``16 * (H + 2)`` such packets exist, which is 256 in the
-  8x8 build and 128 in the 4x4 build.
-* Packets past the decision stage and not yet delivered hold one of the 64
-  in-order descriptors or the source's single slot, at most 65 packets.
-  Delivery here is the read of the last flit from the store (see
-  Acknowledgements), and the output stage holds at most 5 more packets, so at
-  most 70 packets of a flow are past the decision stage and not yet taken at
-  the master port.
+* Every outstanding packet of a flow holds at least 2 pages of its source at
+  the destination, and a source holds at most ``share + pool`` pages there (86
+  in the 4x4 build and 130 in the 8x8 build, and 76 and 130 at the own port).
+  At most 43 packets of a flow are outstanding in the 4x4 build and 65 in the
+  8x8 build.
+* A packet is acknowledged when its last flit is read from the store, and the
+  output stage holds at most 5 more packets of the port.
+* At most one more packet of the flow waits at admission.
 
-The reserved packet of a flow is either in the mesh on adaptive VCs or in the
-source's slot, so it is counted once. A flow therefore has at most 255 ordered
-packets before the decision stage in the 8x8 build (the cap, below the 256
-places) or 128 in the 4x4 build, one reserved packet, 64 packets with
-in-order descriptors and 5 in the output stage. That is at most 325 packets of
-one flow in the fabric at any time in the 8x8 build and 198 in the 4x4 build.
+At most 49 packets of one flow are in the fabric at any time in the 4x4 build
+and 71 in the 8x8 build.
 
 Progress bound
 ~~~~~~~~~~~~~~
 
 Every packet whose destination drains is delivered or retired within the bound
-below. The bound is generous so that a testbench can use it as a watchdog.
+below. The bound is generous so that a testbench can use it as a watchdog. It
+has a part for the wait at admission for space, which is bounded by events at
+the destination and on the acknowledgement mesh, and a part for the rest.
 
 The fabric is said to drain at interval ``R`` when every sink, whenever its
 TVALID is high, raises TREADY at least once in every ``R`` cycles, and every
 source presents each next beat of a frame within ``R`` cycles after the
 previous beat was transferred, not counting the idle cycles that end a frame
 with a ``GAP`` error. Take a packet ``P`` of class ``c`` with ``n``
-flits and ``H`` hops. Its first beat is presented at the ingress at cycle
-``t_p`` and transferred at cycle ``t_in``. A packet is said to be ahead of
-``P`` when it goes to the same destination, of any class and source, is
-neither delivered nor retired at ``t_in``, and meets one of these
+flits, cost ``p`` and ``H`` hops. Its first beat is presented at the ingress
+at cycle ``t_p`` and transferred at cycle ``t_in``. A packet is said to be
+ahead of ``P`` when it goes to the same destination, of any class and source,
+is neither delivered nor retired at ``t_in``, and meets one of these
 conditions:
 
 1. Its first beat was presented before ``t_p + 16 + 32*D + 16*F``, where
@@ -708,6 +909,8 @@ condition 1, so the bound has no separate term for them.
 
 Let
 
+* ``A`` be the number of cycles in which the head of ``P`` waits at admission
+  for space, 0 when it fits at its decision
 * ``Y`` be the number of flits in the packets ahead of ``P``, ``P`` excluded
 * ``K`` be ``W / w_0`` for class 0 and
   ``(W / w_c) * 256 / (256 - C0_RATE)`` for the other classes, where
@@ -718,15 +921,49 @@ Let
 Then the last beat of ``P`` is transferred, or ``P`` is retired, no later than
 cycle::
 
-  t_in + 8*H + 256 + C0_BURST
+  t_in + A + 8*H + 256 + C0_BURST
        + K * R * (n + Y + 1024 + 288*(H + 2))
        + S * STALL_LIMIT
 
-``Y`` and ``S`` can grow while ``P`` waits, so a watchdog compares the cycle
-with the bound evaluated on the counts so far. The bound holds for every
-packet when ``R * 1088 <= STALL_LIMIT``, so that a draining port is never put
-into discard. With the reset values this allows ``R`` up to 3, and ``K`` is 4
-for class 0 and about 5.33 for the other classes.
+``A``, ``Y`` and ``S`` can grow while ``P`` waits, so a watchdog compares the
+cycle with the bound evaluated on the counts so far. The bound holds for
+every packet when ``STALL_LIMIT`` is 0 or at least ``R``, so that a draining
+port is never put into discard. With the reset values this allows ``R`` up to
+4096, and ``K`` is 4 for class 0 and about 5.33 for the other classes.
+
+The wait ``A`` is bounded step by step. Let ``M`` be the longest time a
+message has taken on the acknowledgement mesh so far, from the cycle it is
+queued at its endpoint to the cycle it reaches the other endpoint.
+
+1. The head of ``P`` stops waiting for space within 4 cycles of the first
+   cycle after its decision in which its source has ``free >= p`` at the
+   destination ``d``. That holds at the latest when the grant of a request
+   made for ``P`` arrives, or, when no grant could cover ``P`` and no request
+   was made, when the acknowledgements of the earlier packets of the source
+   at ``d`` have arrived.
+2. The request is sent at the first decision of the head, or, when a request
+   of the source at ``d`` is already outstanding for an earlier head, within
+   4 cycles of the arrival of that request's grant, and it reaches ``d``
+   within ``M`` cycles.
+3. At ``d`` the request is chosen after at most ``NODES - 1`` choices of its
+   own class, with at most ``ceil(72 / w_c)`` refills of the quotas between
+   two choices of its class, and each request chosen before it is granted
+   within the time of step 4 before the next choice. A request of a class of
+   weight 0 waits for every request of the classes of nonzero weight at
+   ``d``.
+4. Every chosen request, ``P``'s included, is granted no later than ``M + 4``
+   cycles after the later of two events. The first is the arrival at their
+   sources of the acknowledgements of the packets that held pages at ``d``
+   when it was chosen, and of those sent to ``d`` before their source
+   received a RECALL or an acknowledgement with the wanted flag from ``d``.
+   The second is ``2 * NODES + M`` cycles after the choice, by which every
+   RECALL of the choice has arrived.
+5. The grant reaches the source within ``M`` cycles.
+
+These steps bound ``A`` by the drain of the packets at ``d``, which the
+sink, or discard after ``STALL_LIMIT`` cycles, bounds by the formula above,
+by the number of nodes and by the load of the acknowledgement mesh. With a
+stopped sink and ``STALL_LIMIT`` 0 they are not bounded.
 
 Performance
 -----------
@@ -734,7 +971,7 @@ Performance
 =========================================  ================================================
 Figure                                     Value
 =========================================  ================================================
-Zero-load latency, ``H`` hops              at most ``3*H + 8`` cycles (design ``3*H + 7``)
+Zero-load latency, ``H`` hops              at most ``3*H + 8`` cycles (design ``3*H + 8``)
 Saturation throughput, 8x8 build           at least 0.40 flit per cycle per node
 Fairness at offered load 1.0, 8x8 build    every source within 15% of the mean
 =========================================  ================================================
@@ -742,7 +979,11 @@ Fairness at offered load 1.0, 8x8 build    every source within 15% of the mean
 Latency is counted from the rising edge at which the first beat of a frame is
 transferred at the ingress to the rising edge at which its first beat is
 transferred at the egress, with the sink holding TREADY high and no other
-traffic.
+traffic, for a packet whose cost fits in the free space of its source at its
+destination. The standing share alone holds packets of up to 48 flits to
+another port in the 4x4 build, and up to 8 flits in the 8x8 build and to the
+own port. A larger packet adds the round trip of its request (see `Known
+limitations`_).
 
 Throughput is measured in the 8x8 build with reset configuration values, all
 traffic in class 1, destinations uniform over the nodes other than the source,
@@ -863,19 +1104,15 @@ those of the destination port at the egress node.
      - flow fenced at the source, see `Words lost in both copies`_
      - ``ECC_UNCORRECTED``, then ``RX_DROPS`` per frame dropped
      - ``FLOW_FENCED``
-   * - expected number (table 4) lost in both copies in a reserved decision
+   * - expected number (table 4) lost in both copies at a head decision
      - flow fenced at the destination, see `Words lost in both copies`_
      - ``ECC_UNCORRECTED``, then ``TX_DISCARDS`` per packet retired
      - ``FLOW_FENCED`` and ``EGRESS_DROP``, then ``FLOW_FENCED`` per later packet
-   * - expected number lost in both copies in the check after an open or ordered head
-     - no other effect
-     - ``ECC_UNCORRECTED``
-     - ``ECC_DOUBLE``
    * - descriptor word (table 2 or 3) lost in both copies
      - packet retired without reading its pages, see `Words lost in both copies`_
      - ``ECC_UNCORRECTED`` and ``TX_DISCARDS``
      - ``ECC_DOUBLE``
-   * - sink stalled, or in-order head waiting past the stall limit
+   * - sink stalled for ``STALL_LIMIT`` cycles
      - port enters discard
      - ``STALL_EVENTS`` once, ``TX_DISCARDS`` per packet
      - ``STALL`` once, ``EGRESS_DROP`` per packet
@@ -883,21 +1120,20 @@ those of the destination port at the egress node.
      - packets discarded at the egress
      - ``TX_DISCARDS`` per packet
      - ``PORT_DISABLED`` per packet
-   * - unreserved head out of sequence
-     - never occurs except for a flow reset without the fence (see `Flow reset`_), handled as described below
-     - none
+   * - head behind the expected number of its flow
+     - never occurs except for a flow reset without the fence (see `Flow reset`_), retired as described below
+     - ``TX_DISCARDS``
      - ``PROTOCOL``
-   * - unexpected acknowledgement at the source
-     - never occurs except for a flow reset without the fence (see `Flow reset`_), ignored as described under Acknowledgements
+   * - unexpected message at either end
+     - never occurs except for a flow reset without the fence (see `Flow reset`_), ignored as described under Acknowledgements and space messages
      - none
      - ``PROTOCOL``
 
-An open or ordered head whose sequence number differs from the one its egress
-expects is handled as if it were in sequence. It is delivered, or retired in
-discard, and acknowledged, ``PROTOCOL`` is reported once with its detail, and
-the flow then expects the head's own number plus one. A reserved packet of the
-flow that waits in its slot with that number is promoted as after any in-order
-head, and the expected number moves on past it.
+A head whose sequence number is 2049 to 4095 ahead of the expected number of
+its flow, modulo 4096, is behind it. It is retired at its decision with its
+acknowledgement, in or out of discard, and its later flits are dropped as
+they land. ``PROTOCOL`` is reported once with its detail, in place of
+``EGRESS_DROP``, and the expected number does not change.
 
 An ECC event is counted at the node that finds it, once per flit. An error in a
 control or header copy held in a router buffer is found when that router reads
@@ -945,18 +1181,19 @@ error-marked because of it, and other flows are not affected.
 =====  ==========  ==================================  ================================================
 Table  Unit        Word, per entry                     Read and checked
 =====  ==========  ==================================  ================================================
-0      admission   next sequence number and sent       when a head of the flow is decided, and (counts
-                   counts per mode, per flow           only) when a sequenced acknowledgement of the
-                                                       flow arrives
-1      admission   acknowledged counts per mode,       as table 0
-                   per flow
-2      egress      declared pages, source and class,   when the packet is taken from the ready FIFO
+0      admission   next sequence number and sent       when a head of the flow is decided, and (count
+                   count, per flow                     only) when an acknowledgement of the flow
+                                                       arrives
+1      admission   acknowledged count, per flow        as table 0
+2      egress      declared length, source and class,  when the packet is taken from its ready queue
                    per descriptor
 3      egress      writer progress, per descriptor     as table 2, once its first flit is stored
-4      egress      expected number, per flow           when a reserved head of the flow is decided,
-                                                       and after an open or ordered head of the flow
-                                                       is decided
+4      egress      expected number, per flow           when a head of the flow is decided
 =====  ==========  ==================================  ================================================
+
+The outstanding count of a flow is its sent count less its acknowledged
+count. The space state of the admission unit and of the grant unit is not in
+these tables.
 
 An error is found when such a read takes the damaged copy from RAM, and it is
 counted at that node: ``ECC_CORRECTED`` when a copy has a single-bit error and
@@ -967,9 +1204,10 @@ the same word, made in the cycle of the read or in the next cycle, finds
 nothing.
 
 A read that finds an error writes the good value back into each damaged copy,
-so one fault is counted once. Tables 0, 1 and 4 are kept in one RAM per reader
-(head and acknowledgement, selection and check), each with its own two copies
-and the same writes, and each RAM writes back its own words. The write-back
+so one fault is counted once. Tables 0 and 1 are kept in one RAM per reader
+(head and acknowledgement), each with its own two copies and the same writes,
+table 4 in one RAM read at the head decision, and each RAM writes back its own
+words. The write-back
 waits for the first cycle in which the unit does not write that RAM, so it
 never delays a send, an acknowledgement or a decision. Until it is done, later
 reads of the word do not count that fault again. A write of the same word while
@@ -994,9 +1232,9 @@ Words lost in both copies
 
 A read that finds a double-bit error in both copies of a word, in the RAM of
 that reader and with no write-back of the word pending, has lost the word.
-Tables 0, 1 and 4 are kept in one RAM per reader, and a good copy in the RAM
-of the other reader is not consulted, so a word can be lost at one reader
-while the other still holds it. Every read that takes a lost word from RAM
+Tables 0 and 1 are kept in one RAM per reader, and a good copy in the RAM of
+the other reader is not consulted, so a word can be lost at one reader while
+the other still holds it. Every read that takes a lost word from RAM
 counts in ``ECC_UNCORRECTED`` and raises ``ECC_DOUBLE``, as any read with a
 double-bit error does, until the word is written again or its flow is reset.
 This includes the reads made for a flow that is already fenced, so a lost word
@@ -1004,8 +1242,9 @@ counts once at every read and not once per fault. Where the lost word belongs
 to one flow, that flow is fenced at the unit that read it, and every other
 flow keeps its delivery exactly as without the error. A fence stays until the
 flow is reset by software (see `Flow reset`_). A fenced flow never delivers a
-packet twice or out of order, and every packet of it that is not delivered is
-counted and reported.
+packet twice or out of order, every packet of it that is not delivered is
+counted and reported, and every packet of it sends its acknowledgement, so
+no space is lost.
 
 .. list-table::
    :header-rows: 1
@@ -1018,67 +1257,65 @@ counted and reported.
      - flow (destination, class) fenced at the source, the frame of that
        head dropped whole at admission without a sequence number
      - ``RX_DROPS``, ``FLOW_FENCED`` with the start bit
-   * - 0 or 1, read for a sequenced acknowledgement
-     - flow fenced at the source, the acknowledgement absorbed
+   * - 0 or 1, read for an acknowledgement
+     - flow fenced at the source, the flow part of the acknowledgement
+       absorbed and its space part applied
      - ``FLOW_FENCED`` with the start bit
-   * - 4, read for a reserved head
+   * - 4, read for a head
      - flow (source, class) fenced at the destination, the head retired at
-       its decision with a sequenced acknowledgement and a release in one
-       message
-     - ``TX_DISCARDS``, ``FLOW_FENCED`` with the start bit, and
-       ``EGRESS_DROP`` (``PORT_DISABLED`` at a disabled port) for the head
-   * - 4, read after an open or ordered head
-     - no other effect, because that head writes the word again with its own
-       sequence number plus one, and the head is not checked for sequence
-     - ``ECC_DOUBLE``
-   * - 2 or 3, read when the packet is taken from the ready FIFO
-     - no flow fenced, the packet retired without reading its pages and its
-       store space, descriptor and reservation returned (see below)
+       its decision with its acknowledgement, and every packet of the flow
+       waiting at the destination retired with its acknowledgement
+     - ``TX_DISCARDS`` per packet, ``FLOW_FENCED`` with the start bit and
+       ``EGRESS_DROP`` (``PORT_DISABLED`` at a disabled port) for the head,
+       ``FLOW_FENCED`` for each waiting packet
+   * - 2 or 3, read when the packet is taken from its ready queue
+     - no flow fenced, the packet retired without reading its pages, its
+       store space and descriptor freed and its acknowledgement sent (see
+       below)
      - ``TX_DISCARDS``, ``ECC_DOUBLE``
 
 A flow fenced at the source behaves as follows from the cycle after the read
 that lost the word.
 
 * Every later frame of the flow is dropped whole at admission. It takes no
-  sequence number, counts in ``RX_DROPS`` and raises ``FLOW_FENCED`` without
-  the start bit. It still counts in ``RX_PACKETS`` and ``RX_FLITS``, because
-  the ingress counts a packet as it hands it to admission.
+  sequence number and no space, counts in ``RX_DROPS`` and raises
+  ``FLOW_FENCED`` without the start bit. It still counts in ``RX_PACKETS``
+  and ``RX_FLITS``, because the ingress counts a packet as it hands it to
+  admission.
 * A head of the flow that was waiting at admission is dropped in the same
-  way.
+  way. A request it sent stays outstanding, and its grant only raises the
+  lease.
 * Packets of the flow already sent are delivered as usual, because the egress
   state of the flow is intact.
-* Sequenced acknowledgements of the flow are absorbed. They change no table
-  and raise no ``PROTOCOL`` event. A release part is applied as usual,
-  because the reservation flags are not in the tables.
+* The flow part of every acknowledgement of the flow is absorbed. It changes
+  no table and raises no ``PROTOCOL`` event. The space part is applied as
+  usual, because the space state is not in the tables.
 
 A flow fenced at the destination behaves as follows for every packet of the
-flow decided after the decision that lost the word.
+flow from the decision that lost the word.
 
-* An open or ordered packet is appended to the ready queue as usual, which
-  sends its sequenced acknowledgement, and it is retired when it reaches the
-  head of the queue. In discard it is retired at its decision as any other
-  head.
-* A reserved packet is retired at its decision without store space, with
-  its sequenced acknowledgement and release in one message, whether or not
-  its number is expected.
+* Every head of the flow is retired at its decision with its
+  acknowledgement, in or out of discard, whatever its number, and its later
+  flits are dropped as they land.
+* Every packet of the flow that waits at the destination when the fence
+  starts is retired then with its acknowledgement, so its pages are not held
+  for a number that can no longer become expected.
 * The heads of the flow are not checked for sequence, so a fenced flow
   raises no ``PROTOCOL`` event at the egress.
-* Each retired packet counts in ``TX_DISCARDS`` and raises ``FLOW_FENCED``
-  without the start bit, in place of ``EGRESS_DROP`` or ``PORT_DISABLED``.
-  A start report that was not captured is therefore made good by the next
+* Each packet retired for the fence counts in ``TX_DISCARDS`` and raises
+  ``FLOW_FENCED`` without the start bit, in place of ``EGRESS_DROP`` or
+  ``PORT_DISABLED``, except the head whose decision started the fence. A
+  start report that was not captured is therefore made good by the next
   packet of the flow, as at the source.
 
 Packets of the flow appended before the fence started are delivered or
-retired as without it. No reserved packet of the flow can be waiting in its
-slot when the fence starts, because the fence starts at the decision of a
-reserved head of the same source, and the source holds one reservation at
-the port. The source's window therefore drains, since every packet it sends
-is acknowledged. The acknowledgements of a fenced flow can arrive out of
-sequence order across modes (a retired reserved packet ahead of its open
-predecessor), which the source accepts because it counts per mode. A fenced
-flow delivers, in sequence, only packets that were sent before a fence at
-the source or appended before a fence at the destination, so any gap in what
-it delivers is made of packets that were counted and reported.
+retired as without it. Every packet that the source sends is acknowledged, so
+its space at the destination drains. The source counts outstanding packets
+per flow and not per number, so it accepts the acknowledgements of a fenced
+flow in any order. A fenced flow delivers, in sequence, only packets that were
+sent before a fence at the source or appended before a fence at the
+destination, so any gap in what it delivers is made of packets that were
+counted and reported.
 
 The ``FLOW_FENCED`` detail names the flow.
 
@@ -1094,11 +1331,11 @@ Bits         Content
 
 At the source a word of table 0 or 1 is lost when both copies in the RAM of
 its reader are damaged, the head RAM for a head and the acknowledgement RAM
-for a sequenced acknowledgement. The copies in the other reader's RAM are not
+for an acknowledgement. The copies in the other reader's RAM are not
 read in its place, so the flow is fenced even when they still hold the word.
 
-The admission unit reports one fence start per cycle. When a head and a
-sequenced acknowledgement each start a fence in one cycle, the start of the
+The admission unit reports one fence start per cycle. When a head and an
+acknowledgement each start a fence in one cycle, the start of the
 head is reported in that cycle and the start of the acknowledgement in the
 next cycle, ahead of every other event of the unit in that cycle. A start
 found in that next cycle is then reported a cycle late in the same way. At
@@ -1106,33 +1343,31 @@ most one start waits, so when a head and an acknowledgement both start a
 fence in the cycle in which a start waits, the start of the acknowledgement
 is not reported. Its flow is named when its next frame is dropped.
 
-A word of table 2 or 3 is read when the reader takes its packet from the
-ready FIFO. If the word is lost in both copies, the packet is retired at once,
-whatever the state of the port, and none of its flits reaches the master port.
-Its sequence number was acknowledged when it was appended, so its flow is not
-fenced and keeps its delivery. Every page of the store that the packet holds
-is freed, an in-order packet returns its share of the in-order region and its
-descriptor, and a reserved packet frees its slot and sends its release to its
-source, which follows from the slot. Flits of the packet that have not landed
-yet are dropped as they land. The packet counts in ``TX_DISCARDS``, and the
-``ECC_DOUBLE`` event of the read, with place 7 and the table number, is its
-only report. It raises no ``EGRESS_DROP``, because its source and class may be
-what was lost. This holds also where they are known (a lost progress word, or a
-reserved packet, whose source follows from its slot), so that the report does
-not depend on which word was lost. The event therefore does not name the flow
-that has the gap. Other packets, including later packets of the same flow, are
-delivered exactly as without the error. The port is busy with the retired
-packet for at most one cycle per page it holds, so a lost word can delay the
-packets behind it by up to 72 cycles.
+A word of table 2 or 3 is read when the reader takes its packet from its
+ready queue. If the word is lost in both copies, the packet is retired at
+once, whatever the state of the port, and none of its flits reaches the
+master port. The expected number of its flow moved past it when it was
+appended, so its flow is not fenced and keeps its delivery. Every page of the
+store that the packet holds is freed, its descriptor is freed, and its
+acknowledgement is sent to its source with its class and cost, so its source
+loses no space. Flits of the packet that have not landed yet are dropped as
+they land. The packet counts in ``TX_DISCARDS``, and the ``ECC_DOUBLE`` event
+of the read, with place 7 and the table number, is its only report. It raises
+no ``EGRESS_DROP``, so that the report does not depend on which word was
+lost, and the event therefore does not name the flow that has the gap. Other
+packets, including later packets of the same flow, are delivered exactly as
+without the error. The port is busy with the retired packet for at most one
+cycle per page it holds, so a lost word can delay the packets behind it by up
+to 72 cycles.
 
-The pages and region share of such a packet are found from a loss record
-that the egress writes with the table words (the declared page count of an
-in-order packet and the first and last page of every packet). The record is
-protected by SECDED in one copy and is read only for this retirement. A
-single-bit error in it is corrected and is not counted, and the outcome is
-the same as without it. A double-bit error in the record word that the
-retirement needs is not specified, because three copies of one descriptor
-are then damaged.
+The pages of such a packet are found from a loss record that the egress
+writes with the table words (the first and last page of every packet), and
+its cost, source and class from the registers that every descriptor keeps
+for its acknowledgement. The record is protected
+by SECDED in one copy and is read only for this retirement. A single-bit
+error in it is corrected and is not counted, and the outcome is the same as
+without it. A double-bit error in the record word that the retirement needs
+is not specified, because three copies of one descriptor are then damaged.
 
 Flow reset
 ~~~~~~~~~~
@@ -1140,14 +1375,18 @@ Flow reset
 A write of ``FLOW_RESET`` names a flow by source, destination and class. It
 returns the admission words of the flow at the source and the expected
 number of the flow at the destination to the values after reset (sequence
-number 0, every count 0, expected number 0) and clears both fences of the
-flow. The write takes effect at both tiles in the same cycle, no later than 8
-cycles after the end of its access phase, and a damaged word of the flow is
-ignored from then on until it is written again. A write that names a source
-or a destination not below ``NODES`` changes nothing. The reservation of the
-source at the destination is not changed, because it is shared by the four
-classes. A release that is still on its way when the flow is reset is applied
-as usual.
+number 0, every count 0, expected number 0), retires every packet of the flow
+that waits at the destination, and clears both fences of the flow. Each
+packet retired so sends its acknowledgement, counts in ``TX_DISCARDS`` and
+raises ``EGRESS_DROP`` (``PORT_DISABLED`` at a disabled port), so no packet
+that arrived before the reset keeps its pages. The write takes effect at both
+tiles in the same cycle, no later than 8 cycles after the end of its access
+phase, and a damaged word of the flow is ignored from then on until it is
+written again. A write that names a source or a destination not below
+``NODES`` changes nothing. The space of the source at the destination
+(``lease``, ``used`` and any request) is not changed, because the four classes
+share it, and the space part of every acknowledgement is applied whatever the
+state of its flow.
 
 A write of ``FLOW_FENCE`` names a flow in the same way and fences it at its
 source, with the outcome given above for a flow fenced at the source. It
@@ -1158,21 +1397,21 @@ the end of the access phase. A write to a flow that is already fenced changes
 nothing, and a write that names a source or a destination not below
 ``NODES`` changes nothing.
 
-Bit ``d`` of ``DRAINED`` of node ``n`` is 1 when the sequenced
-acknowledgement of every packet that source ``n`` has sent to destination
-``d``, in any class, has reached the admission unit of ``n``. A packet counts
-as sent when its head enters the local router. Because a packet is
-acknowledged when it is appended, the bit can read 1 while packets of the
-flow still wait at ``d``, up to the count given under Sequence number range
-for packets not yet taken at the master port. The bit does not depend on the
-admission words of the flows, so it holds for a flow whose words are lost. It
-follows a send or an acknowledgement within 8 cycles, and a read of
-``DRAINED`` reflects every ``FLOW_FENCE`` write that completed before its
-setup phase, so no packet of a flow fenced by such a write is sent after the
-value was taken. Once bit ``d`` has read 1 after a flow from ``n`` to ``d``
-was fenced at its source, every packet of that flow has been appended to the
-ready queue of ``d`` or retired there, so its outcome is fixed and a reset
-cannot change it.
+Bit ``d`` of ``DRAINED`` of node ``n`` is 1 when ``used`` of source ``n`` at
+destination ``d`` is 0, that is, when the acknowledgement of every packet that
+``n`` has sent to ``d``, in any class, has reached the admission unit of
+``n``. A packet counts as sent when its head enters the local router. Because
+a packet is acknowledged when it is delivered or retired, every packet from
+``n`` to ``d`` has then left the mesh and the store of ``d``, and at most 5 of
+them are still in the output stage (see `Acknowledgements and space
+messages`_). The bit does not depend on the admission words of the flows, so
+it holds for a flow whose words are lost. It follows a send or an
+acknowledgement within 8 cycles, and a read of ``DRAINED`` reflects every
+``FLOW_FENCE`` write that completed before its setup phase, so no packet of a
+flow fenced by such a write is sent after the value was taken. Once bit ``d``
+has read 1 after a flow from ``n`` to ``d`` was fenced at its source, every
+packet of that flow has been read from the store of ``d`` or retired there,
+so a reset cannot change its outcome.
 
 Software resets a flow ``(s, d, c)`` after any ``FLOW_FENCED`` report that
 names it, with or without the start bit and whichever end reported it. A
@@ -1196,51 +1435,54 @@ further fenced flows. The steps are:
    phase.
 
 Flows between every other pair of ports keep running throughout, and the
-other three classes from ``s`` to ``d`` pause from step 1 to step 5. The first packet of
-the flow after the reset takes sequence number 0, including a frame of class
-``c`` that was accepted at port ``s`` before step 2 and reaches admission
-after the reset has taken effect. Packets of the flow that were
-appended at the destination before the reset are delivered or retired as
-before it, ahead of the packets sent after it.
+other three classes from ``s`` to ``d`` pause from step 1 to step 5. The first
+packet of the flow after the reset takes sequence number 0, including a frame
+of class ``c`` that was accepted at port ``s`` before step 2 and reaches
+admission after the reset has taken effect. Every packet of the flow sent
+before the reset has been delivered or retired by step 3, so none waits at
+the destination when the reset arrives.
 
 A reset issued before bit ``d`` has read 1 after step 2, or without the fence
-of step 2, leaves the outcome of that flow, and of its source's reservation
-at the destination, not specified. Other flows are not affected. Packets of
-the flow sent before such a reset can then arrive out of sequence at the
-destination and be acknowledged unexpectedly at the source, and both are
-reported as ``PROTOCOL``.
+of step 2, leaves the outcome of that flow, and of its source's space at the
+destination, not specified. A packet of the flow sent before such a reset
+that reaches the destination after it is compared with the new numbering. It
+can wait with its pages until the new numbering reaches its number and then
+take the place of the new packet with that number, which is retired as
+behind, or be retired as behind itself, and its acknowledgement finds nothing
+outstanding at the source. Both are reported as ``PROTOCOL``. While such a
+packet waits it holds pages of its source at the destination, which can
+include pages leased from the pool, so requests of other sources at that
+destination can wait until it is retired. A later ``FLOW_RESET`` of the flow
+retires every such packet that has arrived. The flows of other pairs of
+ports are otherwise not affected.
 
 Stall and discard
 ~~~~~~~~~~~~~~~~~
 
-An egress port enters discard when either of these has held for
-``STALL_LIMIT`` consecutive cycles:
-
-* TVALID high and TREADY low
-* the chosen in-order head has waited for region space or a descriptor
-
-A ``STALL_LIMIT`` of zero disables both. Entry counts one stall event.
+An egress port enters discard when TVALID has been high and TREADY low for
+``STALL_LIMIT`` consecutive cycles. A ``STALL_LIMIT`` of zero disables the
+rule. Entry counts one stall event.
 
 On entry the packet whose beat is presented, or whose frame has started on the
 master port, is interrupted. A presented beat stays valid until it is
 transferred, as the stream rules require, but the packet is retired at once
-(its reservation released, its store space and descriptor freed and its later
-flits dropped as they land). Every packet in the ready queue is retired too,
-including one appended in the cycle of entry. While the port is in discard,
-every head decided with the expected number of its flow is retired from the
-landing buffers at line rate without using store space, whether it landed
-before or after entry, and its later flits are dropped as they land.
+(its store space and descriptor freed and its later flits dropped as they
+land). Every packet in the four ready queues is retired too, including one
+appended in the cycle of entry, and so is every packet that the reader has
+taken and whose beats wait behind the store. While the port is in discard,
+every head decided with the expected number of its flow is retired at its
+decision, whether it landed before or after entry, the expected number
+advances, and its later flits are dropped as they land.
 
-A reserved packet that is not yet expected is written to its slot whether or
-not the port is in discard, because the slot is its own space and the write
-keeps line rate. It stays there until its number becomes expected, and the
-state of the port in that cycle decides the outcome. In discard the packet is
-appended and dropped at the head of the ready queue, as described under
-Reorder store, even if the port has left discard by then. Its flits that have
-not landed by then are dropped as they land, and its release does not wait for
-them. Outside discard it is appended for delivery. A packet held in its slot at
-entry is therefore not retired at entry, and neither is one written to its slot
-during discard.
+A head ahead of the expected number of its flow is taken into its pages and
+waits whether or not the port is in discard, because the pages are its
+source's own space. When it becomes expected, the state of the port in the
+cycle it is promoted decides its outcome. In discard it is retired, even if
+its flits are still landing, and outside discard it is appended for delivery.
+A packet waiting at entry is therefore not retired at entry, and neither is
+one that starts to wait during discard.
+
+Every packet sends exactly one acknowledgement.
 
 .. list-table::
    :header-rows: 1
@@ -1248,23 +1490,21 @@ during discard.
 
    * - Packet
      - Outcome
-     - Acknowledgements
-   * - in the ready queue at entry
-     - retired
-     - release when dropped, if reserved (its sequenced acknowledgement was
-       sent when it was appended)
-   * - open or ordered, decided in discard
+     - Acknowledgement
+   * - in a ready queue at entry, interrupted, or taken by the reader with
+       beats behind the store
+     - retired at entry
+     - at entry, or earlier when its last flit was read from the store
+   * - expected at its decision while the port is in discard
      - retired at its decision
-     - sequenced
-   * - reserved, expected when decided in discard
-     - retired at its decision
-     - sequenced and release in one message
-   * - reserved, becomes expected in its slot while the port is in discard
-     - retired at the head of the ready queue
-     - sequenced when appended, release when dropped
-   * - reserved, becomes expected in its slot after the port has left discard
-     - delivered
-     - sequenced when appended, release after delivery
+     - at the decision
+   * - waiting, promoted while the port is in discard
+     - retired at its promotion
+     - at the promotion
+   * - waiting, promoted outside discard
+     - appended, then delivered (or retired if its error tail arrived before
+       its output started)
+     - at delivery or retirement
 
 When the held beat has been transferred, a closing beat with TKEEP zero, TDATA
 zero, TLAST and the error flag, carrying the interrupted packet's class and
@@ -1277,27 +1517,27 @@ carried TLAST, in which case it counts as delivered.
 
 The port leaves discard in the first cycle in which it is enabled, no beat is
 presented on the master port, the frame open at entry, if any, has been ended
-there, the ready queue is empty and no packet is being read from the store.
-Packets that are still landing, whether retired or written to their slots,
-neither hold the port in discard nor end it. A head decided from the cycle
-after exit sees the port out of discard, and a packet decided in discard keeps
-its outcome.
+there, the four ready queues are empty and no packet is being read from the
+store. Packets that are still landing, whether retired or waiting, neither
+hold the port in discard nor end it. A head decided or a packet promoted from
+the cycle after exit sees the port out of discard, and a packet decided or
+promoted in discard keeps its outcome.
 
 While ``PORT_ENABLE`` bit ``n`` is low, egress ``n`` is in discard in the
 same way, without stall events, and it leaves discard by the rule above once
 the bit is set again.
 
 For the reference model, the outcome of a packet that has not started on the
-master port when the port enters discard is fixed when it is appended: at the
-decision of its head with the expected number of its flow, or, for a packet
-held in its slot, at the slot check that appends it. A packet in the ready
-queue at entry, or appended while the port is in discard, is retired. Any
-other packet is handled as outside discard, so it is delivered, or dropped if
-its error tail arrived before its output started. Packets of a flow are
-appended in sequence order, so within one flow the packets retired in one
-discard period are consecutive. A packet that counts as retired never appears
-at the master port, except the interrupted packet, whose frame is ended as
-described above.
+master port when the port enters discard is fixed when it becomes expected:
+at the decision of its head with the expected number of its flow, or, for a
+waiting packet, at its promotion. A packet in a ready queue at entry, or
+expected at its decision or promotion while the port is in discard, is
+retired. Any other packet is handled as outside discard, so it is delivered,
+or dropped if its error tail arrived before its output started. Packets of a
+flow become expected in sequence order, so within one flow the packets
+retired in one discard period are consecutive. A packet that counts as
+retired never appears at the master port, except the interrupted packet,
+whose frame is ended as described above.
 
 Reset and configuration
 -----------------------
@@ -1305,10 +1545,12 @@ Reset and configuration
 The fabric has one clock and one synchronous active-low reset, ``rst_n``,
 which resets the whole fabric. ``rst_n`` must be low for at least one rising
 edge. Reset empties every buffer, queue and store, returns every credit
-counter to 16, sets every sequence number and expected number to 0, frees
-every reservation, clears the outstanding counts and the heads sent in the
-idle periods, sets the cycle counters ``now`` to 0, fills the class 0 token
-buckets and returns every register to its reset value. Counters,
+counter to 16, sets every sequence number and expected number to 0, returns
+every lease to its pool, so that every source holds its standing share with
+nothing used at every destination, clears the requests, the outstanding
+counts, the waiting packets and the recall flags, sets the cycle counters
+``now`` to 0, fills the class 0 token buckets and returns every register to
+its reset value. Counters,
 ``IRQ_STATUS`` and the error log are cleared.
 
 ``rst_n`` reaches the logic through two registers, one in the fabric and one
@@ -1451,9 +1693,9 @@ Kind  Name                    Event                                Detail
 13    ``STALL``               port entered discard by a stall      as kind 11, for the interrupted packet
 14    ``PORT_DISABLED``       frame or packet dropped at a         as kind 1 at the ingress, as kind 11
                               disabled port                        at the egress
-15    ``PROTOCOL``            unreserved head out of sequence at   as kind 11 at the egress, see below at
-                              the egress, or unexpected            the source
-                              acknowledgement at the source
+15    ``PROTOCOL``            head behind its expected number at   as kind 11 for a head, see below for
+                              the egress, or unexpected message    a message
+                              at either end
 16    ``FLOW_FENCED``         flow fenced after a lost state       see `Words lost in both copies`_
                               table word, or frame dropped or
                               packet retired for a fenced flow
@@ -1465,20 +1707,23 @@ error was found, and for a gap the number of beats transferred before it. In
 the ECC details, place 0 to 4 is the router input port (local, east, west,
 north, south), place 5 the egress landing buffer and place 6 the egress store,
 where the VC field is 0. Place 7 is a state table, and the VC field holds the
-table number (see `State tables`_). In the egress details, bits ``[3:0]`` are not
-specified, and a ``STALL`` event with no interrupted packet has source and
-class zero. A ``PROTOCOL`` event at the source carries the acknowledging node
-in ``[15:8]``, the class in ``[7:4]``, the sequenced and release bits of the
-message in ``[3]`` and ``[2]`` and its mode in ``[1:0]``. Other unused detail
-bits are zero.
+table number (see `State tables`_). In the egress details of a packet, bits
+``[3:0]`` are not specified, and a ``STALL`` event with no interrupted packet
+has source and class zero. A ``PROTOCOL`` event for a message, at either end,
+carries its origin node in ``[15:8]``, its class in ``[7:4]``, in ``[3]``
+whether the flow part of an acknowledgement was unexpected, in ``[2]`` whether
+its pages were unexpected (the space part of an acknowledgement, or a GRANT,
+REQUEST or RETURN) and the low two bits of its kind in ``[1:0]``. Other
+unused detail bits are zero.
 
 ``EGRESS_DROP`` is raised for every packet retired without delivery at an
 enabled port, whether it ended with an error tail or was discarded.
-``PORT_DISABLED`` takes its place at a disabled port. Two retirements are
-reported otherwise (see `Words lost in both copies`_): a packet of a flow
-fenced at the destination before its decision raises ``FLOW_FENCED`` without
-the start bit, and a packet retired because a descriptor word was lost raises
-only the ``ECC_DOUBLE`` event of that read.
+``PORT_DISABLED`` takes its place at a disabled port. Three retirements are
+reported otherwise: a packet retired for a flow fenced at the destination
+raises ``FLOW_FENCED`` without the start bit, a packet retired because a
+descriptor word was lost raises only the ``ECC_DOUBLE`` event of that read
+(see `Words lost in both copies`_), and a head behind its expected number
+raises ``PROTOCOL``.
 
 Interrupt
 ~~~~~~~~~
@@ -1506,18 +1751,19 @@ Index  Name                    Counts at its node
 9      ``ECC_UNCORRECTED``     flits poisoned or with a field lost in both copies, and state table reads that found a double-bit error
 10     ``HDR_REPAIRS``         flits in which one copy was replaced by the other
 11     ``STALL_EVENTS``        entries into discard by a stall
-12     ``ADMIT_WAITS``         packets that waited at admission
-13     ``RESERVED_SENT``       packets sent reserved
+12     ``ADMIT_WAITS``         packets that waited at admission for space
+13     ``SPACE_REQUESTS``      requests sent
 14     ``ORDERED_SENT``        packets sent ordered
 15     ``OPEN_SENT``           packets sent open
 =====  ======================  ============================================================
 
 At every node the frames dropped at admission for a fenced flow are
-``RX_PACKETS`` less the sum of counters 13 to 15, and they are also counted in
-``RX_DROPS``. Once traffic has drained, the sum over all nodes of counters 13
-to 15 equals the sum of ``TX_PACKETS`` and ``TX_DISCARDS``. The mode of a packet and whether it
-waits depend on acknowledgement timing, so of counters 12 to 15 only the sum
-of 13 to 15 follows from what is seen at the ports. A counter reflects an
+``RX_PACKETS`` less the sum of counters 14 and 15, and they are also counted
+in ``RX_DROPS``. Once traffic has drained, the sum over all nodes of counters
+14 and 15 equals the sum of ``TX_PACKETS`` and ``TX_DISCARDS``. The mode of a
+packet, whether it waits and the requests sent depend on acknowledgement
+timing, so of counters 12 to 15 only the sum of 14 and 15 follows from what is
+seen at the ports. A counter reflects an
 event within 16 cycles of it, and every counter is exact after the fabric has
 been idle for 64 cycles. A read returns the value of one cycle of its access,
 so it includes every event 16 or more cycles before its setup phase.
@@ -1547,70 +1793,91 @@ Simultaneous events
 
 Where requests meet on one resource, the outcome is as follows.
 
-=======================================================  ==============================================================
-Requests                                                 Outcome
-=======================================================  ==============================================================
-packets of one flow                                      delivered in sequence
-packets of different flows at one egress                 order free, within the progress bound
-packets of one source to different destinations          order free
-several sources sending to one port in several classes   arbitration tiers decide, order free
-stall entry while the held packet has an error tail      retired by discard, closing beat rules apply
-error tail and the start of output in one cycle          free, as for any error-tailed packet
-port disabled while a frame to it is in flight           free per packet, consecutive within a flow
-discard entry and an append in the same cycle            retired with the ready queue
-discard exit and an append in the same cycle             free, consecutive within a flow
-register write while a frame starts                      either value within 8 cycles of the write
-error report and ``IRQ_STATUS`` clear of the same kind   bit stays set
-error report and a write of ``ERR_LOG0``                 the new report is captured
-reports from several tiles in one cycle                  lowest node captured, each counted in ``ERR_LOG1``
-counter increment and ``clear_counters``                 increment may be lost, free
-counter increment and a read of that counter             value before or after the increment, free
-``FLOW_RESET`` before the flow has drained               not specified for that flow and its source's reservation
-lost word at an acknowledgement and a head of its flow   head sent as usual, the fence holds from the next cycle
-error reports of several kinds at one node in one cycle  each kind set and counted in ``ERR_LOG1``, lowest kind captured
-state table write-back and a write of the same word      write kept, write-back dropped
-release and a reserved head sent to its node             unexpected when in the head's cycle or the cycle before
-=======================================================  ==============================================================
+==========================================================  ==============================================================
+Requests                                                    Outcome
+==========================================================  ==============================================================
+packets of one flow                                         delivered in sequence
+packets of different flows at one egress                    order free, within the progress bound
+packets of one source to different destinations             order free
+several sources sending to one port in several classes      reader tiers decide, order free
+requests of several sources pending at one destination      weighted round robin over classes in pages, then round robin
+                                                            over sources
+a head decision and a promotion at one egress in one cycle  both made when of different flows, order in a ready queue free,
+                                                            and a promotion of the flow of the head waits one cycle
+waiting packets of several flows due for promotion          order free, each within 128 cycles of its predecessor
+decision and an ACK, GRANT or RECALL of its destination     both act, the decision first and the message seeing its
+                                                            change
+acknowledgement and a GRANT or RECALL ready at one egress   one message per cycle, round robin
+return and request of one decision                          return sent first
+stall entry while the held packet has an error tail         retired by discard, closing beat rules apply
+error tail and the start of output in one cycle             free, as for any error-tailed packet
+port disabled while a frame to it is in flight              free per packet, consecutive within a flow
+discard entry and an append in the same cycle               retired with the ready queues
+discard exit and a decision or promotion in the same cycle  free, consecutive within a flow
+register write while a frame starts                         either value within 8 cycles of the write
+error report and ``IRQ_STATUS`` clear of the same kind      bit stays set
+error report and a write of ``ERR_LOG0``                    the new report is captured
+reports from several tiles in one cycle                     lowest node captured, each counted in ``ERR_LOG1``
+counter increment and ``clear_counters``                    increment may be lost, free
+counter increment and a read of that counter                value before or after the increment, free
+``FLOW_RESET`` before the flow has drained                  not specified for that flow and its source's space at the
+                                                            destination
+lost word at an acknowledgement and a head of its flow      head sent as usual, the fence holds from the next cycle
+error reports of several kinds at one node in one cycle     each kind set and counted in ``ERR_LOG1``, lowest kind captured
+state table write-back and a write of the same word         write kept, write-back dropped
+==========================================================  ==============================================================
 
 Known limitations
 -----------------
 
-* While a port stops draining, or trickles one beat per stall interval,
-  traffic between other ports that shares its escape VCs can be delayed by up
-  to about ``STALL_LIMIT`` cycles per stall event. This applies to a flow with
-  packets outstanding on the stalled escape VCs, whose next packets are sent
-  ordered behind them. It also applies to a flow that is not idle while the
-  stall holds escape VCs beyond its source's router but not the escape VC of
-  its class on the source's local link.
-* A sink that drains more slowly than 1088 beats per ``STALL_LIMIT`` cycles can
-  be put into discard by the region wait, although it drains.
-* A packet waiting at admission holds TREADY of its source low, so later frames
-  from that source to other destinations wait behind it.
-* A flow that has been idle sends its next packet open, so a second packet
-  within the acknowledgement round trip is sent reserved (or waits, at the own
-  port) and a third waits. A source that starts sending short frames to many
-  idle flows can therefore wait about once per flow before its flows settle in
-  ordered mode.
+* A packet larger than the free space of its source at its destination waits
+  at admission for a request round trip, from its REQUEST to the GRANT,
+  unless a request made after an earlier send has already raised the lease.
+  The standing share is 2 pages in the 8x8 build, so there every packet of
+  more than 8 flits to a destination at which its source holds no lease waits
+  so, which raises its zero-load latency and lowers the saturation throughput
+  of the 8x8 build. In the 4x4 build the share covers packets of up to 48
+  flits.
+* A stream to one destination starts from the standing share and doubles its
+  holding at each request (see `Destination space`_). A stream whose
+  acknowledgement round trip needs more than the share therefore waits at
+  admission in its first few request round trips, until it holds that space.
+* A hot spot of 288-flit packets is limited by the pool. Such a packet needs
+  60 pages beyond the standing share in the 4x4 build and 70 in the 8x8
+  build, so the pool of 74 or 128 pages holds the lease of one of them at a
+  time, and the port carries them one at a time with an acknowledgement, a
+  return and a grant between them.
+* A packet waiting at admission for space holds TREADY of its source port
+  low, so later frames from that port to other destinations wait behind it.
+  A head from a port ``s`` to a stopped port ``d`` that does not fit in the
+  free space of ``s`` at ``d`` therefore holds every later frame of port
+  ``s`` until the stall limit puts ``d`` into discard. With ``STALL_LIMIT`` 0
+  it waits for ever once the pool of ``d`` is held by packets in the store
+  of ``d``, even when ``s`` has never sent to ``d`` before, because those
+  packets are never acknowledged. Every head above the standing share is
+  then such a head. Traffic from ports whose heads to ``d`` fit, and between
+  ports that send nothing to ``d``, is not affected.
 * Age levels count 16-cycle epochs and saturate at 2047 (32,752 cycles), and
   the 12-bit birth epoch wraps every 65,536 cycles. Heads that have waited
   32,752 cycles or more tie at level 2047 and are served by round robin,
   whatever the share of their class, so oldest-first order holds only for
-  waits below 32,752 cycles. A hot spot of 288-flit packets from 63 sources
-  gives a fair wait of 18,144 cycles in one class. With the same hot spot in
-  every class, classes 1 to 3 receive 0.1875 of the port with the reset values
-  and wait up to 96,768 cycles (290,304 with ``C0_RATE`` 192), and most of
-  their heads tie at 2047. A packet that reached 2047 at a VC front keeps it
-  at later routers, every flit of it, and a flit that arrives at 2047 keeps it
-  however long it waits in its VC. A head held at admission until 3,968 epochs
-  (63,488 cycles) after its birth enters its first router at level 0. A flit
-  that arrives below 2047 misreads when it first comes to two places behind
-  its VC front at an age of 3,968 epochs or more, or 5,120 epochs or more when
-  it arrived at 1024 or more (Classes and arbitration). The shortest such wait is
-  2,945 epoch steps (just over 47,104 cycles), for a flit that arrived at
-  level 1023. In an escape VC a flit waits behind any earlier packets as well
-  as behind the body of one, so an escape VC behind a head of the hot spot
-  above can give such a wait. It then reads 0 for at most 128 epochs, or a level from its wrapped
-  birth, and afterwards ranks as if it had waited ``d - 4096`` epochs. Such
-  waits are bounded only by conditions 2 and 3 of the progress bound.
+  waits below 32,752 cycles. Such waits arise mostly at admission, where a
+  source waits for space. A hot spot of 288-flit packets from 63 sources in
+  one class makes each source wait at least 63 * 288 = 18,144 cycles for its
+  next grant, and the same hot spot in every class at least 72,576 cycles
+  with the reset weights. A head held at admission until 3,968 epochs (63,488
+  cycles) after its birth enters its first router at level 0, and one held
+  longer at the level of its wrapped birth. A packet that reached 2047 at a VC
+  front keeps it at later routers, every flit of it, and a flit that arrives
+  at 2047 keeps it however long it waits in its VC. A flit that arrives below
+  2047 misreads when it first comes to two places behind its VC front at an
+  age of 3,968 epochs or more, or 5,120 epochs or more when it arrived at 1024
+  or more (Classes and arbitration). The shortest such wait is 2,945 epoch
+  steps (just over 47,104 cycles), for a flit that arrived at level 1023. In
+  an escape VC a flit waits behind any earlier packets as well as behind the
+  body of one, so a long queue in an escape VC can give such a wait. It then
+  reads 0 for at most 128 epochs, or a level from its wrapped birth, and
+  afterwards ranks as if it had waited ``d - 4096`` epochs. Such waits are
+  bounded only by conditions 2 and 3 of the progress bound.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
   the error counters.

@@ -143,8 +143,22 @@ leaves admission for the mesh, so a packet counts as in the fabric from the
 transfer of its first beat. ``K`` is computed exactly from the weights and
 ``C0_RATE``, ``R`` is the drain interval that the test sets for its sinks and
 sources, and ``S`` counts the stall events that the dead sink and trickle
-tests produce. The watchdog scans every 64 cycles and checks each packet again
+tests produce. The wait ``A`` at admission for space cannot be seen at the
+ports either. A waiting head holds TREADY of its port low, whether it waits
+for a grant or, when no grant could cover it, for the acknowledgements of its
+source's earlier packets, so ``A`` is taken as every cycle after the first beat
+of ``P`` in which its source port held TREADY low. This bounds the wait of
+``P``'s own head and of the heads ahead of it at the port. The watchdog
+therefore cannot find a head that waits too long at admission, and the tests
+that hold such a wait to a figure check it themselves. The watchdog scans every 64 cycles and checks each packet again
 on its last beat, so a packet late by less than a scan interval also fails.
+
+The counter check at the end of a test takes, at every node, ``RX_PACKETS``
+equal to ``ORDERED_SENT`` plus ``OPEN_SENT`` plus the frames dropped for a
+fenced flow, ``ADMIT_WAITS`` at most ``RX_PACKETS`` and ``SPACE_REQUESTS`` at
+most ``ADMIT_WAITS`` plus the packets sent. A head asks at most once while it
+waits, and once more in the decision that sends it when the send leaves less
+free space than its cost.
 
 Invariants
 ----------
@@ -213,14 +227,18 @@ Requirement corner cases
        delivered error-marked.
    * - ``store_full_escape``
      - top
-     - The sink of the far corner stops while every other source sends about
-       twice the in-order region in 20-flit frames, followed by pairs of a
-       one-flit packet and a packet short enough to reserve. Port 0 then
-       sends a one-flit packet and a packet too long to reserve, which waits
-       at admission and is sent ordered on the escape VCs once the sink
-       restarts with the store full. Everything is delivered in order within
-       the progress bound counted from the restart, with no stall event or
-       discard.
+     - The sink of the far corner stops. Port 1 sends a 288-flit frame to it
+       (lease 60) and then port 2 a 104-flit frame (lease 14), so every pool
+       page is held by a packet in the store and the request that port 2
+       makes ahead is never granted. Every other source fills its share with
+       a one-flit and a 40-flit frame. Port 0 then sends a one-flit packet and
+       a 40-flit packet, the rest of its share, which must both be sent (one
+       open, one ordered on the escape VCs) and taken by the full store. The
+       second asks ahead for 12 pages behind the empty pool, and the 20-flit
+       packet after it waits, so port 0 counts exactly one request and one
+       wait, all while the sink is stopped. Everything is delivered in
+       order within the progress bound counted from the restart, with no
+       stall event or discard.
    * - ``disable_in_flight``
      - top
      - A port loaded by two thirds of the sources is disabled with packets in
@@ -315,15 +333,17 @@ the 4x4 build unless the row says otherwise.
      - A reserved packet is dropped by an error tail before its predecessor
        arrives. The flow continues in order after the predecessor.
    * - R2-2
-     - ``region_wait_stall``, ``trickle_sink``
-     - egress, top
-     - A sink accepts one beat just inside every stall interval, so the
-       TREADY timeout never fires. Discard starts by the region wait, and
-       traffic between other ports is delayed by no more than about the stall
-       limit per event. At the top level every frame cut by the discard ends
-       with a closing beat, the counters of the port agree with what was
-       seen, and the other ports deliver in every interval of twice the stall
-       limit.
+     - ``trickle_sink``
+     - top
+     - With ``STALL_LIMIT`` at 600, the sink of one port takes one beat every
+       584 cycles for three intervals of twice the limit, and the port must
+       count no stall event and no discard. The sink then takes one beat
+       every 616 cycles for six intervals. The testbench counts the runs of
+       600 cycles with TVALID high and TREADY low, and the port must count
+       at least one stall event and no more than those runs. Three sources
+       keep frames waiting for the port, and the other ports deliver in every
+       interval. Afterwards every frame cut by the discard ends with a
+       closing beat and the counters of the port agree with what was seen.
    * - R2-3
      - ``alloc_overlap``
      - router
@@ -582,23 +602,183 @@ exactly.
        from the first beat to the last.
    * - ``latency_ordered``
      - top, 4x4
-     - From every source to every port, a frame and, 4 cycles after its
-       sequenced acknowledgement reached the source, a second frame of the
-       same flow. The second head
-       must be sent ordered and reach the port within ``3*H + 8`` cycles.
-       The round trip from the first head on the local link to its
-       acknowledgement at the admission unit is printed per distance.
+     - From every source to every other port, a frame of 1 to 4 flits and
+       right behind it a second frame of the same flow, which finds the first
+       outstanding. The source must count one open and one ordered packet
+       and no request or wait, and the second head must reach the port within
+       ``3*H + 8`` cycles. The own port is left out, because its share of 2
+       pages holds one packet, so a second packet there waits for a grant.
    * - ``escape_stall_open``, ``escape_stall_open_spaced``
      - top, 4x4
      - With ``STALL_LIMIT`` 4096, sink 3 holds TREADY low from the start and
-       port 0 sends 140 one-flit class 1 frames to port 3 at line rate, which
-       fill the store of port 3 and the escape VCs of the path back into
-       router 0. From cycle 400 port 0 sends a one-flit class 1 frame to
-       port 1 every 64 cycles (every 300 cycles in the spaced test) until
-       cycle 3,600. Every frame to port 1 must be delivered within 200
-       cycles of being handed to the driver, before port 3 enters discard,
-       and the worst delay is printed. Port 3 then drains again and every
-       frame is checked as in every other test.
+       port 0 sends 140 one-flit class 1 frames to port 3 at line rate. Port
+       0 holds 86 pages there, so before port 3 enters discard it must have
+       sent 43 to 48 of them (43 into its space and up to 5 read ahead into
+       the output stage and acknowledged) and waited at admission. From
+       cycle 400 port 1 sends a pair of one-flit class 1 frames to port 2
+       every 64 cycles (every 300 cycles in the spaced test) until cycle
+       3,600. The second of a pair is sent ordered on the class 1 escape VCs
+       of routers 1 and 2, which the packets to port 3 also take, and port 1
+       must count one open and one ordered packet per pair. Every frame to
+       port 2 must be delivered within 200 cycles of being handed to the
+       driver, before port 3 enters discard. Port 3 then drains again and
+       every frame is checked as in every other test.
+
+Held destination space
+----------------------
+
+These tests check the rules of destination space at the ports and counters
+of the 4x4 fabric, where the share of a source at another port is 12 pages,
+the pool 74 pages and the cost of a packet of ``n`` flits ``max(2, ceil(n /
+4))`` pages. Each names the wrong design it catches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 48 28
+
+   * - Test
+     - Setup and check
+     - Catches
+   * - ``space_requests_seed1``, ``space_requests_seed2``
+     - A source sends to a neighbour ``a`` and another port ``b`` of an idle
+       fabric, with the counters read after each step. At ``a`` a 48-flit
+       packet (cost 12) is sent into the share and asks ahead for 12 pages,
+       1 request and no wait, and a 96-flit packet 2,000 cycles later fits
+       the kept lease and asks ahead for 24, 1 request and no wait. At ``b``
+       a 49-flit packet waits, asks for 12, is sent when the grant arrives,
+       returns 11 and asks ahead for 13, 2 requests and 1 wait. With the sink
+       of ``b`` stopped, seven more 49-flit packets, each after the previous
+       one has entered and 500 cycles have passed, ask ahead for 26 and 34
+       (holding 86 pages), the seventh waits with 8 pages free and no grant
+       that could cover it and must not enter until the sink runs, 2
+       requests and 1 wait.
+     - a cost rounded the wrong way, no request after a send, a need of
+       ``c - free`` without doubling, a request that no grant could cover, a
+       lease returned when idle or at every acknowledgement
+   * - ``space_drained``
+     - With ``STALL_LIMIT`` 0 a 24-flit packet is held at a stopped sink.
+       Bit ``d`` of ``DRAINED`` of the source reads 0 at every read over
+       2,000 cycles, every other bit of every node reads 1, and bit ``d``
+       reads 1 within 200 cycles of the last beat once the sink runs.
+     - an acknowledgement at the head decision or at the append instead of
+       at delivery, a bit that never returns to 1
+   * - ``space_stopped_source_seed1``, ``space_stopped_source_seed2``
+     - With ``STALL_LIMIT`` 0 and a stopped sink, a source sends ten 48-flit
+       frames to it. It must send seven (1 open, 6 ordered) with exactly 3
+       requests (12, 24 and 38 pages, holding 86) and 1 to 4 waits, because
+       the second, third and fifth wait only when decided before the grant
+       asked for ahead of them, and then hold TREADY low with the eighth
+       waiting. Every other port sends frames of 1 to 16 flits at load 0.3 to
+       ports other than the stopped one. Over an 8,000-cycle window each of
+       them must have every flit it presented up to 300 cycles before the end
+       delivered by the end, and every frame must reach its last beat within
+       ``3*H + 8 + (n - 1) + 300`` cycles of its first beat in, the bound of
+       ``stopped_sink_unlimited``. Load 0.3 queues far less than 300 cycles.
+     - the old protocol, whose ordered packets wait in shared escape VCs
+       behind a full store, a store that back-pressures the mesh, leases
+       beyond the pool or none from it for a stopped port
+   * - ``space_hotspot``, ``space_hotspot_corner``
+     - Every other port sends four 288-flit class 1 frames to one port
+       (port 0 in the corner test). All must be delivered in order. A 72-page
+       packet needs a lease of 60 and the pool holds one, so the frames leave
+       the port one at a time. The acknowledgement of each carries wanted,
+       its source returns the lease at once, and the chosen source is granted
+       and sends, so between frames come three messages and a head trip of
+       at least ``3*H + 7`` cycles. Every gap between frames must be at least
+       6 idle cycles, and the rate over the run at least 0.70 flit per cycle
+       (123 cycles a gap), printed against 288/294, the most the pool allows.
+     - no limit by the pool (back-to-back frames), a lease kept until the
+       port has been idle for 128 cycles (at most 0.69) or for good
+   * - ``space_weights``
+     - With weights 4, 4, 4 and 0, four sources send three 288-flit class 1
+       frames each to one port and, 400 cycles later, two sources three
+       class 3 frames each. A class 1 source asks for its next packet when
+       the acknowledgement of its previous one returns, right after its
+       return makes the grant of the chosen request, so at each choice every
+       class 1 source with frames left but those two has a request pending,
+       and every class 1 frame must leave the port before the first class 3
+       frame.
+     - a grant unit that serves a class of weight 0 while another class
+       requests, or serves sources by plain round robin
+   * - ``recall_pool``
+     - Port 1 sends two 100-flit frames to port 0 and stops, keeping a lease
+       of 38 or 74 pages there. 2,000 cycles later port 2 sends a 288-flit
+       frame to port 0, which asks for 60. It must be delivered within
+       ``2 * NODES + 4 * M + 8`` cycles for its wait, with ``M`` allowed
+       ``4 * D + 16`` cycles on the idle acknowledgement mesh, plus the
+       progress bound with nothing ahead, and port 2 must count 1 request and
+       1 wait.
+     - no RECALL, or a source that ignores it, so an idle lease is never
+       returned and the frame waits for ever
+   * - ``grant_beside_acks_seed1``, ``grant_beside_acks_seed2``
+     - Ports 1 to 4 and 6 to 15 send 1-flit class 1 frames back to back to
+       port 0 for 36,000 cycles, every sink ready. At cycle 5,000 port 5
+       hands a 64-flit class 1 frame to its driver (need 12). Its first beat
+       must be taken within 300 cycles and its last beat delivered within
+       ``NODES * (128 + 2 * NODES + 4 * M + 8) + 128 + n + 3*H + 8`` cycles,
+       about 23,000, with ``M`` allowed 128 queued acknowledgements at two
+       cycles each and four cycles a hop, and every frame is delivered once
+       and in order. The delay is printed beside the 600 cycles that review
+       row H-5 proposed, which the rules do not bound: the request can wait
+       for up to 15 other requests of class 1, each granted only as the
+       packets at port 0 drain.
+     - an egress that sends every queued acknowledgement ahead of a grant,
+       which holds the grant until the streams stop, 31,000 cycles later
+   * - ``stopped_sink_pool``
+     - With ``STALL_LIMIT`` 0 the sink of port 0 stops. Port 1 sends a
+       288-flit and a 56-flit frame to it (leases 60 and 14, the whole pool,
+       held by packets in the store). Port 2 sends a 60-flit frame to port 0
+       (need 12, never granted) and then 1-flit frames to port 3, and port 6
+       a 1-flit frame to port 7 every 100 cycles. Until cycle 30,000 every
+       frame from 6 to 7 must be delivered within ``3*H + 8 + 100`` cycles of
+       being handed over and port 2 must not take its first frame to port 3.
+       ``STALL_LIMIT`` is then written to 4096, port 0 must count its stall
+       within 4,200 cycles, and every frame from 2 to 3 must be delivered once
+       and in order. Review row H-6 had port 1 send two 288-flit frames, but
+       under the revised rules the second makes no request, because no grant
+       could cover it, and leaves 14 pages that port 2 is granted.
+     - a stopped port that holds traffic between other ports, a source that
+       never resumes after discard
+   * - ``lone_source_long_seed1``, ``lone_source_long_seed2``
+     - Port 5 alone, every sink ready, sends 600 49-flit class 1 frames to
+       uniform other ports and then 300 64-flit frames, each phase after 320
+       idle cycles. Only the first packet to each port waits for a grant, and
+       the lease it leaves (14 pages) covers every later one. Each phase must
+       reach 0.90 flit per cycle at the ingress.
+     - a lease returned when idle or between visits (review row H-2)
+   * - ``lone_source_medium8``
+     - 8x8 bench, node 27 alone sends 1,000 9-flit and then 500 16-flit class
+       1 frames to uniform other ports, each phase after 1,100 idle cycles.
+       The share there is 2 pages, so the first packet to each of the 63
+       ports waits a request round trip (Known limitations), about 63 round
+       trips against 9,000 flits. The 9-flit phase is therefore measured from
+       the frame after the last first visit and the 16-flit phase whole, each
+       at 0.90 flit per cycle or more, and the whole 9-flit rate is printed.
+     - a lease returned when idle or between visits
+   * - ``stream_short``
+     - One flow of 3,000 1-flit frames back to back to a port one hop away.
+       The share holds 6 packets, fewer than the acknowledgement round trip,
+       so the stream asks ahead and doubles its holding until it covers the
+       round trip. After the first 200 frames it must run at 0.97 flit per
+       cycle or more at the ingress, and over the run at 0.90 or more.
+     - pages given back at every acknowledgement while a request is
+       outstanding (0.305 in review row H-1), a need that does not double
+   * - ``reset_at_drained_seed1``, ``reset_at_drained_seed2``
+     - Flow 2 to 9 in class 1 sends 30 frames of 1 to 8 flits, beside frames
+       of the other classes from 2 to 9, while sink 9 is ready one cycle in
+       four. Once every frame has been handed to admission, ``FLOW_FENCE``
+       is written and ``DRAINED`` of node 2 is read with ``FLOW_RESET``
+       queued to start in the cycle after the first read that gives 1. No
+       packet may be retired (no ``EGRESS_DROP``, no discard), the next
+       frame of the flow must land with sequence number 0 and be delivered,
+       and every frame of the other classes must be delivered.
+     - a ``DRAINED`` bit that reads 1 while a packet of the flow waits at
+       the destination (review row H-10)
+
+The shares of classes of nonzero weight are not tested at a hot spot. The
+bound of the interface specification gives class ``c`` at least ``w_c / W``
+of the pages granted less ``2 * w_c + 499`` pages, about seven 72-page
+grants, which a run of a few dozen grants cannot tell from plain round robin.
 
 Performance and reset tests
 ---------------------------
@@ -869,17 +1049,15 @@ damaging write.
      - destination
      - the target's tail, matched by the tail bit
      - as table 2
-   * - table 4, select
+   * - table 4, decision bank
      - destination
      - advance by the first packet of the flow
-     - the third packet, sent reserved, which overtakes the second while the
-       second (16 flits) waits for region space that filler packets of up to
-       100 flits take whole at the stopped sink
-   * - table 4, check
+     - decision of the second packet (16 flits), held unacknowledged at the
+       stopped sink, with the third sent ordered behind it
+   * - table 4, promotion bank
      - destination
-     - advance by the first packet of the flow
-     - decision of the second packet, held for region space as in the select
-       case until the sink is started again
+     - advance by a promoted packet of the flow
+     - decision of the next head of the flow
 
 In the admission cases a packet on another flow of the same source goes
 between the first and second packets. Every packet must be delivered whole,
@@ -888,13 +1066,27 @@ in order and without the error flag. A single-bit error must count
 node, and the other counters must agree with the model. ``ERR_LOG0`` must hold
 ``ECC_SINGLE`` or ``ECC_DOUBLE`` with that node, place 7 and the table number,
 ``ERR_LOG1`` must count one report and ``IRQ_STATUS`` must hold that kind
-only. The open, ordered and reserved counts and ``ADMIT_WAITS`` of every
-sending node must match the modes that the admission rules give when each
-packet is sent after the earlier ones have been acknowledged, so the second
-packet of the table 4 case is open and the third reserved. In the select
-case the count must rise while the sink is still stopped. In the check case it
-must not rise while the sink is stopped and must rise once the sink is started
-again.
+only. The open and ordered counts of every sending node must match the mode
+rule, open when nothing of the flow is outstanding, and its ``SPACE_REQUESTS``
+and ``ADMIT_WAITS`` must not rise, because every case stays within the share.
+The second packet of the table 4 case is open and the third ordered, and the
+count must rise while the sink is still stopped.
+
+The egress keeps table 4 in two banks (``gen_bank[0]`` written by the
+decisions and ``gen_bank[1]`` by the promotions), and a decision reads the
+bank that holds the newest word of its flow. The promotion bank is written
+only when a waiting packet is promoted, which needs a packet of the flow to
+land ahead of its predecessor. The cases above send the flow through an idle
+mesh, where that does not happen, so the promotion bank cases of
+``state_ecc``, ``state_scrub``, ``state_lost_check`` and
+``state_lost_check_procedure`` fail at the fault hook (no write reaches
+``gen_bank[1]``) until they are given such a stimulus.
+
+The bits to flip are drawn over the coded word, whose width is read from the
+probe bound to every ``phk_ram_ecc`` (``dv/top/phk_state_probe.sv``). A bit
+beyond the word would change nothing, so a narrower table would otherwise
+leave a single-bit case without a fault and turn a lost-word case into a
+single-bit one.
 
 With two short lead packets in the table 2 and 3 cases, the output stage reads
 both ahead of the stopped sink and the reader takes the target in the cycle
@@ -919,13 +1111,13 @@ twice before its next write.
      - Damaged write
      - Reads before the next write
    * - table 0, acknowledgement
-     - head of the third packet, sent reserved while the second (16 flits,
-       open) is held for region space behind fillers at the stopped sink
-     - sequenced acknowledgements of the second and third packets once the
-       sink runs again
+     - head of the third packet, sent ordered while the second (16 flits,
+       open) is held unacknowledged at the stopped sink
+     - acknowledgements of the second and third packets once the sink runs
+       again
    * - table 1, head
      - acknowledgement of the first packet
-     - heads of the second packet (held as above) and of the third (reserved)
+     - heads of the second packet (held as above) and of the third (ordered)
 
 In the other six RAMs every read of the word either rewrites it or is the only
 one before the next write, so they use the setups of ``state_ecc``. Four more
@@ -952,7 +1144,7 @@ Test                   Result on main               Result with the write-back
 
 The ``state_two_kinds`` test arms a single-bit fault for one copy and a
 double-bit fault for the other copy of the same write, in the head RAMs of
-tables 0 and 1 and the select RAM of table 4, with the setups of
+tables 0 and 1 and the decision bank of table 4, with the setups of
 ``state_ecc``. The read that finds them reports ``ECC_SINGLE`` and
 ``ECC_DOUBLE`` in one cycle at one unit. Both ``IRQ_STATUS`` bits must be set,
 ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` must count one each, ``ERR_LOG0``
@@ -997,14 +1189,15 @@ and then with it, and then resets the flow with ``FLOW_RESET``.
      - target retired and never at the port, ``ECC_DOUBLE`` with table 2 or 3
        its only report, flow not fenced, store space returned
    * - ``state_lost_select``
-     - advance by the first packet
-     - decision of the third packet, sent reserved
-     - third and later packets retired, fence start and ``EGRESS_DROP`` for
-       the third packet, table 4
+     - advance by the first packet, decision bank
+     - decision of the second packet, held unacknowledged at the stopped sink
+     - second and later packets retired, fence start and ``EGRESS_DROP`` for
+       the second packet, table 4
    * - ``state_lost_check``
-     - advance by the first packet
-     - check after the decision of the held second packet
-     - every packet delivered, ``ECC_DOUBLE`` with table 4
+     - advance by a promoted packet, promotion bank
+     - decision of the next head of the flow
+     - as ``state_lost_select``, because a word lost in either bank fences
+       the flow
 
 After the read that loses the word, 24 frames of 20 flits of another flow of
 the same class are sent, with four more frames of the flow under test among
@@ -1023,9 +1216,10 @@ takes the waiting packet over live data, and one that never gets them back
 cannot take the 288-flit packet.
 
 The node that reads the word must count ``ECC_UNCORRECTED`` once for the read
-that loses it. In the head RAMs of tables 0 and 1 every later head of the
-fenced flow is decided against the lost word, which is never written again, so
-each frame dropped at admission counts once more. A frame
+that loses it. In the head RAMs of tables 0 and 1 and in table 4 every later
+head of the fenced flow is decided against the lost word, which is never
+written again, so each frame dropped at admission and each head retired at
+the destination counts once more. A frame
 dropped at a fenced source must count in ``RX_PACKETS``, ``RX_FLITS`` and
 ``RX_DROPS`` and in no mode counter, and a packet retired by a destination
 fence in ``TX_DISCARDS``. The delivered packets of the flow must be a prefix of
@@ -1034,8 +1228,9 @@ destination fence must retire must never reach the port. ``IRQ_STATUS`` must
 hold ``FLOW_FENCED`` and ``ECC_DOUBLE`` (and ``EGRESS_DROP`` for the packet
 whose decision starts a destination fence) and nothing else, ``ERR_LOG0`` must
 hold the fence start with the flow, the start bit and the table number, and
-``ERR_LOG1`` must count the reports of the start cycle and one for every later
-frame dropped or packet retired. A lost descriptor word must retire exactly
+``ERR_LOG1`` must count the reports of the start cycle and those of every
+later frame dropped or packet retired (two at a destination fence, the fence
+and the double error of the decision read). A lost descriptor word must retire exactly
 the target, count it once in ``TX_DISCARDS`` and ``ECC_UNCORRECTED``, and
 leave ``ECC_DOUBLE`` at the destination with place 7 and the table number as
 the only report (``ERR_LOG1`` one).
@@ -1095,13 +1290,14 @@ full-region check on main.
 Retirement reports of a fenced flow
 -----------------------------------
 
-The ``state_fenced_report`` test runs the table 4 select case of
+The ``state_fenced_report`` test runs the table 4 decision bank case of
 ``state_lost`` with the fault, then clears ``IRQ_STATUS`` and the error log
 and sends four more frames of the fenced flow, 300 cycles apart so that each
 is sent open and retired on its own. ``TX_DISCARDS`` of the destination must
-rise by four, ``IRQ_STATUS`` must hold ``FLOW_FENCED`` only, ``ERR_LOG0`` must
+rise by four, ``IRQ_STATUS`` must hold ``FLOW_FENCED`` and ``ECC_DOUBLE``
+only (each decision reads the lost word), ``ERR_LOG0`` must
 hold ``FLOW_FENCED`` at the destination with the source and class and without
-the start bit, and ``ERR_LOG1`` must count four reports. The flow is then reset
+the start bit, and ``ERR_LOG1`` must count eight reports. The flow is then reset
 as in ``state_lost``. On main the test fails, because the retired packets
 raise ``EGRESS_DROP``. With rows F-1 to F-3 and F-7 it passes, and the four
 packets are counted and reported once each.
@@ -1132,20 +1328,21 @@ TREADY high. The flow is fenced by a word lost in both copies (plusarg
        the head of the second
    * - ``state_drain_expected``
      - table 4, destination
-     - select RAM written by the advance of an open packet, lost at the
-       decision of the reserved packet sent right behind it
+     - decision bank written by the advance of an open packet, lost at the
+       decision of the ordered packet sent right behind it
    * - ``state_drain_held``
      - table 0, source
-     - as ``state_drain_sent``, with the first packet (16 flits) held for
-       region space behind fillers at the stopped sink
+     - as ``state_drain_sent``, with the first packet (16 flits) held
+       unacknowledged at the stopped sink
 
 The fault hook takes the next write of the RAM whatever its address, so the
-other traffic of the source pauses while a source fault is armed. The select
-fault matches the expected number that the open packet writes, and the flow
+other traffic of the source pauses while a source fault is armed. The
+decision bank fault matches the expected number that the open packet writes, and the flow
 first sends 100 one-flit packets so that no other flow to the port reaches
-that number during the test. When the reserved packet lands ahead of the open
-one, the damaged word is written again unread, and the pair is sent again, up
-to eight times.
+that number during the test. When the ordered packet lands ahead of the open
+one, it waits ahead of its expected number and is promoted into the other
+bank, so the damaged word is not read, and the pair is sent again, up to eight
+times.
 
 Three more frames of the flow follow the fence, 300 cycles apart so that each
 is sent open. The test waits for ``FLOW_FENCED`` in ``IRQ_STATUS`` and checks
@@ -1155,20 +1352,18 @@ progress finish, writes and reads back ``FLOW_FENCE``, reads bit ``d`` of
 ``DRAINED`` of the source until it is 1 (at most 40,000 cycles), writes and
 reads back ``FLOW_RESET`` and starts the frames from the source to the port
 again 10 cycles later. Six frames of the flow follow. The second comes right
-behind the first, so it is normally sent reserved and waits in its slot unless
-the port expects number 1. They must be delivered in order without a new
+behind the first, so it is normally sent ordered while the first is
+outstanding. They must be delivered in order without a new
 error report. Every other flow must be delivered exactly once and in order
 throughout, and the counters and ``IRQ_STATUS`` are checked at the end as in
 the ``state_lost`` tests. Before the traffic starts, every bit of ``DRAINED``
 of an existing destination must read 1 and every other bit 0.
 
-In ``state_drain_held`` the first packet of the flow waits for region space,
-so it has not been appended or acknowledged. Every read of ``DRAINED`` in the
-3,000 cycles after ``FLOW_FENCE`` must give 0, and the test fails on a read of
-1 or when the packet leaves the port. The sink then runs and the procedure
-goes on. Note that a packet that has been appended and waits only for the
-sink counts as drained, because its outcome is fixed, so the held packet must
-wait ahead of its append.
+In ``state_drain_held`` the first packet of the flow is a landing VC long and
+held at the stopped sink, more than the output stage reads ahead, so it has not
+been acknowledged. Every read of ``DRAINED`` in the 3,000 cycles after
+``FLOW_FENCE`` must give 0, and the test fails on a read of 1 or when the
+packet leaves the port. The sink then runs and the procedure goes on.
 
 The beats delivered per cycle over all ports are printed for a window before
 the fence, for the time from the fence to the reset and for a window after
@@ -1207,17 +1402,20 @@ delivered first, so that its numbering has moved on from 0.
      - a one-flit frame of the flow, accepted at the source before
        ``FLOW_FENCE`` and kept in the ingress until after ``FLOW_RESET``
    * - ``state_drain_unacked``
-     - a 16-flit packet of the flow waiting for region space at the stopped
-       sink of the port, and a short packet sent reserved right behind it
+     - a 16-flit packet of the flow held unacknowledged at the stopped sink of
+       the port, and a short packet sent ordered right behind it
 
-In ``state_drain_ingress`` a third port is stopped behind fillers that take
-its whole in-order region. The source sends it a 16-flit packet, which is sent
-open and waits for region space, and a 2-flit packet, which is sent reserved.
-A one-flit packet to the third port then waits at admission for the
-reservation, and the frame of the flow follows it at once. The frame must be
-accepted within 50 cycles, and the source must have sent one open and one
-reserved packet and handed three packets to admission (``RX_PACKETS``), so the
-frame is still in the ingress. It must neither land nor be delivered until the
+In ``state_drain_ingress`` a third port is stopped once the traffic to it has
+left the fabric. The leases that sources kept there are free, so the RECALLs
+of the source's requests bring them back. The source fills its share and the
+whole pool there with seven 48-flit packets and one of 8 flits, 86 pages, and
+a one-flit packet to the third port then waits at admission with no grant
+that could cover it, with the frame of the flow right behind it. The frame
+must be accepted within 50 cycles, and the source must have sent 1 open and
+7 ordered packets, waited at least once and handed 9 packets to admission
+(``RX_PACKETS``), so the frame is still in the ingress. The requests and the
+other waits depend on the lease the source kept from the traffic before and
+on the grant times, and are printed. It must neither land nor be delivered until the
 third port runs again, which happens after step 5. Six frames of the flow are
 restarted behind it. The held frame must be delivered first. No port shows the
 sequence number, so it is read from the landing probe
@@ -1229,16 +1427,19 @@ sequence and raises ``PROTOCOL``, which fails the ``IRQ_STATUS`` check. The
 numbers are checked after every other check of the test, so a miss at the
 probe does not hide the result at the ports.
 
-In ``state_drain_unacked`` the port of the flow is stopped behind fillers, so
-neither packet is acknowledged. The sink is released 3,000 cycles after
+In ``state_drain_unacked`` the port of the flow is stopped, and neither packet
+is acknowledged, because the first is longer than the output stage reads
+ahead. The sink is released 3,000 cycles after
 ``FLOW_FENCE`` at a rate of 10%, with at most 7 low cycles in a row, and
 ``DRAINED`` is read back to back from the first read until bit ``d`` is 1.
 The bit must read 0 at the first read and at every read set up before the
-sink has taken its first beat, because the held packet cannot be appended
-before then, and both heads must have landed when it reads 1. The two
-packets must not yet have been delivered at the ``FLOW_RESET`` write. They
-must be delivered ahead of the six frames restarted after the reset, whose
-heads must land with the numbers 0 to 5.
+sink has taken its first beat, because the held packet cannot be delivered
+before then, and both heads must have landed when it reads 1. A packet is
+acknowledged when its last flit is read from the store, so when the bit reads
+1 at most 5 beats of the two packets (the output stage) may still be waiting
+to be taken at the port, which carries nothing else. The two packets must be
+delivered ahead of the six frames restarted after the reset, whose heads must
+land with the numbers 0 to 5.
 
 Both tests also require ``IRQ_STATUS`` without ``FLOW_FENCED``, ``ERR_LOG1``
 at 0 after the clear of step 5 and ``RX_DROPS`` at 0 at every node, so a
@@ -1253,7 +1454,7 @@ recorded 2, 4 and 5, ``state_drain_unacked`` recorded 0, 1, 2 and 4) although
 every frame was delivered in order. A scratch build of the probe that also
 printed ``arrival_head`` found it low for exactly the missed numbers, and for
 901 of the 7,864 heads landed at all ports in ``state_drain_unacked``. With
-the probe on the link both tests record every number, and the reserved
+the probe on the link both tests record every number, and the ordered
 overtake tests record the same three heads at the same cycles.
 
 Deep drain counts
@@ -1266,72 +1467,36 @@ packet at a time. The flow runs between opposite corners of the mesh
 and no other traffic runs. The corner pair is drawn from the seed.
 
 Each stage stops the sink and sends a burst of one-beat frames in the four
-classes in turn, back to back, so that every class is in ordered mode before
-the in-order region of the port fills. Appended packets are acknowledged, so
-the region takes 64 packets (one per descriptor) and every later packet waits
-in the escape VCs of the path, unacknowledged. The first three stages send
-``65 + k`` frames for ``k`` of 40, 100 and 200. The last stage sends frames
-until the source has accepted none for 1,500 cycles, which is the deepest
-count the 4x4 build can hold. Each class holds at most ``16 * (H + 2)``, or
-128, one-flit packets in the escape VCs of the path, 512 in all.
+classes in turn, back to back. A one-beat packet costs 2 pages, and the source
+holds at most its share and the pool, 86 pages, so 43 packets are held in the
+store, and up to 5 more can be read ahead into the output stage and
+acknowledged. The first three stages send ``5 + k`` frames for ``k`` of 10,
+25 and 40. The last stage sends frames until the source has accepted none for
+1,500 cycles, and the source must have sent 43 to 48 packets.
 
-The packets sent are the sum of ``OPEN_SENT``, ``ORDERED_SENT`` and
-``RESERVED_SENT`` of the source. A packet that is appended and not delivered
-holds an in-order descriptor or the single slot of the source, so at most 64
-such packets exist, or 65 when a reserved packet was sent in the stage. The
+The packets sent are the sum of ``OPEN_SENT`` and ``ORDERED_SENT`` of the
+source. A packet is acknowledged when it is read from the store, so the
 checks are:
 
-* While the packets sent less the frames delivered exceed that number, at
-  least one packet is unacknowledged, and every read must give 0.
-* Once every frame has been sent and at most 64 are undelivered, every packet
-  is appended, and the bit must read 1 within 2,000 cycles.
+* While the packets sent less the frames delivered exceed 5, at least one
+  packet is unacknowledged, and every read must give 0.
+* Once every frame has been delivered, the bit must read 1 within 2,000
+  cycles.
 
 The bit is read 8 times at full depth. The sink then takes one frame at a time
 (one cycle of TREADY until a frame is taken), and 100 cycles after each frame
-the bit is read and checked. When it has read 1, the sink runs at full rate
-and the bit must read 1 again after the last frame. Every frame must be
-delivered in order, and the counters and ``IRQ_STATUS`` are checked at the end
-as in the other top-level tests.
+the bit is read and checked, until at most 5 frames are undelivered. The sink
+then runs at full rate and the bit must read 1 after the last frame. Every
+frame must be delivered in order, and the counters and ``IRQ_STATUS`` are
+checked at the end as in the other top-level tests.
 
-``drain_deep_output_stage`` runs the same stages with ``+extra=5``, which is the
-rule of the interface specification once the packets freed at the store read and
-still held in the output stage are counted (at most 5, see the Acknowledgements
-section of the interface specification). It passes for seed 134, with the last
-stage at 573 frames sent.
+``drain_deep_output_stage`` and ``drain_deep_relaxed`` run the same stages
+with ``+extra=5`` and ``+extra=8``, which allow that many more packets to be
+acknowledged before a read of 1 fails. They are weaker than the rule above.
 
-``drain_deep_relaxed`` runs the same stages with ``+extra=8``, which allows 8
-more acknowledged packets before a read of 1 fails. It is weaker than the rule
-above, so it still follows from the specification, and it lets the stages run
-to the end past the failure below.
-
-The table gives ``make test`` for seed 134, flow 3 to 12, with
-``+extra=8``. In every stage the bit read 1 at the first read after the step
-that left 64 frames undelivered.
-
-==========  ===========  ========================  ======================  ===========
-Stage       Frames sent  Open, ordered, reserved   Unacknowledged at hold  Frame steps
-==========  ===========  ========================  ======================  ===========
-40          105          6, 97, 2                  at least 40             41
-100         165          6, 157, 2                 at least 100            101
-200         265          6, 257, 2                 at least 200            201
-until full  573          6, 565, 2                 at least 508            515
-==========  ===========  ========================  ======================  ===========
-
-In the last stage 579 frames were accepted or presented, and the other 6 were
-sent during the steps. All 1,114 frames were delivered in order, and the
-counters agree. The run took 69 s.
-
-``drain_deep`` fails in the first stage and is listed as a known failure.
-Before any frame was delivered, the source sent two of its 105 packets
-reserved, although a reservation returns only after its packet is delivered
-or retired. After 36 single-frame steps, with 69 frames undelivered, the bit
-reads 1, where at most 65 of them can have been appended. The bit read 0 at
-every earlier step. Both results fit an egress that frees descriptors and the
-reservation before the frame is taken at the port, and the second also fits a
-count that falls early. The ports cannot tell the two apart. Note that the
-relaxed run reads the bit only while more than 73 frames are undelivered, that
-is with at least 9 packets unacknowledged, so the last 8 counts above zero are
-read only by the strict test, which fails there.
+The results of the previous protocol, under which appended packets were
+acknowledged and 64 descriptors bounded the count, no longer apply, and the
+tests have not run against the held-space design.
 
 Damage beside a pending write-back
 ----------------------------------
@@ -1341,7 +1506,7 @@ word cancels its pending write-back, so ``state_writeback_lost`` damages
 stored copies in place through a probe bound to every ``phk_ram_ecc`` of the
 tile (``dv/top/phk_state_poke.sv``). It works on the table 0 word of one flow
 in the acknowledgement RAM of the source. The flow sends an 8-flit packet and
-a short one right behind it, which is sent reserved, and the source then sends
+a short one right behind it, which is sent ordered, and the source then sends
 one one-flit frame to each of its 63 other flows, so heads write that RAM in
 nearly every cycle. One copy of the word is damaged (two bits) in the cycle
 after the second packet's head writes it. The acknowledgement of the first
@@ -1375,57 +1540,65 @@ one ``TX_DISCARDS`` per retired packet and one ``TX_PACKETS`` per whole frame
 seen, and the first error logged must be its ``STALL`` or ``EGRESS_DROP``
 report.
 
-Reserved packets across a discard period
-----------------------------------------
+Ordered packets across a discard period
+---------------------------------------
 
-The ``reserved_overtake`` test makes a reserved packet reach its destination
-ahead of its open predecessor while the port goes through one discard
-period. Source (0,1) sends a 16-flit open packet of class 3 to port (1,2) with
-``xy_only`` set, so it turns north at router (1,1). Class 1 packets of 8 flits
-from (1,0) and (1,1) to (1,3) keep that north output requested in every cycle,
-and ``CLASS_WEIGHT`` gives class 3 weight 0, so the open packet waits there.
-``xy_only`` is then cleared and the same source sends a 4-flit packet of the
-flow, which is sent reserved and goes north first, around the waiting one.
-A 32-flit frame from (2,2) is held at the stopped sink until the port enters
-discard with ``STALL_LIMIT`` at 300. The sink is started again, and 300 cycles
-after the closing beat the flood stops and the weights return to their reset
-values, which releases the open packet.
+The ``ordered_overtake`` tests make an ordered packet reach its destination
+ahead of its open predecessor and wait there while the port goes through one
+discard period. Source (1,1) sends a 16-flit open packet of class 3 to port
+(2,2), and ``CLASS_WEIGHT`` gives class 3 weight 0. Two floods of 64-flit
+frames in classes 0 to 2 run with ``xy_only`` set, each from two sources
+through one link, so that the link is requested in every cycle: from (0,1)
+to (3,1) and from (2,1) to (3,0) through the east output of (2,1), and from
+(0,2) to (3,2) and from (1,2) to (3,3) through the east output of (1,2). Each
+source is the only one sending to its port and holds space there for
+several frames, so neither flood stops for acknowledgements. The open head
+is sent once the two ports of each flood have taken at least 380 beats
+together in 400 cycles. ``xy_only`` is cleared only while the open head is routed. The backlog of the row 1 flood
+fills the class 0 to 2 VCs of the input of (2,1) behind the east link of
+(1,1), so the open head finds fewer free credits east, turns north and waits
+at the east output of (1,2). The row 1 flood then ends, and the second packet
+of the flow, 4 flits, is sent ordered on the escape path east and north round
+the held one. A 32-flit frame from (2,3) is held at the stopped sink until
+the port enters discard with ``STALL_LIMIT`` at 300. The sink is started
+again, and 300 cycles after the closing beat the row 2 flood stops and the
+weights return to their reset values, which releases the open packet.
 
-=============================  ==================================================
-Test                           Reserved packet
-=============================  ==================================================
-``reserved_overtake_discard``  sent after discard entry, 400 cycles before the
-                               sink is started again
-``reserved_overtake_slot``     sent 400 cycles before the sink is stopped
-=============================  ==================================================
+============================  ==================================================
+Test                          Ordered packet
+============================  ==================================================
+``ordered_overtake_discard``  sent after discard entry, 400 cycles before the
+                              sink is started again
+``ordered_overtake_slot``     sent 400 cycles before the sink is stopped
+============================  ==================================================
 
-Both packets must be delivered, the reserved one after its predecessor. The
-test fails as not exercising the case when the open packet is delivered before
-its release or is retired, when the reserved packet was not sent with the
-margin above, when the source counts other than one open and one reserved
-packet, or when the port counts other than one stall event. The 400 cycles
-are many times the zero-load latency of the reserved packet's two hops, on a
-path without other traffic.
+Both packets must be delivered, the ordered one after its predecessor. The
+test fails as not exercising the case when the open packet passes the flood
+before its release or is retired, when the ordered packet was not sent with
+the margin above, when the source counts other than one open and one ordered
+packet with no request or wait, or when the port counts other than one stall
+event. The 400 cycles are many times the zero-load latency of the ordered
+packet's two hops.
 
-The ports do not show which way the reserved packet went, so a probe bound
-to every egress landing unit (``dv/top/phk_landing_probe.sv``) records the
-source, class, sequence number and mode of each head that lands there. When
-the flood stops, the reserved head must have landed at the port and the open
-head must not. At the end the open head must have landed after the reserved
-one, carrying the sequence number before it, and exactly three heads must
-have landed at the port. With the flood left out of a scratch copy of the
-test, the open packet lands at cycle 552, its acknowledgement returns before
-the second packet is sent, and both tests fail at the first of these checks.
-On main the reserved head lands at cycle 1,088 and the open head at cycle
-1,794 in ``reserved_overtake_discard``, and at cycles 777 and 1,894 in
-``reserved_overtake_slot``.
+The ports do not show which way a packet went, so a probe bound to every
+egress landing unit (``dv/top/phk_landing_probe.sv``) records the source,
+class, sequence number and mode of each head that lands there. When the flood
+stops, the ordered head must have landed at the port and the open head must
+not. At the end the open head must have landed after the ordered one,
+carrying the sequence number before it, and exactly three heads must have
+landed at the port. An egress that retires a waiting packet at discard entry,
+or appends it before its predecessor, fails the delivery checks.
 
-Built with the
-egress rule that retired a slot packet held at discard entry or written in
-discard, both tests fail because the reserved packet is retired after its
-predecessor is delivered (the open packet leaves the port at cycle 1,895 in
-``reserved_overtake_slot``), which shows that the reserved packet reached the
-egress first.
+The route of the open head depends on the credit counts that the row 1 flood
+leaves at (1,1), which the specification states only as a preference. With
+288-flit flood frames each source waited for an acknowledgement between
+frames, and with two sources sharing one destination pool the backlog did
+not reliably reach (1,1), so in both cases the open head went east and
+landed before its release. With one destination per source both tests pass.
+In ``ordered_overtake_discard`` the ordered head landed at about cycle 3,863
+and the open head at about 4,573, after its release at 4,555, and in
+``ordered_overtake_slot`` at about 3,999 and 5,115 (release at 5,103). Each
+run took about 10 s.
 
 Progress bound under a hot spot
 -------------------------------
@@ -1740,22 +1913,30 @@ Held at the source
 ~~~~~~~~~~~~~~~~~~
 
 The ``bound_weighted_held`` line covers design review row R7-3. Sources 12 to
-15 do not take part in the hot spot. Each sends an 8-flit open packet, an
-8-flit reserved packet, a packet of 4 to 7 flits (one length per source) and
-a 288-flit frame ``P``, all of the slow class. The third packet waits at
-admission until the first two are sequenced at port 0, which takes a whole
-round of the slow class. When that packet fits in the ingress queue, ``P`` is
-presented and its first beat is held for the whole wait. The depth of the
-queue is not visible from the ports, so the lengths are swept. The test fails
-unless the first beat of one ``P`` is held for more than 63,472 cycles. The
-watchdog then holds ``P`` to its bound from the cycle its first beat is taken,
-with every packet to port 0 not yet delivered or retired counted ahead of it
-(condition 3).
+15 do not take part in the hot spot, and ``STALL_LIMIT`` is 0. Before the hot
+spot starts, the sink of port 2 is stopped and node 1 sends it a 48-flit
+packet and a 288-flit packet, which take its standing share and 72 of the 74
+pages of its pool. Each of sources 12 to 15 then sends to port 2 a 48-flit
+packet, which fills its share there, and a packet of 4 to 7 flits (one length
+per source), followed by a 288-flit frame ``P`` to port 0, all of the slow
+class. The short packet cannot be covered by the 2 free pages of the pool,
+and no acknowledgement comes from the stopped port, so it waits at admission
+with TREADY low (see the known limitation of a stopped port). When that
+packet fits in the ingress queue, ``P`` is presented and its first beat is
+held until the sink of port 2 is started again, 72,000 cycles after the
+frames were handed over (``+held_cycles``). The depth of the queue is not
+visible from the ports, so the lengths are swept. The test fails unless the
+first beat of one ``P`` is held for more than 63,472 cycles. The watchdog then
+holds ``P`` to its bound from the cycle its first beat is taken, with every
+packet to port 0 not yet delivered or retired counted ahead of it
+(condition 3). Only the frames to port 0 enter the figures of the slow class.
 
-The first beat was held at the source with the 5-flit packet (node 13). With
-4 flits the first beat of ``P`` was taken at once, and with 6 or 7 flits the
-third packet held the stream, so ``P`` was presented only when the wait ended. The hold ends when the sources stop, because the
-slow class then has the port.
+The first beat was held with the 5-flit packet (node 13), from cycle 520 to
+cycle 72,795, and ``P`` left port 0 18,588 cycles later against a bound of
+2,367,718 cycles (20,448 flits ahead). With 4 flits the first beat of ``P``
+was taken at once, and with 6 or 7 flits the short packet held the stream,
+so ``P`` was presented only when the wait ended. The run delivered 389 frames,
+31 of them of the slow class to port 0, 5 past the zero band, in 188 s.
 
 Flow reset, reset, fair share and port rate cases
 -------------------------------------------------
@@ -1785,13 +1966,21 @@ frame, cycle or counter that differs.
        frames. Every other flow, ``(s, d, c + 1)`` included, must deliver
        every frame once and in order within the progress bound, and every
        frame of ``(s, d, c + 1)`` accepted after the last reset must arrive. A
-       head not yet sent waits only for packets sent before it, whose
-       acknowledgements leave their destination by the time they are
-       delivered. A beat presented at port ``s`` and not taken must
-       therefore be taken within ``8 * D + 256`` cycles of the latest
+       head not yet sent waits for the packets of its source sent before it,
+       or for the grant of its request. A beat presented at port ``s`` and not
+       taken must be taken within ``8 * D + 256`` cycles of the latest
        delivery, or bound when not delivered, of the packets accepted from
        ``s`` before the wait began whose heads the admission probe has seen,
-       or within that allowance alone when there are none. The bound of a
+       or within that allowance alone when there are none, or else within a
+       grant allowance of the latest delivery or bound of any packet to the
+       destination of the waiting head. The grant allowance is
+       ``NODES * (2 * NODES + 4 * M + 8)`` with ``M`` taken as
+       ``2 * (128 + NODES) + 4 * D``: once no packet to that destination is
+       in the fabric, each chosen request there is granted after its
+       RECALLs and returns, and at most ``NODES - 1`` are chosen before the
+       head's own. The allowance is about 20,600 cycles in the 4x4 build, so
+       the check mainly finds a head that never leaves once the other
+       sources have stopped. The bound of a
        frame of the reset flow is kept for this check only. Counters are checked per node except
        those that depend on the reset flow (the mode counters of ``s`` and
        the total of counters 13 to 15), and ``PROTOCOL`` and ``EGRESS_DROP``
@@ -1862,13 +2051,13 @@ frame, cycle or counter that differs.
        length.
    * - ``lone_source_classes_seed1``, ``lone_source_classes_seed2``
      - One source sends and every sink is ready. After 320 cycles without a
-       transfer at any port, more than two idle periods, so that every flow
-       is idle, it sends 1,200 1-flit frames of full beats back to back, each
+       transfer at any port, so that no packet of any flow is outstanding, it
+       sends 1,200 1-flit frames of full beats back to back, each
        to a destination drawn from the 15 other ports in a class drawn from 0
        to 3 (60 flows). After another 320 idle cycles it sends 600 2-flit
        frames in the same way. Each phase prints its rate at the ingress and
-       the packets of the source sent open, reserved and ordered and those
-       that waited at admission, read from its counters. Every phase must
+       the packets of the source sent open and ordered, its requests and the
+       packets that waited at admission, read from its counters. Every phase must
        take at least 0.90 flit per cycle, the threshold of ``lone_source``.
        The tests run sources 1 and 8.
    * - ``stopped_sink_unlimited_seed1`` to ``_seed4``

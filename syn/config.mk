@@ -17,7 +17,7 @@ MESH ?= 8
 # sizes, over the file lists named here and the package, interface and primitive lists.
 LISTS_ingress = rtl/ingress/ingress.f
 LISTS_csr = rtl/csr/csr.f
-FILES_admit = rtl/admit/phk_admit_drain.sv rtl/admit/phk_admit.sv
+FILES_admit = rtl/admit/phk_admit.sv
 FILES_ack_router = rtl/admit/phk_ack_router.sv
 FILES_tile_stats = rtl/top/phk_tile_stats.sv
 LISTS_router = rtl/router/router.f
@@ -34,9 +34,13 @@ PARAMS_fabric = MESH_X $(MESH) MESH_Y $(MESH)
 
 # Egress units with flat ports are their own top, with the sizes that phk_egress gives
 # them in the 8x8 build.
-EGRESS_UNITS = landing decide writer pages desc reader output
+EGRESS_UNITS = landing decide writer pages desc reader output grant
 $(foreach unit,$(EGRESS_UNITS),$(eval LISTS_egress_$(unit) = rtl/egress/egress.f))
 PARAMS_egress_decide = NODES 64
+PARAMS_egress_grant = NODES 64
+# The egress list does not hold the grant unit, so it is named here as well. The
+# class queues are inside the reader and are laid out with it.
+FILES_egress_grant = rtl/egress/phk_egress_grant.sv
 TOP_egress_pages = phk_egress_pages
 PARAMS_egress_desc = DESCS 128
 

@@ -7,5 +7,4 @@
 -f rtl/admit/admit.f
 dv/common/phk_fault_pkg.sv
 dv/common/phk_fault.cpp
-dv/admit/tb_admit_pkg.sv
 dv/admit/tb_admit.sv

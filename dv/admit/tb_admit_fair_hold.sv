@@ -19,7 +19,8 @@ module tb_admit_fair_hold;
 
   phk_inject_if inject ();
   phk_link_if link ();
-  phk_ack_if ack ();
+  phk_space_if space_in ();
+  phk_space_if space_out ();
   phk_stat_if stat ();
 
   phk_admit #(
@@ -33,7 +34,8 @@ module tb_admit_fair_hold;
       .cfg      (cfg),
       .inject   (inject),
       .to_router(link),
-      .ack_in   (ack),
+      .space_in (space_in),
+      .space_out(space_out),
       .stat     (stat),
       .drained  (drained)
   );
@@ -143,8 +145,9 @@ module tb_admit_fair_hold;
     rst_n = 1'b0;
     inject.valid = 1'b0;
     inject.flit = '0;
-    ack.valid = 1'b0;
-    ack.msg = '0;
+    space_in.valid = 1'b0;
+    space_in.msg = '0;
+    space_out.ready = 1'b1;
     held_credits = 0;
     release_one = 1'b0;
     head_dest.delete();

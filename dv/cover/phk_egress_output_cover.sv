@@ -4,7 +4,6 @@ module phk_egress_output_cover (
     input logic enter,
     input logic leave,
     input logic stall_hit,
-    input logic wait_hit,
     input logic enabled,
     input logic discarding,
     input logic load_closing,
@@ -16,9 +15,6 @@ module phk_egress_output_cover (
   // discard entry, one criterion each
   enter_on_stall :
   cover property (@(posedge clk) disable iff (!rst_n) enter && stall_hit);
-
-  enter_on_region_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) enter && wait_hit && !stall_hit);
 
   enter_on_disable :
   cover property (@(posedge clk) disable iff (!rst_n) enter && !enabled);
@@ -42,7 +38,6 @@ bind phk_egress_output phk_egress_output_cover u_output_cover (
     .enter       (enter),
     .leave       (leave),
     .stall_hit   (stall_hit),
-    .wait_hit    (wait_hit),
     .enabled     (enabled),
     .discarding  (discard_q),
     .load_closing(load_closing),

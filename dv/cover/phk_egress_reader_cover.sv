@@ -6,7 +6,7 @@ module phk_egress_reader_cover (
     input logic head_ready
 );
 
-  // a promoted slot pushed alone into an empty ready queue is read before it is taken
+  // a promoted packet appended alone to idle queues is read before it is taken
   head_waits_for_read :
   cover property (@(posedge clk) disable iff (!rst_n) load && head_valid && !head_ready);
 

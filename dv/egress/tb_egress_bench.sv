@@ -8,8 +8,7 @@ module tb_egress_bench
 );
 
   localparam int unsigned NODES = MESH_X * MESH_Y;
-  localparam int unsigned RES_FLITS = PAGE_FLITS * res_pages(NODES);
-  localparam int unsigned REGION_FLITS = PAGE_FLITS * inorder_pages(NODES);
+  localparam int unsigned SHARE_FLITS = PAGE_FLITS * share_pages(NODES);
 
   logic clk;
   logic rst_n;
@@ -17,7 +16,8 @@ module tb_egress_bench
 
   phk_link_if link ();
   phk_axis_if #(.USER_W(M_TUSER_W)) axis ();
-  phk_ack_if ack ();
+  phk_space_if space_out ();
+  phk_space_if space_in ();
   phk_stat_if stat ();
 
   phk_egress #(
@@ -30,7 +30,8 @@ module tb_egress_bench
       .cfg        (cfg),
       .from_router(link),
       .m_axis     (axis),
-      .ack_out    (ack),
+      .space_out  (space_out),
+      .space_in   (space_in),
       .stat       (stat)
   );
 
@@ -106,7 +107,13 @@ module tb_egress_bench
   longint watchdog;
   longint decided[int];
   longint promoted[$];
-  longint slot_released[$];
+  // chosen source of the grant unit when an acknowledgement was taken while its request
+  // waited, otherwise -1
+  int wanted_loaded[$];
+  int unsigned chosen_acks = 0;
+  int unsigned other_wanted_acks = 0;
+  space_msg_t arrived[$];
+  bit message_hold = 1'b0;
   bit discard_seen = 1'b0;
   longint discard_left = -1;
   bit release_reset = 1'b0;
@@ -190,45 +197,53 @@ module tb_egress_bench
       end
       last_activity = cycle;
     end
-    if (ack.valid && ack.ready) begin
-      model.ack(ack.msg, cycle);
+    if (space_out.valid && space_out.ready) begin
+      space_msg_t msg = space_out.msg;
+      if (msg.kind == SPACE_ACK) begin
+        if (wanted_loaded.size() == 0) begin
+          model.fail("acknowledgement never loaded");
+        end else begin
+          int chosen = wanted_loaded.pop_front();
+          if (msg.wanted != (chosen >= 0 && int'(msg.dest) != chosen))
+            model.fail($sformatf({"acknowledgement to %0d with wanted %0d, the grant unit ",
+                                  "waiting for source %0d when it was sent"}, msg.dest,
+                                 msg.wanted, chosen));
+          if (chosen >= 0 && int'(msg.dest) == chosen) chosen_acks++;
+          if (chosen >= 0 && int'(msg.dest) != chosen) other_wanted_acks++;
+        end
+      end
+      arrived.push_back(msg);
       last_activity = cycle;
     end
+    if (u_dut.u_decide.ack_pop)
+      wanted_loaded.push_back(u_dut.wanted ? int'(u_dut.u_grant.chosen_source_q) : -1);
     for (int c = 0; c < NUM_COUNTERS; c++) counters[c] += stat.inc[c];
     if (stat.err_seen[ERR_PROTOCOL]) protocol_reports++;
     if (stat.err.valid && stat.err.kind == ERR_PROTOCOL) protocol_detail = stat.err.detail;
     check_report();
   endtask
 
-  // sources send by the admission rules, one flit per cycle each
+  // Sources send into the space they hold, one flit per cycle each. A packet sent ordered
+  // follows the escape path of its flow, and an open one any path. A message from the egress
+  // acts after the decisions of its cycle. Requests and returns go to the grant unit one per
+  // cycle.
   task automatic run_sources();
     for (int s = 0; s < NODES; s++) begin
       tb_packet p;
-      int mode;
       int unsigned k;
       if (source_queue[s].size() == 0 || cycle < source_busy[s]) continue;
       p = source_queue[s][0];
       if (cycle < p.earliest) continue;
-      if (p.force_mode >= 0) begin
-        mode = p.force_mode;
-        // a directed mode waits until the admission rules allow it
-        if (!model.legal(p, mode_e'(mode), source_waited[s])) begin
-          source_waited[s] = 1'b1;
-          continue;
-        end
-      end else begin
-        mode = model.choose(p, source_waited[s]);
-        if (mode < 0) begin
-          source_waited[s] = 1'b1;
-          continue;
-        end
+      if (!model.admit(p)) begin
+        source_waited[s] = 1'b1;
+        continue;
       end
       void'(source_queue[s].pop_front());
       source_waited[s] = 1'b0;
-      model.send(p, mode_e'(mode), cycle);
+      model.send(p, cycle);
       k = tb_model::key(p.src, p.cls);
       p.arrival = cycle + ((p.delay >= 0) ? p.delay : $urandom_range(max_delay, 1));
-      if (mode == MODE_ORDERED) begin
+      if (p.mode == MODE_ORDERED && p.force_escape != 0) begin
         if (p.arrival <= ordered_arrival[k]) p.arrival = ordered_arrival[k] + 1;
         ordered_arrival[k] = p.arrival;
         p.vc = escape_vc(CLASS_W'(p.cls));
@@ -247,6 +262,13 @@ module tb_egress_bench
         network.delete(i);
         i--;
       end
+    end
+    foreach (arrived[i]) model.space(arrived[i], cycle);
+    arrived.delete();
+    space_in.valid <= 1'b0;
+    if (model.to_send.size() != 0 && !message_hold) begin
+      space_in.valid <= 1'b1;
+      space_in.msg <= model.to_send.pop_front();
     end
   endtask
 
@@ -468,13 +490,10 @@ module tb_egress_bench
       // the outputs sampled at a one-edge reset belong to the traffic before it
       if (reset_edge) reset_edge = 1'b0;
       else sample_outputs();
-      if (u_dut.u_decide.take && u_dut.u_decide.hdr.src == NODE_W'(1) &&
-          u_dut.u_decide.hdr.cls == '0)
-        decided[int'(u_dut.u_decide.hdr.seq)] = cycle - 1;
-      if (u_dut.u_decide.promote && u_dut.u_decide.hdr.src == NODE_W'(1))
-        promoted.push_back(cycle - 1);
-      if (u_dut.retire.slot_valid && u_dut.retire.slot_src == NODE_W'(1))
-        slot_released.push_back(cycle - 1);
+      if (u_dut.u_decide.take && u_dut.u_decide.hdr_q.src == NODE_W'(1) &&
+          u_dut.u_decide.hdr_q.cls == '0)
+        decided[int'(u_dut.u_decide.hdr_q.seq)] = cycle - 1;
+      if (u_dut.u_decide.promote_append) promoted.push_back(cycle - 1);
       if (discard_seen && !u_dut.discard) discard_left = cycle - 1;
       discard_seen = u_dut.discard;
       run_sources();
@@ -483,7 +502,7 @@ module tb_egress_bench
       if (store_upset_percent != 0) upset_store();
       watch_upset_target();
       axis.tready <= !sink_block && ($urandom_range(99) < ready_percent);
-      ack.ready   <= ($urandom_range(99) < ack_ready_percent);
+      space_out.ready <= ($urandom_range(99) < ack_ready_percent);
       if (cycle > watchdog) begin
         $display("TEST FAILED: watchdog after %0d cycles", cycle);
         $fatal(1);
@@ -515,9 +534,11 @@ module tb_egress_bench
     payload_flip = '0;
     hdr_flip = '0;
     axis.tready = 1'b0;
-    ack.ready = 1'b0;
+    space_out.ready = 1'b0;
+    space_in.valid = 1'b0;
+    space_in.msg = '0;
     repeat (4) @(posedge clk);
-    if (axis.tvalid !== 1'b0 || link.credit_valid !== 1'b0 || ack.valid !== 1'b0)
+    if (axis.tvalid !== 1'b0 || link.credit_valid !== 1'b0 || space_out.valid !== 1'b0)
       model.fail("output active during reset");
     rst_n <= 1'b1;
   endtask
@@ -578,7 +599,8 @@ module tb_egress_bench
     wait_drained(400);
   endtask
 
-  // first flit in to tvalid with the ready queue empty and the output idle
+  // first flit in to tvalid with the ready queue empty and the output idle, two cycles because
+  // the head is compared with its expected number before it goes past the store
   task automatic test_latency();
     int unsigned rounds = 40;
     int worst = 0;
@@ -590,7 +612,7 @@ module tb_egress_bench
       p.delay = 1;
       wait_drained(20);
       if (p.first_beat_cycle - p.head_cycle > worst) worst = p.first_beat_cycle - p.head_cycle;
-      if (p.mode != MODE_RESERVED && p.first_beat_cycle - p.head_cycle != 1) begin
+      if (p.first_beat_cycle - p.head_cycle != 2) begin
         model.fail(
             $sformatf(
             "%s first beat %0d cycles after its head", p.name(), p.first_beat_cycle - p.head_cycle
@@ -600,44 +622,63 @@ module tb_egress_bench
     $display("bypass latency: worst %0d cycle(s) from head on the link to tvalid", worst);
   endtask
 
-  // one-flit packets back to back, one flit per cycle in and out
+  // One-flit packets back to back, one flit per cycle in and out. The sources offer the port
+  // rate between them, one packet a cycle in turn, so they stay within their shares. With
+  // +hot=1 each source sends as fast as its space allows instead. Every source then runs
+  // short and asks, and the GRANT and RECALL messages take turns with the acknowledgements at
+  // the message port, which one-flit packets fill alone. The link is then checked against the
+  // messages the port carried, one a cycle.
   task automatic test_line_rate();
     int unsigned packets = 4000;
     bit disable_port = 1'b0;
-    int unsigned sources = NODES;
+    bit hot = 1'b0;
+    int unsigned sources = NODES - 1;
     int unsigned classes = NUM_CLASSES;
     longint first_in;
     longint last_in;
     longint last_out;
     longint link_flits;
     longint out_flits;
+    longint offered;
+    int unsigned messages_first;
+    int unsigned messages_last;
     int idle_empty = 0;
     int idle_credit = 0;
     int idle_other = 0;
     void'($value$plusargs("packets=%d", packets));
     void'($value$plusargs("disable=%d", disable_port));
+    void'($value$plusargs("hot=%d", hot));
     void'($value$plusargs("sources=%d", sources));
     void'($value$plusargs("classes=%d", classes));
     ready_percent = 100;
     max_delay = 4;
     escape_percent = 0;
     if (disable_port) cfg.port_enable[NODE_ID] = 1'b0;
+    offered = cycle + 8;
     for (int n = 0; n < packets; n++) begin
-      tb_packet p = make((n + 1) % sources, (n / sources) % classes, 1);
-      // ordered packets use escape vcs, which take a new head right after a tail
-      p.force_mode = MODE_ORDERED;
+      int unsigned src = n % sources;
+      tb_packet p = make((src >= NODE_ID) ? src + 1 : src, (n / sources) % classes, 1);
+      // escape vcs take a new head right after a tail
+      p.force_escape = 1;
       p.droppable  = disable_port;
+      if (!hot) p.earliest = offered + n;
     end
     first_in = -1;
     last_in = 0;
     last_out = 0;
     link_flits = 0;
     out_flits = 0;
+    messages_first = 0;
+    messages_last = 0;
     while (!stimulus_done() || (cycle - last_activity) < 100) begin
       @(posedge clk);
       if (drive_valid) begin
-        if (first_in < 0) first_in = cycle;
+        if (first_in < 0) begin
+          first_in = cycle;
+          messages_first = model.acks_seen + model.grants_seen + model.recalls_seen;
+        end
         last_in = cycle;
+        messages_last = model.acks_seen + model.grants_seen + model.recalls_seen;
         link_flits++;
       end
       if (axis.tvalid && axis.tready) begin
@@ -658,287 +699,158 @@ module tb_egress_bench
     end
     $display("idle link cycles: %0d nothing queued, %0d no credit, %0d other", idle_empty,
              idle_credit, idle_other);
-    $display("link: %0d flits in %0d cycles, output: %0d flits by cycle %0d", link_flits,
-             last_in - first_in + 1, out_flits, last_out - first_in + 1);
-    if (last_in - first_in + 1 > link_flits + 16)
-      model.fail($sformatf(
-                 "link carried %0d flits in %0d cycles", link_flits, last_in - first_in + 1));
-    if (!disable_port && last_out - first_in + 1 > link_flits + 64 + 16)
-      model.fail($sformatf("output sent %0d flits by cycle %0d", out_flits, last_out - first_in));
-  endtask
-
-  // Predecessor admitted as its reserved successor lands, swept over the relative timing.
-  // By decision, the sweep measures when the successor is decided instead, which must
-  // include the cycle right after the expected number is written and the one after that.
-  task automatic test_predecessor_meets_reserved(bit by_decision);
-    int offsets[$];
-    bit hit[int];
-    cfg.stall_limit = '1;
-    ready_percent   = 100;
-    for (int k = 0; k < 24; k++) begin
-      tb_packet blocker;
-      tb_packet first;
-      tb_packet second;
-      longint   release_at;
-      longint   admitted = -1;
-      sink_block = 1'b1;
-      blocker = make(2, 1, REGION_FLITS - 2 * PAGE_FLITS);
-      blocker.force_mode = MODE_ORDERED;
-      blocker.delay = 1;
-      wait_cycles(REGION_FLITS);
-      first = make(1, 0, 5 * PAGE_FLITS);
-      first.force_mode = MODE_OPEN;
-      first.force_escape = 1;
-      first.delay = 1;
-      wait_cycles(40);
-      release_at = cycle + 20;
-      second = make(1, 0, 2 * PAGE_FLITS);
-      second.force_mode = MODE_RESERVED;
-      second.force_escape = 0;
-      second.delay = 1;
-      second.earliest = release_at - 4 + k;
-      while (cycle < release_at) @(posedge clk);
-      sink_block = 1'b0;
-      while (!decided.exists(
-          first.seq
-      ) || second.head_cycle < 0 || (by_decision && !decided.exists(
-          second.seq
-      )))
-      @(posedge clk);
-      admitted = decided[first.seq];
-      $display("round %0d: admitted %0d second head %0d", k, admitted, second.head_cycle);
-      if (by_decision) begin
-        offsets.push_back(int'(decided[second.seq] - admitted));
-        hit[int'(decided[second.seq]-admitted)] = 1'b1;
-      end else begin
-        offsets.push_back(int'(second.head_cycle - admitted));
-        hit[int'(second.head_cycle-admitted)] = 1'b1;
-      end
-      decided.delete(first.seq);
-      decided.delete(second.seq);
-      wait_drained(100);
-    end
-    foreach (offsets[i]) $write("%0d ", offsets[i]);
-    if (by_decision) begin
-      $display("= successor decision minus predecessor admission, per round");
-      for (int d = 1; d <= 2; d++) begin
-        if (!hit.exists(d)) model.fail($sformatf("relative timing %0d never reached", d));
-      end
+    $display("link: %0d flits in %0d cycles, output: %0d flits by cycle %0d, %0d messages", link_flits,
+             last_in - first_in + 1, out_flits, last_out - first_in + 1,
+             messages_last - messages_first);
+    if (hot) begin
+      if (last_in - first_in + 1 > messages_last - messages_first + 64)
+        model.fail($sformatf("%0d messages in %0d cycles of link traffic",
+                             messages_last - messages_first, last_in - first_in + 1));
+      if (idle_credit + idle_other > 16)
+        model.fail($sformatf("link idle %0d cycles with packets queued", idle_credit + idle_other));
     end else begin
-      $display("= successor head minus predecessor admission, per round");
-      for (int d = -1; d <= 1; d++) begin
-        if (!hit.exists(d)) model.fail($sformatf("relative timing %0d never reached", d));
-      end
+      if (last_in - first_in + 1 > link_flits + 16)
+        model.fail($sformatf(
+                   "link carried %0d flits in %0d cycles", link_flits, last_in - first_in + 1));
+      if (!disable_port && last_out - first_in + 1 > link_flits + 64 + 16)
+        model.fail($sformatf("output sent %0d flits by cycle %0d", out_flits, last_out - first_in));
     end
   endtask
 
-  // reserved successor promoted by its predecessor and read out at once, then the next
-  // reserved packet of the source takes the freed slot
-  task automatic test_promote_then_output();
-    int gaps[$];
-    int closest = -1;
+  // One flow sends back-to-back packets of two flits and then of three on its escape vc, one
+  // flit per cycle. Each phase must keep the link and the port at one flit per cycle, which
+  // needs the next head of the vc decided while the packet before it is still written.
+  task automatic test_line_rate_short();
+    int unsigned packets = 400;
+    int unsigned sizes[2] = '{2, 3};
+    int unsigned src = NODE_ID + 1;
+    void'($value$plusargs("packets=%d", packets));
     ready_percent = 100;
-    for (int k = 0; k < 12; k++) begin
-      tb_packet first;
-      tb_packet second;
-      tb_packet third;
-      int unsigned promotions;
-      promotions = promoted.size();
-      first = make(1, 0, 1 + k % 3);
-      first.force_mode = MODE_OPEN;
-      first.force_escape = 1;
-      first.delay = 40;
-      // from round 6 the successor carries an error tail, so it leaves the slot as soon as
-      // the reader reaches it
-      second = make(1, 0, (k < 6) ? 1 + (k / 3) % 2 : 4);
-      second.force_mode = MODE_RESERVED;
-      second.force_escape = 0;
-      second.delay = 1;
-      if (k >= 6) begin
-        second.error_tail = 1'b1;
-        second.flits = 2 + k % 2;
-        second.fill();
+    escape_percent = 0;
+    foreach (sizes[phase]) begin
+      longint offered = cycle + 8;
+      longint first_in = -1;
+      longint last_in = 0;
+      longint first_out = -1;
+      longint last_out = 0;
+      longint link_flits = 0;
+      longint out_flits = 0;
+      int idle_empty = 0;
+      int idle_credit = 0;
+      for (int n = 0; n < packets; n++) begin
+        tb_packet p = make(src, 1, sizes[phase]);
+        p.force_escape = 1;
+        p.delay = 2;
+        p.earliest = offered + n * sizes[phase];
       end
-      third = make(1, 0, 1 + k % 2);
-      third.force_mode = MODE_RESERVED;
-      third.force_escape = k % 2;
-      third.delay = 1;
-      wait_drained(60);
-      if (promoted.size() != promotions + 1) begin
-        model.fail($sformatf("round %0d: %0d promotions", k, promoted.size() - promotions));
-      end else begin
-        int gap = -1;
-        foreach (slot_released[i]) begin
-          if (slot_released[i] >= promoted[$] && (gap < 0 || slot_released[i] - promoted[$] < gap))
-            gap = int'(slot_released[i] - promoted[$]);
+      while (!stimulus_done() || (cycle - last_activity) < 100) begin
+        @(posedge clk);
+        if (drive_valid) begin
+          if (first_in < 0) first_in = cycle;
+          last_in = cycle;
+          link_flits++;
+        end else if (first_in >= 0 && !stimulus_done()) begin
+          if (vc_queue[escape_vc(CLASS_W'(1))].size() == 0) idle_empty++;
+          else idle_credit++;
         end
-        gaps.push_back(gap);
-        if (gap >= 0 && (closest < 0 || gap < closest)) closest = gap;
+        if (axis.tvalid && axis.tready) begin
+          if (first_out < 0) first_out = cycle;
+          last_out = cycle;
+          out_flits++;
+        end
       end
-      if (!third.released) model.fail($sformatf("round %0d: next reserved packet not released", k));
+      $display("%0d-flit packets: link %0d flits in %0d cycles (idle %0d empty, %0d no credit), output %0d flits in %0d cycles",
+               sizes[phase], link_flits, last_in - first_in + 1, idle_empty, idle_credit,
+               out_flits, last_out - first_out + 1);
+      if (out_flits != packets * sizes[phase])
+        model.fail($sformatf("%0d of %0d flits sent", out_flits, packets * sizes[phase]));
+      if (last_in - first_in + 1 > link_flits + 16)
+        model.fail($sformatf("link carried %0d flits of %0d-flit packets in %0d cycles", link_flits,
+                             sizes[phase], last_in - first_in + 1));
+      if (last_out - first_out + 1 > out_flits + 16)
+        model.fail($sformatf("output sent %0d flits of %0d-flit packets in %0d cycles", out_flits,
+                             sizes[phase], last_out - first_out + 1));
     end
-    foreach (gaps[i]) $write("%0d ", gaps[i]);
-    $display("= cycles from promotion to the slot release, per round");
-    // the ready queue and the reader register lie between promotion and release
-    if (closest < 0 || closest > 3)
-      model.fail($sformatf("slot released no sooner than %0d cycles after promotion", closest));
   endtask
 
-  // the reserved packet of a source finishes its output as an in-order head of the same
-  // source is decided, swept over the relative timing
-  task automatic test_release_beside_decision();
-    int offsets[$];
-    bit hit[int];
+  // Two sources send one-flit packets to the port as fast as their space allows, so both keep
+  // asking ahead and most chosen requests wait for the pool. Acknowledgements to the chosen
+  // source then carry no wanted flag and those to the other source do, so the chosen source
+  // keeps its lease until its grant arrives.
+  task automatic test_wanted_other();
+    int unsigned packets = 3000;
+    void'($value$plusargs("packets=%d", packets));
+    ready_percent = 100;
+    max_delay = 4;
+    escape_percent = 0;
+    for (int n = 0; n < 2 * packets; n++) begin
+      tb_packet p = make((n % 2 == 0) ? 1 : 2, 1, 1);
+      p.force_escape = 1;
+    end
+    wait_drained(100);
+    $display("%0d acknowledgements to the chosen source while its request waited, %0d wanted ones to the other",
+             chosen_acks, other_wanted_acks);
+    if (chosen_acks < 200 || other_wanted_acks < 200)
+      model.fail("too few acknowledgements while a chosen request waited");
+  endtask
+
+  // One-flit packets of the four classes in turn, first held behind a stopped sink so that
+  // every class queue fills, then drained with the sink ready every cycle. With equal weights
+  // the reader changes class on most packets and must still send one flit every cycle from
+  // the first beat after the release to the last.
+  task automatic test_class_line_rate();
+    int unsigned packets = 3000;
+    int unsigned hold = 400;
+    longint first_out = -1;
+    longint last_out = -1;
+    int unsigned out_flits = 0;
+    int unsigned switches = 0;
+    int unsigned queued_classes = 0;
+    int last_cls = -1;
+    int unsigned held = 0;
+    longint held_out = -1;
+    void'($value$plusargs("packets=%d", packets));
+    void'($value$plusargs("hold=%d", hold));
+    ready_percent = 100;
+    max_delay = 4;
+    escape_percent = 0;
     cfg.stall_limit = '1;
-    ready_percent   = 100;
-    for (int k = 0; k < 16; k++) begin
-      tb_packet reserved;
-      tb_packet follower;
-      tb_packet next;
-      longint   start;
-      longint   released_at;
-      sink_block = 1'b1;
-      start = cycle;
-      slot_released.delete();
-      reserved = make(1, 0, 2 * PAGE_FLITS);
-      reserved.force_mode = MODE_RESERVED;
-      reserved.force_escape = 0;
-      reserved.delay = 1;
-      follower = make(1, 0, 1);
-      follower.force_mode = MODE_ORDERED;
-      follower.delay = 1;
-      follower.earliest = start + 60;
-      wait_cycles(50 + k);
-      sink_block = 1'b0;
-      while (follower.head_cycle < 0 || !decided.exists(
-          follower.seq
-      ) || slot_released.size() == 0)
+    sink_block = 1'b1;
+    for (int n = 0; n < packets; n++) begin
+      int unsigned src = (n / NUM_CLASSES) % (NODES - 1);
+      tb_packet p = make((src >= NODE_ID) ? src + 1 : src, n % NUM_CLASSES, 1);
+      p.force_escape = 1;
+    end
+    wait_cycles(hold);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (u_dut.u_reader.u_classes.count_q[c] != 0) queued_classes++;
+    end
+    if (queued_classes != NUM_CLASSES)
+      model.fail($sformatf("%0d class queues hold packets at the release", queued_classes));
+    for (int c = 0; c < NUM_CLASSES; c++) held += u_dut.u_reader.u_classes.count_q[c];
+    sink_block = 1'b0;
+    while (!stimulus_done() || (cycle - last_activity) < 100) begin
       @(posedge clk);
-      released_at = slot_released[0];
-      offsets.push_back(int'(released_at - decided[follower.seq]));
-      hit[int'(released_at-decided[follower.seq])] = 1'b1;
-      decided.delete(follower.seq);
-      next = make(1, 0, 1 + k % 4);
-      next.force_mode = MODE_RESERVED;
-      next.delay = 1;
-      wait_drained(60);
-      if (!next.released) model.fail($sformatf("round %0d: next reserved packet not released", k));
-    end
-    foreach (offsets[i]) $write("%0d ", offsets[i]);
-    $display("= slot release minus decision of the in-order head, per round");
-    for (int d = -1; d <= 1; d++) begin
-      if (!hit.exists(d)) model.fail($sformatf("relative timing %0d never reached", d));
-    end
-  endtask
-
-  // error tail of a waiting reserved packet landing around the cycle in which its
-  // predecessor is admitted and the slot is promoted
-  task automatic test_late_error_tail();
-    int offsets[$];
-    bit hit[int];
-    cfg.stall_limit = '1;
-    ready_percent   = 100;
-    for (int k = 0; k < 28; k++) begin
-      tb_packet blocker;
-      tb_packet first;
-      tb_packet second;
-      tb_packet third;
-      longint release_at;
-      int unsigned promotions;
-      sink_block = 1'b1;
-      promotions = promoted.size();
-      // the region is filled to two pages short of the first packet, in frames of legal size
-      for (int left = REGION_FLITS - 2 * PAGE_FLITS; left > 0; left -= MAX_FLITS) begin
-        blocker = make(2, 1, (left > MAX_FLITS) ? MAX_FLITS : left);
-        blocker.force_mode = MODE_ORDERED;
-        blocker.delay = 1;
+      if (axis.tvalid && axis.tready) begin
+        m_tuser_t user = axis.tuser;
+        if (first_out < 0) first_out = cycle;
+        last_out = cycle;
+        out_flits++;
+        if (out_flits == held) held_out = cycle;
+        if (last_cls >= 0 && int'(user.cls) != last_cls) switches++;
+        last_cls = int'(user.cls);
       end
-      wait_cycles(REGION_FLITS);
-      first = make(1, 0, 5 * PAGE_FLITS);
-      first.force_mode = MODE_OPEN;
-      first.force_escape = 1;
-      first.delay = 1;
-      wait_cycles(10);
-      release_at = cycle + 40;
-      second = make(1, 0, 2 * PAGE_FLITS);
-      second.force_mode = MODE_RESERVED;
-      second.force_escape = 0;
-      second.delay = 1;
-      second.error_tail = 1'b1;
-      second.flits = 3;
-      second.fill();
-      second.tail_earliest = release_at - 4 + k;
-      while (cycle < release_at) @(posedge clk);
-      sink_block = 1'b0;
-      while (promoted.size() == promotions || second.tail_cycle < 0) @(posedge clk);
-      offsets.push_back(int'(second.tail_cycle - promoted[$]));
-      hit[int'(second.tail_cycle-promoted[$])] = 1'b1;
-      third = make(1, 0, 1 + k % 4);
-      third.force_mode = MODE_RESERVED;
-      third.delay = 1;
-      wait_drained(100);
-      if (!third.released) model.fail($sformatf("round %0d: next reserved packet not released", k));
     end
-    foreach (offsets[i]) $write("%0d ", offsets[i]);
-    $display("= error tail on the link minus promotion, per round");
-    for (int d = -1; d <= 1; d++) begin
-      if (!hit.exists(d)) model.fail($sformatf("relative timing %0d never reached", d));
-    end
-  endtask
-
-  // An open or ordered head with a wrong number is reported once, delivered, and leaves the
-  // flow expecting its own number plus one. A reserved successor with that number must go
-  // straight out, and in the later rounds it waits in its slot and is promoted by the head.
-  task automatic test_wrong_number();
-    int skips[8] = '{1, 5, -1, -7, 2, 3, -3, 6};
-    cfg.stall_limit = '1;
-    ready_percent   = 100;
-    for (int round = 0; round < 8; round++) begin
-      tb_packet first;
-      tb_packet wrong;
-      tb_packet successor;
-      tb_packet last;
-      int unsigned reports;
-      int unsigned promotions;
-      bit promote_round;
-      promote_round = (round >= 4);
-      first = make(1, 0, 1 + round % 3);
-      first.force_mode = MODE_OPEN;
-      first.delay = 1;
-      wait_drained(40);
-      reports = protocol_reports;
-      promotions = promoted.size();
-
-      wrong = make(1, 0, 1 + round % 2);
-      wrong.force_mode = (round % 2 == 0) ? MODE_OPEN : MODE_ORDERED;
-      wrong.force_escape = 1;
-      wrong.seq_skip = skips[round];
-      wrong.delay = promote_round ? 60 : 1;
-      successor = make(1, 0, 2);
-      successor.force_mode = MODE_RESERVED;
-      successor.force_escape = 0;
-      successor.delay = promote_round ? 1 : 30;
-      last = make(1, 0, 1);
-      last.delay = 1;
-      wait_drained(60);
-
-      if (protocol_reports != reports + 1) begin
-        model.fail($sformatf("round %0d: %0d protocol reports for one wrong number", round,
-                             protocol_reports - reports));
-      end
-      if (protocol_detail != {8'(wrong.src), 4'(wrong.cls), 4'(wrong.seq)}) begin
-        model.fail($sformatf("round %0d: protocol detail %04h for %s", round, protocol_detail,
-                             wrong.name()));
-      end
-      if (promoted.size() != promotions + (promote_round ? 1 : 0)) begin
-        model.fail($sformatf("round %0d: %0d promotions", round, promoted.size() - promotions));
-      end
-      if (!successor.released || successor.outcome != OUT_DELIVERED) begin
-        model.fail($sformatf("round %0d: reserved successor %s not delivered and released", round,
-                             successor.name()));
-      end
-      $display("round %0d: %s, then %s", round, wrong.name(), successor.name());
-    end
+    $display("output: %0d one-flit packets in %0d cycles from the release, %0d class changes",
+             out_flits, last_out - first_out + 1, switches);
+    if (out_flits != packets) model.fail($sformatf("%0d of %0d packets sent", out_flits, packets));
+    // the packets held at the release leave one per cycle, and later ones come at the rate the
+    // sources' space allows
+    $display("%0d packets queued at the release left in %0d cycles", held, held_out - first_out + 1);
+    if (held_out < 0 || held_out - first_out + 1 > held + 8)
+      model.fail($sformatf("%0d queued packets took %0d cycles", held, held_out - first_out + 1));
+    if (switches < out_flits / 2)
+      model.fail($sformatf("only %0d class changes in %0d packets", switches, out_flits));
   endtask
 
   // Every double payload error is counted once, where it is first found: on the link, in the
@@ -1023,6 +935,7 @@ module tb_egress_bench
   `include "tb_egress_fence_cases.svh"
   `include "tb_egress_lost.svh"
   `include "tb_egress_lost_landing.svh"
+  `include "tb_egress_order.svh"
 
   // discard entered by port disable, or by a sink that stops behind a packet of source 3
   task automatic enter_discard(bit by_stall);
@@ -1042,142 +955,6 @@ module tb_egress_bench
     while (u_dut.discard) @(posedge clk);
   endtask
 
-  // One round sends open packet N of a flow and reserved packet N+1, with N held in the
-  // network until the round releases it. Its outcome is checked at the master port, in the
-  // acknowledgements and in the counters.
-  task automatic check_pair(int round, tb_packet first, tb_packet second, bit retired,
-                            longint discards_before, longint packets_before, int extra_discards);
-    string want = retired ? "retired" : "delivered";
-    longint discards = counters[CNT_TX_DISCARDS] - discards_before;
-    longint packets = counters[CNT_TX_PACKETS] - packets_before;
-    if (retired && (first.outcome == OUT_DELIVERED || second.outcome == OUT_DELIVERED))
-      model.fail($sformatf("round %0d: a packet of the pair appeared at the master port", round));
-    if (!retired && (first.outcome != OUT_DELIVERED || second.outcome != OUT_DELIVERED))
-      model.fail($sformatf("round %0d: pair not delivered", round));
-    else if (!retired && first.last_beat_cycle >= second.first_beat_cycle)
-      model.fail($sformatf("round %0d: %s delivered ahead of its predecessor", round,
-                           second.name()));
-    if (first.acks != "S")
-      model.fail($sformatf("round %0d: %s %s with acks %s", round, first.name(), want,
-                           first.acks));
-    if (second.acks != "SR")
-      model.fail($sformatf("round %0d: %s %s with acks %s", round, second.name(), want,
-                           second.acks));
-    if (discards != (retired ? 2 : 0) + extra_discards)
-      model.fail($sformatf("round %0d: TX_DISCARDS rose by %0d", round, discards));
-    if (packets != (retired ? 0 : 2))
-      model.fail($sformatf("round %0d: TX_PACKETS rose by %0d", round, packets));
-    $display("round %0d: pair %s, acks %s and %s, TX_DISCARDS +%0d, TX_PACKETS +%0d", round, want,
-             first.acks, second.acks, discards, packets);
-  endtask
-
-  // A reserved packet not yet expected is stored in its slot, whether it lands before discard
-  // starts (at_entry) or during discard. Its predecessor arrives during discard (retire), when
-  // both must be retired, or after the port has left discard, when both must be delivered in
-  // order. Even rounds enter discard by port disable and odd rounds by a stalled sink.
-  task automatic test_slot_discard();
-    bit at_entry = 1'b0;
-    bit retire = 1'b0;
-    void'($value$plusargs("at_entry=%d", at_entry));
-    void'($value$plusargs("retire=%d", retire));
-    cfg.stall_limit = 64;
-    ready_percent = 100;
-    for (int k = 0; k < 8; k++) begin
-      tb_packet first;
-      tb_packet second;
-      bit by_stall = k % 2;
-      int unsigned src = 1 + k % 2;
-      int unsigned cls = k % NUM_CLASSES;
-      longint discards_before = counters[CNT_TX_DISCARDS];
-      longint packets_before = counters[CNT_TX_PACKETS];
-      longint stalls_before = counters[CNT_STALL_EVENTS];
-      if (!at_entry) enter_discard(by_stall);
-      first = make(src, cls, 1 + 3 * k);
-      first.force_mode = MODE_OPEN;
-      first.force_escape = 1;
-      first.delay = 1_000_000;
-      first.droppable = retire;
-      second = make(src, cls, 1 + (5 * k) % RES_FLITS);
-      second.force_mode = MODE_RESERVED;
-      second.force_escape = 0;
-      second.delay = 1;
-      second.droppable = retire;
-      while (second.tail_cycle < 0 || !u_dut.u_decide.slot_waiting_q[src]) @(posedge clk);
-      if (!u_dut.u_decide.slot_valid_q[src])
-        model.fail($sformatf("round %0d: %s not held in its slot", k, second.name()));
-      if (at_entry) begin
-        if (u_dut.discard) model.fail($sformatf("round %0d: discard started early", k));
-        enter_discard(by_stall);
-      end else if (!u_dut.discard) begin
-        model.fail($sformatf("round %0d: %s landed after discard", k, second.name()));
-      end
-      wait_cycles(20);
-      if (retire) begin
-        first.arrival = cycle;
-        while (u_dut.u_decide.slot_waiting_q[src]) @(posedge clk);
-        wait_cycles(5);
-        if (!u_dut.discard) model.fail($sformatf("round %0d: discard ended too early", k));
-        leave_discard();
-      end else begin
-        leave_discard();
-        first.arrival = cycle;
-      end
-      wait_drained(100);
-      if (counters[CNT_STALL_EVENTS] - stalls_before != by_stall)
-        model.fail($sformatf("round %0d: %0d stall events", k,
-                             counters[CNT_STALL_EVENTS] - stalls_before));
-      check_pair(k, first, second, retire, discards_before, packets_before, by_stall);
-    end
-  endtask
-
-  // The slot write of a reserved packet meets the cycle in which the port leaves discard,
-  // one cycle before, in and after it. Its predecessor arrives afterwards and both are
-  // delivered.
-  task automatic test_slot_at_exit();
-    bit hit[int];
-    int offsets[$];
-    ready_percent = 100;
-    for (int k = 0; k < 16; k++) begin
-      tb_packet first;
-      tb_packet second;
-      longint enable_at;
-      longint discards_before = counters[CNT_TX_DISCARDS];
-      longint packets_before = counters[CNT_TX_PACKETS];
-      int offset;
-      enter_discard(1'b0);
-      first = make(1, 0, 2 + k);
-      first.force_mode = MODE_OPEN;
-      first.force_escape = 1;
-      first.delay = 1_000_000;
-      enable_at = cycle + 40;
-      second = make(1, 0, 1 + k % RES_FLITS);
-      second.force_mode = MODE_RESERVED;
-      second.force_escape = 0;
-      second.delay = 1;
-      second.earliest = enable_at - 8 + k;
-      while (cycle < enable_at) @(posedge clk);
-      leave_discard();
-      // the exit cycle is recorded by the sampling block at the edge that ends this wait
-      @(posedge clk);
-      while (!decided.exists(second.seq) || second.tail_cycle < 0) @(posedge clk);
-      offset = int'(decided[second.seq] - discard_left);
-      $display("round %0d: sent %0d landed %0d decided %0d, discard left at %0d", k,
-               second.sent_cycle, second.head_cycle, decided[second.seq], discard_left);
-      offsets.push_back(offset);
-      hit[offset] = 1'b1;
-      first.arrival = cycle;
-      wait_drained(100);
-      check_pair(k, first, second, 1'b0, discards_before, packets_before, 0);
-      decided.delete(first.seq);
-      decided.delete(second.seq);
-    end
-    foreach (offsets[i]) $write("%0d ", offsets[i]);
-    $display("= slot write minus the first cycle out of discard, per round");
-    for (int d = -1; d <= 1; d++) begin
-      if (!hit.exists(d)) model.fail($sformatf("relative timing %0d never reached", d));
-    end
-  endtask
-
   // packets of the class not yet on the link, at the sources or in the network
   function automatic int unsigned queued_packets(int unsigned cls);
     int unsigned count = 0;
@@ -1190,46 +967,55 @@ module tb_egress_bench
   endfunction
 
   // Every other source sends one class at full rate, so every class stays queued for the port
-  // through the window, and the flits of each class are counted at the output.
+  // through the window, and the flits of each class are counted at the output. The classes
+  // with traffic are +classes from +first, and +sink sets the sink ready rate.
   task automatic test_class_shares();
     int unsigned weights[NUM_CLASSES];
     int unsigned rate;
     int unsigned burst;
+    int unsigned first = 0;
     int unsigned classes = NUM_CLASSES;
     int unsigned warmup = 3000;
     int unsigned window = 10000;
     int unsigned max_len = 39;
     int unsigned per_source;
     int unsigned weight_sum;
+    bit active[NUM_CLASSES];
     longint base[NUM_CLASSES];
     longint flits[NUM_CLASSES];
     int unsigned least_queued[NUM_CLASSES];
     longint total;
-    longint unsequenced[NUM_CLASSES];
     longint window_start;
-    int unsigned reserved_sent = 0;
     real remainder;
     real floor_share;
     real class0_limit;
     bit check_class0_floor;
+    int unsigned idle_empty = 0;
+    int unsigned idle_other = 0;
+    int unsigned link_idle = 0;
+    int unsigned link_empty = 0;
     foreach (weights[c]) weights[c] = cfg.class_weight[c];
     rate = cfg.c0_rate;
     burst = cfg.c0_burst;
+    void'($value$plusargs("first=%d", first));
     void'($value$plusargs("classes=%d", classes));
     void'($value$plusargs("window=%d", window));
     void'($value$plusargs("maxlen=%d", max_len));
-    // the class 0 floor needs a burst that covers a wait for store space, and no reserved packets
-    check_class0_floor = real'(burst) >= max_len + real'(rate) / 256.0 * (max_len + 4);
+    foreach (active[c]) active[c] = (c >= first) && (c < first + classes);
+    // The class 0 floor needs a burst that covers the packet read ahead of a class 0 packet in
+    // profile. Reserved packets are charged when the reader chooses them, like any other.
+    check_class0_floor = active[0] && (real'(burst) >= max_len + real'(rate) / 256.0 * (max_len + 4));
     if ($test$plusargs("class0_floor") && !check_class0_floor)
       model.fail($sformatf("C0_BURST %0d too small for the class 0 floor", burst));
     ready_percent = 100;
+    void'($value$plusargs("sink=%d", ready_percent));
     max_delay = 8;
 
     // enough flits per source to outlast the window at the full port rate
     per_source = 2 * (warmup + window) / (max_len / 2 + 1) * classes / (NODES - 1) + 20;
     for (int n = 0; n < per_source; n++) begin
       for (int s = 0; s < NODES; s++) begin
-        if (s == NODE_ID || s % NUM_CLASSES >= classes) continue;
+        if (s == NODE_ID || !active[s%NUM_CLASSES]) continue;
         void'(make(s, s % NUM_CLASSES, $urandom_range(max_len, 1)));
       end
     end
@@ -1240,7 +1026,19 @@ module tb_egress_bench
     foreach (least_queued[c]) least_queued[c] = queued_packets(c);
     repeat (window) begin
       @(posedge clk);
-      for (int c = 0; c < classes; c++) begin
+      if (!drive_valid) begin
+        int queued = 0;
+        for (int v = 0; v < NUM_VCS; v++) if (vc_queue[v].size() != 0) queued++;
+        link_idle++;
+        if (queued == 0) link_empty++;
+      end
+      if (!axis.tvalid) begin
+        int unsigned held = 0;
+        for (int c = 0; c < NUM_CLASSES; c++) held += u_dut.u_reader.u_classes.count_q[c];
+        if (held == 0 && !u_dut.u_reader.current_q) idle_empty++;
+        else idle_other++;
+      end
+      foreach (least_queued[c]) begin
         int unsigned queued = queued_packets(c);
         if (queued < least_queued[c]) least_queued[c] = queued;
       end
@@ -1251,45 +1049,37 @@ module tb_egress_bench
       total += flits[c];
     end
 
-    // reserved packets landed and not yet sequenced, which may be charged and not yet sent
-    foreach (unsequenced[c]) unsequenced[c] = 0;
-    foreach (model.flow[k]) begin
-      foreach (model.flow[k][i]) begin
-        tb_packet p = model.flow[k][i];
-        if (p.mode == MODE_RESERVED && p.head_cycle >= 0 && !p.sequenced)
-          unsequenced[p.cls] += p.flits;
-        if (p.mode == MODE_RESERVED && p.first_beat_cycle >= window_start) reserved_sent++;
-      end
-    end
-    if (reserved_sent != 0) begin
-      if ($test$plusargs("class0_floor"))
-        model.fail($sformatf("%0d reserved packets sent in the window, no class 0 floor", reserved_sent));
-      check_class0_floor = 1'b0;
-    end
-    $display("class 0 floor %0s, %0d reserved packets sent in the window",
-             check_class0_floor ? "checked" : "not checked", reserved_sent);
-    for (int c = 0; c < classes; c++) begin
-      if (least_queued[c] == 0) model.fail($sformatf("class %0d ran out of packets in the window", c));
+    $display("class 0 floor %0s", check_class0_floor ? "checked" : "not checked");
+    $display("port idle %0d cycles of the window, %0d of them with no packet at the egress, link idle %0d cycles, %0d of them with nothing queued for it",
+             idle_empty + idle_other, idle_empty, link_idle, link_empty);
+    foreach (active[c]) begin
+      if (active[c] && least_queued[c] == 0)
+        model.fail($sformatf("class %0d ran out of packets in the window", c));
     end
 
     weight_sum = 0;
-    for (int c = 0; c < classes; c++) weight_sum += weights[c];
-    remainder = 1.0 - real'(rate) / 256.0;
-    $display("C0_RATE %0d C0_BURST %0d weights %0d %0d %0d %0d, %0d flits in %0d cycles", rate, burst,
-             weights[0], weights[1], weights[2], weights[3], total, window);
-    if (real'(total) < 0.95 * window)
+    foreach (active[c]) if (active[c]) weight_sum += weights[c];
+    remainder = active[0] ? 1.0 - real'(rate) / 256.0 : 1.0;
+    $display("C0_RATE %0d C0_BURST %0d weights %0d %0d %0d %0d, sink %0d%%, %0d flits in %0d cycles",
+             rate, burst, weights[0], weights[1], weights[2], weights[3], ready_percent, total,
+             window);
+    if (real'(total) < 0.95 * window * ready_percent / 100.0)
       model.fail($sformatf("port carried %0d flits in %0d cycles", total, window));
-    for (int c = 0; c < classes; c++) begin
+    foreach (active[c]) begin
       real least;
+      if (!active[c]) continue;
       if (weight_sum == 0) floor_share = 0.0;
       else floor_share = remainder * weights[c] / weight_sum;
       if (c == 0) floor_share += real'(rate) / 256.0;
-      // one weighted round, the longest packet at each window edge, the share of the weighted
-      // tier that class 0 can take with its burst, and the reserved packets not yet sequenced
-      least = floor_share * total - weight_sum - 2 * max_len - unsequenced[c];
-      if (c > 0 && weight_sum != 0) least -= real'(weights[c]) / weight_sum * (burst + max_len);
-      $display("class %0d: %0d flits, share %.4f, expected %.4f, floor %.0f, %0d reserved flits unsequenced, at least %0d packets queued",
-               c, flits[c], real'(flits[c]) / total, floor_share, least, unsequenced[c], least_queued[c]);
+      // One weighted round and the longest packet at each window edge, and the share of the
+      // weighted tier that class 0 can take with its burst. A packet is charged when the reader
+      // chooses it, at most one packet of each class ahead of its output, so reserved packets
+      // need no term of their own.
+      least = floor_share * total - weight_sum - 2 * max_len;
+      if (c > 0 && active[0] && weight_sum != 0)
+        least -= real'(weights[c]) / weight_sum * (burst + max_len);
+      $display("class %0d: %0d flits, share %.4f, expected %.4f, floor %.0f, at least %0d packets queued",
+               c, flits[c], real'(flits[c]) / total, floor_share, least, least_queued[c]);
       if ((c > 0 || check_class0_floor) && real'(flits[c]) < least)
         model.fail($sformatf("class %0d received %0d of %0d flits, below its floor %.0f", c, flits[c],
                              total, least));
@@ -1297,12 +1087,14 @@ module tb_egress_bench
         model.fail($sformatf("class %0d of weight 0 received %0d flits while every class had traffic",
                              c, flits[c]));
     end
-    class0_limit = real'(rate) / 256.0 * total + burst + max_len;
-    if (weight_sum != 0) class0_limit += (real'(total) - class0_limit) * weights[0] / weight_sum;
-    class0_limit += weight_sum + 2 * max_len;
-    if (real'(flits[0]) > class0_limit)
-      model.fail($sformatf("class 0 received %0d of %0d flits, above its profile and share (%.0f)",
-                           flits[0], total, class0_limit));
+    if (active[0]) begin
+      class0_limit = real'(rate) / 256.0 * total + burst + max_len;
+      if (weight_sum != 0) class0_limit += (real'(total) - class0_limit) * weights[0] / weight_sum;
+      class0_limit += weight_sum + 2 * max_len;
+      if (real'(flits[0]) > class0_limit)
+        model.fail($sformatf("class 0 received %0d of %0d flits, above its profile and share (%.0f)",
+                             flits[0], total, class0_limit));
+    end
     wait_drained(400);
   endtask
 
@@ -1386,50 +1178,6 @@ module tb_egress_bench
              worst, drain_interval, least_margin);
   endtask
 
-  // sequenced acknowledgements at append, before delivery, naming this node
-  task automatic test_acks();
-    tb_packet sent[$];
-    int early = 0;
-    cfg.stall_limit = '1;
-    sink_block = 1'b1;
-    for (int n = 0; n < 12; n++) begin
-      tb_packet p = make(1 + n % 2, n % NUM_CLASSES, 1 + n % 5);
-      sent.push_back(p);
-    end
-    wait_cycles(300);
-    foreach (sent[i]) begin
-      if (sent[i].sequenced && sent[i].outcome == OUT_PENDING) early++;
-    end
-    if (early == 0) model.fail("no packet sequenced while the sink held TREADY low");
-    $display("%0d of %0d packets sequenced before delivery", early, sent.size());
-    sink_block = 1'b0;
-    for (int n = 0; n < 40; n++) void'(make(1 + n % 3, n % NUM_CLASSES, 1 + n % 13));
-    wait_drained(200);
-  endtask
-
-  // error-tailed reserved packet ahead of its predecessor, then its successor
-  task automatic test_dropped_reserved();
-    ready_percent = 70;
-    for (int k = 0; k < 8; k++) begin
-      tb_packet first;
-      tb_packet second;
-      tb_packet third;
-      first = make(1 + k % 3, k % NUM_CLASSES, 10);
-      first.force_mode = MODE_OPEN;
-      first.delay = 150;
-      second = make(1 + k % 3, k % NUM_CLASSES, 8);
-      second.force_mode = MODE_RESERVED;
-      second.delay = 1;
-      second.error_tail = 1'b1;
-      second.flits = 3 + k % 5;
-      second.fill();
-      third = make(1 + k % 3, k % NUM_CLASSES, 6);
-      third.delay = 1;
-      wait_drained(100);
-      if (second.head_cycle > first.head_cycle) model.fail("reserved packet did not land first");
-    end
-  endtask
-
   // sink stops with the first beat of a packet held, traffic is discarded, then it returns
   task automatic test_stall();
     bit held_last = 1'b0;
@@ -1505,7 +1253,7 @@ module tb_egress_bench
   always @(posedge clk) begin
     if (rst_n && running) begin
       if (stat.err_seen[ERR_EGRESS_DROP] || stat.err_seen[ERR_PORT_DISABLED]) drop_event_cycles++;
-      if (u_dut.u_decide.bypass_valid && u_dut.heads.arrival.ctrl.ftype[1]) whole_bypasses++;
+      if (u_dut.u_decide.bypass && u_dut.u_decide.select_last_q) whole_bypasses++;
       if (u_dut.discard && u_dut.u_reader.current_q && u_dut.u_reader.bypass_q)
         bypass_in_discard++;
     end
@@ -1582,27 +1330,6 @@ module tb_egress_bench
     if (bypass_in_discard == 0) model.fail("discard never met a bypassed packet in the reader");
   endtask
 
-  // an in-order head waits for region space past the stall limit while the sink drains
-  task automatic test_head_wait();
-    tb_packet slow;
-    tb_packet waiting;
-    cfg.stall_limit = 300;
-    ready_percent = 100;
-    link_idle_percent = 90;
-    slow = make(1, 0, MAX_FRAME_BYTES / KEEP_W);
-    slow.droppable = 1'b1;
-    waiting = make(2, 1, MAX_FRAME_BYTES / KEEP_W);
-    waiting.earliest = 200;
-    waiting.droppable = 1'b1;
-    wait_drained(200);
-    if (counters[CNT_STALL_EVENTS] == 0) model.fail("no stall event for the waiting head");
-    link_idle_percent = 0;
-    for (int n = 0; n < 200; n++) begin
-      void'(make($urandom_range(NODES - 1), $urandom_range(3), random_len(40)));
-    end
-    wait_drained(400);
-  endtask
-
   // Reset in mid-traffic, then a head on the link in the first cycle after reset. With
   // +one_edge=1 rst_n is low for exactly one rising edge, as the reset rules allow.
   task automatic test_reset();
@@ -1619,7 +1346,8 @@ module tb_egress_bench
       rst_n = 1'b0;
       drive_valid = 1'b0;
       axis.tready = 1'b0;
-      ack.ready = 1'b0;
+      space_out.ready = 1'b0;
+      space_in.valid = 1'b0;
     end else begin
       running = 1'b0;
       rst_n <= 1'b0;
@@ -1628,7 +1356,7 @@ module tb_egress_bench
       repeat (2) @(posedge clk);
       repeat (4) begin
         @(posedge clk);
-        if (axis.tvalid !== 1'b0 || link.credit_valid !== 1'b0 || ack.valid !== 1'b0)
+        if (axis.tvalid !== 1'b0 || link.credit_valid !== 1'b0 || space_out.valid !== 1'b0)
           model.fail("port active during reset");
       end
     end
@@ -1649,9 +1377,12 @@ module tb_egress_bench
     for (int c = 0; c < NUM_COUNTERS; c++) counters[c] = 0;
     frame_beats.delete();
     frame_bytes.delete();
+    wanted_loaded.delete();
+    arrived.delete();
+    space_in.valid = 1'b0;
     first = new(2, 1, 3);
     first.fill();
-    model.send(first, MODE_OPEN, cycle);
+    model.send(first, cycle);
     first.vc = adaptive_vc(CLASS_W'(1));
     vc_queue[first.vc].push_back(first);
     // the engine lifts reset and drives the head on the same edge
@@ -1661,7 +1392,7 @@ module tb_egress_bench
     running = 1'b1;
     @(posedge clk);
     @(negedge clk);
-    if (one_edge && (axis.tvalid !== 1'b0 || link.credit_valid !== 1'b0 || ack.valid !== 1'b0))
+    if (one_edge && (axis.tvalid !== 1'b0 || link.credit_valid !== 1'b0 || space_out.valid !== 1'b0))
       model.fail("port active after a one-edge reset");
     // the register block returns C0_BURST to its reset value at the same edge
     if (one_edge) cfg.c0_burst = C0_BURST_RESET;
@@ -1738,30 +1469,38 @@ module tb_egress_bench
         "random": test_random();
         "latency": test_latency();
         "line_rate": test_line_rate();
-        "predecessor_meets_reserved": test_predecessor_meets_reserved(1'b0);
-        "reserved_after_append": test_predecessor_meets_reserved(1'b1);
+        "line_rate_short": test_line_rate_short();
+        "class_line_rate": test_class_line_rate();
+        "successor_timing": test_successor_timing();
         "large_head": test_large_head();
         "class_shares": test_class_shares();
         "promote_then_output": test_promote_then_output();
-        "release_beside_decision": test_release_beside_decision();
-        "late_error_tail": test_late_error_tail();
-        "slot_discard": test_slot_discard();
-        "slot_at_exit": test_slot_at_exit();
+        "acks_beside_decision": test_acks_beside_decision();
+        "wait_discard": test_wait_discard();
         "acks": test_acks();
-        "dropped_reserved": test_dropped_reserved();
+        "full_store": test_full_store();
+        "dropped_waiting": test_dropped_waiting();
         "stall": test_stall();
         "disable": test_disable();
         "reset": test_reset();
-        "head_wait": test_head_wait();
+        "stall_only_sink": test_stall_only_sink();
         "one_flit_discard": test_one_flit_discard();
         "ecc_double": test_ecc_double();
         "fence": test_fence();
-        "wrong_number": test_wrong_number();
         "fence_cases": test_fence_cases();
         "fence_stall": test_fence_stall();
         "unfenced_reset": test_unfenced_reset();
+        "out_of_order": test_out_of_order();
+        "promote_chain": test_promote_chain();
+        "behind_head": test_behind_head();
+        "flow_reset_waiting": test_flow_reset_waiting();
+        "discard_queues": test_discard_queues();
+        "ack_grant_share": test_ack_grant_share();
+        "wanted_other": test_wanted_other();
         "lost_descriptor": test_lost_descriptor();
         "lost_landing": test_lost_landing();
+        "late_error_tail": test_late_error_tail();
+        "wait_at_exit": test_wait_at_exit();
         default: model.fail($sformatf("unknown test %s", test));
       endcase
       finish_test();
@@ -1809,6 +1548,9 @@ module tb_egress_bench
         "%s seed %0d mesh %0dx%0d: %0d packets, %0d whole frames, %0d truncated, %0d acks, %0d cycles",
         test, seed, MESH_X, MESH_Y, model.packets(), model.frames_whole, model.frames_truncated,
         model.acks_seen, cycle);
+    $display("space: %0d requests (%0d ahead), %0d grants, %0d recalls, %0d wanted acks, largest lease %0d",
+             model.requests_sent, model.requests_ahead, model.grants_seen, model.recalls_seen,
+             model.wanted_acks, model.lease_most);
     $display("ecc: %0d corrected, %0d header repairs, %0d uncorrected, %0d upsets injected",
              counters[CNT_ECC_CORRECTED], counters[CNT_HDR_REPAIRS], counters[CNT_ECC_UNCORRECTED],
              upsets + store_upsets);

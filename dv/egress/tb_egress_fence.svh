@@ -11,17 +11,27 @@
     return (EXPECTED_CODE_W'(1) << first) | (EXPECTED_CODE_W'(1) << second);
   endfunction
 
-  task automatic damage_expected(bit check_ram, int unsigned flow);
-    if (check_ram) begin
-      u_dut.u_decide.u_expected_check.gen_copy[0].u_ram.memory[flow] ^= two_code_bits();
-      u_dut.u_decide.u_expected_check.gen_copy[1].u_ram.memory[flow] ^= two_code_bits();
+  // the word is damaged in the bank that holds its newest value
+  task automatic damage_expected(int unsigned flow);
+    if (u_dut.u_decide.bank_q[flow]) begin
+      u_dut.u_decide.gen_bank[1].u_expected.gen_copy[0].u_ram.memory[flow] ^= two_code_bits();
+      u_dut.u_decide.gen_bank[1].u_expected.gen_copy[1].u_ram.memory[flow] ^= two_code_bits();
     end else begin
-      u_dut.u_decide.u_expected_select.gen_copy[0].u_ram.memory[flow] ^= two_code_bits();
-      u_dut.u_decide.u_expected_select.gen_copy[1].u_ram.memory[flow] ^= two_code_bits();
+      u_dut.u_decide.gen_bank[0].u_expected.gen_copy[0].u_ram.memory[flow] ^= two_code_bits();
+      u_dut.u_decide.gen_bank[0].u_expected.gen_copy[1].u_ram.memory[flow] ^= two_code_bits();
     end
     table_damage++;
-    expect_uncorrected++;
+    lost_expected[flow] = 1'b1;
   endtask
+
+  // A lost expected number counts at every head decision that reads it, until its flow is reset.
+  bit lost_expected[MAX_NODES*NUM_CLASSES];
+
+  always @(posedge clk) begin
+    if (rst_n && running && u_dut.u_decide.take && u_dut.u_decide.from_ram &&
+        lost_expected[u_dut.u_decide.flow])
+      expect_uncorrected++;
+  end
 
   // Two fenced retirements, or one beside a fence start, in one cycle are captured as one
   // event, so the report counts allow for them.
@@ -64,6 +74,7 @@
     wait_cycles(2);
     flow_record(src, cls, 1'b0);
     model.next_seq[tb_model::key(src, cls)] = 0;
+    lost_expected[(src % NODES) * NUM_CLASSES + cls] = 1'b0;
     wait_cycles(4);
   endtask
 
@@ -90,8 +101,8 @@
     for (int round = 0; round < 4; round++) begin
       tb_packet stale;
       p = make(1, 0, 1 + round % 3);
-      p.force_mode = MODE_OPEN;
       p.delay = 1;
+      p.droppable = (round != 0);
       for (int n = 0; n < 4; n++) begin
         others.push_back(make(3, 1, random_len(12)));
         others.push_back(make(4, 2, random_len(12)));
@@ -99,11 +110,16 @@
       wait_drained(40);
       reports_before = protocol_reports;
 
-      if (!no_reset) flow_record(1, 0, 1'b0);
+      // both ends restart the flow, and a packet numbered before the reset comes after it
+      if (!no_reset) begin
+        flow_record(1, 0, 1'b0);
+        model.next_seq[flow_key] = 0;
+        model.loose_acks[flow_key] = 1'b1;
+      end
       stale = make(1, 0, 1 + round % 2);
-      stale.force_mode = (round % 2 == 0) ? MODE_OPEN : MODE_ORDERED;
       stale.force_escape = 1;
-      stale.seq_skip = 5;
+      stale.seq_skip = 40 + round;
+      stale.seq_keep = 1'b1;
       stale.delay = 1;
       stale.droppable = 1'b1;
       for (int n = 0; n < 2; n++) begin
@@ -122,12 +138,13 @@
       if (stale_after_fence) break;
     end
 
-    // the whole procedure restarts the flow at number 0 with every check in force
+    // the whole procedure restarts the flow at number 0 with every check in force, and retires
+    // the packets from before the reset that still wait
     flow_reset(1, 0);
+    model.loose_acks[flow_key] = 1'b0;
     reports_before = protocol_reports;
     if (stale_after_fence) begin
       p = make(1, 0, 1);
-      p.force_mode = MODE_OPEN;
       p.seq_skip = 5;
       p.droppable = 1'b1;
     end
@@ -152,18 +169,15 @@
   endtask
 
   function automatic void expect_retired(tb_packet p);
-    string want;
-    want = (p.mode == MODE_RESERVED) ? "B" : "S";
     if (p.outcome != OUT_PENDING || p.first_beat_cycle >= 0)
       model.fail($sformatf("fenced %s reached the master port", p.name()));
-    if (p.acks != want)
-      model.fail($sformatf("fenced %s acknowledged %s, expected %s", p.name(), p.acks, want));
+    if (p.acks != 1)
+      model.fail($sformatf("fenced %s acknowledged %0d times", p.name(), p.acks));
   endfunction
 
-  // Flow 2/1 is fenced at the decision of a reserved head whose open predecessor is still
-  // in flight, and later packets of the flow are retired while flow 3/1 runs beside it. A
-  // reset then restarts the flow at number 0. A lost word in the check after an open head
-  // only counts.
+  // Flow 2/1 is fenced at the decision of an ordered head whose open predecessor is still in
+  // flight, and later packets of the flow are retired while flow 3/1 runs beside it. A reset
+  // then restarts the flow at number 0.
   task automatic test_fence();
     int unsigned fenced_key;
     int unsigned other_key;
@@ -186,20 +200,19 @@
     wait_drained(60);
     if (p.outcome != OUT_DELIVERED) model.fail($sformatf("%s not delivered", p.name()));
 
-    // reserved head decided while its predecessor is on its way
-    damage_expected(1'b0, fenced_key);
+    // ordered head decided while its predecessor is on its way
+    damage_expected(fenced_key);
     model.loose_acks[fenced_key] = 1'b1;
     discards_before = counters[CNT_TX_DISCARDS];
     drops_before = flow_drop_reports[fenced_key];
     fence_drops_before = fence_drop_reports.size();
     pairs_before = fence_pairs;
     predecessor = make(2, 1, 6);
-    predecessor.force_mode = MODE_OPEN;
     predecessor.delay = 200;
     predecessor.droppable = 1'b1;
     fenced.push_back(predecessor);
     p = make(2, 1, 2);
-    p.force_mode = MODE_RESERVED;
+    p.force_escape = 1;
     p.delay = 1;
     p.droppable = 1'b1;
     fenced.push_back(p);
@@ -209,10 +222,10 @@
       model.fail($sformatf("%0d FLOW_FENCED reports, the first %h", fence_reports.size(),
                            (fence_reports.size() != 0) ? fence_reports[0] : 16'h0));
     end
-    if (p.head_cycle > predecessor.head_cycle) model.fail("reserved head did not land first");
+    if (p.head_cycle > predecessor.head_cycle) model.fail("ordered head did not land first");
 
-    // later packets of the fenced flow, in-order ones through the ready queue, one straight off
-    // the link into an idle port and one long, and reserved ones at their decision
+    // later packets of the fenced flow, one straight off the link into an idle port, one long,
+    // and others on the escape path
     for (int unsigned round = 0; round < rounds; round++) begin
       p = make(2, 1, 1);
       p.droppable = 1'b1;
@@ -222,7 +235,7 @@
       p.droppable = 1'b1;
       fenced.push_back(p);
       p = make(2, 1, 3);
-      p.force_mode = MODE_RESERVED;
+      p.force_escape = 1;
       p.droppable = 1'b1;
       fenced.push_back(p);
       for (int n = 0; n < 6; n++) begin
@@ -248,7 +261,7 @@
     flow_reset(2, 1);
     for (int n = 0; n < 12; n++) begin
       p = make(2, 1, (n % 4 == 3) ? 1 + n % 4 : random_len(12));
-      if (n % 4 == 3) p.force_mode = MODE_RESERVED;
+      if (n % 4 == 3) p.force_escape = 1;
       later.push_back(p);
       void'(make(3, 1, random_len(12)));
     end
@@ -260,20 +273,6 @@
       if (later[i].seq != i) model.fail($sformatf("%s numbered after the reset", later[i].name()));
     end
 
-    // a lost word in the check after an open head is rewritten by that head
-    damage_expected(1'b1, other_key);
-    for (int n = 0; n < 6; n++) begin
-      p = make(3, 1, random_len(12));
-      later.push_back(p);
-      wait_drained(40);
-    end
-    foreach (later[i]) begin
-      if (later[i].outcome != OUT_DELIVERED)
-        model.fail($sformatf("%s ended as %s", later[i].name(), later[i].outcome.name()));
-    end
-    if (double_reports[7] != 1) model.fail($sformatf("%0d table reports", double_reports[7]));
-    if (protocol_reports != 0) model.fail("PROTOCOL reported after a lost check word");
-    if (fence_reports.size() != 1) model.fail("the lost check word fenced its flow");
     $display("fence: %0d packets retired by the fence, %0d delivered after the reset",
              fenced.size(), later.size());
   endtask

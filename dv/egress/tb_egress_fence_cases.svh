@@ -1,5 +1,5 @@
-  // Flow 2/1 loses its selection word while its open packet waits in the ready queue behind a
-  // stopped sink, and flow 4/2 loses it while the port is disabled. Both flows are reset at
+  // Flow 2/1 loses its expected number word while its open packet waits in the ready queue
+  // behind a stopped sink, and flow 4/2 loses it while the port is disabled. Both flows are reset at
   // the end and must deliver again from number 0.
   task automatic test_fence_cases();
     int unsigned queued_key;
@@ -27,20 +27,19 @@
     sink_block = 1'b1;
     ahead = make(3, 1, 20);
     queued = make(2, 1, 12);
-    queued.force_mode = MODE_OPEN;
     wait_drained(40);
     if (queued.head_cycle < 0) model.fail("open packet of 2/1 did not land");
 
-    damage_expected(1'b0, queued_key);
+    damage_expected(queued_key);
     model.loose_acks[queued_key] = 1'b1;
     discards_before = counters[CNT_TX_DISCARDS];
     reports_before = fence_reports.size();
     reserved = make(2, 1, 2);
-    reserved.force_mode = MODE_RESERVED;
+    reserved.force_escape = 1;
     reserved.droppable = 1'b1;
     wait_drained(40);
-    if (reserved.acks != "B")
-      model.fail($sformatf("%s acknowledged %s before the sink returned", reserved.name(),
+    if (reserved.acks != 1)
+      model.fail($sformatf("%s acknowledged %0d times before the sink returned", reserved.name(),
                            reserved.acks));
     sink_block = 1'b0;
     wait_drained(100);
@@ -48,7 +47,7 @@
     if (ahead.outcome != OUT_DELIVERED || queued.outcome != OUT_DELIVERED)
       model.fail($sformatf("%s ended as %s and %s as %s", ahead.name(), ahead.outcome.name(),
                            queued.name(), queued.outcome.name()));
-    if (reserved.first_beat_cycle >= 0) model.fail("fenced reserved packet reached the port");
+    if (reserved.first_beat_cycle >= 0) model.fail("fenced packet reached the port");
     if (counters[CNT_TX_DISCARDS] - discards_before != 1)
       model.fail($sformatf("TX_DISCARDS rose by %0d for one fenced packet",
                            counters[CNT_TX_DISCARDS] - discards_before));
@@ -57,17 +56,17 @@
       model.fail($sformatf("%0d FLOW_FENCED reports for 2/1", fence_reports.size() -
                            reports_before));
 
-    // reserved head of 4/2 decided while the port is disabled
+    // head of 4/2 decided while the port is disabled
     cfg.port_enable[NODE_ID] = 1'b0;
     while (!u_dut.discard) @(posedge clk);
-    damage_expected(1'b0, disabled_key);
+    damage_expected(disabled_key);
     model.loose_acks[disabled_key] = 1'b1;
     discards_before = counters[CNT_TX_DISCARDS];
     reports_before = fence_reports.size();
     fence_drops_before = fence_drop_reports.size();
     pairs_before = fence_pairs;
     p = make(4, 2, 3);
-    p.force_mode = MODE_RESERVED;
+    p.force_escape = 1;
     p.droppable = 1'b1;
     retired.push_back(p);
     wait_drained(40);
@@ -78,7 +77,6 @@
     // the start reports the drop of its head, so later drops are counted from here
     drops_before = flow_drop_reports[disabled_key];
     p = make(4, 2, 5);
-    p.force_mode = MODE_OPEN;
     p.droppable = 1'b1;
     retired.push_back(p);
     wait_drained(40);
@@ -88,7 +86,7 @@
     // the fence outlives the discard period
     for (int n = 0; n < 6; n++) begin
       p = make(4, 2, random_len(8));
-      if (n % 3 == 2) p.force_mode = MODE_RESERVED;
+      if (n % 3 == 2) p.force_escape = 1;
       p.droppable = 1'b1;
       retired.push_back(p);
       void'(make(3, 1, random_len(12)));
@@ -97,8 +95,8 @@
     foreach (retired[i]) begin
       if (retired[i].first_beat_cycle >= 0)
         model.fail($sformatf("fenced %s reached the port", retired[i].name()));
-      if (retired[i].acks != ((retired[i].mode == MODE_RESERVED) ? "B" : "S"))
-        model.fail($sformatf("fenced %s acknowledged %s", retired[i].name(), retired[i].acks));
+      if (retired[i].acks != 1)
+        model.fail($sformatf("fenced %s acknowledged %0d times", retired[i].name(), retired[i].acks));
     end
     if (counters[CNT_TX_DISCARDS] - discards_before != retired.size())
       model.fail($sformatf("TX_DISCARDS rose by %0d for %0d fenced packets",
@@ -114,10 +112,8 @@
     flow_reset(4, 2);
     for (int n = 0; n < 4; n++) begin
       p = make(2, 1, 2);
-      p.force_mode = (n == 0) ? MODE_RESERVED : ((n == 1) ? MODE_ORDERED : MODE_OPEN);
       later.push_back(p);
       p = make(4, 2, 2);
-      p.force_mode = (n == 0) ? MODE_OPEN : ((n == 2) ? MODE_RESERVED : MODE_ORDERED);
       later.push_back(p);
       wait_drained(40);
     end
@@ -133,7 +129,7 @@
              retired.size() + 1, later.size());
   endtask
 
-  // A reserved head of 2/1 that finds its expected number lost is decided at offsets around
+  // A head of 2/1 that finds its expected number lost is decided at offsets around
   // the stall event of a sink stopped behind flow 3/1. Where both fall in one cycle the fence
   // start is counted as a figure, because the egress raises one event per cycle.
   int unsigned fence_beside_stall = 0;
@@ -161,7 +157,7 @@
       // the flow writes its expected number before the damage
       void'(make(2, 1, 2));
       wait_drained(40);
-      damage_expected(1'b0, fenced_key);
+      damage_expected(fenced_key);
       model.loose_acks[fenced_key] = 1'b1;
       met_before = fence_beside_stall;
       reports_before = fence_reports.size();
@@ -171,7 +167,7 @@
       blocker.delay = 1;
       blocker.droppable = 1'b1;
       reserved = make(2, 1, 2);
-      reserved.force_mode = MODE_RESERVED;
+      reserved.force_escape = 1;
       reserved.delay = 40 + offset;
       reserved.droppable = 1'b1;
       while (!u_dut.discard) @(posedge clk);

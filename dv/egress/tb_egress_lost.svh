@@ -10,10 +10,7 @@
 
   always @(posedge clk) begin
     if (rst_n && u_dut.lookup.used) begin
-      if (u_dut.desc_lost[0] && int'(u_dut.lookup.desc) < INORDER_DESCRIPTORS &&
-          u_dut.u_desc.record_single[0])
-        record_corrections++;
-      if (u_dut.desc_lost[1] && u_dut.u_desc.record_single[1]) record_corrections++;
+      if (u_dut.desc_lost[1] && u_dut.u_desc.record_single) record_corrections++;
     end
   end
 
@@ -53,25 +50,19 @@
     expect_uncorrected++;
   endtask
 
-  localparam int unsigned DECLARED_CODE_W = PAGE_W + secded_check_w(PAGE_W);
   localparam int unsigned CHAIN_CODE_W = 2 * PAGE_W + secded_check_w(2 * PAGE_W);
 
-  // one flipped bit in the record word that backs the table word
+  // one flipped bit in the record word that backs a progress word
   task automatic damage_record(int unsigned table_number, int unsigned desc);
-    if (table_number == 2)
-      u_dut.u_desc.u_declared.memory[desc] ^= DECLARED_CODE_W'(1) << $urandom_range(DECLARED_CODE_W - 1);
-    else
-      u_dut.u_desc.u_chain.memory[desc] ^= CHAIN_CODE_W'(1) << $urandom_range(CHAIN_CODE_W - 1);
+    u_dut.u_desc.u_chain.memory[desc] ^= CHAIN_CODE_W'(1) << $urandom_range(CHAIN_CODE_W - 1);
   endtask
 
-  // After a drain every page, region page, descriptor and slot is free again.
+  // After a drain every page and descriptor is free again and nothing waits.
   task automatic check_store_empty(string what);
     if (int'(u_dut.u_pages.count_q) != STORE_PAGES)
       model.fail($sformatf("%s: %0d of %0d pages free", what, u_dut.u_pages.count_q, STORE_PAGES));
-    if (u_dut.region_used != '0)
-      model.fail($sformatf("%s: %0d region pages in use", what, u_dut.region_used));
-    if (!(&u_dut.u_decide.pool_free_q)) model.fail($sformatf("%s: descriptor not returned", what));
-    if (u_dut.u_decide.slot_valid_q != '0) model.fail($sformatf("%s: slot still held", what));
+    if (!(&u_dut.u_decide.free_q)) model.fail($sformatf("%s: descriptor not returned", what));
+    if (u_dut.u_decide.waiting_q != '0) model.fail($sformatf("%s: packet still waiting", what));
   endtask
 
   // Flow 2/1 sends an open (+slot=0) or reserved (+slot=1) packet that waits in the ready queue
@@ -102,11 +93,9 @@
     void'($value$plusargs("slot=%d", slot));
     void'($value$plusargs("record=%d", record));
     if (!(table_number inside {2, 3})) model.fail($sformatf("no descriptor table %0d", table_number));
-    if (record && slot && table_number == 2)
-      model.fail("a slot packet does not use the record of its static word");
     target_key = tb_model::key(2, 1);
-    lengths = '{3, (slot && RES_FLITS < 10) ? RES_FLITS - 1 : 10, slot ? RES_FLITS : 48,
-                slot ? RES_FLITS : 20};
+    lengths = '{3, (slot && 24 < 10) ? 24 - 1 : 10, slot ? 24 : 48,
+                slot ? 24 : 20};
 
     void'(make(2, 1, 3));
     void'(make(3, 1, 5));
@@ -120,18 +109,20 @@
       blocker.delay = 1;
       wait_drained(20);
       target = make(2, 1, lengths[round]);
-      target.force_mode = slot ? MODE_RESERVED : MODE_OPEN;
+      target.force_escape = slot;
       target.droppable = 1'b1;
       if (landing) begin
+        // every flit but the tail lands before the damage, so no progress word rewrites it
+        target.delay = 1;
         target.tail_earliest = cycle + 400;
         wait_cycles(80);
       end else begin
         wait_drained(40);
       end
-      if (target.head_cycle < 0 || !target.sequenced)
+      if (target.head_cycle < 0)
         model.fail($sformatf("round %0d: %s not appended behind the stopped sink", round,
                              target.name()));
-      desc = slot ? INORDER_DESCRIPTORS + 2 : last_init_desc[target_key];
+      desc = last_init_desc[target_key];
 
       discards_before = counters[CNT_TX_DISCARDS];
       drops_before = drop_reports;
@@ -159,8 +150,8 @@
                              target.tail_cycle, lost_retire_cycle));
       if (target.first_beat_cycle >= 0)
         model.fail($sformatf("round %0d: %s reached the port", round, target.name()));
-      if (target.acks != (slot ? "SR" : "S"))
-        model.fail($sformatf("round %0d: %s acknowledged %s", round, target.name(), target.acks));
+      if (target.acks != 1)
+        model.fail($sformatf("round %0d: %s acknowledged %0d times", round, target.name(), target.acks));
       if (blocker.outcome != OUT_DELIVERED)
         model.fail($sformatf("round %0d: %s ended as %s", round, blocker.name(),
                              blocker.outcome.name()));
@@ -182,7 +173,7 @@
                              double_reports[7] - doubles_before, last_table_report));
       if (walks_done - walks_before != int'(table_number == 3))
         model.fail($sformatf("round %0d: %0d chain walks", round, walks_done - walks_before));
-      if (record_corrections - corrections_before != record)
+      if (record_corrections - corrections_before != (record && table_number == 3))
         model.fail($sformatf("round %0d: %0d record corrections where the record was used", round,
                              record_corrections - corrections_before));
       check_store_empty($sformatf("round %0d", round));

@@ -33,12 +33,16 @@
     expect_uncorrected++;
   endtask
 
-  always @(posedge clk) begin
+  // The take and the progress word are sampled together at the falling edge, when the
+  // signals of the cycle have settled, so their order does not depend on the order in which
+  // the testbench processes run at the rising edge.
+  always @(negedge clk) begin
     if (rst_n && lost_watch_desc >= 0) begin
-      if (u_dut.ready.pop && int'(u_dut.ready.head.desc) == lost_watch_desc &&
+      if (u_dut.lookup.used && int'(u_dut.lookup.desc) == lost_watch_desc &&
           lost_take_cycle < 0)
         lost_take_cycle = cycle;
-      if (u_dut.progress.valid && int'(u_dut.progress.desc) == lost_watch_desc)
+      if (u_dut.progress.valid && int'(u_dut.progress.desc) == lost_watch_desc &&
+          lost_progress_cycle < 0)
         lost_progress_cycle = cycle;
     end
   end
@@ -80,7 +84,7 @@
       int unsigned len;
       int unsigned offset;
       string what;
-      len = (round % 2 == 0) ? 5 : ((slot && RES_FLITS < 13) ? RES_FLITS : 13);
+      len = (round % 2 == 0) ? 5 : ((slot && 24 < 13) ? 24 : 13);
       offset = round / 2;
 
       // blocker at a stopped sink, then the target with its tail held
@@ -90,14 +94,14 @@
       blocker.droppable = (entry != 0);
       wait_drained(20);
       target = make(2, 1, len);
-      target.force_mode = slot ? MODE_RESERVED : MODE_OPEN;
+      target.force_escape = slot;
       target.droppable = 1'b1;
       target.tail_earliest = longint'(1) << 62;
       wait_cycles(60);
-      if (target.head_cycle < 0 || !target.sequenced)
+      if (target.head_cycle < 0)
         model.fail($sformatf("round %0d: %s not appended behind the stopped sink", round,
                              target.name()));
-      desc = slot ? INORDER_DESCRIPTORS + 2 : last_init_desc[target_key];
+      desc = last_init_desc[target_key];
 
       discards_before = counters[CNT_TX_DISCARDS];
       marked_before = counters[CNT_TX_ERROR_PACKETS];
@@ -155,8 +159,8 @@
           $display("%s: %s reached the port", what, target.name());
           faults++;
         end
-        if (target.acks != (slot ? "SR" : "S")) begin
-          $display("%s: %s acknowledged %s", what, target.name(), target.acks);
+        if (target.acks != 1) begin
+          $display("%s: %s acknowledged %0d times", what, target.name(), target.acks);
           faults++;
         end
         if (counters[CNT_TX_DISCARDS] - discards_before != ((entry == 0) ? 1 : 2)) begin

@@ -14,8 +14,10 @@ package tb_egress_pkg;
     int unsigned src;
     int unsigned cls;
     int unsigned seq;
-    // a source fault that puts a wrong number on the head, as a distance from the right one
+    // a source fault that puts a wrong number on the head, as a distance from the right one,
+    // and whether the source's own count then skips past it or stays
     int seq_skip;
+    bit seq_keep;
     mode_e mode;
     int unsigned len;
     int unsigned flits;
@@ -34,11 +36,11 @@ package tb_egress_pkg;
     longint tail_cycle;
     longint first_beat_cycle;
     longint last_beat_cycle;
-    bit sequenced;
-    bit released;
     bit droppable;
-    // acknowledgement kinds in arrival order: S sequenced, R release, B both
-    string acks;
+    // acknowledgements received, and the wanted flag of the last
+    int unsigned acks;
+    bit wanted;
+    longint ack_cycle;
     outcome_e outcome;
     // a poisoned packet is delivered error-marked, with the data of its bad flit unchecked
     bit poisoned;
@@ -53,6 +55,7 @@ package tb_egress_pkg;
       this.flits = len;
       this.error_tail = 1'b0;
       this.seq_skip = 0;
+      this.seq_keep = 1'b0;
       this.force_mode = -1;
       this.force_escape = -1;
       this.earliest = 0;
@@ -63,7 +66,8 @@ package tb_egress_pkg;
       this.first_beat_cycle = -1;
       this.last_beat_cycle = -1;
       this.outcome = OUT_PENDING;
-      this.acks = "";
+      this.acks = 0;
+      this.ack_cycle = -1;
       this.last_bytes = $urandom_range(32, 1);
       this.poisoned = 1'b0;
       this.bad_index = -1;
@@ -87,51 +91,74 @@ package tb_egress_pkg;
       return (index == flits - 1) ? last_bytes : KEEP_W;
     endfunction
 
+    function int unsigned cost();
+      int unsigned pages = (len + PAGE_FLITS - 1) / PAGE_FLITS;
+      return (pages < MIN_COST_PAGES) ? MIN_COST_PAGES : pages;
+    endfunction
+
     function string name();
       return $sformatf("src %0d cls %0d seq %0d %s len %0d", src, cls, seq, mode.name(), len);
     endfunction
   endclass
 
-  // admission rules of every source towards the port under test, and the delivery scoreboard
+  // Admission of every source towards the port under test with held space, and the delivery
+  // and acknowledgement scoreboard. Each source holds its standing share and the pages leased
+  // to it, sends a head only into free pages, asks the grant unit ahead of its next packet and
+  // gives lease back only with a request, after a wanted acknowledgement or on a recall.
   class tb_model;
     int unsigned nodes;
     int unsigned node_id;
-    int unsigned res_flits;
     int unsigned next_seq[MAX_NODES*NUM_CLASSES];
-    int unsigned open_out[MAX_NODES*NUM_CLASSES];
-    int unsigned ordered_out[MAX_NODES*NUM_CLASSES];
-    int unsigned reserved_out[MAX_NODES*NUM_CLASSES];
-    tb_packet reservation[MAX_NODES];
+    int unsigned outstanding[MAX_NODES*NUM_CLASSES];
     tb_packet flow[MAX_NODES*NUM_CLASSES][$];
     int unsigned delivered_index[MAX_NODES*NUM_CLASSES];
-    int unsigned sequenced_index[MAX_NODES*NUM_CLASSES];
-    // a fenced flow is acknowledged as its packets are retired, in any order across modes
+    // a fenced flow, or one reset without the fence, is acknowledged in any order
     bit loose_acks[MAX_NODES*NUM_CLASSES];
+    int unsigned share[MAX_NODES];
+    int unsigned lease[MAX_NODES];
+    int unsigned used[MAX_NODES];
+    bit requested[MAX_NODES];
+    int unsigned request_need[MAX_NODES];
+    int unsigned request_cls[MAX_NODES];
+    space_msg_t to_send[$];
     int unsigned errors;
     int unsigned frames_whole;
     int unsigned frames_truncated;
     int unsigned beats_with_data;
     int unsigned acks_seen;
+    int unsigned grants_seen;
+    int unsigned recalls_seen;
+    int unsigned wanted_acks;
+    int unsigned requests_sent;
+    int unsigned requests_ahead;
+    int unsigned lease_most;
 
     function new(int unsigned nodes, int unsigned node_id);
       this.nodes = nodes;
       this.node_id = node_id;
-      this.res_flits = PAGE_FLITS * res_pages(nodes);
       errors = 0;
       frames_whole = 0;
       frames_truncated = 0;
       beats_with_data = 0;
       acks_seen = 0;
+      grants_seen = 0;
+      recalls_seen = 0;
+      wanted_acks = 0;
+      requests_sent = 0;
+      requests_ahead = 0;
+      lease_most = 0;
       foreach (next_seq[i]) begin
         next_seq[i] = 0;
-        open_out[i] = 0;
-        ordered_out[i] = 0;
-        reserved_out[i] = 0;
+        outstanding[i] = 0;
         delivered_index[i] = 0;
-        sequenced_index[i] = 0;
         loose_acks[i] = 1'b0;
       end
-      foreach (reservation[i]) reservation[i] = null;
+      for (int s = 0; s < MAX_NODES; s++) begin
+        share[s] = (s == node_id) ? OWN_SHARE_PAGES : share_pages(nodes);
+        lease[s] = 0;
+        used[s] = 0;
+        requested[s] = 1'b0;
+      end
     endfunction
 
     function void fail(string reason);
@@ -143,99 +170,149 @@ package tb_egress_pkg;
       return src * NUM_CLASSES + cls;
     endfunction
 
-    // mode the admission unit would choose, or -1 to wait
-    function int choose(tb_packet p, bit waited);
-      int unsigned k = key(p.src, p.cls);
-      bit res_ok = (reservation[p.src] == null) && (p.len <= res_flits) && (p.src != node_id);
-      if (!waited && open_out[k] == 0 && ordered_out[k] == 0 && reserved_out[k] == 0)
-        return MODE_OPEN;
-      if (open_out[k] == 0 && reserved_out[k] == 0) return MODE_ORDERED;
-      if (res_ok) return MODE_RESERVED;
-      return -1;
+    function int free(int unsigned src);
+      return int'(share[src] + lease[src]) - int'(used[src]);
     endfunction
 
-    function bit legal(tb_packet p, mode_e mode, bit waited);
-      int unsigned k = key(p.src, p.cls);
-      case (mode)
-        MODE_OPEN:
-        return !waited && open_out[k] == 0 && ordered_out[k] == 0 && reserved_out[k] == 0;
-        MODE_ORDERED: return open_out[k] == 0 && reserved_out[k] == 0;
-        default: return (reservation[p.src] == null) && (p.len <= res_flits) && (p.src != node_id);
-      endcase
+    function void message(int unsigned src, space_kind_e kind, int unsigned cls,
+                          int unsigned pages);
+      space_msg_t msg;
+      msg = '0;
+      msg.dest = NODE_W'(node_id);
+      msg.origin = NODE_W'(src);
+      msg.kind = kind;
+      msg.cls = CLASS_W'(cls);
+      msg.pages = PAGE_W'(pages);
+      to_send.push_back(msg);
     endfunction
 
-    function void send(tb_packet p, mode_e mode, longint now);
+    function void give_back(int unsigned src);
+      int r = (int'(lease[src]) < free(src)) ? int'(lease[src]) : free(src);
+      if (r <= 0) return;
+      lease[src] -= r;
+      message(src, SPACE_RETURN, 0, r);
+    endfunction
+
+    // A request goes out only when none is outstanding and a grant could cover the head. Its
+    // return goes first, and the need doubles the holding of a source that keeps running short.
+    function void ask(int unsigned src, int unsigned cls, int unsigned cost);
+      int pool = int'(pool_pages(nodes));
+      int need;
+      if (requested[src]) return;
+      if (free(src) + pool - int'(lease[src]) < int'(cost)) return;
+      give_back(src);
+      need = int'(share[src] + lease[src]);
+      if (int'(cost) - free(src) > need) need = int'(cost) - free(src);
+      if (need > MAX_COST_PAGES) need = MAX_COST_PAGES;
+      if (need > pool - int'(lease[src])) need = pool - int'(lease[src]);
+      if (need <= 0) return;
+      requested[src] = 1'b1;
+      request_need[src] = need;
+      request_cls[src] = cls;
+      requests_sent++;
+      message(src, SPACE_REQUEST, cls, need);
+    endfunction
+
+    // a head is sent when its source has free pages for it, and otherwise asks for them
+    function bit admit(tb_packet p);
+      if (free(p.src) >= int'(p.cost())) return 1'b1;
+      ask(p.src, p.cls, p.cost());
+      return 1'b0;
+    endfunction
+
+    // a sent head that leaves less than its own cost free asks ahead of the next packet
+    function void send(tb_packet p, longint now);
       int unsigned k = key(p.src, p.cls);
-      p.mode = mode;
+      p.mode = (outstanding[k] == 0) ? MODE_OPEN : MODE_ORDERED;
       p.seq = (next_seq[k] + p.seq_skip) % (1 << SEQ_W);
-      next_seq[k] = (p.seq + 1) % (1 << SEQ_W);
+      if (!p.seq_keep) next_seq[k] = (p.seq + 1) % (1 << SEQ_W);
       p.sent_cycle = now;
-      case (mode)
-        MODE_OPEN: open_out[k]++;
-        MODE_ORDERED: ordered_out[k]++;
-        default: begin
-          reserved_out[k]++;
-          reservation[p.src] = p;
-        end
-      endcase
+      outstanding[k]++;
+      used[p.src] += p.cost();
       flow[k].push_back(p);
+      if (free(p.src) < int'(p.cost()) && !requested[p.src]) begin
+        ask(p.src, p.cls, p.cost());
+        if (requested[p.src]) requests_ahead++;
+      end
     endfunction
 
-    function void ack(ack_msg_t msg, longint now);
+    // Exactly one acknowledgement per packet, for the oldest packet of its flow not yet
+    // acknowledged, once its head has landed, with the cost and class of that packet.
+    function void space(space_msg_t msg, longint now);
       int unsigned k;
+      int unsigned src;
       tb_packet p;
-      acks_seen++;
-      if (msg.acker != NODE_W'(node_id)) fail($sformatf("ack names acker %0d", msg.acker));
+      if (msg.origin != NODE_W'(node_id)) fail($sformatf("message names origin %0d", msg.origin));
       if (msg.dest >= nodes) begin
-        fail($sformatf("ack to node %0d outside the mesh", msg.dest));
+        fail($sformatf("message to node %0d outside the mesh", msg.dest));
         return;
       end
-      k = key(msg.dest, msg.cls);
-      if (msg.kind == ACK_SEQUENCED || msg.kind == ACK_BOTH) begin
-        if (sequenced_index[k] >= flow[k].size()) begin
-          fail($sformatf(
-               "sequenced ack for src %0d cls %0d with nothing outstanding", msg.dest, msg.cls));
+      src = msg.dest;
+      if (msg.kind == SPACE_GRANT) begin
+        grants_seen++;
+        if (msg.wanted) fail("grant with the wanted flag");
+        if (!requested[src]) begin
+          fail($sformatf("grant to source %0d without a request", src));
           return;
         end
-        p = flow[k][sequenced_index[k]];
-        if (loose_acks[k]) begin
-          for (int i = sequenced_index[k]; i < flow[k].size(); i++) begin
-            if (!flow[k][i].sequenced && flow[k][i].mode == msg.mode) begin
-              p = flow[k][i];
-              break;
-            end
+        if (msg.pages != request_need[src] || msg.cls != request_cls[src])
+          fail($sformatf("grant of %0d pages class %0d to source %0d, asked %0d class %0d",
+                         msg.pages, msg.cls, src, request_need[src], request_cls[src]));
+        lease[src] += msg.pages;
+        requested[src] = 1'b0;
+        if (lease[src] > pool_pages(nodes))
+          fail($sformatf("source %0d leases %0d pages", src, lease[src]));
+        if (lease[src] > lease_most) lease_most = lease[src];
+        return;
+      end
+      if (msg.kind == SPACE_RECALL) begin
+        recalls_seen++;
+        if (msg.pages != 0 || msg.cls != 0 || msg.wanted)
+          fail($sformatf("recall with pages %0d cls %0d wanted %0d", msg.pages, msg.cls,
+                         msg.wanted));
+        give_back(src);
+        return;
+      end
+      if (msg.kind != SPACE_ACK) begin
+        fail($sformatf("egress sent a %s", msg.kind.name()));
+        return;
+      end
+      acks_seen++;
+      if (msg.wanted) wanted_acks++;
+      k = key(src, msg.cls);
+      // The acknowledgements of a flow come in sequence order except where discard or a fence
+      // retires a later packet at its decision before an earlier one leaves the reader, so the
+      // oldest landed packet with the cost named is taken.
+      p = null;
+      foreach (flow[k][i]) begin
+        if (flow[k][i].acks == 0 && flow[k][i].cost() == msg.pages && flow[k][i].head_cycle >= 0)
+        begin
+          p = flow[k][i];
+          break;
+        end
+      end
+      if (p == null) begin
+        foreach (flow[k][i]) begin
+          if (flow[k][i].acks == 0) begin
+            p = flow[k][i];
+            break;
           end
         end
-        if (p.mode != msg.mode)
-          fail($sformatf("sequenced ack mode %s for %s", msg.mode.name(), p.name()));
-        if (p.head_cycle < 0)
-          fail($sformatf("sequenced ack before the head of %s landed", p.name()));
-        p.sequenced = 1'b1;
-        while (sequenced_index[k] < flow[k].size() && flow[k][sequenced_index[k]].sequenced)
-          sequenced_index[k]++;
-        p.acks = {p.acks, (msg.kind == ACK_BOTH) ? "B" : "S"};
-        case (p.mode)
-          MODE_OPEN: open_out[k]--;
-          MODE_ORDERED: ordered_out[k]--;
-          default: reserved_out[k]--;
-        endcase
       end
-      if (msg.kind == ACK_RELEASE || msg.kind == ACK_BOTH) begin
-        p = reservation[msg.dest];
-        if (msg.mode != MODE_RESERVED) fail("release ack without reserved mode");
-        if (p == null) begin
-          fail($sformatf("release ack for src %0d without a reservation", msg.dest));
-          return;
-        end
-        if (p.cls != msg.cls) fail($sformatf("release ack class %0d for %s", msg.cls, p.name()));
-        if (!p.sequenced) fail($sformatf("release before sequencing of %s", p.name()));
-        if (p.tail_cycle < 0 && !p.droppable && !p.error_tail)
-          fail($sformatf("release before the tail of %s landed", p.name()));
-        p.released = 1'b1;
-        if (msg.kind == ACK_RELEASE) p.acks = {p.acks, "R"};
-        reservation[msg.dest] = null;
+      if (p == null) begin
+        fail($sformatf("ack for src %0d cls %0d with nothing outstanding", src, msg.cls));
+        return;
       end
-      if (msg.kind == ACK_NONE) fail("ack of kind none");
+      if (msg.pages != p.cost())
+        fail($sformatf("ack of %0d pages for %s", msg.pages, p.name()));
+      if (p.head_cycle < 0) fail($sformatf("ack before the head of %s landed", p.name()));
+      p.acks++;
+      p.wanted = msg.wanted;
+      p.ack_cycle = now;
+      outstanding[k]--;
+      if (used[src] < msg.pages) fail($sformatf("ack frees more pages than source %0d used", src));
+      else used[src] -= msg.pages;
+      if (msg.wanted) give_back(src);
     endfunction
 
     // a delivered frame must be the next undelivered packet of its flow
@@ -297,7 +374,7 @@ package tb_egress_pkg;
       end
     endfunction
 
-    // at the end every packet is finished, sequenced and released
+    // at the end every packet is finished and acknowledged once, and no space is used
     function void close();
       foreach (flow[k]) begin
         foreach (flow[k][i]) begin
@@ -306,12 +383,12 @@ package tb_egress_pkg;
             if (p.droppable || p.error_tail) p.outcome = OUT_DROPPED;
             else fail($sformatf("%s never delivered", p.name()));
           end
-          if (!p.sequenced) fail($sformatf("%s never sequenced", p.name()));
-          if (p.mode == MODE_RESERVED && !p.released)
-            fail($sformatf("%s never released", p.name()));
+          if (p.acks != 1) fail($sformatf("%s acknowledged %0d times", p.name(), p.acks));
         end
-        if (open_out[k] != 0 || ordered_out[k] != 0 || reserved_out[k] != 0)
-          fail($sformatf("flow %0d still has packets outstanding", k));
+        if (outstanding[k] != 0) fail($sformatf("flow %0d still has packets outstanding", k));
+      end
+      for (int s = 0; s < nodes; s++) begin
+        if (used[s] != 0) fail($sformatf("source %0d still uses %0d pages", s, used[s]));
       end
     endfunction
 

@@ -15,7 +15,7 @@ module phk_admit_probe
     input flit_t              link_flit,
     // verilator lint_on UNUSEDSIGNAL
     input logic               ack_valid,
-    input ack_msg_t           ack_msg
+    input space_msg_t         ack_msg
 );
 
   import "DPI-C" function void phk_admit_head_seen(
@@ -52,9 +52,8 @@ module phk_admit_probe
                           32'(header.len), 32'(header.mode));
 
   always @(posedge clk)
-    if (rst_n && ack_valid && ack_msg.kind[0])
-      phk_admit_ack_seen(32'(node_id), 32'(now), 32'(ack_msg.acker), 32'(ack_msg.cls),
-                         32'(ack_msg.mode));
+    if (rst_n && ack_valid && ack_msg.kind == SPACE_ACK)
+      phk_admit_ack_seen(32'(node_id), 32'(now), 32'(ack_msg.origin), 32'(ack_msg.cls), 32'(0));
 
 endmodule
 
@@ -66,6 +65,6 @@ bind phk_admit phk_admit_probe u_admit_probe (
     .link_valid(to_router.valid),
     .link_vc(to_router.vc),
     .link_flit(to_router.flit),
-    .ack_valid(ack_in.valid),
-    .ack_msg(ack_in.msg)
+    .ack_valid(space_in.valid),
+    .ack_msg(space_in.msg)
 );

@@ -6,6 +6,7 @@
 
 struct phk_state_ram_t {
   std::string path;
+  int width;
   long long writes;
   long long reads;
   long long corrected;
@@ -17,8 +18,8 @@ static std::vector<phk_state_ram_t> state_rams;
 
 extern "C" {
 
-int phk_state_ram_add(const char *path) {
-  state_rams.push_back({path, 0, 0, 0, 0, 0});
+int phk_state_ram_add(const char *path, int width) {
+  state_rams.push_back({path, width, 0, 0, 0, 0, 0});
   return (int)state_rams.size() - 1;
 }
 
@@ -35,6 +36,13 @@ void phk_state_ram_seen(int handle, svBit wr_en, svBit rd_en, svBit corrected, s
 
 void phk_state_ram_clear(void) {
   for (auto &ram : state_rams) ram.writes = ram.reads = ram.corrected = ram.doubles = ram.lost = 0;
+}
+
+// coded word width of the first RAM whose path contains where, 0 when none does
+int phk_state_ram_width(const char *where) {
+  for (const auto &ram : state_rams)
+    if (strstr(ram.path.c_str(), where) != nullptr) return ram.width;
+  return 0;
 }
 
 // sums over every RAM whose path contains where, and returns how many matched

@@ -10,6 +10,10 @@ class phk_tb_apb_request;
   longint t_start;
   longint t_end;
 
+  // access started in the cycle after this read ends, when bit then_bit of the read is set
+  phk_tb_apb_request then_request;
+  int unsigned then_bit;
+
   function new(bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata = '0,
                logic [3:0] strb = 4'hF);
     this.write = write;
@@ -69,6 +73,7 @@ class phk_tb_apb_driver;
       current.slverr = pslverr;
       current.t_end = now;
       current.done = 1;
+      if (current.then_request != null && prdata[current.then_bit]) pending.push_front(current.then_request);
       current = null;
       state = APB_IDLE;
     end else if (++wait_cycles > max_wait) begin

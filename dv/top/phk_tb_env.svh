@@ -124,6 +124,7 @@ class phk_tb_env;
     if (tvalid != driver.tvalid) tb_fail($sformatf("ingress pin %0d does not follow its driver (%0d %0d) at %0d", port, tvalid, driver.tvalid, now));
     frame = driver.current;
     if (driver.tvalid && frame.t_present < 0) frame.t_present = now;
+    if (!tready) model.ready_low[port]++;
     if (source_bound > 0 && driver.tvalid && now - frame.t_present > source_bound)
       tb_fail($sformatf("port %0d could not send %s within %0d cycles", port, frame.describe(),
                         source_bound));

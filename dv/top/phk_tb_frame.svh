@@ -49,6 +49,7 @@ class phk_tb_frame;
   longint ahead;
   longint admitted_before;
   longint stalls_before;
+  longint held_before;
   bit resolved;
   bit delivered;
   int unsigned hops;
@@ -70,6 +71,7 @@ class phk_tb_frame;
     t_last_in = -1;
     t_first_out = -1;
     deadline = 0;
+    held_before = 0;
   endfunction
 
   // header chosen without the solver, for bulk traffic

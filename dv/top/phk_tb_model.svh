@@ -68,6 +68,11 @@ class phk_tb_model;
   longint admitted_flits[MAX_NODES];
   longint stall_events;
   longint top_age;
+
+  // Cycles out of reset in which the ingress of a port held TREADY low. A head that waits at
+  // admission for space holds it low, so the count from the first beat of a packet on is an
+  // upper bound of the wait A of its progress bound.
+  longint ready_low[MAX_NODES];
   longint zero_age;
 
   function new(int unsigned mesh_x, int unsigned mesh_y);
@@ -98,6 +103,7 @@ class phk_tb_model;
       admitted_flits[n] = 0;
     end
     stall_events = 0;
+    foreach (ready_low[n]) ready_low[n] = 0;
     poisoned.delete();
     foreach (fenced[f]) fenced[f] = 0;
     foreach (enable_write[n]) enable_write[n] = null;

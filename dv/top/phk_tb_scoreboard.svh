@@ -152,6 +152,7 @@ class phk_tb_scoreboard;
     bound_only = free_flow.exists(key(frame.src, frame.dest, frame.cls));
     if (bound_only) model.release_frame(frame);
     frame.stalls_before = model.stall_events;
+    frame.held_before = model.ready_low[frame.src];
     if (now - frame.t_present >= model.top_age) topped.push_back(frame);
     for_later(frame);
     if (frame.outcome == OUTCOME_GOOD || bound_only) count_ahead(frame, now);
@@ -410,8 +411,12 @@ class phk_tb_scoreboard;
                         dead_port, seen.keep[count-1], seen.error()));
   endfunction
 
+  // The wait at admission is taken as every cycle since the first beat in which the source port
+  // held TREADY low, which covers the wait of the packet's own head and of heads ahead of it at
+  // its port.
   function longint bound_limit(phk_tb_frame frame);
-    return frame.deadline + (model.stall_events - frame.stalls_before) * model.stall_limit;
+    return frame.deadline + (model.stall_events - frame.stalls_before) * model.stall_limit
+         + (model.ready_low[frame.src] - frame.held_before);
   endfunction
 
   // A packet delivered between two watchdog scans is checked here, or one late by less than

@@ -141,6 +141,26 @@
     if (NODES > 32) apb_write(REG_PORT_ENABLE_HI, bits[63:32]);
   endtask
 
+  function automatic longint sent_packets(logic [31:0] value[NUM_COUNTERS]);
+    return longint'(value[CNT_ORDERED_SENT]) + value[CNT_OPEN_SENT];
+  endfunction
+
+  // Admission counters of one node. Every packet handed to admission is sent in one of the two
+  // modes or dropped for a fenced flow, and a packet waits at most once. A head asks at most
+  // once while it waits and once more in the decision that sends it, when the send leaves less
+  // free space than its cost, so requests are at most waits plus packets sent.
+  function automatic void check_admission(int unsigned n, logic [31:0] value[NUM_COUNTERS], longint fenced);
+    if (value[CNT_RX_PACKETS] != sent_packets(value) + fenced)
+      tb_fail($sformatf("node %0d: RX_PACKETS %0d, %0d sent ordered, %0d open and %0d dropped for a fence", n,
+                        value[CNT_RX_PACKETS], value[CNT_ORDERED_SENT], value[CNT_OPEN_SENT], fenced));
+    if (value[CNT_ADMIT_WAITS] > value[CNT_RX_PACKETS])
+      tb_fail($sformatf("node %0d: ADMIT_WAITS %0d above RX_PACKETS %0d", n, value[CNT_ADMIT_WAITS],
+                        value[CNT_RX_PACKETS]));
+    if (value[CNT_SPACE_REQUESTS] > longint'(value[CNT_ADMIT_WAITS]) + sent_packets(value))
+      tb_fail($sformatf("node %0d: SPACE_REQUESTS %0d above ADMIT_WAITS %0d and %0d packets sent", n,
+                        value[CNT_SPACE_REQUESTS], value[CNT_ADMIT_WAITS], sent_packets(value)));
+  endfunction
+
   // counters against the model once the fabric has been idle for 64 cycles
   task automatic check_counters();
     logic [31:0] value[NUM_COUNTERS];
@@ -158,9 +178,7 @@
       rx_total += value[CNT_RX_PACKETS];
       tx_total += value[CNT_TX_PACKETS];
       discard_total += value[CNT_TX_DISCARDS];
-      if (value[CNT_RX_PACKETS] != value[CNT_RESERVED_SENT] + value[CNT_ORDERED_SENT] + value[CNT_OPEN_SENT])
-        tb_fail($sformatf("node %0d: RX_PACKETS %0d is not the sum of the mode counters", n,
-                          value[CNT_RX_PACKETS]));
+      check_admission(n, value, model.fenced_drops[n]);
       if (value[CNT_RX_PACKETS] + value[CNT_RX_DROPS] != model.frames_taken[n])
         tb_fail($sformatf("node %0d: RX_PACKETS %0d + RX_DROPS %0d, %0d frames taken", n,
                           value[CNT_RX_PACKETS], value[CNT_RX_DROPS], model.frames_taken[n]));
@@ -178,8 +196,6 @@
         tb_fail($sformatf("node %0d: ECC_CORRECTED %0d ECC_UNCORRECTED %0d HDR_REPAIRS %0d, injected %0d %0d %0d", n,
                           value[CNT_ECC_CORRECTED], value[CNT_ECC_UNCORRECTED], value[CNT_HDR_REPAIRS],
                           model.ecc_single_at[n], model.ecc_double_at[n], model.hdr_repairs_at[n]));
-      if (value[CNT_ADMIT_WAITS] > value[CNT_RX_PACKETS])
-        tb_fail($sformatf("node %0d: ADMIT_WAITS %0d above RX_PACKETS", n, value[CNT_ADMIT_WAITS]));
       if (value[CNT_TX_DISCARDS] > model.lost_to[n] + model.seen_error_frames[n])
         tb_fail($sformatf("node %0d: TX_DISCARDS %0d, at most %0d frames were lost or cut", n,
                           value[CNT_TX_DISCARDS], model.lost_to[n] + model.seen_error_frames[n]));
@@ -346,7 +362,11 @@
     longint first;
     longint last;
     longint flits;
+    longint held;
     real rate;
+    logic [31:0] start_modes[4];
+    logic [31:0] end_modes[4];
+    phk_tb_frame frames[$];
 
     if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 90;
     src = $urandom_range(NODES - 1);
@@ -357,8 +377,13 @@
     for (int phase = 0; phase < 2; phase++) begin
       env.monitors[dest].first_beat = -1;
       flits = env.monitors[dest].beats;
-      for (int i = 0; i < counts[phase]; i++)
-        env.send(env.generators[src].make_directed(src, dest, cls, sizes[phase], KEEP_W));
+      read_modes(src, start_modes);
+      held = env.model.ready_low[src];
+      frames.delete();
+      for (int i = 0; i < counts[phase]; i++) begin
+        frames.push_back(env.generators[src].make_directed(src, dest, cls, sizes[phase], KEEP_W));
+        env.send(frames[i]);
+      end
       while (env.monitors[dest].beats - flits < counts[phase] * sizes[phase]) begin
         @(posedge clk);
         if (env.now - env.last_activity > 5000) tb_fail("stream stopped");
@@ -370,6 +395,11 @@
       rate = real'(flits) / real'(last - first + 1);
       $display("stream %0d -> %0d class %0d, %0d-flit frames: %0d flits in %0d cycles, %.3f flit/cycle",
                src, dest, cls, sizes[phase], flits, last - first + 1, rate);
+      read_modes(src, end_modes);
+      $display("ingress of %0d: %0d flits in %0d cycles, TREADY low in %0d cycles, %0d open, %0d ordered, %0d requests, %0d waits",
+               src, flits, frames[$].t_last_in - frames[0].t_first_in + 1, env.model.ready_low[src] - held,
+               end_modes[0] - start_modes[0], end_modes[1] - start_modes[1], end_modes[2] - start_modes[2],
+               end_modes[3] - start_modes[3]);
       if (rate * 100.0 < real'(min_rate))
         tb_fail($sformatf("stream of %0d-flit frames ran at %.3f flit/cycle, below %0d%%", sizes[phase],
                           rate, min_rate));

@@ -180,7 +180,11 @@
     int unsigned held_sources;
     int unsigned held_min;
     int unsigned held_delay;
+    int unsigned held_cycles;
     int unsigned first_held;
+    int unsigned filler;
+    int unsigned stopped;
+    longint start;
     logic [31:0] weights;
     longint fair_round;
     longint waited;
@@ -211,9 +215,15 @@
     if (!$value$plusargs("held_sources=%d", held_sources)) held_sources = 0;
     if (!$value$plusargs("held_min=%d", held_min)) held_min = 4;
     if (!$value$plusargs("held_delay=%d", held_delay)) held_delay = 400;
+    if (!$value$plusargs("held_cycles=%d", held_cycles)) held_cycles = 72000;
     if (slow_class == 0 || slow_class >= NUM_CLASSES) tb_fail($sformatf("slow class %0d is not 1 to 3", slow_class));
     if (class0_sources + held_sources >= env.nodes) tb_fail("no source left for the slow class");
     first_held = env.nodes - held_sources;
+    filler = 1;
+    stopped = 2;
+    if (held_sources > 0 && (filler >= class0_sources || stopped >= class0_sources))
+      tb_fail("the held case needs at least three class 0 sources");
+    if (held_sources > 0 && held_cycles >= window) tb_fail("the held sources must be released inside the window");
 
     // Only class 0 and the slow class request, so the slow class receives its part of the
     // weights of those two.
@@ -228,6 +238,16 @@
     $display("slow class %0d at port %0d, weights %08h, C0_RATE %0d, %0d class 0 sources, fair round %0d cycles, window %0d cycles",
              slow_class, BOUND_HOT, weights, rate, class0_sources, fair_round, window);
 
+    // The pool of the stopped port goes to the filler before its hot-spot frames.
+    if (held_sources > 0) begin
+      apb_write(REG_STALL_LIMIT, 0);
+      env.sinks[stopped].mode = SINK_DEAD;
+      env.scoreboard.draining[stopped] = 0;
+      env.send(env.generators[filler].make_directed(filler, stopped, slow_class, 48, KEEP_W));
+      chain.push_back(env.generators[filler].make_directed(filler, stopped, slow_class, MAX_FLITS, KEEP_W));
+      env.send(chain[0]);
+    end
+
     for (int p = 0; p < env.nodes; p++) begin
       env.generators[p].set_uniform();
       env.generators[p].hot_dest = BOUND_HOT;
@@ -238,27 +258,39 @@
       env.generators[p].fixed_class = p < class0_sources ? 0 : slow_class;
       env.generators[p].keep_made = 1;
       env.drivers[p].idle_pct = 0;
-      env.sinks[p].mode = SINK_ALWAYS;
+      if (p != int'(stopped) || held_sources == 0) env.sinks[p].mode = SINK_ALWAYS;
       env.auto_frames[p] = p >= first_held ? 0 : 1000;
     end
     env.model.drain_interval = 1;
 
-    // An open packet of 8 flits and a reserved one fill the local VC, so the next packet of the
-    // flow waits at admission until both are sequenced. When that packet fits in the ingress
-    // queue, the 288-flit frame after it is presented and held for the whole wait. The queue
-    // depth is not visible from the ports, so each held source tries another length.
+    // Each held source fills its share at the stopped port with a 48-flit packet, whose
+    // acknowledgement does not come while the sink is stopped. Its next packet there, a short
+    // one, asks for a lease that the pool, held by the filler, cannot grant, so it waits at
+    // admission with TREADY low, and the 288-flit frame P to port 0 presented behind it is held
+    // until the sink runs again. P is presented only when the short packet is wholly in the
+    // ingress queue, and the queue depth is not visible from the ports, so each held source
+    // tries another length.
     if (held_sources > 0) begin
       wait_cycles(held_delay);
+      start = env.now;
+      while (chain[0].t_last_in < 0) begin
+        @(posedge clk);
+        if (env.now - start > 20000) tb_fail("the filler did not take the pool of the stopped port");
+      end
       for (int unsigned p = first_held; p < env.nodes; p++) begin
         chain.delete();
-        chain.push_back(env.generators[p].make_directed(p, BOUND_HOT, slow_class, 8, KEEP_W));
-        chain.push_back(env.generators[p].make_directed(p, BOUND_HOT, slow_class, 8, KEEP_W));
-        chain.push_back(env.generators[p].make_directed(p, BOUND_HOT, slow_class, held_min + p - first_held,
+        chain.push_back(env.generators[p].make_directed(p, stopped, slow_class, 48, KEEP_W));
+        chain.push_back(env.generators[p].make_directed(p, stopped, slow_class, held_min + p - first_held,
                                                            KEEP_W));
         chain.push_back(env.generators[p].make_directed(p, BOUND_HOT, slow_class, MAX_FLITS, KEEP_W));
         foreach (chain[i]) env.send(chain[i]);
-        held.push_back(chain[3]);
+        held.push_back(chain[2]);
       end
+      wait_cycles(held_cycles);
+      env.sinks[stopped].mode = SINK_ALWAYS;
+      env.scoreboard.resume(stopped, env.now);
+      $display("port %0d stopped until cycle %0d, its pool held by node %0d", stopped, env.now, filler);
+      window -= held_cycles;
     end
 
     // a held source keeps its frames, which may still wait behind the queued one
@@ -274,7 +306,8 @@
 
     for (int p = 0; p < env.nodes; p++)
       foreach (env.generators[p].made[i])
-        if (env.generators[p].made[i].cls == slow_class) frames.push_back(env.generators[p].made[i]);
+        if (env.generators[p].made[i].cls == slow_class && env.generators[p].made[i].dest == BOUND_HOT)
+          frames.push_back(env.generators[p].made[i]);
 
     // waits and the age order of the slow class
     checked = 0;

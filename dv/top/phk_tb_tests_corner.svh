@@ -12,10 +12,16 @@
 
   bit corner_trickling;
   bit corner_polling;
+  int unsigned corner_trickle_period;
+  int unsigned corner_overruns;
+  int unsigned corner_longest;
 
   initial begin
     corner_trickling = 0;
     corner_polling = 0;
+    corner_trickle_period = 1;
+    corner_overruns = 0;
+    corner_longest = 0;
   end
 
   // common steps
@@ -330,13 +336,13 @@
       sources[group]++;
       for (int i = 0; i < NUM_COUNTERS; i++) sum[group][i] += longint'(after[n][i] - at_start[n][i]);
     end
-    $display("sources  class  RX_FLITS  ADMIT_WAITS  OPEN_SENT  ORDERED_SENT  RESERVED_SENT");
+    $display("sources  class  RX_FLITS  ADMIT_WAITS  OPEN_SENT  ORDERED_SENT  SPACE_REQUESTS");
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (sources[c] == 0) continue;
       label = mixed ? "all" : $sformatf("%0d", c);
-      $display("%7d  %5s  %8d  %11d  %9d  %12d  %13d", sources[c], label,
+      $display("%7d  %5s  %8d  %11d  %9d  %12d  %14d", sources[c], label,
                sum[c][CNT_RX_FLITS], sum[c][CNT_ADMIT_WAITS], sum[c][CNT_OPEN_SENT], sum[c][CNT_ORDERED_SENT],
-               sum[c][CNT_RESERVED_SENT]);
+               sum[c][CNT_SPACE_REQUESTS]);
     end
     $display("TX_FLITS at port %0d: %0d", hot, after[hot][CNT_TX_FLITS] - at_start[hot][CNT_TX_FLITS]);
   endtask
@@ -588,58 +594,75 @@
 
   // reorder store full while the missing packet is on the escape network
 
+  // Two other sources take the whole pool at a stopped sink with packets in its store: one
+  // 288-flit packet (lease 60) and one of 104 flits (26 pages, lease 14, and its request ahead
+  // for 26 is never granted, or granted and recalled for the first). The other sources then
+  // fill their shares with a 1-flit and a 40-flit packet, each asking ahead for 12 behind a
+  // pool that has no page left, so the store holds every page but the 2 of the own port. The
+  // late source still holds its own share there: its 1-flit packet and a 40-flit packet must
+  // both be sent, the second ordered behind the first, and taken by the full store. The
+  // second asks ahead, and the packet after them does not fit and waits, 1 open, 1 ordered,
+  // 1 request and 1 wait until the sink runs again.
   task automatic test_store_full_escape();
     int unsigned dest;
     int unsigned late;
-    int unsigned region_flits;
-    int unsigned reserve_flits;
-    int unsigned rounds;
+    int unsigned share_flits;
     int unsigned stop;
     longint restart;
-    logic [31:0] value;
-    logic [31:0] ordered;
-    logic [31:0] waits;
-    longint reserved_total;
+    logic [31:0] held[4];
+    logic [31:0] later[4];
+    logic [31:0] start_modes[4];
+    phk_tb_frame first;
     phk_tb_frame missing;
+    phk_tb_frame taker;
     phk_tb_frame after[$];
 
     dest = NODES - 1;
     late = 0;
-    region_flits = inorder_pages(NODES) * PAGE_FLITS;
-    reserve_flits = 4 * res_pages(NODES);
-    rounds = (2 * region_flits + 20 * (NODES - 2) - 1) / (20 * (NODES - 2));
+    share_flits = PAGE_FLITS * share_pages(NODES);
     stop = 3000;
     apb_write(REG_STALL_LIMIT, 16384);
     clear_all_counters();
     env.model.drain_interval = 1;
     for (int p = 0; p < NODES; p++) env.sinks[p].mode = SINK_ALWAYS;
+    read_modes(late, start_modes);
 
-    // fill the in-order region behind a stopped sink
+    // the pool taken by two sources, then every other share
     env.sinks[dest].mode = SINK_DEAD;
     env.scoreboard.draining[dest] = 0;
-    for (int r = 0; r < rounds; r++)
-      for (int p = 0; p < NODES; p++)
-        if (p != int'(dest) && p != int'(late))
-          env.send(env.generators[p].make_directed(p, dest, 3, 20, KEEP_W));
-    wait_cycles(region_flits + 400);
+    taker = env.generators[1].make_directed(1, dest, 3, MAX_FLITS, KEEP_W);
+    env.send(taker);
+    wait_accepted(taker, "the 288-flit packet");
+    while (taker.t_last_in < 0) @(posedge clk);
+    taker = env.generators[2].make_directed(2, dest, 3, 104, KEEP_W);
+    env.send(taker);
+    wait_accepted(taker, "the 104-flit packet");
+    while (taker.t_last_in < 0) @(posedge clk);
+    for (int p = 3; p < NODES; p++)
+      if (p != int'(dest)) begin
+        env.send(env.generators[p].make_directed(p, dest, 2, 1, KEEP_W));
+        env.send(env.generators[p].make_directed(p, dest, 2, share_flits - 2 * PAGE_FLITS, KEEP_W));
+      end
+    wait_cycles(1500);
 
-    // the late flow: its second packet is too long to reserve, so it waits and goes ordered
-    env.send(env.generators[late].make_directed(late, dest, 1, 1, KEEP_W));
-    missing = env.generators[late].make_directed(late, dest, 1, reserve_flits + 12, KEEP_W);
+    // the late flow
+    first = env.generators[late].make_directed(late, dest, 1, 1, KEEP_W);
+    env.send(first);
+    missing = env.generators[late].make_directed(late, dest, 1, share_flits - 2 * PAGE_FLITS, KEEP_W);
     env.send(missing);
     for (int i = 0; i < 3; i++) begin
       after.push_back(env.generators[late].make_directed(late, dest, 1, 20, KEEP_W));
       env.send(after[i]);
     end
-
-    // the other sources try to place reserved packets ahead of waiting predecessors
-    for (int p = 0; p < NODES; p++)
-      if (p != int'(dest) && p != int'(late)) begin
-        env.send(env.generators[p].make_directed(p, dest, 2, 1, KEEP_W));
-        env.send(env.generators[p].make_directed(p, dest, 2, reserve_flits, KEEP_W));
-      end
-    wait_cycles(stop - region_flits - 400);
+    wait_cycles(stop - 1500);
     if (env.monitors[dest].beats != 0) tb_fail("the stopped sink took beats");
+    read_modes(late, held);
+    $display("node %0d with the sink of %0d stopped: %0d open, %0d ordered, %0d requests, %0d waits", late, dest,
+             held[0] - start_modes[0], held[1] - start_modes[1], held[2] - start_modes[2], held[3] - start_modes[3]);
+    if (held[0] - start_modes[0] != 1 || held[1] - start_modes[1] != 1 || held[2] - start_modes[2] != 1 || held[3] - start_modes[3] != 1)
+      tb_fail($sformatf("node %0d sent %0d open and %0d ordered with %0d requests and %0d waits into its share at the full store, expected one of each",
+                        late, held[0] - start_modes[0], held[1] - start_modes[1], held[2] - start_modes[2], held[3] - start_modes[3]));
+    if (after[0].t_first_out >= 0 || missing.t_first_out >= 0) tb_fail("a packet left the stopped sink");
 
     // restart with more traffic queued behind the full store
     env.sinks[dest].mode = SINK_ALWAYS;
@@ -653,21 +676,9 @@
     if (!missing.delivered) tb_fail("the ordered packet was not delivered");
     $display("ordered packet from %0d (%0d flits, %0d hops) delivered %0d cycles after the sink restarted",
              late, missing.flits, missing.hops, missing.t_first_out - restart);
-
-    // the setup reached the intended state
-    read_counter(late, CNT_ORDERED_SENT, ordered);
-    read_counter(late, CNT_ADMIT_WAITS, waits);
-    reserved_total = 0;
-    for (int p = 0; p < NODES; p++) begin
-      read_counter(p, CNT_RESERVED_SENT, value);
-      reserved_total += value;
-    end
-    $display("node %0d sent %0d packets ordered after %0d waits, %0d packets were sent reserved in all", late,
-             ordered, waits, reserved_total);
-    if (ordered == 0 || waits == 0)
-      tb_fail($sformatf("node %0d sent %0d packets ordered after %0d waits, expected the long packet to wait", late,
-                        ordered, waits));
-    if (reserved_total == 0) tb_fail("no packet was sent reserved");
+    read_modes(late, later);
+    $display("node %0d in all: %0d open, %0d ordered, %0d requests, %0d waits", late, later[0] - start_modes[0],
+             later[1] - start_modes[1], later[2] - start_modes[2], later[3] - start_modes[3]);
     report_traffic("store_full_escape");
     check_counters();
     check_kinds();
@@ -713,7 +724,7 @@
     env.scoreboard.closing_ports[port] = 1;
     env.model.discard_seen = 1;
     env.model.kind(ERR_PORT_DISABLED, 0);
-    // a reserved packet that becomes expected after the port is enabled again is retired there
+    // a packet promoted in the cycle the port leaves discard may be retired at the enabled port
     env.model.kind(ERR_EGRESS_DROP, 0);
     foreach (enable[n]) enable[n] = n < NODES && n != port;
     set_port_enable(enable);
@@ -786,6 +797,8 @@
 
   // trickling sink
 
+  // A run of cycles with TVALID high and TREADY low that reaches the limit is counted as an
+  // overrun. A trickle inside the limit must never make one.
   task automatic trickle(int unsigned port, int unsigned limit);
     int unsigned count;
     int unsigned held;
@@ -795,9 +808,12 @@
       @(posedge clk);
       if (m_axis_tvalid[port] && !m_axis_tready[port]) held++;
       else held = 0;
-      if (held >= limit) tb_fail($sformatf("the trickling sink held TREADY low for %0d cycles", held));
+      if (held == limit) corner_overruns++;
+      if (held > corner_longest) corner_longest = held;
+      if (held >= limit && corner_trickle_period < limit)
+        tb_fail($sformatf("the trickling sink held TREADY low for %0d cycles", held));
       count++;
-      env.sinks[port].mode = count % (limit - 16) == 0 ? SINK_ALWAYS : SINK_DEAD;
+      env.sinks[port].mode = count % corner_trickle_period == 0 ? SINK_ALWAYS : SINK_DEAD;
     end
     env.sinks[port].mode = SINK_ALWAYS;
   endtask
@@ -827,14 +843,33 @@
     end
   endtask
 
+  // traffic between the other ports must keep moving
+  task automatic trickle_intervals(int unsigned feeders[$], int unsigned port, int unsigned limit, int unsigned count,
+                                   string phase);
+    longint earlier;
+    longint delivered;
+    for (int interval = 0; interval < count; interval++) begin
+      earlier = beats_elsewhere(port);
+      delivered = env.monitors[port].beats;
+      feed_trickle(feeders, port, 2 * limit);
+      $display("%s, interval %0d: %0d beats at other ports, %0d at the trickling port, %0d overruns, %0d stall events",
+               phase, interval, beats_elsewhere(port) - earlier, env.monitors[port].beats - delivered,
+               corner_overruns, env.model.stall_events);
+      if (beats_elsewhere(port) == earlier) tb_fail("traffic between other ports stopped");
+    end
+  endtask
+
+  // The sink first takes a beat once every limit - 16 cycles, which the stall rule must never
+  // punish, and then once every limit + 16 cycles, so that a beat presented just after a
+  // transfer is held past the limit and the port must enter discard.
   task automatic test_trickle_sink();
     int unsigned port;
     int unsigned limit;
     int unsigned feeders[$];
     int unsigned pick;
     logic [31:0] discards;
-    longint earlier;
-    longint delivered;
+    logic [31:0] early[NUM_COUNTERS];
+    logic [31:0] stalls;
 
     limit = 600;
     apb_write(REG_STALL_LIMIT, limit);
@@ -864,24 +899,40 @@
     env.scoreboard.draining[port] = 0;
     env.scoreboard.closing_ports[port] = 1;
 
+    // just inside the limit
+    corner_overruns = 0;
+    corner_longest = 0;
+    corner_trickle_period = limit - 16;
     corner_trickling = 1;
     corner_polling = 1;
     fork
       trickle(port, limit);
       poll_stalls(port);
     join_none
-    $display("port %0d trickles one beat every %0d cycles, stall limit %0d, fed by %0d %0d %0d", port, limit - 16,
-             limit, feeders[0], feeders[1], feeders[2]);
+    $display("port %0d trickles one beat every %0d cycles, stall limit %0d, fed by %0d %0d %0d", port,
+             corner_trickle_period, limit, feeders[0], feeders[1], feeders[2]);
+    trickle_intervals(feeders, port, limit, 3, "inside");
+    for (int i = 0; i < NUM_COUNTERS; i++) read_counter(port, i, early[i]);
+    $display("port %0d inside the limit: longest run %0d cycles, TX_DISCARDS %0d STALL_EVENTS %0d", port,
+             corner_longest, early[CNT_TX_DISCARDS], early[CNT_STALL_EVENTS]);
+    if (early[CNT_STALL_EVENTS] != 0 || early[CNT_TX_DISCARDS] != 0)
+      tb_fail($sformatf("port %0d counted %0d stall events and %0d discards while its sink took a beat every %0d cycles, inside the stall limit of %0d",
+                        port, early[CNT_STALL_EVENTS], early[CNT_TX_DISCARDS], corner_trickle_period, limit));
+    if (corner_longest + 32 < limit)
+      tb_fail($sformatf("port %0d held a beat for at most %0d cycles while it trickled, so the limit was not approached",
+                        port, corner_longest));
 
-    // traffic between the other ports must keep moving
-    for (int interval = 0; interval < 6; interval++) begin
-      earlier = beats_elsewhere(port);
-      delivered = env.monitors[port].beats;
-      feed_trickle(feeders, port, 2 * limit);
-      $display("interval %0d: %0d beats at other ports, %0d at the trickling port, %0d stall events", interval,
-               beats_elsewhere(port) - earlier, env.monitors[port].beats - delivered, env.model.stall_events);
-      if (beats_elsewhere(port) == earlier) tb_fail("traffic between other ports stopped");
-    end
+    // just outside the limit
+    corner_trickle_period = limit + 16;
+    $display("port %0d trickles one beat every %0d cycles", port, corner_trickle_period);
+    trickle_intervals(feeders, port, limit, 6, "outside");
+    read_counter(port, CNT_STALL_EVENTS, stalls);
+    if (corner_overruns == 0)
+      tb_fail($sformatf("port %0d never held a beat for %0d cycles, so the stall rule was not exercised", port,
+                        limit));
+    if (stalls == 0 || stalls > corner_overruns)
+      tb_fail($sformatf("port %0d counted %0d stall events after %0d runs of %0d cycles with TVALID high and TREADY low",
+                        port, stalls, corner_overruns, limit));
 
     // the port drains again, then takes new traffic in order
     corner_trickling = 0;
@@ -948,10 +999,10 @@
     modes = '{0, 0, 0};
     for (int p = 0; p < NODES; p++)
       for (int i = 0; i < 3; i++) begin
-        read_counter(p, CNT_RESERVED_SENT + i, value);
+        read_counter(p, CNT_SPACE_REQUESTS + i, value);
         modes[i] += value;
       end
-    $display("two_ackers: %0d packets sent open, %0d reserved, %0d ordered", modes[2], modes[0], modes[1]);
+    $display("two_ackers: %0d packets sent open, %0d ordered, %0d space requests", modes[2], modes[1], modes[0]);
     expect_read(REG_ERR_LOG0, 0, "ERR_LOG0 after two-acknowledger traffic");
     report_traffic("two_ackers");
     check_counters();

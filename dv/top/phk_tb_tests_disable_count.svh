@@ -94,7 +94,8 @@
       for (int i = 0; i < NUM_COUNTERS; i++) read_counter(src, i, value[i]);
       rx_packets = value[CNT_RX_PACKETS];
       rx_drops = value[CNT_RX_DROPS];
-      modes = value[CNT_RESERVED_SENT] + value[CNT_ORDERED_SENT] + value[CNT_OPEN_SENT];
+      modes = sent_packets(value);
+      check_admission(src, value, 0);
       for (int i = 0; i < NUM_COUNTERS; i++) read_counter(dest, i, value[i]);
       apb_read(REG_ERR_LOG1, reports);
       apb_read(REG_IRQ_STATUS, status);
@@ -107,7 +108,7 @@
                value[CNT_TX_DISCARDS], reports, status[16:0]);
 
       if (rx_packets + rx_drops != COUNT_FRAMES || modes != rx_packets)
-        tb_fail($sformatf("trial %0d: RX_PACKETS %0d, RX_DROPS %0d and %0d sent in the three modes for %0d frames", trial,
+        tb_fail($sformatf("trial %0d: RX_PACKETS %0d, RX_DROPS %0d and %0d sent ordered or open for %0d frames", trial,
                           rx_packets, rx_drops, modes, COUNT_FRAMES));
       if (seen_errors != 0)
         tb_fail($sformatf("trial %0d: %0d one-beat packets ended with a closing beat at port %0d", trial, seen_errors, dest));

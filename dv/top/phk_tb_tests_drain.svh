@@ -153,8 +153,9 @@
 
   // The select copy of table 4 is damaged by the advance of an open packet, matched by the
   // expected number it writes, which no other flow to the port reaches during the test. The
-  // reserved packet right behind it reads the word at its decision. When the reserved packet
-  // lands first, the open packet's advance is overwritten unread and the pair is sent again.
+  // ordered packet right behind it reads the word at its decision. When the ordered packet
+  // lands first, it waits ahead of the open one, the open packet's advance is overwritten
+  // unread and the pair is sent again.
   task automatic drain_dest_fence();
     int slots[2];
     int flip_a;
@@ -166,13 +167,13 @@
     logic [31:0] later;
     phk_tb_frame frame;
     phk_tb_frame open_frame;
-    phk_tb_frame reserved_frame;
+    phk_tb_frame ordered_frame;
 
     width = state_code_width(STATE_EXPECTED_SELECT);
     flip_a = $urandom_range(width - 1);
     do flip_b = $urandom_range(width - 1); while (flip_b == flip_a);
 
-    // the reservation of the source at the port must be free
+    // nothing of the source outstanding at the port, so the first of each pair goes open
     drain_pair_stopped = 1;
     drain_settle(drain_src, drain_dest, 0, "traffic from the source to the port");
     for (sent = 0; sent < DRAIN_LEAD; sent++) begin
@@ -191,23 +192,23 @@
         if (slots[copy] < 0) tb_fail("no free fault slot");
       end
       open_frame = drain_frame(4);
-      reserved_frame = drain_frame($urandom_range(4, 1));
-      lost_free(reserved_frame);
+      ordered_frame = drain_frame($urandom_range(4, 1));
+      lost_free(ordered_frame);
       env.send(open_frame);
-      env.send(reserved_frame);
+      env.send(ordered_frame);
       sent += 2;
       drain_wait_delivered(open_frame, "open packet");
       lost_applied(STATE_EXPECTED_SELECT, drain_dest, slots, 2000);
       wait_cycles(300);
       read_counter(drain_dest, CNT_ECC_UNCORRECTED, later);
       fenced = later != earlier;
-      if (fenced && reserved_frame.delivered)
-        tb_fail($sformatf("%s was delivered although its decision fenced the flow", reserved_frame.describe()));
-      if (!fenced && !reserved_frame.delivered)
-        tb_fail($sformatf("%s was not delivered and nothing was counted", reserved_frame.describe()));
-      $display("attempt %0d: reserved packet %s", attempt, fenced ? "found the lost word" : "landed first");
+      if (fenced && ordered_frame.delivered)
+        tb_fail($sformatf("%s was delivered although its decision fenced the flow", ordered_frame.describe()));
+      if (!fenced && !ordered_frame.delivered)
+        tb_fail($sformatf("%s was not delivered and nothing was counted", ordered_frame.describe()));
+      $display("attempt %0d: ordered packet %s", attempt, fenced ? "found the lost word" : "landed first");
     end
-    if (!fenced) tb_fail($sformatf("no reserved decision read the damaged word in %0d attempts", DRAIN_ATTEMPTS));
+    if (!fenced) tb_fail($sformatf("no ordered decision read the damaged word in %0d attempts", DRAIN_ATTEMPTS));
     env.model.ecc_double_at[drain_dest]++;
     drain_pair_stopped = 0;
     $display("expected number of flow %0d -> %0d class %0d lost at node %0d, bits %0d %0d, fenced at cycle %0d",
@@ -294,11 +295,9 @@
     $display("DRAINED read 0 in all %0d reads over %0d cycles while the packet was held", polls, DRAIN_HOLD);
   endtask
 
-  // the in-order region of the port taken whole by fillers at its stopped sink
+  // the sink of the port stopped with nothing of the port in the fabric, so that a packet
+  // longer than the output stage reads ahead stays unacknowledged there
   task automatic drain_block_port();
-    int unsigned room;
-    int unsigned avoid[$];
-    int unsigned filler;
     longint start;
     drain_dest_paused = 1;
     for (int p = 0; p < env.nodes; p++) drain_take_back(p, drain_dest);
@@ -312,16 +311,6 @@
     wait_cycles(200);
     env.sinks[drain_dest].mode = SINK_DEAD;
     env.scoreboard.draining[drain_dest] = 0;
-    avoid = '{drain_src, drain_dest};
-    room = inorder_pages(NODES) * PAGE_FLITS;
-    while (room > 0) begin
-      filler = other_node(avoid);
-      avoid.push_back(filler);
-      env.send(env.generators[filler].make_directed(filler, drain_dest, (drain_cls + 1) % NUM_CLASSES,
-                                                    room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS, KEEP_W));
-      room -= room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS;
-    end
-    wait_cycles(400);
   endtask
 
   task automatic test_state_drain();
@@ -429,8 +418,8 @@
     drain_dest_paused = 0;
 
     // The second frame after the reset follows the first at once, so it is normally sent
-    // reserved and then waits in its slot unless the port expects number 1. The other
-    // classes to the port start again behind it, to keep the reservation free for it.
+    // ordered while the first is outstanding. The other classes to the port start again
+    // behind it.
     wait_cycles(200);
     apb_read(REG_ERR_LOG1, reports);
     mark = env.now;
@@ -455,8 +444,9 @@
     drain_feeding = 0;
     wait_traffic();
     drain(40000);
-    // every later head of a flow fenced at its source reads the lost word again
+    // every later head of a fenced flow reads the lost word again
     if (!at_dest) env.model.ecc_double_at[drain_src] += env.model.fenced_drops[drain_src];
+    else env.model.ecc_double_at[drain_dest] += DRAIN_LATER;
     lost_counters();
     lost_kinds(1, 1);
     $display("beats delivered per cycle over all ports: %.3f before the fence, %.3f from the fence to the reset, %.3f after",
@@ -471,9 +461,11 @@
 
   localparam int unsigned DRAIN_LEAD_FRAMES = 3;
   localparam int unsigned DRAIN_RELEASE = 3000;
+  localparam int unsigned DRAIN_OUTPUT_BEATS = 5;
 
   longint drain_released_at;
   longint drain_first_out;
+  longint drain_port_beats;
 
 `ifdef PHK_UNIT_PROBES
   import "DPI-C" function int phk_landing_at(input int unsigned node, input int place, output int src, output int cls,
@@ -551,31 +543,6 @@
     env.scoreboard.draining[port] = 0;
   endtask
 
-  // fillers of one class from nodes outside avoid take the whole in-order region of the port
-  task automatic drain_fill_region(int unsigned port, int unsigned cls, int unsigned avoid[$]);
-    int unsigned room;
-    int unsigned filler;
-    longint start;
-    phk_tb_frame fillers[$];
-    room = inorder_pages(NODES) * PAGE_FLITS;
-    while (room > 0) begin
-      filler = other_node(avoid);
-      avoid.push_back(filler);
-      fillers.push_back(env.generators[filler].make_directed(filler, port, cls,
-                                                             room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS, KEEP_W));
-      env.send(fillers[$]);
-      room -= room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS;
-    end
-    start = env.now;
-    foreach (fillers[i]) begin
-      while (fillers[i].t_last_in < 0) begin
-        @(posedge clk);
-        if (env.now - start > 5000) tb_fail($sformatf("filler %s was not accepted", fillers[i].describe()));
-      end
-    end
-    wait_cycles(400);
-  endtask
-
   // the stopped sink of the flow's port trickles again after a fixed time
   task automatic drain_release_later(int unsigned cycles);
     longint beats;
@@ -608,8 +575,14 @@
   endtask
 
   // A one-flit frame of the flow follows a packet of the source that waits at admission for
-  // its reservation at a third port, whose sink is stopped behind a full in-order region, so
-  // the frame is accepted but stays in the ingress buffer through the whole procedure.
+  // space at a third port whose sink is stopped, so the frame is accepted but stays in the
+  // ingress buffer through the whole procedure. The source fills its share of 12 pages and the
+  // pool of 74 there with seven 48-flit packets and one of 8 flits, none of them acknowledged,
+  // and the 1-flit packet after them finds no page free and no grant that could cover it. The
+  // source asks ahead each time a send leaves less than 12 free, and leases that other sources
+  // kept from the traffic before are recalled, so it ends holding 86 pages whatever lease it
+  // started with. How many requests that takes, and which packets wait for them, depends on
+  // that lease and on the grant times, so only the modes and the last wait are exact.
   task automatic drain_hold_ingress(output phk_tb_frame target, output phk_tb_frame blocker);
     int unsigned avoid[$];
     int unsigned blocked_cls;
@@ -618,30 +591,26 @@
     logic [31:0] modes_after[4];
     logic [31:0] packets_before;
     logic [31:0] packets_after;
-    phk_tb_frame open_frame;
-    phk_tb_frame reserved_frame;
+    phk_tb_frame fill[$];
 
     avoid = '{drain_src, drain_dest};
     drain_blocked = other_node(avoid);
-    avoid.push_back(drain_blocked);
     blocked_cls = $urandom_range(NUM_CLASSES - 1);
-    $display("third port %0d, class %0d, stopped behind a full in-order region", drain_blocked, blocked_cls);
+    $display("third port %0d, class %0d, stopped", drain_blocked, blocked_cls);
     drain_blocking = 1;
     drain_source_paused = 1;
     drain_quiet_port(drain_blocked);
     drain_settle(drain_src, drain_dest, 1, "traffic of the source");
-    drain_fill_region(drain_blocked, (blocked_cls + 1) % NUM_CLASSES, avoid);
 
     read_modes(drain_src, modes_before);
     read_counter(drain_src, CNT_RX_PACKETS, packets_before);
-    open_frame = env.generators[drain_src].make_directed(drain_src, drain_blocked, blocked_cls, VC_DEPTH, KEEP_W);
-    env.send(open_frame);
-    wait_accepted(open_frame, "open packet to the stopped port");
-    wait_cycles(100);
-    reserved_frame = env.generators[drain_src].make_directed(drain_src, drain_blocked, blocked_cls, 2, KEEP_W);
-    env.send(reserved_frame);
-    wait_accepted(reserved_frame, "reserved packet to the stopped port");
-    wait_cycles(100);
+    for (int i = 0; i < 8; i++) begin
+      fill.push_back(env.generators[drain_src].make_directed(drain_src, drain_blocked, blocked_cls,
+                                                             i < 7 ? 4 * share_pages(NODES) : 8, KEEP_W));
+      env.send(fill[i]);
+    end
+    wait_accepted(fill[7], "last packet into the space at the stopped port");
+    wait_cycles(200);
 
     blocker = env.generators[drain_src].make_directed(drain_src, drain_blocked, blocked_cls, 1, KEEP_W);
     target = drain_frame(1);
@@ -659,26 +628,28 @@
     read_counter(drain_src, CNT_RX_PACKETS, packets_after);
     $display("held frame accepted at cycle %0d, %0d cycles after the waiting packet", target.t_first_in,
              target.t_first_in - blocker.t_first_in);
-    if (open_frame.t_first_out >= 0) tb_fail($sformatf("%s left the stopped sink", open_frame.describe()));
-    if (modes_after[0] - modes_before[0] != 1 || modes_after[1] != modes_before[1]
-        || modes_after[2] - modes_before[2] != 1)
-      tb_fail($sformatf("node %0d sent %0d open, %0d ordered and %0d reserved packets to the stopped port, expected 1 open and 1 reserved",
+    if (fill[0].t_first_out >= 0) tb_fail($sformatf("%s left the stopped sink", fill[0].describe()));
+    $display("node %0d to the stopped port: %0d open, %0d ordered, %0d requests, %0d waits", drain_src,
+             modes_after[0] - modes_before[0], modes_after[1] - modes_before[1], modes_after[2] - modes_before[2],
+             modes_after[3] - modes_before[3]);
+    if (modes_after[0] - modes_before[0] != 1 || modes_after[1] - modes_before[1] != 7
+        || modes_after[3] - modes_before[3] < 1)
+      tb_fail($sformatf("node %0d sent %0d open and %0d ordered packets to the stopped port with %0d requests and %0d waits, expected 1, 7 and a wait",
                         drain_src, modes_after[0] - modes_before[0], modes_after[1] - modes_before[1],
-                        modes_after[2] - modes_before[2]));
+                        modes_after[2] - modes_before[2], modes_after[3] - modes_before[3]));
     // the ingress counts a packet as it hands it to admission
-    if (packets_after - packets_before != 3)
-      tb_fail($sformatf("node %0d handed %0d packets to admission, expected 3 with the held frame still in the ingress",
+    if (packets_after - packets_before != 9)
+      tb_fail($sformatf("node %0d handed %0d packets to admission, expected 9 with the held frame still in the ingress",
                         drain_src, packets_after - packets_before));
   endtask
 
-  // A packet of the flow waits for region space at the stopped sink of the port, and a short
-  // one right behind it is sent reserved, so neither is acknowledged until the sink runs.
+  // A packet of the flow a landing VC long is held at the stopped sink of the port, more than
+  // the output stage reads ahead, and a short one right behind it is sent ordered, so neither
+  // is acknowledged until the sink runs.
   task automatic drain_hold_unacked(output phk_tb_frame held, output phk_tb_frame follower);
-    int unsigned avoid[$];
-    avoid = '{drain_src, drain_dest};
     drain_dest_paused = 1;
     drain_quiet_port(drain_dest);
-    drain_fill_region(drain_dest, (drain_cls + 1) % NUM_CLASSES, avoid);
+    drain_port_beats = env.monitors[drain_dest].beats;
     held = drain_frame(VC_DEPTH);
     env.send(held);
     wait_accepted(held, "held packet");
@@ -691,12 +662,16 @@
   endtask
 
   // Every read of the bit before the sink takes its first beat after the release must give
-  // 0, because no acknowledgement of the held packet can return before its append, and the
-  // read that gives 1 must come after both packets have landed.
-  task automatic drain_poll_unacked(output longint polls, output longint waited);
+  // 0, because no acknowledgement of the held packet can return before its delivery, and the
+  // read that gives 1 must come after both packets have landed. Both are acknowledged as
+  // their last flits leave the store, so at that read at most the output stage is still to
+  // come at the port, which carries nothing else.
+  task automatic drain_poll_unacked(phk_tb_frame held, phk_tb_frame follower, output longint polls,
+                                    output longint waited);
     bit drained;
     longint setup;
     longint start;
+    longint remaining;
     int numbers[$];
     start = env.now;
     polls = 0;
@@ -714,6 +689,11 @@
         if (numbers.size() != 2)
           tb_fail($sformatf("DRAINED bit %0d of node %0d reads 1 with %0d of the 2 unacknowledged heads landed",
                             drain_dest, drain_src, numbers.size()));
+        remaining = held.beats + follower.beats - (env.monitors[drain_dest].beats - drain_port_beats);
+        $display("DRAINED read 1 with %0d beats of the two packets not yet taken at the port", remaining);
+        if (remaining > DRAIN_OUTPUT_BEATS)
+          tb_fail($sformatf("DRAINED bit %0d of node %0d reads 1 with %0d beats of the flow still to come at the port, more than the output stage holds",
+                            drain_dest, drain_src, remaining));
       end
       if (env.now - start > 40000)
         tb_fail($sformatf("DRAINED bit %0d of node %0d still reads 0 after 40000 cycles", drain_dest, drain_src));
@@ -774,7 +754,7 @@
       fork
         drain_release_later(DRAIN_RELEASE);
       join_none
-      drain_poll_unacked(polls, waited);
+      drain_poll_unacked(target, follower, polls, waited);
     end
     $display("DRAINED bit %0d of node %0d read 1 after %0d reads over %0d cycles", drain_dest, drain_src, polls, waited);
     if (!ingress)
@@ -787,8 +767,6 @@
     end
     drain_write_flow(LOST_FLOW_RESET, "FLOW_RESET");
     env.model.fence(drain_src, drain_dest, drain_cls, 0);
-    if (!ingress && (target.t_first_out >= 0 || follower.t_first_out >= 0))
-      tb_fail("the packets appended before FLOW_RESET were delivered before it, so their order after it is not tested");
     clear_landed();
     wait_cycles(16);
 
@@ -846,7 +824,7 @@
 
   // deep drain counts at a stopped sink
 
-  localparam int unsigned DEEP_DESCRIPTORS = 64;
+  localparam int unsigned DEEP_OUTPUT_STAGE = 5;
   localparam int unsigned DEEP_BURST_LEAD = 40;
   localparam int unsigned DEEP_FILL_FRAMES = 800;
   localparam int unsigned DEEP_BLOCKED = 1500;
@@ -857,15 +835,13 @@
   int unsigned deep_src;
   int unsigned deep_dest;
   longint deep_sent_base;
-  longint deep_reserved_base;
   longint deep_frames_base;
   int unsigned deep_extra;
 
-  task automatic deep_sent(output longint sent, output longint reserved);
+  task automatic deep_sent(output longint sent);
     logic [31:0] modes[4];
     read_modes(deep_src, modes);
-    sent = longint'(modes[0]) + longint'(modes[1]) + longint'(modes[2]) - deep_sent_base;
-    reserved = longint'(modes[2]) - deep_reserved_base;
+    sent = longint'(modes[0]) + longint'(modes[1]) - deep_sent_base;
   endtask
 
   function automatic longint deep_delivered();
@@ -895,13 +871,13 @@
       tb_fail($sformatf("port %0d took %0d frames on one pulse", deep_dest, env.monitors[deep_dest].frames - frames));
   endtask
 
-  // Reads of bit d while a sent packet cannot have been appended must give 0. Appended
-  // packets that are not delivered hold one of the in-order descriptors or the single slot
-  // of the source, so with sent - delivered above that number at least one is unacknowledged.
-  task automatic deep_expect_held(longint sent, longint reserved, string when);
+  // Reads of bit d while a sent packet cannot have been read from the store must give 0. A
+  // packet is acknowledged when it is read, and at most 5 read packets wait in the output
+  // stage, so with sent - delivered above 5 at least one is unacknowledged.
+  task automatic deep_expect_held(longint sent, string when);
     bit drained;
     longint slack;
-    slack = DEEP_DESCRIPTORS + (reserved > 0 ? 1 : 0) + deep_extra;
+    slack = DEEP_OUTPUT_STAGE + deep_extra;
     if (sent - deep_delivered() <= slack) return;
     read_drained(deep_src, deep_dest, drained);
     if (drained)
@@ -909,7 +885,7 @@
                         deep_dest, deep_src, when, sent, deep_delivered(), sent - deep_delivered() - slack));
   endtask
 
-  // Once every sent packet fits the descriptors, all of them are appended and acknowledged.
+  // Once every sent packet is delivered, all of them are acknowledged.
   task automatic deep_expect_drained(string when, output longint waited);
     bit drained;
     longint start;
@@ -923,21 +899,18 @@
     waited = env.now - start;
   endtask
 
-  // A burst of one-beat frames in the four classes in turn, sent back to back so that each
-  // class is in ordered mode before the in-order region of the stopped port fills. A target of
-  // zero keeps frames coming until the source stops accepting them.
+  // A burst of one-beat frames in the four classes in turn, sent back to back into the space
+  // of the source at the stopped port, its share of 12 pages and the pool of 74, 43 packets of
+  // 2 pages. A target of zero keeps frames coming until the source stops accepting them.
   task automatic deep_stage(int unsigned target);
     int unsigned count;
     longint total;
     longint sent;
-    longint reserved;
     longint start;
     longint last_taken;
     longint taken;
     longint waited;
-    longint worst_wait;
     longint depth;
-    longint first_one;
     longint reads;
     logic [31:0] modes[4];
     phk_tb_frame frames[$];
@@ -946,15 +919,14 @@
     // stage start, fabric idle
     wait_cycles(200);
     read_modes(deep_src, modes);
-    deep_sent_base = longint'(modes[0]) + longint'(modes[1]) + longint'(modes[2]);
-    deep_reserved_base = modes[2];
+    deep_sent_base = longint'(modes[0]) + longint'(modes[1]);
     deep_frames_base = env.monitors[deep_dest].frames;
     env.sinks[deep_dest].mode = SINK_DEAD;
     env.scoreboard.draining[deep_dest] = 0;
     wait_cycles(10);
 
     // burst
-    count = target == 0 ? DEEP_FILL_FRAMES : DEEP_DESCRIPTORS + 1 + target;
+    count = target == 0 ? DEEP_FILL_FRAMES : DEEP_OUTPUT_STAGE + target;
     for (int i = 0; i < int'(count); i++) begin
       frames.push_back(env.generators[deep_src].make_directed(deep_src, deep_dest, i % NUM_CLASSES, 1,
                                                               $urandom_range(KEEP_W, 1)));
@@ -983,36 +955,31 @@
     wait_cycles(DEEP_SETTLE);
 
     // hold at depth
-    deep_sent(sent, reserved);
+    deep_sent(sent);
     read_modes(deep_src, modes);
-    depth = sent - DEEP_DESCRIPTORS - (reserved > 0 ? 1 : 0);
-    $display("stage %0d: %0d frames, %0d sent (%0d open, %0d ordered, %0d reserved, %0d waits), at least %0d unacknowledged",
+    depth = sent - DEEP_OUTPUT_STAGE;
+    $display("stage %0d: %0d frames, %0d sent (%0d open, %0d ordered, %0d requests, %0d waits), at least %0d unacknowledged",
              target, total, sent, modes[0], modes[1], modes[2], modes[3], depth);
+    if (target == 0 && (sent < 43 || sent > 48))
+      tb_fail($sformatf("node %0d sent %0d packets of 2 pages to the stopped port, its 86 pages allow 43 and the output stage 5 more",
+                        deep_src, sent));
     if (target != 0 && depth < target)
       tb_fail($sformatf("only %0d packets are held unacknowledged, %0d wanted", depth, target));
     for (int i = 0; i < DEEP_HOLD_READS; i++) begin
-      deep_expect_held(sent, reserved, "at the stopped sink");
+      deep_expect_held(sent, "at the stopped sink");
       wait_cycles($urandom_range(50));
     end
 
-    // one frame at a time
-    first_one = -1;
-    worst_wait = 0;
+    // one frame at a time, while more than the output stage is undelivered
     reads = 0;
     while (deep_delivered() < total) begin
+      if (sent == total && total - deep_delivered() <= DEEP_OUTPUT_STAGE + deep_extra) break;
       deep_take_one();
       wait_cycles(DEEP_SETTLE);
-      if (sent < total) deep_sent(sent, reserved);
-      if (sent == total && total - deep_delivered() <= DEEP_DESCRIPTORS) begin
-        deep_expect_drained($sformatf("with %0d of %0d packets delivered", deep_delivered(), total), waited);
-        if (waited > worst_wait) worst_wait = waited;
-        if (first_one < 0) first_one = deep_delivered();
-        break;
-      end
-      deep_expect_held(sent, reserved, $sformatf("after %0d deliveries", deep_delivered()));
+      if (sent < total) deep_sent(sent);
+      deep_expect_held(sent, $sformatf("after %0d deliveries", deep_delivered()));
       reads++;
     end
-    if (first_one < 0) tb_fail("the stage ended before every packet fitted the descriptors");
 
     // the rest at full rate
     env.sinks[deep_dest].mode = SINK_ALWAYS;
@@ -1024,8 +991,7 @@
     end
     foreach (frames[i]) if (!frames[i].delivered) tb_fail($sformatf("%s was not delivered", frames[i].describe()));
     deep_expect_drained("after every frame was delivered", waited);
-    $display("stage %0d: %0d steps of one frame, read 1 at %0d frames undelivered, %0d cycles after the step",
-             target, reads + 1, total - first_one, worst_wait);
+    $display("stage %0d: %0d steps of one frame, read 1 %0d cycles after the last delivery", target, reads, waited);
   endtask
 
   // The flow runs corner to corner, the longest escape path of the mesh, and all four classes
@@ -1054,11 +1020,107 @@
     if (word !== (env.nodes >= 32 ? 32'hFFFF_FFFF : (32'd1 << env.nodes) - 1))
       tb_fail($sformatf("DRAINED of node %0d reads %08h after reset", deep_src, word));
 
-    targets = '{40, 100, 200, 0};
+    targets = '{10, 25, 40, 0};
     foreach (targets[i]) deep_stage(targets[i]);
 
     drain(40000);
     check_counters();
     check_kinds();
     report_traffic("drain_deep");
+  endtask
+
+  // FLOW_RESET in the cycle after DRAINED first reads 1
+
+  // Flow 2 -> 9 in class 1 sends 30 frames of 1 to 8 flits while sink 9 is ready one cycle in
+  // four, beside frames of the other three classes from 2 to 9, so packets of the flow wait at
+  // port 9 for earlier ones still in the mesh. Every frame is handed to admission before the
+  // fence, then DRAINED of node 2 is read with FLOW_RESET queued behind each read, to start in
+  // the cycle after the first read that gives 1. DRAINED covers the waiting packets, so the
+  // reset must find none of the flow at port 9 and retire nothing (no EGRESS_DROP, no discard),
+  // the next frame of the flow must land with sequence number 0, and nothing may be lost.
+  task automatic test_reset_at_drained();
+    int unsigned src;
+    int unsigned dest;
+    int unsigned cls;
+    int unsigned sent;
+    int unsigned reads;
+    logic [31:0] word;
+    logic [31:0] taken;
+    logic [APB_ADDR_W-1:0] addr;
+    longint start;
+    phk_tb_apb_request read;
+    phk_tb_apb_request reset;
+    phk_tb_frame frames[$];
+    phk_tb_frame next;
+
+    if (!$value$plusargs("src=%d", src)) src = 2;
+    if (!$value$plusargs("dest=%d", dest)) dest = 9 % NODES;
+    cls = 1;
+    word = '0;
+    word[5:0] = 6'(src);
+    word[13:8] = 6'(dest);
+    word[17:16] = 2'(cls);
+    for (int p = 0; p < env.nodes; p++) begin
+      env.drivers[p].idle_pct = 0;
+      env.sinks[p].mode = SINK_ALWAYS;
+    end
+    env.sinks[dest].mode = SINK_RANDOM;
+    env.sinks[dest].ready_pct = 0;
+    env.sinks[dest].max_low = 3;
+    env.model.drain_interval = env.sinks[dest].drain_interval();
+    clear_all_counters();
+
+    // the flow and the other classes of the pair
+    for (int i = 0; i < 30; i++) begin
+      frames.push_back(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), KEEP_W));
+      env.send(frames[$]);
+      if (i % 3 == 2) begin
+        frames.push_back(env.generators[src].make_directed(src, dest, (cls + 1 + $urandom_range(2)) % NUM_CLASSES,
+                                                           $urandom_range(8, 1), KEEP_W));
+        env.send(frames[$]);
+      end
+    end
+    sent = frames.size();
+    start = env.now;
+    do begin
+      read_counter(src, CNT_RX_PACKETS, taken);
+      if (env.now - start > 20000) tb_fail($sformatf("node %0d handed %0d of %0d packets to admission", src, taken, sent));
+    end while (taken != sent);
+
+    // steps 2 to 4
+    apb_write(DRAIN_FLOW_FENCE, word);
+    env.model.fence(src, dest, cls, 1);
+    addr = DRAIN_STATUS_BASE + APB_ADDR_W'(DRAIN_STATUS_STRIDE * src + 4 * (dest / 32));
+    reads = 0;
+    start = env.now;
+    do begin
+      read = new(0, addr);
+      reset = new(1, LOST_FLOW_RESET, word);
+      read.then_request = reset;
+      read.then_bit = dest % 32;
+      apb_access(read);
+      reads++;
+      if (read.slverr) tb_fail("DRAINED read answered with PSLVERR");
+      if (env.now - start > 40000) tb_fail($sformatf("DRAINED bit %0d of node %0d still reads 0", dest, src));
+    end while (!read.rdata[dest % 32]);
+    while (!reset.done) @(posedge clk);
+    if (reset.slverr || reset.t_start != read.t_end)
+      tb_fail($sformatf("FLOW_RESET set up at %0d after the read that ended at %0d", reset.t_start, read.t_end));
+    env.model.fence(src, dest, cls, 0);
+    $display("DRAINED bit %0d of node %0d read 1 after %0d reads, FLOW_RESET set up in the next cycle", dest, src, reads);
+
+    // step 5
+    wait_cycles(16);
+    clear_landed();
+    next = env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), KEEP_W);
+    env.send(next);
+    env.send(env.generators[src].make_directed(src, dest, (cls + 1) % NUM_CLASSES, 4, KEEP_W));
+    wait_traffic();
+    drain(40000);
+    foreach (frames[i]) if (!frames[i].delivered) tb_fail($sformatf("%s was not delivered", frames[i].describe()));
+    if (!next.delivered) tb_fail($sformatf("%s after FLOW_RESET was not delivered", next.describe()));
+    expect_numbers(src, dest, cls, 1, "after FLOW_RESET");
+    report_traffic("reset_at_drained");
+    check_counters();
+    check_kinds();
   endtask

@@ -164,11 +164,11 @@
 
   localparam int unsigned LONE_IDLE_CYCLES = 320;
 
-  // admission counters of one node: waits, then packets sent open, reserved and ordered
+  // admission counters of one node: waits, packets sent open, requests, packets sent ordered
   task automatic lone_modes(int unsigned node, output longint counts[4]);
     int unsigned index[4];
     logic [31:0] value;
-    index = '{CNT_ADMIT_WAITS, CNT_OPEN_SENT, CNT_RESERVED_SENT, CNT_ORDERED_SENT};
+    index = '{CNT_ADMIT_WAITS, CNT_OPEN_SENT, CNT_SPACE_REQUESTS, CNT_ORDERED_SENT};
     foreach (index[i]) begin
       read_counter(node, index[i], value);
       counts[i] = value;
@@ -176,8 +176,8 @@
   endtask
 
   // 1-flit frames of full beats to the 15 other ports in random classes, then 2-flit frames
-  // of the same kind. Each phase starts after 320 cycles without a transfer at any port, over
-  // two idle periods, so every one of the 60 flows is idle when its first head is decided.
+  // of the same kind. Each phase starts after 320 cycles without a transfer at any port, so no
+  // packet of the 60 flows is outstanding when the first head of each is decided.
   task automatic test_lone_source_classes();
     int unsigned src;
     int unsigned min_rate;
@@ -206,9 +206,161 @@
       lone_phase(src, labels[labels.size() - 1], frames, rate);
       rates.push_back(rate);
       lone_modes(src, later);
-      $display("lone source %0d, %0d-flit frames: %0d sent open, %0d reserved, %0d ordered, %0d waited at admission",
-               src, sizes[k], later[1] - earlier[1], later[2] - earlier[2], later[3] - earlier[3], later[0] - earlier[0]);
+      $display("lone source %0d, %0d-flit frames: %0d sent open, %0d ordered, %0d space requests, %0d waited at admission",
+               src, sizes[k], later[1] - earlier[1], later[3] - earlier[3], later[2] - earlier[2], later[0] - earlier[0]);
     end
 
     lone_verdict(src, min_rate, labels, rates);
+  endtask
+
+  // count frames of full beats to uniform other ports in class 1
+  function automatic void lone_uniform_count(int unsigned src, int unsigned size, int unsigned count,
+                                             ref phk_tb_frame frames[$]);
+    frames.delete();
+    for (int i = 0; i < int'(count); i++) begin
+      int unsigned to;
+      to = $urandom_range(NODES - 2);
+      if (to >= src) to++;
+      frames.push_back(env.generators[src].make_directed(src, to, 1, size, KEEP_W));
+    end
+  endfunction
+
+  // Port 5 alone sends 600 49-flit frames (13 pages) and then 300 64-flit frames (16 pages) to
+  // uniform other ports in class 1, each phase after 320 idle cycles. Only the first packet to
+  // each port waits for a grant: it asks for 12, and its send asks ahead for 13, so the port
+  // keeps a lease of 14 there and every later 49-flit packet fits. A 64-flit packet fits the 26
+  // pages held and asks ahead again. Both phases must reach 0.90 flit per cycle at the ingress.
+  // A source that returned its lease when idle would wait a round trip on most packets.
+  task automatic test_lone_source_long();
+    int unsigned src;
+    int unsigned min_rate;
+    int unsigned sizes[2];
+    int unsigned counts[2];
+    phk_tb_frame frames[$];
+    string labels[$];
+    real rates[$];
+    real rate;
+    longint earlier[4];
+    longint later[4];
+
+    if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 90;
+    if (!$value$plusargs("src=%d", src)) src = 5;
+    for (int p = 0; p < env.nodes; p++) begin
+      env.drivers[p].idle_pct = 0;
+      env.sinks[p].mode = SINK_ALWAYS;
+    end
+    env.model.drain_interval = 1;
+
+    sizes = '{49, 64};
+    counts = '{600, 300};
+    foreach (sizes[k]) begin
+      lone_uniform_count(src, sizes[k], counts[k], frames);
+      lone_modes(src, earlier);
+      while (env.now - env.last_activity < LONE_IDLE_CYCLES) @(posedge clk);
+      labels.push_back($sformatf("%0d-flit frames, uniform destinations", sizes[k]));
+      lone_phase(src, labels[labels.size() - 1], frames, rate);
+      rates.push_back(rate);
+      lone_modes(src, later);
+      $display("lone source %0d, %0d-flit frames: %0d space requests, %0d waited at admission", src, sizes[k],
+               later[2] - earlier[2], later[0] - earlier[0]);
+    end
+    lone_verdict(src, min_rate, labels, rates);
+  endtask
+
+  // Node 27 of the 8x8 build alone sends 1,000 9-flit frames (3 pages) and then 500 16-flit
+  // frames (4 pages) to uniform other ports in class 1, each phase after 1,100 idle cycles. The
+  // share is 2 pages, so the first packet to each of the 63 ports waits for a request round
+  // trip, as Known limitations state, and the port keeps a lease of 4 there. The 9-flit phase
+  // is therefore measured from the frame after the last first visit, and the 16-flit phase,
+  // whose packets all find a lease, whole. Both must reach 0.90 flit per cycle at the ingress.
+  task automatic test_lone_source_medium();
+    int unsigned src;
+    int unsigned min_rate;
+    int unsigned sizes[2];
+    int unsigned counts[2];
+    int last_first;
+    bit visited[MAX_NODES];
+    longint flits;
+    phk_tb_frame frames[$];
+    string labels[$];
+    real rates[$];
+    real rate;
+
+    if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 90;
+    if (!$value$plusargs("src=%d", src)) src = 27 % NODES;
+    for (int p = 0; p < env.nodes; p++) begin
+      env.drivers[p].idle_pct = 0;
+      env.sinks[p].mode = SINK_ALWAYS;
+    end
+    env.model.drain_interval = 1;
+
+    sizes = '{9, 16};
+    counts = '{1000, 500};
+    foreach (sizes[k]) begin
+      lone_uniform_count(src, sizes[k], counts[k], frames);
+      while (env.now - env.last_activity < 1100) @(posedge clk);
+      labels.push_back($sformatf("%0d-flit frames, uniform destinations", sizes[k]));
+      lone_phase(src, labels[labels.size() - 1], frames, rate);
+      if (k != 0) begin
+        rates.push_back(rate);
+        continue;
+      end
+      foreach (visited[p]) visited[p] = 0;
+      last_first = -1;
+      foreach (frames[i]) begin
+        if (!visited[frames[i].dest]) last_first = i;
+        visited[frames[i].dest] = 1;
+      end
+      if (last_first + 1 >= frames.size()) tb_fail("the 9-flit phase visited a port for the first time in its last frame");
+      flits = 0;
+      for (int i = last_first + 1; i < frames.size(); i++) flits += frames[i].flits;
+      rate = real'(flits) / real'(frames[frames.size() - 1].t_last_in - frames[last_first + 1].t_first_in + 1);
+      labels[labels.size() - 1] = $sformatf("9-flit frames after the last first visit (frame %0d)", last_first);
+      rates.push_back(rate);
+    end
+    lone_verdict(src, min_rate, labels, rates);
+  endtask
+
+  // One flow of 1-flit frames back to back to a port one hop away. The share of 12 pages holds
+  // 6 packets, fewer than the round trip of an acknowledgement, so the stream asks ahead and
+  // doubles its holding (24, then 48 pages) until it covers the round trip, and keeps it
+  // because nobody else asks there. After the first 200 frames the stream must run at 0.97 flit
+  // per cycle or more at the ingress, and over all 3,000 frames at 0.90 or more.
+  task automatic test_stream_short();
+    int unsigned src;
+    int unsigned dest;
+    int unsigned cls;
+    int unsigned warm;
+    longint start;
+    real whole;
+    real settled;
+    phk_tb_frame frames[$];
+
+    src = $urandom_range(NODES - 1);
+    dest = src % MESH_X == MESH_X - 1 ? src - 1 : src + 1;
+    cls = $urandom_range(NUM_CLASSES - 1);
+    warm = 200;
+    for (int p = 0; p < env.nodes; p++) begin
+      env.drivers[p].idle_pct = 0;
+      env.sinks[p].mode = SINK_ALWAYS;
+    end
+    env.model.drain_interval = 1;
+    for (int i = 0; i < 3000; i++) begin
+      frames.push_back(env.generators[src].make_directed(src, dest, cls, 1, KEEP_W));
+      env.send(frames[i]);
+    end
+    start = env.now;
+    while (frames[frames.size() - 1].t_last_in < 0) begin
+      @(posedge clk);
+      if (env.now - start > 40 * frames.size()) tb_fail("the stream stopped");
+    end
+    drain(20000);
+    whole = real'(frames.size()) / real'(frames[frames.size() - 1].t_last_in - frames[0].t_first_in + 1);
+    settled = real'(frames.size() - warm) / real'(frames[frames.size() - 1].t_last_in - frames[warm].t_first_in + 1);
+    $display("stream %0d -> %0d class %0d, 1-flit frames: %.3f flit/cycle over %0d frames, %.3f after the first %0d",
+             src, dest, cls, whole, frames.size(), settled, warm);
+    check_counters();
+    check_kinds();
+    if (settled < 0.97) tb_fail($sformatf("the stream ran at %.3f flit/cycle after %0d frames, below 0.97", settled, warm));
+    if (whole < 0.90) tb_fail($sformatf("the stream ran at %.3f flit/cycle over the run, below 0.90", whole));
   endtask

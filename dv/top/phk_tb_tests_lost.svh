@@ -20,8 +20,12 @@
     return ram inside {STATE_SENT_HEAD, STATE_SENT_ACK, STATE_ACKED_HEAD, STATE_ACKED_ACK};
   endfunction
 
+  function automatic bit lost_at_decision(state_ram_e ram);
+    return ram inside {STATE_EXPECTED_SELECT, STATE_EXPECTED_CHECK};
+  endfunction
+
   function automatic bit lost_fences(state_ram_e ram);
-    return lost_at_source(ram) || ram == STATE_EXPECTED_SELECT;
+    return lost_at_source(ram) || lost_at_decision(ram);
   endfunction
 
   function automatic logic [31:0] lost_log(int unsigned kind, int unsigned node, logic [15:0] detail);
@@ -98,7 +102,7 @@
   endtask
 
   // Counters of every node. Frames dropped at a fenced source count in RX_PACKETS, RX_FLITS
-  // and RX_DROPS but in no mode counter.
+  // and RX_DROPS but in neither mode counter.
   task automatic lost_counters();
     logic [31:0] value[NUM_COUNTERS];
     longint rx_total;
@@ -112,10 +116,7 @@
       for (int i = 0; i < NUM_COUNTERS; i++) read_counter(n, i, value[i]);
       rx_total += value[CNT_RX_PACKETS];
       finished_total += value[CNT_TX_PACKETS] + value[CNT_TX_DISCARDS] + model.fenced_drops[n];
-      if (value[CNT_RX_PACKETS] != value[CNT_RESERVED_SENT] + value[CNT_ORDERED_SENT] + value[CNT_OPEN_SENT]
-                                   + model.fenced_drops[n])
-        tb_fail($sformatf("node %0d: RX_PACKETS %0d is not the sum of the mode counters and %0d fenced drops", n,
-                          value[CNT_RX_PACKETS], model.fenced_drops[n]));
+      check_admission(n, value, model.fenced_drops[n]);
       if (value[CNT_RX_PACKETS] + value[CNT_RX_DROPS] != model.frames_taken[n] + model.fenced_drops[n])
         tb_fail($sformatf("node %0d: RX_PACKETS %0d + RX_DROPS %0d, %0d frames taken of which %0d fenced", n,
                           value[CNT_RX_PACKETS], value[CNT_RX_DROPS], model.frames_taken[n], model.fenced_drops[n]));
@@ -213,28 +214,14 @@
   endtask
 
   // Table 4 at the destination, as in the state_ecc case. The damaged write is the advance
-  // made by the first packet. The second packet is held for region space at the stopped
-  // sink, the third is sent reserved and its decision reads the select copy. The check copy
-  // is read at the decision of the held packet once the sink runs again.
+  // made by the first packet. The second packet is held unacknowledged at the stopped sink and
+  // its decision reads the word, and the third is sent ordered behind it. A lost word fences
+  // the flow at the second decision, so both are retired.
   task automatic lost_expected(state_ram_e ram, bit with_fault, int flip_a, int flip_b, output longint span);
-    int unsigned room;
-    int unsigned filler[$];
-    int unsigned filler_flits[$];
-    int unsigned avoid[$];
     int slots[2];
     logic [31:0] earlier;
-    logic [31:0] held;
     phk_tb_frame second;
     phk_tb_frame third;
-
-    avoid = '{lost_src, lost_dest, lost_peer};
-    room = inorder_pages(NODES) * PAGE_FLITS;
-    while (room > 0) begin
-      filler_flits.push_back(room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS);
-      room -= filler_flits[$];
-      filler.push_back(other_node(avoid));
-      avoid.push_back(filler[$]);
-    end
 
     if (with_fault) lost_arm(ram, lost_dest, flip_a, flip_b, slots);
     env.send(lost_frame($urandom_range(8, 1)));
@@ -243,38 +230,26 @@
     read_counter(lost_dest, CNT_ECC_UNCORRECTED, earlier);
 
     env.sinks[lost_dest].mode = SINK_DEAD;
-    foreach (filler[i])
-      env.send(env.generators[filler[i]].make_directed(filler[i], lost_dest, (lost_cls + 1) % NUM_CLASSES,
-                                                       filler_flits[i], KEEP_W));
-    wait_cycles(400);
     second = lost_frame(VC_DEPTH);
-    env.send(second);
-    wait_cycles(60);
-    third = lost_frame($urandom_range(res_pages(NODES) * PAGE_FLITS, 1));
-    if (with_fault && ram == STATE_EXPECTED_SELECT) begin
-      lost_free(second);
+    third = lost_frame($urandom_range(8, 1));
+    if (with_fault) begin
+      lost_retire(second);
       lost_retire(third);
     end
+    env.send(second);
+    if (with_fault) wait_state_count(lost_dest, 1, earlier, 400);
+    else wait_cycles(150);
     env.send(third);
-    if (ram == STATE_EXPECTED_SELECT) begin
-      if (with_fault) wait_state_count(lost_dest, 1, earlier, 400);
-      else wait_cycles(150);
-      env.sinks[lost_dest].mode = SINK_ALWAYS;
-    end else begin
-      wait_cycles(400);
-      read_counter(lost_dest, CNT_ECC_UNCORRECTED, held);
-      if (held != earlier) tb_fail($sformatf("node %0d counted an error before the held packet was decided", lost_dest));
-      env.sinks[lost_dest].mode = SINK_ALWAYS;
-      if (with_fault) wait_state_count(lost_dest, 1, earlier, 2000);
-    end
+    wait_cycles(150);
+    env.sinks[lost_dest].mode = SINK_ALWAYS;
     lost_drain(20000, "held packets");
-    lost_traffic(with_fault && ram == STATE_EXPECTED_SELECT, span);
+    lost_traffic(with_fault, span);
   endtask
 
   // Tables 2 and 3 at the destination, as in the state_ecc case, with the target behind two
   // packets of another source at the stopped sink. A lost word retires the target, whose
-  // pages (six, more than the four the 4x4 region has beyond one largest packet) must come
-  // back to the region.
+  // pages must come back to the store and whose acknowledgement must give its source back
+  // its space.
   task automatic lost_descriptor(state_ram_e ram, bit with_fault, int flip_a, int flip_b, output longint span);
     int unsigned lead;
     int unsigned avoid[$];
@@ -309,43 +284,36 @@
     lost_full_size();
   endtask
 
-  // The whole in-order region at the stopped sink, one more packet that must wait for room,
-  // then a packet of the largest size. A region that counts pages it does not have takes the
-  // waiting packet over live data, and one that lost pages never fits the largest packet.
+  // Every page of the store at the stopped sink: a packet of the share from every other
+  // source, one into the 2 pages of the own port, and the pool of 74 taken by a 288-flit packet
+  // (72 pages) and an 8-flit one. A store that lost pages to the retired target runs out
+  // before the last head, and one that counts pages it does not have writes over live data.
+  // Every packet of the share asks ahead for 12, and leases left from earlier traffic stay,
+  // but none of those is used by a packet, so the RECALLs of the requests that do not fit
+  // bring them back until the 288-flit packet is granted.
   task automatic lost_full_size();
-    int unsigned room;
-    int unsigned flits;
-    int unsigned filler;
     int unsigned avoid[$];
-    phk_tb_frame waiting;
-    phk_tb_frame largest;
+    int unsigned last;
+    phk_tb_frame frames[$];
 
-    avoid = '{lost_src, lost_dest};
+    avoid = '{lost_dest, lost_peer};
+    last = other_node(avoid);
     env.sinks[lost_dest].mode = SINK_DEAD;
-    room = inorder_pages(NODES) * PAGE_FLITS;
-    while (room > 0) begin
-      flits = room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS;
-      room -= flits;
-      filler = other_node(avoid);
-      avoid.push_back(filler);
-      env.send(env.generators[filler].make_directed(filler, lost_dest, (lost_cls + 1) % NUM_CLASSES, flits, KEEP_W));
-    end
-    wait_cycles(400);
-    filler = other_node(avoid);
-    waiting = env.generators[filler].make_directed(filler, lost_dest, lost_cls, VC_DEPTH, KEEP_W);
-    env.send(waiting);
-    wait_cycles(200);
-    if (waiting.t_first_out >= 0) tb_fail($sformatf("%s left the stopped sink", waiting.describe()));
+    for (int p = 0; p < env.nodes; p++)
+      frames.push_back(env.generators[p].make_directed(p, lost_dest, (lost_cls + 1) % NUM_CLASSES,
+                                                       p == int'(lost_dest) ? 8 : 4 * share_pages(NODES), KEEP_W));
+    frames.push_back(env.generators[lost_peer].make_directed(lost_peer, lost_dest, lost_cls, MAX_FLITS, KEEP_W));
+    frames.push_back(env.generators[last].make_directed(last, lost_dest, lost_cls, 8, KEEP_W));
+    foreach (frames[i]) env.send(frames[i]);
+    wait_cycles(1000);
+    foreach (frames[i])
+      if (frames[i].t_first_out >= 0) tb_fail($sformatf("%s left the stopped sink", frames[i].describe()));
     env.sinks[lost_dest].mode = SINK_ALWAYS;
-    lost_drain(20000, "full region");
-
-    largest = env.generators[lost_peer].make_directed(lost_peer, lost_dest, lost_cls, MAX_FLITS, KEEP_W);
-    env.send(largest);
-    lost_drain(20000, "largest packet");
-    if (!waiting.delivered || !largest.delivered)
-      tb_fail($sformatf("port %0d did not take a full region and a %0d-flit packet", lost_dest, MAX_FLITS));
-    $display("port %0d took a full in-order region and a %0d-flit packet after the descriptor case", lost_dest,
-             MAX_FLITS);
+    lost_drain(20000, "full store");
+    foreach (frames[i])
+      if (!frames[i].delivered)
+        tb_fail($sformatf("port %0d did not deliver %s after a full store", lost_dest, frames[i].describe()));
+    $display("port %0d took every page of its store after the descriptor case", lost_dest);
   endtask
 
   task automatic lost_phase(state_ram_e ram, bit with_fault, int flip_a, int flip_b, output longint span);
@@ -374,12 +342,15 @@
     $display("%s %s: flow %0d -> %0d class %0d, %0d delivered, %0d retired, %0d dropped at admission, other flow %0d cycles",
              ram.name(), with_fault ? "lost in both copies" : "without a fault", lost_src, lost_dest, lost_cls,
              delivered, retired, env.model.fenced_drops[lost_src], span);
-    // Every head of a flow fenced at its source is still decided against the lost word, which
-    // is never written again, so each frame dropped there counts once more.
+    // Every head of a fenced flow is still decided against the lost word, which is never
+    // written again, so each frame dropped at the source and each head retired at the
+    // destination counts once more. No packet of the flow waits at the destination when
+    // the fence starts, so every retired packet was decided.
     if (with_fault && ram inside {STATE_SENT_HEAD, STATE_ACKED_HEAD})
       env.model.ecc_double_at[node] += env.model.fenced_drops[lost_src];
+    else if (with_fault && lost_at_decision(ram)) env.model.ecc_double_at[node] += retired;
     else if (with_fault) env.model.ecc_double_at[node]++;
-    if (with_fault && ram == STATE_EXPECTED_SELECT) env.model.kind(ERR_EGRESS_DROP, 1);
+    if (with_fault && lost_at_decision(ram)) env.model.kind(ERR_EGRESS_DROP, 1);
     // every kind found in a cycle sets its bit, so the lost read shows as a double error too
     if (with_fault) env.model.kind(ERR_ECC_DOUBLE, 1);
     lost_counters();
@@ -403,23 +374,21 @@
                                                                        : env.model.fenced_drops[lost_src] + 2))
         tb_fail($sformatf("ERR_LOG1 counted %0d reports for %0d frames dropped at admission", reports,
                           env.model.fenced_drops[lost_src]));
-    end else if (ram == STATE_EXPECTED_SELECT) begin
+    end else if (lost_at_decision(ram)) begin
       if (value !== lost_log(LOST_FENCED_KIND, node, fence_detail(lost_src, lost_cls, 1, table_number)))
         tb_fail($sformatf("ERR_LOG0 %08h, expected the fence start %08h", value,
                           lost_log(LOST_FENCED_KIND, node, fence_detail(lost_src, lost_cls, 1, table_number))));
       if (retired < LOST_LATER + 1)
         tb_fail($sformatf("only %0d packets of the fenced flow were retired", retired));
       // The head that starts the fence reports the fence, its drop and the double error of its
-      // read in one cycle, and every later retired packet reports once.
-      if (reports != retired + 2)
+      // read in one cycle, and every later retired head the fence and the double error.
+      if (reports != 2 * retired + 1)
         tb_fail($sformatf("ERR_LOG1 counted %0d reports for %0d retired packets", reports, retired));
     end else begin
       if (value !== lost_log(ERR_ECC_DOUBLE, node, ecc_detail(STATE_PLACE, table_number)))
         tb_fail($sformatf("ERR_LOG0 %08h, expected %08h", value,
                           lost_log(ERR_ECC_DOUBLE, node, ecc_detail(STATE_PLACE, table_number))));
-      if (ram == STATE_EXPECTED_CHECK && (retired != 0 || reports != 1))
-        tb_fail($sformatf("%0d packets retired and %0d reports after a lost check read", retired, reports));
-      if (ram != STATE_EXPECTED_CHECK && (retired != 1 || reports != 1))
+      if (retired != 1 || reports != 1)
         tb_fail($sformatf("%0d packets retired and %0d reports after a lost descriptor word", retired, reports));
     end
   endtask
@@ -533,8 +502,9 @@
   endtask
 
   // Once a flow is fenced at its destination, each packet of it that is retired there reports
-  // FLOW_FENCED without the start bit and no EGRESS_DROP. The later packets go one at a time so
-  // that each is sent open and its own report can be told apart.
+  // FLOW_FENCED without the start bit and no EGRESS_DROP, beside the double error of the read
+  // of its decision. The later packets go one at a time so that each is sent open and its own
+  // reports can be told apart.
   task automatic test_state_fenced_report();
     int flip_a;
     int flip_b;
@@ -571,11 +541,12 @@
     if (after - earlier != LOST_REPORTED)
       tb_fail($sformatf("TX_DISCARDS rose by %0d for %0d retired packets", after - earlier, LOST_REPORTED));
     if (status[ERR_EGRESS_DROP]) tb_fail("a packet retired by the destination fence raised EGRESS_DROP");
-    if (status != 32'(1) << LOST_FENCED_KIND)
-      tb_fail($sformatf("IRQ_STATUS %05h, expected FLOW_FENCED only", status[16:0]));
+    if (status != ((32'(1) << LOST_FENCED_KIND) | (32'(1) << ERR_ECC_DOUBLE)))
+      tb_fail($sformatf("IRQ_STATUS %05h, expected FLOW_FENCED and ECC_DOUBLE only", status[16:0]));
     if (value !== expected) tb_fail($sformatf("ERR_LOG0 %08h, expected %08h", value, expected));
-    if (reports != LOST_REPORTED)
+    if (reports != 2 * LOST_REPORTED)
       tb_fail($sformatf("ERR_LOG1 counted %0d reports for %0d retired packets", reports, LOST_REPORTED));
+    env.model.ecc_double_at[lost_dest] += LOST_REPORTED;
     lost_recover(0);
     report_traffic("state_fenced_report");
   endtask
@@ -589,7 +560,7 @@
 `endif
 
   // Table 0 in the acknowledgement RAM of the source. The first packet of the flow names the
-  // word, the second (sent reserved right behind it) writes it last, and one copy is then
+  // word, the second (sent ordered right behind it) writes it last, and one copy is then
   // damaged in place. The acknowledgement of the first packet finds it while one-flit heads of
   // other flows write the RAM in every cycle, so the write-back waits, and the other copy is
   // damaged then. The acknowledgement of the second packet reads the word while the write-back

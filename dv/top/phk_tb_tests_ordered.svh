@@ -7,31 +7,18 @@
     output int mode
   );
 
-  // At zero load every second packet of a flow follows the acknowledgement of the first within
-  // the idle period, so it is sent ordered and must be as fast as an open one.
+  // A follower presented right behind its leader finds the leader outstanding, so it is sent
+  // ordered, and with the leader a few flits ahead on its path it must be as fast as an open
+  // head at zero load. Both fit the standing share at another port. At the own port the share
+  // is 2 pages, one packet, so the follower there waits for a grant and is left out of the
+  // latency figure.
   task automatic test_latency_ordered();
     int unsigned sources[$];
     int unsigned failures;
     int unsigned cls;
-    int node;
-    int send_time;
-    int vc;
-    int birth;
-    int src;
-    int dest;
-    int head_cls;
-    int seq;
-    int len;
-    int mode;
-    int head_mode;
-    int acker;
-    int seen_time;
-    int sent_at;
-    int ack_at;
-    int unsigned trip;
-    int unsigned trip_low[int];
-    int unsigned trip_high[int];
-    int unsigned modes[int];
+    int unsigned ordered[int];
+    logic [31:0] start_modes[4];
+    logic [31:0] end_modes[4];
     longint latency;
     longint start;
     longint worst;
@@ -40,58 +27,38 @@
 
     if (NODES <= 16) for (int s = 0; s < env.nodes; s++) sources.push_back(s);
     else sources = '{0, NODES - 1, MESH_X - 1, NODES - MESH_X};
-    for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
+    for (int p = 0; p < env.nodes; p++) begin
+      env.sinks[p].mode = SINK_ALWAYS;
+      env.drivers[p].idle_pct = 0;
+    end
     env.model.drain_interval = 1;
-    phk_admit_head_clear();
-    phk_admit_ack_keep(1);
     failures = 0;
     worst = -1000;
     foreach (sources[i]) begin
       for (int d = 0; d < env.nodes; d++) begin
+        if (d == int'(sources[i])) continue;
         cls = (sources[i] + d) % NUM_CLASSES;
+        read_modes(sources[i], start_modes);
         leader = env.generators[sources[i]].make_directed(sources[i], d, cls, $urandom_range(4, 1), KEEP_W);
-        env.send(leader);
-
-        // the round trip of the first packet, from its head on the local link to its acknowledgement
-        sent_at = -1;
-        ack_at = -1;
-        start = env.now;
-        while (sent_at < 0 || ack_at < 0) begin
-          @(posedge clk);
-          if (env.now - start > 2000) tb_fail($sformatf("%s not acknowledged at zero load", leader.describe()));
-          while (phk_admit_head_next(node, send_time, vc, birth, src, dest, head_cls, seq, len, head_mode) != 0)
-            if (src == int'(sources[i]) && dest == d && head_cls == int'(cls)) sent_at = send_time;
-          while (phk_admit_ack_next(node, seen_time, acker, head_cls, head_mode) != 0)
-            if (node == int'(sources[i]) && acker == d && head_cls == int'(cls)) ack_at = seen_time;
-        end
-        trip = (ack_at - sent_at + 65536) % 65536;
-
-        wait_cycles(4);
         follower = env.generators[sources[i]].make_directed(sources[i], d, cls, $urandom_range(4, 1), KEEP_W);
+        env.send(leader);
         env.send(follower);
-        mode = -1;
         start = env.now;
-        while (!follower.resolved || follower.t_first_out < 0 || mode < 0) begin
+        while (!follower.resolved || follower.t_first_out < 0) begin
           @(posedge clk);
           if (env.now - start > 2000) tb_fail($sformatf("%s not delivered at zero load", follower.describe()));
-          while (phk_admit_head_next(node, send_time, vc, birth, src, dest, head_cls, seq, len, head_mode) != 0)
-            if (src == int'(sources[i]) && dest == d && head_cls == int'(cls)) mode = head_mode;
         end
-        while (phk_admit_ack_next(node, seen_time, acker, head_cls, head_mode) != 0);
-        wait_cycles(4);
+        wait_cycles(100);
+        read_modes(sources[i], end_modes);
 
-        if (!trip_low.exists(follower.hops)) begin
-          trip_low[follower.hops] = trip;
-          trip_high[follower.hops] = trip;
-          modes[follower.hops] = 0;
-        end
-        if (trip < trip_low[follower.hops]) trip_low[follower.hops] = trip;
-        if (trip > trip_high[follower.hops]) trip_high[follower.hops] = trip;
-        if (mode == int'(MODE_ORDERED)) modes[follower.hops]++;
-        else begin
+        if (!ordered.exists(follower.hops)) ordered[follower.hops] = 0;
+        if (end_modes[0] - start_modes[0] == 1 && end_modes[1] - start_modes[1] == 1 && end_modes[2] == start_modes[2] && end_modes[3] == start_modes[3]) begin
+          ordered[follower.hops]++;
+        end else begin
           failures++;
-          $display("%s sent in mode %0d after an acknowledgement %0d cycles after its predecessor", follower.describe(),
-                   mode, trip);
+          $display("%s behind its leader: %0d sent open, %0d ordered, %0d requests, %0d waits, expected one open and one ordered",
+                   follower.describe(), end_modes[0] - start_modes[0], end_modes[1] - start_modes[1], end_modes[2] - start_modes[2],
+                   end_modes[3] - start_modes[3]);
         end
         latency = follower.t_first_out - follower.t_first_in;
         if (latency - longint'(3 * follower.hops) > worst) worst = latency - longint'(3 * follower.hops);
@@ -101,9 +68,8 @@
         end
       end
     end
-    phk_admit_ack_keep(0);
-    $display("hops  round trip  ordered");
-    foreach (trip_low[h]) $display("%4d  %4d to %4d  %7d", h, trip_low[h], trip_high[h], modes[h]);
+    $display("hops  ordered followers");
+    foreach (ordered[h]) $display("%4d  %17d", h, ordered[h]);
     drain(5000);
     check_counters();
     $display("zero-load latency of ordered heads, %0dx%0d: at most 3H + %0d", MESH_X, MESH_Y, worst);

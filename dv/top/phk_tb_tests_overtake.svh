@@ -1,4 +1,4 @@
-  // reserved overtake across discard
+  // an ordered packet that overtakes its open predecessor, across discard
 
   bit overtake_flooding;
   bit overtake_tracking;
@@ -47,17 +47,23 @@
                      place < landing_cycle.size() ? landing_cycle[place] : -1);
   endfunction
 
-  // Short class 1 packets from two sources in one column keep the north output of the middle
-  // router requested every cycle. With class 3 at weight 0 a class 3 head waiting there is not
-  // served until the flood stops or the weight returns.
-  task automatic overtake_flood(int unsigned first, int unsigned second, int unsigned dest);
+  // Frames of 64 flits in classes 0 to 2 from two sources through one link keep that link
+  // requested in every cycle, because each source alone could fill it and holds space for
+  // several frames at its own port. With class 3 at weight 0 a class 3 head waiting for the
+  // link is not served until the flood stops. Each flood frame is handed over only while
+  // CTRL.xy_only is set, so it keeps to its row.
+  task automatic overtake_flood(int unsigned first, int unsigned first_to, int unsigned second,
+                                int unsigned second_to, ref bit flooding);
     int unsigned sources[2];
+    int unsigned dests[2];
     sources = '{first, second};
-    while (overtake_flooding) begin
+    dests = '{first_to, second_to};
+    while (flooding) begin
       @(posedge clk);
+      if (!env.model.xy_only) continue;
       foreach (sources[i])
         if (env.drivers[sources[i]].pending.size() < 2)
-          env.send(env.generators[sources[i]].make_directed(sources[i], dest, 1, 8, KEEP_W));
+          env.send(env.generators[sources[i]].make_directed(sources[i], dests[i], $urandom_range(2), 64, KEEP_W));
     end
   endtask
 
@@ -70,43 +76,48 @@
     end
   endtask
 
-  task automatic test_reserved_overtake();
+  bit overtake_steering;
+
+  // The open packet of a flow is held behind a flood on its adaptive path while its ordered
+  // successor takes the escape path round it, lands first and waits in its pages, across a
+  // discard period of the port. The open packet goes from (1,1) north to (1,2) and east to
+  // (2,2), and the ordered one east to (2,1) and north to (2,2). Row 1 carries a flood from
+  // (0,1) to (3,1) and from (2,1) to (3,0), whose backlog fills the input of (2,1) behind the
+  // east link of (1,1), so the open head finds fewer free credits east and turns north. Row 2
+  // carries a flood from (0,2) to (3,2) and from (1,2) to (3,3), which holds the open head at
+  // the east output of (1,2).
+  // CTRL.xy_only is cleared only for the cycles in which the open head is routed, and the row 1
+  // flood ends before the ordered packet is sent.
+  task automatic test_ordered_overtake();
     int unsigned source;
     int unsigned port;
-    int unsigned flood_first;
-    int unsigned flood_second;
-    int unsigned flood_dest;
     int unsigned stall_source;
     int unsigned limit;
     int unsigned land_margin;
     int open_place;
-    int reserved_place;
+    int ordered_place;
     int open_seq;
-    int reserved_seq;
+    int ordered_seq;
     bit slot_at_entry;
     longint stall_start;
     longint entry;
     longint restart;
     longint released;
     longint start;
+    longint row_beats[2];
     logic [31:0] value[NUM_COUNTERS];
     phk_tb_frame open_frame;
-    phk_tb_frame reserved_frame;
+    phk_tb_frame ordered_frame;
     phk_tb_frame stall_frame;
 
-    if (MESH_X < 3 || MESH_Y < 4) tb_fail("reserved_overtake needs at least a 3x4 mesh");
+    if (MESH_X < 4 || MESH_Y < 4) tb_fail("ordered_overtake needs at least a 4x4 mesh");
     if (!$value$plusargs("slot_at_entry=%d", slot_at_entry)) slot_at_entry = 0;
 
-    // The open packet goes east, then north through the flooded router, and the reserved
-    // packet goes north, then east, around it.
-    source = node_at(0, 1);
-    port = node_at(1, 2);
-    flood_first = node_at(1, 0);
-    flood_second = node_at(1, 1);
-    flood_dest = node_at(1, 3);
-    stall_source = node_at(2, 2);
+    source = node_at(1, 1);
+    port = node_at(2, 2);
+    stall_source = node_at(2, 3);
 
-    // the reserved packet has at most 3H + 8 cycles to land on a free path, so the margin is wide
+    // the ordered packet has at most 3H + 8 cycles to land on a free path, so the margin is wide
     land_margin = 400;
     limit = 300;
     clear_all_counters();
@@ -122,29 +133,52 @@
       track_landings(port);
     join_none
 
-    // hold class 3 behind the flood
+    // both floods on their rows
     env.scoreboard.draining[port] = 0;
     apb_write(REG_CLASS_WEIGHT, {8'd0, WEIGHT_RESET, WEIGHT_RESET, WEIGHT_RESET});
-    overtake_flooding = 1;
-    fork
-      overtake_flood(flood_first, flood_second, flood_dest);
-    join_none
-    wait_cycles(500);
-
-    // Both VCs of the class fit the open packet, so its tail leaves the source router whichever
-    // VC it takes. Dimension order sends it east into the flood.
     apb_write(REG_CTRL, 32'(1) << CTRL_XY_ONLY);
-    wait_cycles(10);
+    overtake_flooding = 1;
+    overtake_steering = 1;
+    fork
+      overtake_flood(node_at(0, 1), node_at(3, 1), node_at(2, 1), node_at(3, 0), overtake_steering);
+      overtake_flood(node_at(0, 2), node_at(3, 2), node_at(1, 2), node_at(3, 3), overtake_flooding);
+    join_none
+
+    // A flood starts from the standing share and grows its holding with a few requests, so the
+    // open head waits until both floods fill their ports.
+    start = env.now;
+    do begin
+      row_beats[0] = env.monitors[node_at(3, 1)].beats + env.monitors[node_at(3, 0)].beats;
+      row_beats[1] = env.monitors[node_at(3, 2)].beats + env.monitors[node_at(3, 3)].beats;
+      wait_cycles(400);
+      if (env.now - start > 20000) tb_fail("the floods did not fill their links");
+    end while (env.monitors[node_at(3, 1)].beats + env.monitors[node_at(3, 0)].beats - row_beats[0] < 380 ||
+               env.monitors[node_at(3, 2)].beats + env.monitors[node_at(3, 3)].beats - row_beats[1] < 380);
+    $display("both floods at full rate from cycle %0d", env.now);
+
+    // the open head is routed adaptively, then the rows are pinned again
     open_frame = env.generators[source].make_directed(source, port, 3, 16, KEEP_W);
+    apb_write(REG_CTRL, 32'(0));
+    wait_cycles(10);
     env.send(open_frame);
     wait_accepted(open_frame, "the open packet");
-    wait_cycles(200);
-    apb_write(REG_CTRL, 32'(0));
     wait_cycles(20);
-    reserved_frame = env.generators[source].make_directed(source, port, 3, 4, 9);
+    apb_write(REG_CTRL, 32'(1) << CTRL_XY_ONLY);
+    wait_cycles(100);
+    if (open_frame.resolved) tb_fail($sformatf("%s passed the flood", open_frame.describe()));
+
+    // the row 1 flood ends, and the ordered packet takes the escape path through it
+    overtake_steering = 0;
+    start = env.now;
+    while (env.drivers[node_at(0, 1)].busy() || env.drivers[node_at(2, 1)].busy()) begin
+      @(posedge clk);
+      if (env.now - start > 20000) tb_fail("the row 1 flood did not end");
+    end
+    wait_cycles(1000);
+    ordered_frame = env.generators[source].make_directed(source, port, 3, 4, 9);
     if (slot_at_entry) begin
-      env.send(reserved_frame);
-      wait_accepted(reserved_frame, "the reserved packet");
+      env.send(ordered_frame);
+      wait_accepted(ordered_frame, "the ordered packet");
       wait_cycles(land_margin);
     end
 
@@ -166,8 +200,8 @@
     end
     entry = env.now;
     if (!slot_at_entry) begin
-      env.send(reserved_frame);
-      wait_accepted(reserved_frame, "the reserved packet");
+      env.send(ordered_frame);
+      wait_accepted(ordered_frame, "the ordered packet");
       wait_cycles(land_margin);
     end else begin
       wait_cycles(100);
@@ -184,17 +218,17 @@
     wait_cycles(300);
     env.dead_port = -1;
 
-    // the reserved head must be at the port while the open one is still held
+    // the ordered head must be at the port while the open one is still held
     open_place = landing_place(open_frame, MODE_OPEN, open_seq);
-    reserved_place = landing_place(reserved_frame, MODE_RESERVED, reserved_seq);
-    $display("port %0d before the release: reserved head %s, open head %s", port,
-             landing_text(reserved_place, reserved_seq), landing_text(open_place, open_seq));
+    ordered_place = landing_place(ordered_frame, MODE_ORDERED, ordered_seq);
+    $display("port %0d before the release: ordered head %s, open head %s", port,
+             landing_text(ordered_place, ordered_seq), landing_text(open_place, open_seq));
     if (open_place >= 0)
       tb_fail($sformatf("%s landed at port %0d before its release, so nothing overtook it",
                         open_frame.describe(), port));
-    if (reserved_place < 0)
+    if (ordered_place < 0)
       tb_fail($sformatf("%s had not landed at port %0d when its predecessor was released",
-                        reserved_frame.describe(), port));
+                        ordered_frame.describe(), port));
     if (open_frame.resolved)
       tb_fail($sformatf("%s left the flood before it was released, so nothing overtook it",
                         open_frame.describe()));
@@ -203,15 +237,15 @@
     released = env.now;
     overtake_flooding = 0;
     apb_write(REG_CLASS_WEIGHT, {4{WEIGHT_RESET}});
+    apb_write(REG_CTRL, 32'(0));
     env.scoreboard.resume(port, env.now);
-    $display("flood %0d, %0d -> %0d; open %s accepted at %0d; reserved %s accepted at %0d",
-             flood_first, flood_second, flood_dest, open_frame.describe(), open_frame.t_first_in,
-             reserved_frame.describe(), reserved_frame.t_first_in);
+    $display("open %s accepted at %0d; ordered %s accepted at %0d", open_frame.describe(), open_frame.t_first_in,
+             ordered_frame.describe(), ordered_frame.t_first_in);
     $display("port %0d: stall from %0d, discard entry at %0d, sink restarted at %0d, flood released at %0d",
              port, stall_start, entry, restart, released);
 
     start = env.now;
-    while (!open_frame.resolved || !reserved_frame.resolved) begin
+    while (!open_frame.resolved || !ordered_frame.resolved) begin
       @(posedge clk);
       if (env.now - start > 20000) break;
     end
@@ -220,41 +254,43 @@
     if (!open_frame.delivered)
       tb_fail($sformatf("%s was retired, so it reached the port during discard and was not overtaken",
                         open_frame.describe()));
-    $display("open packet first beat out at %0d, reserved packet %s", open_frame.t_first_out,
-             reserved_frame.delivered ? $sformatf("first beat out at %0d", reserved_frame.t_first_out) : "retired");
+    $display("open packet first beat out at %0d, ordered packet %s", open_frame.t_first_out,
+             ordered_frame.delivered ? $sformatf("first beat out at %0d", ordered_frame.t_first_out) : "retired");
     if (open_frame.t_first_out <= released)
       tb_fail($sformatf("%s was delivered at %0d, before its release at %0d, so it was not held",
                         open_frame.describe(), open_frame.t_first_out, released));
-    if (slot_at_entry ? reserved_frame.t_first_in + land_margin > stall_start
-                      : reserved_frame.t_first_in < entry || reserved_frame.t_first_in + land_margin > restart)
-      tb_fail("the reserved packet was not sent early enough to land in its slot");
+    if (slot_at_entry ? ordered_frame.t_first_in + land_margin > stall_start
+                      : ordered_frame.t_first_in < entry || ordered_frame.t_first_in + land_margin > restart)
+      tb_fail("the ordered packet was not sent early enough to land before its predecessor was released");
     for (int i = 0; i < NUM_COUNTERS; i++) read_counter(source, i, value[i]);
-    if (value[CNT_OPEN_SENT] != 1 || value[CNT_RESERVED_SENT] != 1 || value[CNT_ORDERED_SENT] != 0)
-      tb_fail($sformatf("node %0d sent %0d open, %0d reserved and %0d ordered packets, expected one open and one reserved",
-                        source, value[CNT_OPEN_SENT], value[CNT_RESERVED_SENT], value[CNT_ORDERED_SENT]));
+    if (value[CNT_OPEN_SENT] != 1 || value[CNT_ORDERED_SENT] != 1 || value[CNT_SPACE_REQUESTS] != 0
+        || value[CNT_ADMIT_WAITS] != 0)
+      tb_fail($sformatf("node %0d sent %0d open and %0d ordered packets with %0d requests and %0d waits, expected one open and one ordered",
+                        source, value[CNT_OPEN_SENT], value[CNT_ORDERED_SENT], value[CNT_SPACE_REQUESTS],
+                        value[CNT_ADMIT_WAITS]));
     read_counter(port, CNT_STALL_EVENTS, value[CNT_STALL_EVENTS]);
     if (value[CNT_STALL_EVENTS] != 1)
       tb_fail($sformatf("port %0d counted %0d stall events, expected one", port, value[CNT_STALL_EVENTS]));
 
     // delivery after the predecessor
-    if (!reserved_frame.delivered)
+    if (!ordered_frame.delivered)
       tb_fail($sformatf("%s was retired after its open predecessor was delivered (%s at discard entry)",
-                        reserved_frame.describe(), slot_at_entry ? "in its slot" : "in the mesh"));
-    if (reserved_frame.t_first_out <= open_frame.t_first_out)
-      tb_fail($sformatf("%s was delivered ahead of its predecessor", reserved_frame.describe()));
+                        ordered_frame.describe(), slot_at_entry ? "landed before discard entry" : "sent during discard"));
+    if (ordered_frame.t_first_out <= open_frame.t_first_out)
+      tb_fail($sformatf("%s was delivered ahead of its predecessor", ordered_frame.describe()));
 
     // landing order at the port
     open_place = landing_place(open_frame, MODE_OPEN, open_seq);
-    reserved_place = landing_place(reserved_frame, MODE_RESERVED, reserved_seq);
-    $display("port %0d heads: reserved %s, open %s, %0d heads in all", port,
-             landing_text(reserved_place, reserved_seq), landing_text(open_place, open_seq),
+    ordered_place = landing_place(ordered_frame, MODE_ORDERED, ordered_seq);
+    $display("port %0d heads: ordered %s, open %s, %0d heads in all", port,
+             landing_text(ordered_place, ordered_seq), landing_text(open_place, open_seq),
              landing_cycle.size());
     if (open_place < 0) tb_fail($sformatf("no open head of %s landed at port %0d", open_frame.describe(), port));
-    if (open_place < reserved_place)
-      tb_fail($sformatf("%s landed at port %0d ahead of the reserved packet", open_frame.describe(), port));
-    if (reserved_seq != (open_seq + 1) % (1 << SEQ_W))
-      tb_fail($sformatf("the reserved head carries sequence number %0d after the open head's %0d",
-                        reserved_seq, open_seq));
+    if (open_place < ordered_place)
+      tb_fail($sformatf("%s landed at port %0d ahead of the ordered packet", open_frame.describe(), port));
+    if (ordered_seq != (open_seq + 1) % (1 << SEQ_W))
+      tb_fail($sformatf("the ordered head carries sequence number %0d after the open head's %0d",
+                        ordered_seq, open_seq));
     overtake_tracking = 0;
     wait_cycles(2);
     if (landing_cycle.size() != 3)
@@ -262,7 +298,7 @@
 
     wait_traffic();
     drain();
-    report_traffic("reserved_overtake");
+    report_traffic("ordered_overtake");
     check_counters();
     check_kinds();
   endtask

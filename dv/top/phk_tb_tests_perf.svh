@@ -528,7 +528,7 @@
     logic [31:0] value;
     longint total;
     string line;
-    indices = '{CNT_RX_ERROR_TAILS, CNT_TX_ERROR_PACKETS, CNT_TX_DISCARDS, CNT_ADMIT_WAITS, CNT_RESERVED_SENT,
+    indices = '{CNT_RX_ERROR_TAILS, CNT_TX_ERROR_PACKETS, CNT_TX_DISCARDS, CNT_ADMIT_WAITS, CNT_SPACE_REQUESTS,
                 CNT_ORDERED_SENT, CNT_OPEN_SENT};
     line = $sformatf("%s counters:", label);
     foreach (indices[i]) begin

@@ -267,9 +267,7 @@
       error_packets += value[CNT_TX_ERROR_PACKETS];
 
       // source side
-      if (value[CNT_RX_PACKETS] != value[CNT_RESERVED_SENT] + value[CNT_ORDERED_SENT] + value[CNT_OPEN_SENT])
-        tb_fail($sformatf("node %0d: RX_PACKETS %0d is not the sum of the mode counters", n,
-                          value[CNT_RX_PACKETS]));
+      check_admission(n, value, model.fenced_drops[n]);
       if (value[CNT_RX_PACKETS] + value[CNT_RX_DROPS] != model.frames_taken[n])
         tb_fail($sformatf("node %0d: RX_PACKETS %0d + RX_DROPS %0d, %0d frames taken", n,
                           value[CNT_RX_PACKETS], value[CNT_RX_DROPS], model.frames_taken[n]));
@@ -283,8 +281,6 @@
           || value[CNT_RX_FLITS] > model.good_flits_in[n] + model.free_flits_in[n])
         tb_fail($sformatf("node %0d: RX_FLITS %0d outside %0d..%0d", n, value[CNT_RX_FLITS],
                           model.good_flits_in[n], model.good_flits_in[n] + model.free_flits_in[n]));
-      if (value[CNT_ADMIT_WAITS] > value[CNT_RX_PACKETS])
-        tb_fail($sformatf("node %0d: ADMIT_WAITS %0d above RX_PACKETS", n, value[CNT_ADMIT_WAITS]));
       if (value[CNT_ECC_CORRECTED] != 0 || value[CNT_ECC_UNCORRECTED] != 0 || value[CNT_HDR_REPAIRS] != 0)
         tb_fail($sformatf("node %0d: ECC_CORRECTED %0d ECC_UNCORRECTED %0d HDR_REPAIRS %0d without a fault",
                           n, value[CNT_ECC_CORRECTED], value[CNT_ECC_UNCORRECTED], value[CNT_HDR_REPAIRS]));

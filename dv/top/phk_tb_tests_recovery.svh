@@ -21,25 +21,65 @@
   int unsigned unfenced_heads = 0;
   longint unfenced_resolved[int unsigned];
 
-  // A head not yet sent waits only for the packets sent before it, whose acknowledgements and
-  // releases leave their destination by the time they are delivered. A beat presented at the
-  // source therefore waits at most until the latest of those packets accepted before the wait
-  // began is delivered, or its bound if it is not, plus the allowance.
+  // A waiting head is sent once its source's earlier packets to its destination x are
+  // acknowledged, when no grant could cover it, or once the grant of its request arrives. A
+  // chosen request at x waits only for the packets that held pages at x at its choice, so once
+  // no packet to x from any source has been in the fabric for a while, every chosen request
+  // there is granted within 2 * NODES + 4M + 8 cycles of its choice. No request is made there
+  // meanwhile, because requests come with heads to x, so at most NODES - 1 others are chosen
+  // before the head's own. M is allowed 128 queued acknowledgements at two cycles each and
+  // four cycles a hop.
+  function automatic longint unfenced_grant_allowance();
+    longint message;
+    message = 2 * longint'(DESCRIPTORS + NODES) + 4 * longint'(MESH_X + MESH_Y - 2);
+    return longint'(NODES) * (2 * NODES + 4 * message + 8);
+  endfunction
+
+  // last cycle by which a frame is known to have left the fabric, or its bound
+  function automatic longint unfenced_done_by(phk_tb_frame frame);
+    if (!frame.resolved) return env.scoreboard.bound_limit(frame);
+    if (frame.src == unfenced_src && unfenced_resolved.exists(frame.id)) return unfenced_resolved[frame.id];
+    if (frame.delivered) return frame.t_first_out + longint'(env.model.drain_interval) * frame.flits;
+    return env.scoreboard.bound_limit(frame);
+  endfunction
+
+  // The wait may therefore last until the latest of the source's own earlier packets is
+  // delivered, or its bound if it is not, plus the allowance, or until the grant allowance has
+  // passed since the last packet to the head's destination left the fabric, whichever is later.
   function automatic void unfenced_check_stall();
     longint limit;
     longint done_by;
+    int unsigned dest;
     phk_tb_frame holder;
+    phk_tb_frame waiting;
     string given;
     limit = unfenced_stall_from + unfenced_allowance();
     holder = null;
+    waiting = null;
+    if (unfenced_heads < load_made[unfenced_src].size() && load_made[unfenced_src][unfenced_heads].t_first_in >= 0)
+      waiting = load_made[unfenced_src][unfenced_heads];
     foreach (load_made[unfenced_src][i]) begin
       phk_tb_frame frame = load_made[unfenced_src][i];
       if (i >= int'(unfenced_heads) || frame.t_first_in < 0 || frame.t_first_in > unfenced_stall_from) break;
-      done_by = frame.resolved ? unfenced_resolved[frame.id] : env.scoreboard.bound_limit(frame);
+      done_by = unfenced_done_by(frame);
       if (done_by + unfenced_allowance() > limit) begin
         limit = done_by + unfenced_allowance();
         holder = frame;
       end
+    end
+    if (waiting != null) begin
+      dest = waiting.dest;
+      for (int p = 0; p < env.nodes; p++)
+        foreach (load_made[p][i]) begin
+          phk_tb_frame frame = load_made[p][i];
+          if (frame.dest != dest || frame.t_first_in < 0 || frame == waiting) continue;
+          if (p == int'(unfenced_src) && i > int'(unfenced_heads)) continue;
+          done_by = unfenced_done_by(frame);
+          if (done_by + unfenced_grant_allowance() > limit) begin
+            limit = done_by + unfenced_grant_allowance();
+            holder = frame;
+          end
+        end
     end
     if (env.now <= limit) return;
     if (holder == null) given = "no packet sent before the wait";
@@ -90,13 +130,12 @@
     wait_cycles(80);
     for (int n = 0; n < env.nodes; n++) begin
       for (int i = 0; i < NUM_COUNTERS; i++) read_counter(n, i, value[i]);
-      modes_total += value[CNT_RESERVED_SENT] + value[CNT_ORDERED_SENT] + value[CNT_OPEN_SENT];
+      modes_total += sent_packets(value);
       finished_total += value[CNT_TX_PACKETS] + value[CNT_TX_DISCARDS];
       if (value[CNT_RX_PACKETS] + value[CNT_RX_DROPS] != model.frames_taken[n] || value[CNT_RX_DROPS] != 0)
         tb_fail($sformatf("node %0d: RX_PACKETS %0d RX_DROPS %0d, %0d frames taken and none dropped", n,
                           value[CNT_RX_PACKETS], value[CNT_RX_DROPS], model.frames_taken[n]));
-      if (n != int'(src) && value[CNT_RX_PACKETS] != value[CNT_RESERVED_SENT] + value[CNT_ORDERED_SENT] + value[CNT_OPEN_SENT])
-        tb_fail($sformatf("node %0d: RX_PACKETS %0d is not the sum of the mode counters", n, value[CNT_RX_PACKETS]));
+      if (n != int'(src)) check_admission(n, value, 0);
       if (value[CNT_TX_PACKETS] != model.seen_frames[n] || value[CNT_TX_FLITS] != model.seen_beats[n]
           || value[CNT_TX_ERROR_PACKETS] != model.seen_error_frames[n] || value[CNT_STALL_EVENTS] != 0)
         tb_fail($sformatf("node %0d: TX_PACKETS %0d TX_FLITS %0d TX_ERROR_PACKETS %0d STALL_EVENTS %0d, seen %0d frames %0d beats %0d error frames",
@@ -104,11 +143,11 @@
                           value[CNT_STALL_EVENTS], model.seen_frames[n], model.seen_beats[n],
                           model.seen_error_frames[n]));
       if (n == int'(src))
-        $display("source node %0d: RX_PACKETS %0d, sent reserved %0d ordered %0d open %0d, ADMIT_WAITS %0d", n,
-                 value[CNT_RX_PACKETS], value[CNT_RESERVED_SENT], value[CNT_ORDERED_SENT], value[CNT_OPEN_SENT],
-                 value[CNT_ADMIT_WAITS]);
+        $display("source node %0d: RX_PACKETS %0d, sent ordered %0d open %0d, ADMIT_WAITS %0d SPACE_REQUESTS %0d", n,
+                 value[CNT_RX_PACKETS], value[CNT_ORDERED_SENT], value[CNT_OPEN_SENT], value[CNT_ADMIT_WAITS],
+                 value[CNT_SPACE_REQUESTS]);
     end
-    $display("counters: %0d packets sent in the three modes, %0d delivered or discarded", modes_total, finished_total);
+    $display("counters: %0d packets sent, %0d delivered or discarded", modes_total, finished_total);
   endtask
 
   // Source s sends to d at load 0.7, three frames in four of class c and the rest of class

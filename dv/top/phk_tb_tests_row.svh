@@ -281,8 +281,8 @@
         break;
       end
       lone_modes(frames[i].src, modes);
-      $display("node %0d sent %0d packets open, %0d reserved and %0d ordered, and %0d waited at admission",
-               frames[i].src, modes[1], modes[2], modes[3], modes[0]);
+      $display("node %0d sent %0d packets open and %0d ordered, %0d space requests, and %0d waited at admission",
+               frames[i].src, modes[1], modes[3], modes[2], modes[0]);
     end
     if (report != "")
       tb_fail($sformatf("frames between ports other than %0d late while sink %0d is stopped with STALL_LIMIT 0: %s",

@@ -29,13 +29,27 @@
     endcase
   endfunction
 
+`ifdef PHK_UNIT_PROBES
+  import "DPI-C" function int phk_state_ram_width(input string where);
+`endif
+
+  // The coded width is taken from the probe, because a bit flipped past the word is no fault
+  // at all and the case then passes or fails for the wrong reason.
   function automatic int unsigned state_code_width(state_ram_e ram);
+    int width;
+`ifdef PHK_UNIT_PROBES
+    width = phk_state_ram_width({state_unit_path(ram, 0), "."});
+    if (width <= 0) tb_fail($sformatf("no state probe under %s", state_unit_path(ram, 0)));
+`else
     case (ram)
-      STATE_SENT_HEAD: return 30;
-      STATE_STATIC: return 22;
-      STATE_PROGRESS: return 35;
-      default: return 18;
+      STATE_SENT_HEAD: width = 26;
+      STATE_STATIC: width = 22;
+      STATE_PROGRESS: width = 35;
+      STATE_EXPECTED_SELECT, STATE_EXPECTED_CHECK: width = 18;
+      default: width = 13;
     endcase
+`endif
+    return width;
   endfunction
 
   function automatic string state_unit(state_ram_e ram);
@@ -46,8 +60,8 @@
       STATE_ACKED_ACK: return "u_admit.u_acked_ack";
       STATE_STATIC: return "u_egress.u_desc.u_static";
       STATE_PROGRESS: return "u_egress.u_desc.u_progress";
-      STATE_EXPECTED_SELECT: return "u_egress.u_decide.u_expected_select";
-      default: return "u_egress.u_decide.u_expected_check";
+      STATE_EXPECTED_SELECT: return "u_egress.u_decide.gen_bank[0].u_expected";
+      default: return "u_egress.u_decide.gen_bank[1].u_expected";
     endcase
   endfunction
 
@@ -68,20 +82,21 @@
   task automatic read_modes(int unsigned node, output logic [31:0] modes[4]);
     read_counter(node, CNT_OPEN_SENT, modes[0]);
     read_counter(node, CNT_ORDERED_SENT, modes[1]);
-    read_counter(node, CNT_RESERVED_SENT, modes[2]);
+    read_counter(node, CNT_SPACE_REQUESTS, modes[2]);
     read_counter(node, CNT_ADMIT_WAITS, modes[3]);
   endtask
 
-  // open, ordered and reserved packets sent and admission waits, against the modes the
-  // admission rules give when every earlier packet of a flow has been acknowledged
-  task automatic check_modes(int unsigned node, logic [31:0] earlier[4], int unsigned open, int unsigned reserved);
+  // Packets sent open and ordered, against the mode rule: open when nothing of the flow is
+  // outstanding. Every case keeps its packets within the standing share, so none requests
+  // space or waits.
+  task automatic check_modes(int unsigned node, logic [31:0] earlier[4], int unsigned open, int unsigned ordered);
     logic [31:0] after[4];
     read_modes(node, after);
-    if (after[0] - earlier[0] != open || after[1] != earlier[1] || after[2] - earlier[2] != reserved
+    if (after[0] - earlier[0] != open || after[1] - earlier[1] != ordered || after[2] != earlier[2]
         || after[3] != earlier[3])
-      tb_fail($sformatf("node %0d sent %0d open, %0d ordered and %0d reserved packets with %0d waits, expected %0d open and %0d reserved",
+      tb_fail($sformatf("node %0d sent %0d open and %0d ordered packets with %0d requests and %0d waits, expected %0d open and %0d ordered",
                         node, after[0] - earlier[0], after[1] - earlier[1], after[2] - earlier[2],
-                        after[3] - earlier[3], open, reserved));
+                        after[3] - earlier[3], open, ordered));
   endtask
 
   task automatic wait_applied(int slot, string where, int unsigned limit);
@@ -194,79 +209,49 @@
     check_modes(lead, lead_modes, 2, 0);
   endtask
 
-  // Table 4 at the destination. The damaged write is the advance made by a first packet. With
-  // the sink stopped, filler packets take the whole in-order region, so the next packet of the
-  // flow is chosen and held for lack of space, and the packet after it is sent reserved and
-  // overtakes it, which reads the select copy. The check copy is read only after an open or
-  // ordered head is decided, so for that copy the sink is started again and the read is the
-  // decision of the held packet, once the fillers have left room for it. Neither read meets a
-  // write of the word, because the expected number advances only when the held packet is
-  // taken, and that take rewrites it. The held packet is a whole landing VC long, so the few
-  // flits the output reads ahead of the stopped sink cannot free room for it.
+  // Table 4 at the destination. The damaged write is the advance made by a first packet, and
+  // the read that counts it is the decision of the second head of the flow. The sink is stopped
+  // so that the second packet, a landing VC long and more than the output stage reads ahead,
+  // stays unacknowledged and the third is sent ordered behind it. The third decision reads
+  // the word as rewritten by the second advance and finds nothing.
   task automatic state_expected(state_ram_e ram, int unsigned copy, int flip_a, int flip_b, output int unsigned node);
     int unsigned src;
     int unsigned dest;
     int unsigned cls;
-    int unsigned room;
-    int unsigned filler[$];
-    int unsigned filler_flits[$];
     int unsigned avoid[$];
     int slot;
     string where;
     logic [31:0] modes[4];
-    logic [31:0] filler_modes[MAX_NODES][4];
     logic [31:0] earlier;
-    logic [31:0] held;
+    phk_tb_frame second;
 
     dest = $urandom_range(env.nodes - 1);
     avoid = '{dest};
     src = other_node(avoid);
-    avoid.push_back(src);
     cls = $urandom_range(NUM_CLASSES - 1);
     node = dest;
     {state_src, state_dest, state_cls} = {src, dest, cls};
     where = state_ram_path(ram, dest, copy);
-    room = inorder_pages(NODES) * PAGE_FLITS;
-    while (room > 0) begin
-      filler_flits.push_back(room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS);
-      room -= filler_flits[$];
-      filler.push_back(other_node(avoid));
-      avoid.push_back(filler[$]);
-    end
     read_modes(src, modes);
-    foreach (filler[i]) read_modes(filler[i], filler_modes[i]);
 
     slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
     if (slot < 0) tb_fail("no free fault slot");
     env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
     drain(20000);
     wait_applied(slot, where, 0);
-    $display("%s: bits %0d %0d, flow %0d -> %0d class %0d, %0d fillers", where, flip_a, flip_b, src, dest, cls,
-             filler.size());
+    $display("%s: bits %0d %0d, flow %0d -> %0d class %0d", where, flip_a, flip_b, src, dest, cls);
     read_counter(dest, flip_b >= 0 ? CNT_ECC_UNCORRECTED : CNT_ECC_CORRECTED, earlier);
 
     env.sinks[dest].mode = SINK_DEAD;
-    foreach (filler[i])
-      env.send(env.generators[filler[i]].make_directed(filler[i], dest, (cls + 1) % NUM_CLASSES, filler_flits[i],
-                                                       KEEP_W));
-    wait_cycles(400);
-    env.send(env.generators[src].make_directed(src, dest, cls, VC_DEPTH, KEEP_W));
-    wait_cycles(60);
-    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(res_pages(NODES) * PAGE_FLITS, 1),
-                                               $urandom_range(KEEP_W, 1)));
-    if (ram == STATE_EXPECTED_SELECT) begin
-      wait_state_count(dest, flip_b >= 0, earlier, 400);
-      env.sinks[dest].mode = SINK_ALWAYS;
-    end else begin
-      wait_cycles(400);
-      read_counter(dest, flip_b >= 0 ? CNT_ECC_UNCORRECTED : CNT_ECC_CORRECTED, held);
-      if (held != earlier) tb_fail($sformatf("node %0d counted an error before the held packet was decided", dest));
-      env.sinks[dest].mode = SINK_ALWAYS;
-      wait_state_count(dest, flip_b >= 0, earlier, 2000);
-    end
+    second = env.generators[src].make_directed(src, dest, cls, VC_DEPTH, KEEP_W);
+    env.send(second);
+    wait_state_count(dest, flip_b >= 0, earlier, 400);
+    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
+    wait_cycles(200);
+    if (second.t_first_out >= 0) tb_fail($sformatf("%s left the stopped sink", second.describe()));
+    env.sinks[dest].mode = SINK_ALWAYS;
     drain(20000);
     check_modes(src, modes, 2, 1);
-    foreach (filler[i]) check_modes(filler[i], filler_modes[i], 1, 0);
   endtask
 
   // One error in one copy of one RAM. It must be counted once at its node, logged as the only
@@ -360,26 +345,16 @@
 `endif
   endtask
 
-  // the in-order region of the node taken whole by fillers at its stopped sink
-  task automatic scrub_block(int unsigned dest, int unsigned cls, int unsigned avoid[$]);
-    int unsigned room;
-    int unsigned flits;
-    int unsigned filler;
+  // the sink of the node stopped, so that a packet longer than the output stage reads ahead
+  // stays unacknowledged
+  task automatic scrub_block(int unsigned dest);
     env.sinks[dest].mode = SINK_DEAD;
-    room = inorder_pages(NODES) * PAGE_FLITS;
-    while (room > 0) begin
-      flits = room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS;
-      room -= flits;
-      filler = other_node(avoid);
-      avoid.push_back(filler);
-      env.send(env.generators[filler].make_directed(filler, dest, (cls + 1) % NUM_CLASSES, flits, KEEP_W));
-    end
-    wait_cycles(400);
+    wait_cycles(20);
   endtask
 
   // Tables 0 and 1 at the source, with reads of the damaged word that no write follows. The
-  // second packet of the flow is held at the egress behind the fillers, so its sequenced
-  // acknowledgement waits, and the third is sent reserved beside it. For the head copy of
+  // second packet of the flow is held unacknowledged at the stopped sink, and the third is sent
+  // ordered behind it. For the head copy of
   // table 1 the damaged write is the acknowledgement of the first packet and both later
   // heads read it. For the acknowledgement copy of table 0 it is the head of the third
   // packet, and both acknowledgements read it once the sink runs again.
@@ -415,7 +390,7 @@
       scrub_clear();
     end
 
-    scrub_block(dest, cls, avoid);
+    scrub_block(dest);
     second = env.generators[src].make_directed(src, dest, cls, VC_DEPTH, KEEP_W);
     env.send(second);
     wait_accepted(second, "the held packet");
@@ -424,8 +399,7 @@
       slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
       if (slot < 0) tb_fail("no free fault slot");
     end
-    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(res_pages(NODES) * PAGE_FLITS, 1),
-                                               $urandom_range(KEEP_W, 1)));
+    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
     if (ram == STATE_SENT_ACK) begin
       wait_applied(slot, where, 300);
       scrub_clear();

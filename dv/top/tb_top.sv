@@ -147,6 +147,7 @@ module tb_top #(
   `include "phk_tb_tests_row.svh"
   `include "phk_tb_tests_reset.svh"
   `include "phk_tb_tests_escape.svh"
+  `include "phk_tb_tests_space.svh"
 
   initial begin
     string name;
@@ -212,7 +213,7 @@ module tb_top #(
       "drain_deep": test_drain_deep();
       "state_fenced_report": test_state_fenced_report();
       "state_writeback_lost": test_state_writeback_lost();
-      "reserved_overtake": test_reserved_overtake();
+      "ordered_overtake": test_ordered_overtake();
       "bound_hotspot": test_bound_hotspot();
       "bound_weighted": test_bound_weighted();
       "fair_off": test_fair_off();
@@ -228,6 +229,18 @@ module tb_top #(
       "stopped_sink_unlimited": test_stopped_sink_unlimited();
       "latency_ordered": test_latency_ordered();
       "escape_stall_open": test_escape_stall_open();
+      "space_requests": test_space_requests();
+      "space_drained": test_space_drained();
+      "space_stopped_source": test_space_stopped_source();
+      "space_hotspot": test_space_hotspot();
+      "space_weights": test_space_weights();
+      "recall_pool": test_recall_pool();
+      "grant_beside_acks": test_grant_beside_acks();
+      "stopped_sink_pool": test_stopped_sink_pool();
+      "lone_source_long": test_lone_source_long();
+      "lone_source_medium": test_lone_source_medium();
+      "stream_short": test_stream_short();
+      "reset_at_drained": test_reset_at_drained();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");

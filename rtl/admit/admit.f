@@ -1,4 +1,3 @@
-rtl/admit/phk_admit_drain.sv
 rtl/admit/phk_admit.sv
 rtl/admit/phk_ack_router.sv
 rtl/admit/phk_admit_checker.sv

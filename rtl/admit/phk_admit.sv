@@ -14,7 +14,8 @@ module phk_admit
     // verilator lint_on UNUSEDSIGNAL
            phk_inject_if.rx                 inject,
            phk_link_if.tx                   to_router,
-           phk_ack_if.rx                    ack_in,
+           phk_space_if.rx                  space_in,
+           phk_space_if.tx                  space_out,
            phk_stat_if.unit                 stat,
     output logic            [MAX_NODES-1:0] drained
 );
@@ -24,19 +25,18 @@ module phk_admit
   localparam int unsigned DEST_W = $clog2(NODES);
   localparam int unsigned FLOWS = NODES * NUM_CLASSES;
   localparam int unsigned FLOW_W = DEST_W + CLASS_W;
-  localparam int unsigned RES_FLITS = PAGE_FLITS * res_pages(NODES);
-  localparam int unsigned ORDERED_W = 8;
-  localparam int unsigned SINGLE_W = 2;
+  localparam int unsigned COUNT_W = 8;
   localparam int unsigned CREDIT_W = $clog2(VC_DEPTH + 1);
-  localparam logic [ORDERED_W-1:0] ORDERED_MAX = '1;
   localparam logic [2:0] ECC_PLACE_TABLE = 3'd7;
   localparam logic [2:0] TABLE_SENT = 3'd0;
   localparam logic [2:0] TABLE_ACKED = 3'd1;
   localparam int unsigned NODE_LIMIT = NODES;
-  localparam int unsigned IDLE_PERIOD_W = idle_period_w(NODES);
-  localparam int unsigned STALL_COUNT_W = $clog2(ESCAPE_STALL_CYCLES + 1);
-  // four classes of 255 ordered packets, and the one reserved packet of the destination
-  localparam int unsigned IN_FLIGHT_W = $clog2(NUM_CLASSES * 255 + 2);
+
+  // space in pages: used takes 9 bits, every other figure 8
+  localparam int unsigned USED_W = PAGE_W + 1;
+  localparam logic [PAGE_W-1:0] SHARE = PAGE_W'(share_pages(NODES));
+  localparam logic [PAGE_W-1:0] OWN_SHARE = PAGE_W'(OWN_SHARE_PAGES);
+  localparam logic [USED_W-1:0] POOL = USED_W'(pool_pages(NODES));
 
   // lead in 1/16 cycle, up to 64 epochs of 256
   localparam int unsigned LEAD_W = 15;
@@ -45,14 +45,8 @@ module phk_admit
   localparam logic [LEAD_W-1:0] LEAD_MAX = LEAD_W'(FAIR_WINDOW_MAX * 256);
 
   typedef struct packed {
-    logic [SINGLE_W-1:0]  open;
-    logic [ORDERED_W-1:0] ordered;
-    logic [SINGLE_W-1:0]  reserved;
-  } counts_t;
-
-  typedef struct packed {
-    logic [SEQ_W-1:0] seq;
-    counts_t          counts;
+    logic [SEQ_W-1:0]   seq;
+    logic [COUNT_W-1:0] count;
   } sent_t;
 
   // staged flit, decided a cycle after the ingress hands it over
@@ -60,24 +54,27 @@ module phk_admit
   logic                      stage_valid;
   logic                      stage_fresh;
   logic                      load;
+  logic                      load_head;
   logic                      next_head;
   logic         [FLOW_W-1:0] next_flow;
+  logic         [DEST_W-1:0] next_dest;
   logic                      in_head;
   logic                      in_tail;
   logic         [DEST_W-1:0] head_dest;
   logic         [FLOW_W-1:0] head_flow;
 
   assign next_head = inject.flit.ctrl.ftype[0];
-  assign next_flow = {inject.flit.hdr.dest[DEST_W-1:0], inject.flit.hdr.cls};
+  assign next_dest = inject.flit.hdr.dest[DEST_W-1:0];
+  assign next_flow = {next_dest, inject.flit.hdr.cls};
   assign in_head   = in_flit.ctrl.ftype[0];
   assign in_tail   = in_flit.ctrl.ftype[1];
   assign head_dest = in_flit.hdr.dest[DEST_W-1:0];
   assign head_flow = {head_dest, in_flit.hdr.cls};
+  assign load_head = load && next_head;
 
   // Sends and acknowledgements count in separate tables, so both can be written in one
-  // cycle. A flow's outstanding packets per mode are its sent count less its acknowledged
-  // count, modulo the field width.
-  logic    [   NODES-1:0] reservation_held;
+  // cycle. A flow's outstanding packets are its sent count less its acknowledged count,
+  // modulo the field width.
   logic    [   FLOWS-1:0] sent_known;
   logic    [   FLOWS-1:0] acked_known;
 
@@ -89,29 +86,29 @@ module phk_admit
   logic    [  FLOW_W-1:0] reset_flow;
 
   // table writes, each applied a cycle after it is decided
-  logic                   send_valid;
   logic                   send_write;
   logic    [  FLOW_W-1:0] send_flow;
-  mode_e                  send_mode;
-  mode_e                  send_last_mode;
   sent_t                  send_entry;
-  logic                   send_last;
   logic                   send_last_write;
   logic    [  FLOW_W-1:0] send_last_flow;
   sent_t                  send_last_entry;
   logic                   acked_write;
   logic    [  FLOW_W-1:0] acked_write_flow;
-  counts_t                acked_write_entry;
+  logic    [ COUNT_W-1:0] acked_write_entry;
   logic                   acked_last;
   logic    [  FLOW_W-1:0] acked_last_flow;
-  counts_t                acked_last_entry;
+  logic    [ COUNT_W-1:0] acked_last_entry;
 
-  // acknowledgement of the previous cycle
+  // message of the previous cycle
+  logic                   msg_valid;
+  space_kind_e            msg_kind;
+  logic    [  NODE_W-1:0] msg_origin;
+  logic    [ CLASS_W-1:0] msg_cls;
+  logic    [  PAGE_W-1:0] msg_pages;
+  logic                   msg_wanted;
+  logic                   msg_known;
   logic                   ack_valid;
   logic    [  FLOW_W-1:0] ack_flow;
-  mode_e                  ack_mode;
-  logic                   ack_sequenced;
-  logic                   ack_release;
   logic                   ack_read;
   logic    [  FLOW_W-1:0] ack_in_flow;
 
@@ -123,9 +120,9 @@ module phk_admit
 
   // table reads
   sent_t                  sent_head_read;
-  counts_t                sent_ack_read;
-  counts_t                acked_head_read;
-  counts_t                acked_ack_read;
+  logic    [ COUNT_W-1:0] sent_ack_read;
+  logic    [ COUNT_W-1:0] acked_head_read;
+  logic    [ COUNT_W-1:0] acked_ack_read;
   logic    [         3:0] read_checked;
   logic    [         3:0] read_corrected;
   logic    [         3:0] read_double;
@@ -135,8 +132,8 @@ module phk_admit
   logic                   ack_sent_known_q;
   logic                   ack_acked_known_q;
 
-  assign ack_read = rst_n && ack_in.valid && ack_in.msg.kind[0];
-  assign ack_in_flow = {ack_in.msg.acker[DEST_W-1:0], ack_in.msg.cls};
+  assign ack_read = rst_n && space_in.valid && (space_in.msg.kind == SPACE_ACK);
+  assign ack_in_flow = {space_in.msg.origin[DEST_W-1:0], space_in.msg.cls};
 
   assign reset_hit = cfg.flow_reset.valid && (cfg.flow_reset.src == node_id) &&
       (32'(cfg.flow_reset.dest) < NODE_LIMIT);
@@ -165,7 +162,7 @@ module phk_admit
       .wr_en       (rst_n && send_write),
       .wr_addr     (send_flow),
       .wr_data     (send_entry),
-      .rd_en       (load && next_head),
+      .rd_en       (load_head),
       .rd_addr     (next_flow),
       .rd_data     (sent_head_read),
       .rd_check    (read_checked[0]),
@@ -175,7 +172,7 @@ module phk_admit
   );
 
   phk_ram_ecc #(
-      .WIDTH        ($bits(counts_t)),
+      .WIDTH        (COUNT_W),
       .DEPTH        (FLOWS),
       .FLOP_MAX_BITS(0)
   ) u_acked_head (
@@ -184,7 +181,7 @@ module phk_admit
       .wr_en       (rst_n && acked_write),
       .wr_addr     (acked_write_flow),
       .wr_data     (acked_write_entry),
-      .rd_en       (load && next_head),
+      .rd_en       (load_head),
       .rd_addr     (next_flow),
       .rd_data     (acked_head_read),
       .rd_check    (read_checked[1]),
@@ -195,7 +192,7 @@ module phk_admit
 
   // the acknowledgement side needs no sequence number
   phk_ram_ecc #(
-      .WIDTH        ($bits(counts_t)),
+      .WIDTH        (COUNT_W),
       .DEPTH        (FLOWS),
       .FLOP_MAX_BITS(0)
   ) u_sent_ack (
@@ -203,7 +200,7 @@ module phk_admit
       .rst_n       (rst_n),
       .wr_en       (rst_n && send_write),
       .wr_addr     (send_flow),
-      .wr_data     (send_entry.counts),
+      .wr_data     (send_entry.count),
       .rd_en       (ack_read),
       .rd_addr     (ack_in_flow),
       .rd_data     (sent_ack_read),
@@ -214,7 +211,7 @@ module phk_admit
   );
 
   phk_ram_ecc #(
-      .WIDTH        ($bits(counts_t)),
+      .WIDTH        (COUNT_W),
       .DEPTH        (FLOWS),
       .FLOP_MAX_BITS(0)
   ) u_acked_ack (
@@ -263,12 +260,12 @@ module phk_admit
   end
 
   // staged head entry
-  sent_t   sent_base;
-  sent_t   sent_now;
-  sent_t   sent_q;
-  counts_t acked_base;
-  counts_t acked_now;
-  counts_t acked_q;
+  sent_t              sent_base;
+  sent_t              sent_now;
+  sent_t              sent_q;
+  logic [COUNT_W-1:0] acked_base;
+  logic [COUNT_W-1:0] acked_now;
+  logic [COUNT_W-1:0] acked_q;
 
   // The read of a fresh head misses the writes of its load cycle and of this cycle, and a
   // waiting head keeps its entry in a register that follows the writes to its flow.
@@ -300,107 +297,424 @@ module phk_admit
   end
 
   logic [SEQ_W-1:0] seq_now;
-  logic             open_busy;
-  logic             ordered_busy;
-  logic             ordered_full;
-  logic             reserved_busy;
-  logic             held_now;
+  logic             flow_busy;
+  mode_e            head_mode;
 
-  assign seq_now = sent_now.seq;
-  assign open_busy = (sent_now.counts.open != acked_now.open);
-  assign ordered_busy = (sent_now.counts.ordered != acked_now.ordered);
-  assign ordered_full = (sent_now.counts.ordered - acked_now.ordered == ORDERED_MAX);
-  assign reserved_busy = (sent_now.counts.reserved != acked_now.reserved);
+  assign seq_now   = sent_now.seq;
+  assign flow_busy = (sent_now.count != acked_now);
+  assign head_mode = flow_busy ? MODE_ORDERED : MODE_OPEN;
 
-  // only an expected release frees the reservation for this head
-  logic [NODES-1:0] release_unheld;
-  logic [NODES-1:0] reserving;
+  logic head_go;
+  logic head_lost;
+  logic head_fenced;
 
-  assign held_now = (reservation_held[head_dest]
-                     && !(ack_valid && ack_release && (ack_flow[FLOW_W-1:CLASS_W] == head_dest)
-                          && !release_unheld[head_dest]))
-      || reserving[head_dest];
+  // message register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      msg_valid <= 1'b0;
+    end else begin
+      msg_valid <= space_in.valid;
+    end
+    msg_kind   <= space_in.msg.kind;
+    msg_origin <= space_in.msg.origin;
+    msg_cls    <= space_in.msg.cls;
+    msg_pages  <= space_in.msg.pages;
+    msg_wanted <= space_in.msg.wanted;
+  end
 
-  // flows with a head sent in this idle period, and in this or the previous one
-  logic [FLOWS-1:0] sent_this_period;
-  logic [FLOWS-1:0] sent_recently;
-  logic [FLOWS-1:0] send_hit;
-  logic             period_start;
-  logic             period_end;
-  logic             head_idle;
+  assign msg_known = (32'(msg_origin) < NODE_LIMIT);
+  assign ack_valid = msg_valid && msg_known && (msg_kind == SPACE_ACK);
+  assign ack_flow  = {msg_origin[DEST_W-1:0], msg_cls};
 
-  assign period_start = (now[IDLE_PERIOD_W-1:0] == '0);
-  assign period_end   = (now[IDLE_PERIOD_W-1:0] == '1);
+  // messages are always accepted
+  assign space_in.ready = 1'b1;
 
-  // Sends are taken from the table write a cycle late, to keep the decision off these flops. A
-  // send from the last cycle of a period therefore arrives in the first cycle of the next.
+  // space per destination
+  logic [ PAGE_W-1:0] lease_q  [NODES];
+  logic [ USED_W-1:0] used_q   [NODES];
+  logic [  NODES-1:0] asked_q;
+
+  // Outgoing messages wait per destination: the pages of every return made since the last
+  // RETURN was sent, merged into one count, and at most one request. Nothing else is queued,
+  // so the receive side never waits for the send side.
+  logic [ PAGE_W-1:0] give_q   [NODES];
+  logic [  NODES-1:0] ask_q;
+  logic [ PAGE_W-1:0] need_q   [NODES];
+  logic [CLASS_W-1:0] ask_cls_q[NODES];
+
+  typedef struct packed {
+    logic [PAGE_W-1:0] lease;
+    logic [USED_W-1:0] used;
+    logic [USED_W-1:0] free;
+    logic              asked;
+  } space_t;
+
+  typedef struct packed {
+    space_t            space;
+    logic [PAGE_W-1:0] give;
+    logic              bad;
+  } space_step_t;
+
+  typedef struct packed {
+    space_step_t       step;
+    logic [PAGE_W-1:0] need;
+  } ask_t;
+
+  logic msg_ack;
+  logic msg_grant;
+  logic msg_recall;
+  logic msg_takes_back;
+
+  assign msg_ack = msg_valid && msg_known && (msg_kind == SPACE_ACK);
+  assign msg_grant = msg_valid && msg_known && (msg_kind == SPACE_GRANT);
+  assign msg_recall = msg_valid && msg_known && (msg_kind == SPACE_RECALL);
+  assign msg_takes_back = (msg_ack && msg_wanted) || msg_recall;
+
+  function automatic logic [PAGE_W-1:0] share_at(logic [DEST_W-1:0] dest);
+    return (NODE_W'(dest) == node_id) ? OWN_SHARE : SHARE;
+  endfunction
+
+  function automatic logic [PAGE_W-1:0] lesser(logic [PAGE_W-1:0] lease, logic [USED_W-1:0] room);
+    return (USED_W'(lease) <= room) ? lease : PAGE_W'(room);
+  endfunction
+
+  // A request first returns the free lease and then asks for the shortfall or for the space
+  // held, whichever is more, within the pool and the largest cost.
+  function automatic ask_t ask_for(space_t state, logic [PAGE_W-1:0] share,
+                                   logic [PAGE_W-1:0] cost);
+    ask_t              ask;
+    logic [USED_W-1:0] short_by;
+    logic [USED_W-1:0] held;
+    logic [USED_W-1:0] want;
+    logic [USED_W-1:0] room;
+
+    ask.step.space = state;
+    ask.step.give = lesser(state.lease, state.free);
+    ask.step.space.lease = state.lease - ask.step.give;
+    ask.step.space.free = state.free - USED_W'(ask.step.give);
+    ask.step.space.asked = 1'b1;
+    ask.step.bad = 1'b0;
+
+    short_by = USED_W'(cost) - ask.step.space.free;
+    held = USED_W'(share) + USED_W'(ask.step.space.lease);
+    room = POOL - USED_W'(ask.step.space.lease);
+    want = (short_by > held) ? short_by : held;
+    if (want > room) want = room;
+    ask.need = (want > USED_W'(MAX_COST_PAGES)) ? PAGE_W'(MAX_COST_PAGES) : PAGE_W'(want);
+    return ask;
+  endfunction
+
+  // The message of the cycle acts after the decision. A wanted acknowledgement or a recall
+  // returns the free lease beyond keep, the cost of a head that fits but waits for a credit, so
+  // that the grant of a waiting head is never returned before the head is sent.
+  function automatic space_step_t take_msg(space_step_t step_in, logic ack, logic grant,
+                                           logic takes_back, logic [PAGE_W-1:0] pages,
+                                           logic [USED_W-1:0] keep);
+    space_step_t       step;
+    logic [PAGE_W-1:0] give;
+
+    step = step_in;
+    step.bad = 1'b0;
+    if (ack) begin
+      if (step.space.used >= USED_W'(pages)) begin
+        step.space.used = step.space.used - USED_W'(pages);
+        step.space.free = step.space.free + USED_W'(pages);
+      end else begin
+        step.bad = 1'b1;
+      end
+    end
+    if (grant) begin
+      if (step.space.asked && (USED_W'(step.space.lease) + USED_W'(pages) <= POOL)) begin
+        step.space.lease = step.space.lease + pages;
+        step.space.free = step.space.free + USED_W'(pages);
+        step.space.asked = 1'b0;
+      end else begin
+        step.bad = 1'b1;
+      end
+    end
+    give = takes_back ? lesser(step.space.lease, step.space.free - keep) : '0;
+    step.space.lease = step.space.lease - give;
+    step.space.free = step.space.free - USED_W'(give);
+    step.give = step.give + give;
+    return step;
+  endfunction
+
+  // One message a cycle, so destinations other than the staged head's share one update,
+  // read and written through the origin of the message.
+  logic [DEST_W-1:0] msg_dest;
+  logic [ NODES-1:0] msg_here;
+  space_t            origin_space;
+  space_step_t       origin_step;
+
+  assign msg_dest = msg_origin[DEST_W-1:0];
+
   always_comb begin
-    for (int flow = 0; flow < FLOWS; flow ++) begin
-      send_hit[flow] = send_valid && (send_flow == FLOW_W'(flow));
+    space_step_t origin_in;
+    origin_space.lease = lease_q[msg_dest];
+    origin_space.used = used_q[msg_dest];
+    origin_space.asked = asked_q[msg_dest];
+    origin_space.free = USED_W'(share_at(msg_dest)) + USED_W'(origin_space.lease)
+        - origin_space.used;
+    origin_in = '{space: origin_space, give: '0, bad: 1'b0};
+    origin_step = take_msg(origin_in, msg_ack, msg_grant, msg_takes_back, msg_pages, '0);
+    for (int node = 0; node < NODES; node++) begin
+      msg_here[node] = msg_valid && msg_known && (msg_dest == DEST_W'(node));
+    end
+  end
+
+  // The staged head keeps a copy of the space at its destination in registers, taken a cycle
+  // ahead, so that the decision reads no table of destinations.
+  logic [DEST_W-1:0] space_dest_q;
+  logic [PAGE_W-1:0] head_cost;
+  logic [PAGE_W-1:0] head_share;
+  logic [PAGE_W-1:0] head_lease_q;
+  logic [USED_W-1:0] head_used_q;
+  logic [USED_W-1:0] head_free_q;
+  logic              head_asked_q;
+  logic              head_staged;
+  logic              head_fits;
+  logic              head_decide;
+  logic              ask_go;
+  logic              msg_at_head;
+
+  assign head_staged = stage_valid && !in_packet && in_head;
+  assign head_fits = (head_free_q >= USED_W'(head_cost));
+  assign head_decide = rst_n && head_staged && !head_fenced;
+  assign head_share = share_at(space_dest_q);
+  assign msg_at_head = msg_valid && msg_known && (msg_dest == space_dest_q);
+
+  // Every outcome of the decision is worked out with the message after it, and the late
+  // decision only selects one.
+  space_t            copy;
+  space_t            copy_sent;
+  space_step_t       kept;
+  space_step_t       sent;
+  ask_t              ask_sent;
+  ask_t              ask_waiting;
+  space_step_t       after_idle;
+  space_step_t       after_held;
+  space_step_t       after_sent;
+  space_step_t       after_ask_sent;
+  space_step_t       after_ask_waiting;
+  space_step_t       after;
+  logic [USED_W-1:0] cost;
+  logic              ask_ahead;
+  logic              ask_waiting_ok;
+  logic              hold_fit;
+  logic              copy_ack;
+  logic              copy_grant;
+  logic              copy_takes_back;
+
+  assign cost = USED_W'(head_cost);
+  assign copy = '{lease: head_lease_q, used: head_used_q, free: head_free_q, asked: head_asked_q};
+  assign copy_sent = '{lease: head_lease_q, used: head_used_q + cost, free: head_free_q - cost,
+                       asked: head_asked_q};
+
+  // A request is made only when a grant could cover the head, counted after the send for a
+  // request made ahead of the next packet.
+  assign ask_ahead = !head_asked_q && (copy_sent.free < cost)
+      && ((USED_W + 1)'(copy_sent.free) + (USED_W + 1)'(POOL - USED_W'(head_lease_q))
+          >= (USED_W + 1)'(cost));
+  assign ask_waiting_ok = !head_asked_q && !head_fits
+      && ((USED_W + 1)'(head_free_q) + (USED_W + 1)'(POOL - USED_W'(head_lease_q))
+          >= (USED_W + 1)'(cost));
+  assign ask_go = (head_go && ask_ahead) || (head_decide && ask_waiting_ok);
+  assign hold_fit = head_decide && head_fits && !head_go;
+
+  assign copy_ack = msg_ack && msg_at_head;
+  assign copy_grant = msg_grant && msg_at_head;
+  assign copy_takes_back = msg_takes_back && msg_at_head;
+
+  always_comb begin
+    kept = '{space: copy, give: '0, bad: 1'b0};
+    sent = '{space: copy_sent, give: '0, bad: 1'b0};
+    ask_sent = ask_for(copy_sent, head_share, head_cost);
+    ask_waiting = ask_for(copy, head_share, head_cost);
+
+    after_idle = take_msg(kept, copy_ack, copy_grant, copy_takes_back, msg_pages, '0);
+    after_held = take_msg(kept, copy_ack, copy_grant, copy_takes_back, msg_pages, cost);
+    after_sent = take_msg(sent, copy_ack, copy_grant, copy_takes_back, msg_pages, '0);
+    after_ask_sent = take_msg(ask_sent.step, copy_ack, copy_grant, copy_takes_back, msg_pages, '0);
+    after_ask_waiting = take_msg(ask_waiting.step, copy_ack, copy_grant, copy_takes_back,
+                                 msg_pages, '0);
+
+    if (head_go) begin
+      after = ask_go ? after_ask_sent : after_sent;
+    end else if (ask_go) begin
+      after = after_ask_waiting;
+    end else if (hold_fit) begin
+      after = after_held;
+    end else begin
+      after = after_idle;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_head) head_cost <= cost_pages(inject.flit.hdr.len);
+  end
+
+  // The copy follows its destination until a head to another destination is loaded, which
+  // takes the state of that destination after the message of this cycle. The decision of this
+  // cycle is at the old destination, so it does not reach the load.
+  logic              pick_other;
+  space_t            loaded;
+  logic [USED_W-1:0] held_free;
+
+  assign pick_other = load_head && (next_dest != space_dest_q);
+  assign held_free = USED_W'(share_at(next_dest)) + USED_W'(lease_q[next_dest]) - used_q[next_dest];
+  assign loaded = msg_here[next_dest] ? origin_step.space : '{
+      lease: lease_q[next_dest], used: used_q[next_dest], free: held_free,
+      asked: asked_q[next_dest]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      space_dest_q <= '0;
+      head_lease_q <= '0;
+      head_used_q  <= '0;
+      head_free_q  <= USED_W'((node_id == '0) ? OWN_SHARE : SHARE);
+      head_asked_q <= 1'b0;
+    end else if (pick_other) begin
+      space_dest_q <= next_dest;
+      head_lease_q <= loaded.lease;
+      head_used_q  <= loaded.used;
+      head_free_q  <= loaded.free;
+      head_asked_q <= loaded.asked;
+    end else begin
+      head_lease_q <= after.space.lease;
+      head_used_q  <= after.space.used;
+      head_free_q  <= after.space.free;
+      head_asked_q <= after.space.asked;
+    end
+  end
+
+  // outgoing messages
+  logic [ NODES-1:0] out_pending;
+  logic [ NODES-1:0] out_choice;
+  logic [ NODES-1:0] pick_q;
+  logic              pick_valid_q;
+  logic              pick_load;
+  logic              out_load;
+  logic [ NODES-1:0] send_give;
+  logic [ NODES-1:0] send_ask;
+  space_msg_t        out_msg;
+
+  // The arbiter picks a destination a cycle ahead of its message, so the 64-way choice and
+  // the update of the counts it clears sit in different cycles. The picked destination stays
+  // pending until its message is loaded, because only a send clears the counts, so it is
+  // left out of the next choice unless a REQUEST remains behind the RETURN being sent.
+  always_comb begin
+    for (int node = 0; node < NODES; node++) begin
+      logic give_any;
+      give_any = (give_q[node] != '0);
+      out_pending[node] = pick_q[node] ? (give_any && ask_q[node]) : (give_any || ask_q[node]);
+    end
+  end
+
+  assign out_load  = rst_n && pick_valid_q && (!space_out.valid || space_out.ready);
+  assign pick_load = rst_n && (!pick_valid_q || out_load) && (out_pending != '0);
+
+  phk_rr_arb #(
+      .N(NODES)
+  ) u_out_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (out_pending),
+      .update(pick_load),
+      .grant (out_choice)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_q <= '0;
+    end else if (!pick_valid_q || out_load) begin
+      pick_valid_q <= (out_pending != '0);
+      pick_q <= out_choice;
+    end
+  end
+
+  // The counts of the picked destination are read in the send cycle, so a return merged
+  // after the pick goes out with it. A return goes ahead of the request of its destination.
+  always_comb begin
+    logic [PAGE_W-1:0] pages_give;
+    logic [PAGE_W-1:0] pages_need;
+    logic [CLASS_W-1:0] cls;
+    logic [NODE_W-1:0] dest;
+    pages_give = '0;
+    pages_need = '0;
+    cls = '0;
+    dest = '0;
+    for (int node = 0; node < NODES; node++) begin
+      if (pick_q[node]) begin
+        pages_give = pages_give | give_q[node];
+        pages_need = pages_need | need_q[node];
+        cls = cls | ask_cls_q[node];
+        dest = dest | NODE_W'(node);
+      end
+      send_give[node] = out_load && pick_q[node] && (give_q[node] != '0);
+      send_ask[node] = out_load && pick_q[node] && (give_q[node] == '0);
+    end
+    out_msg = '0;
+    out_msg.dest = dest;
+    out_msg.origin = node_id;
+    if (pages_give != '0) begin
+      out_msg.kind  = SPACE_RETURN;
+      out_msg.pages = pages_give;
+    end else begin
+      out_msg.kind  = SPACE_REQUEST;
+      out_msg.cls   = cls;
+      out_msg.pages = pages_need;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sent_this_period <= '0;
-      sent_recently    <= '0;
-    end else if (period_end) begin
-      sent_this_period <= '0;
-      sent_recently    <= sent_this_period | send_hit;
-    end else begin
-      sent_this_period <= period_start ? '0 : (sent_this_period | send_hit);
-      sent_recently    <= sent_recently | send_hit;
+      space_out.valid <= 1'b0;
+    end else if (!space_out.valid || space_out.ready) begin
+      space_out.valid <= pick_valid_q;
     end
+    if (out_load) space_out.msg <= out_msg;
   end
 
-  // A class whose local escape vc has held flits without a credit back for the stall time
-  // treats its flows as idle, so a flow with nothing outstanding goes open round the stall.
-  logic [NUM_CLASSES-1:0][STALL_COUNT_W-1:0] escape_stall_count;
-  logic [NUM_CLASSES-1:0]                    escape_held;
-  logic [NUM_CLASSES-1:0]                    escape_credited;
-  logic [NUM_CLASSES-1:0]                    escape_stalled;
-
-  always_comb begin
-    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      escape_held[cls] = (credits[escape_vc(CLASS_W'(cls))] != CREDIT_W'(VC_DEPTH));
-      escape_credited[cls] = to_router.credit_valid &&
-          (to_router.credit_vc == escape_vc(CLASS_W'(cls)));
-      escape_stalled[cls] = (escape_stall_count[cls] == STALL_COUNT_W'(ESCAPE_STALL_CYCLES));
-    end
-  end
-
+  // Space state update: the head's destination from the copy, the origin of the message from
+  // the shared update, every other destination held.
   always_ff @(posedge clk) begin
-    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      if (!rst_n || !escape_held[cls] || escape_credited[cls]) begin
-        escape_stall_count[cls] <= '0;
-      end else if (!escape_stalled[cls]) begin
-        escape_stall_count[cls] <= escape_stall_count[cls] + 1'b1;
+    for (int node = 0; node < NODES; node++) begin
+      logic here;
+      logic [PAGE_W-1:0] give;
+      here = (space_dest_q == DEST_W'(node));
+      give = here ? after.give : (msg_here[node] ? origin_step.give : '0);
+      if (!rst_n) begin
+        lease_q[node] <= '0;
+        used_q[node] <= '0;
+        asked_q[node] <= 1'b0;
+        give_q[node] <= '0;
+        ask_q[node] <= 1'b0;
+      end else begin
+        if (here) begin
+          lease_q[node] <= after.space.lease;
+          used_q[node] <= after.space.used;
+          asked_q[node] <= after.space.asked;
+        end else if (msg_here[node]) begin
+          lease_q[node] <= origin_step.space.lease;
+          used_q[node] <= origin_step.space.used;
+          asked_q[node] <= origin_step.space.asked;
+        end
+        give_q[node] <= send_give[node] ? give : give_q[node] + give;
+        ask_q[node] <= (ask_q[node] && !send_ask[node]) || (here && ask_go);
+      end
+      if (here && ask_go) begin
+        need_q[node] <= head_go ? ask_sent.need : ask_waiting.need;
+        ask_cls_q[node] <= in_flit.hdr.cls;
       end
     end
   end
 
-  assign head_idle = (!sent_recently[head_flow] && !(send_valid && (send_flow == head_flow)))
-      || escape_stalled[in_flit.hdr.cls];
-
-  // admission mode
-  logic  head_wait;
-  mode_e head_mode;
-  logic  head_fits;
-
-  // a port holds no reservation for its own traffic
-  assign head_fits = (in_flit.hdr.len <= LEN_W'(RES_FLITS)) && (head_dest != node_id[DEST_W-1:0]);
-
+  // destinations beyond the mesh read 0
   always_comb begin
-    head_wait = 1'b0;
-    head_mode = MODE_OPEN;
-    if (!open_busy && !ordered_busy && !reserved_busy && !waited && head_idle) begin
-      head_mode = MODE_OPEN;
-    end else if (!open_busy && !reserved_busy && !ordered_full) begin
-      head_mode = MODE_ORDERED;
-    end else if (!held_now && head_fits) begin
-      head_mode = MODE_RESERVED;
-    end else begin
-      head_wait = 1'b1;
+    drained = '0;
+    for (int node = 0; node < NODES; node++) begin
+      drained[node] = (used_q[node] == '0);
     end
   end
 
@@ -408,14 +722,11 @@ module phk_admit
   logic [VC_W-1:0] head_vc;
   logic            head_vc_free;
   logic [VC_W-1:0] flit_vc;
-  logic            head_go;
   logic            body_go;
   logic            drop_go;
   logic            body_drop;
   logic            send;
   logic            accept;
-  logic            head_lost;
-  logic            head_fenced;
 
   assign head_vc = (head_mode == MODE_ORDERED) ? escape_vc(
       in_flit.hdr.cls
@@ -429,8 +740,7 @@ module phk_admit
 
   // a fenced head and the rest of its frame leave the stage without a credit
   assign head_fenced = fenced_q[head_flow] || head_lost;
-  assign head_go = rst_n && stage_valid && !in_packet && in_head && !head_fenced && !head_wait &&
-      head_vc_free;
+  assign head_go = head_decide && head_fits && head_vc_free;
   assign body_go = rst_n && stage_valid && in_packet && (credits[packet_vc] != '0);
   assign drop_go = rst_n && stage_valid && !in_packet && !dropping && in_head && head_fenced;
   assign body_drop = rst_n && stage_valid && dropping;
@@ -568,7 +878,7 @@ module phk_admit
 
       if (head_go || drop_go) begin
         waited <= 1'b0;
-      end else if (stage_valid && !in_packet && in_head && head_wait) begin
+      end else if (head_staged && !head_fits) begin
         waited <= 1'b1;
       end
     end
@@ -650,51 +960,26 @@ module phk_admit
     end
   end
 
-  // acknowledgements are always accepted
-  assign ack_in.ready = 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ack_valid     <= 1'b0;
-      ack_flow      <= '0;
-      ack_mode      <= MODE_OPEN;
-      ack_sequenced <= 1'b0;
-      ack_release   <= 1'b0;
-    end else begin
-      ack_valid     <= ack_in.valid && (ack_in.msg.kind != ACK_NONE);
-      ack_flow      <= ack_in_flow;
-      ack_mode      <= ack_in.msg.mode;
-      ack_sequenced <= ack_in.msg.kind[0];
-      ack_release   <= ack_in.msg.kind[1];
-    end
-  end
-
   // send table update
   sent_t send_next;
 
   always_comb begin
-    send_next = sent_now;
-    send_next.seq = sent_now.seq + 1'b1;
-    unique case (head_mode)
-      MODE_ORDERED:  send_next.counts.ordered = sent_now.counts.ordered + 1'b1;
-      MODE_RESERVED: send_next.counts.reserved = sent_now.counts.reserved + 1'b1;
-      default:       send_next.counts.open = sent_now.counts.open + 1'b1;
-    endcase
+    send_next.seq   = sent_now.seq + 1'b1;
+    send_next.count = sent_now.count + 1'b1;
   end
 
   // acknowledged table update, with the two writes before it forwarded
-  logic    ack_lost;
-  logic    ack_fenced;
-  counts_t ack_sent;
-  counts_t ack_acked;
-  counts_t acked_next;
-  logic    count_underflow;
+  logic               ack_lost;
+  logic               ack_fenced;
+  logic [COUNT_W-1:0] ack_sent;
+  logic [COUNT_W-1:0] ack_acked;
+  logic               flow_unexpected;
 
   always_comb begin
     if (send_write && (send_flow == ack_flow)) begin
-      ack_sent = send_entry.counts;
+      ack_sent = send_entry.count;
     end else if (send_last_write && (send_last_flow == ack_flow)) begin
-      ack_sent = send_last_entry.counts;
+      ack_sent = send_last_entry.count;
     end else begin
       ack_sent = ack_sent_known_q ? sent_ack_read : '0;
     end
@@ -705,49 +990,39 @@ module phk_admit
     end else begin
       ack_acked = ack_acked_known_q ? acked_ack_read : '0;
     end
+  end
 
-    acked_next = ack_acked;
-    count_underflow = 1'b0;
-    unique case (ack_mode)
-      MODE_OPEN: begin
-        count_underflow = (ack_sent.open == ack_acked.open);
-        acked_next.open = ack_acked.open + 1'b1;
+  assign flow_unexpected = ack_valid && !ack_fenced && (ack_sent == ack_acked);
+
+  // space part of the message, and messages the unit never takes
+  logic pages_unexpected;
+
+  always_comb begin
+    pages_unexpected = 1'b0;
+    if (msg_valid) begin
+      if (!msg_known) begin
+        pages_unexpected = 1'b1;
+      end else if (msg_kind == SPACE_ACK || msg_kind == SPACE_GRANT) begin
+        pages_unexpected = msg_at_head ? after.bad : origin_step.bad;
+      end else begin
+        pages_unexpected = (msg_kind != SPACE_RECALL);
       end
-      MODE_ORDERED: begin
-        count_underflow = (ack_sent.ordered == ack_acked.ordered);
-        acked_next.ordered = ack_acked.ordered + 1'b1;
-      end
-      MODE_RESERVED: begin
-        count_underflow = (ack_sent.reserved == ack_acked.reserved);
-        acked_next.reserved = ack_acked.reserved + 1'b1;
-      end
-      default: count_underflow = 1'b1;
-    endcase
-    count_underflow = count_underflow && ack_valid && ack_sequenced && !ack_fenced;
+    end
   end
 
   // A write decided before a flow reset is dropped at the reset, together with its
   // forwarding, so the flow reads as reset from the next cycle on.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      send_valid <= 1'b0;
       send_write <= 1'b0;
-      send_last <= 1'b0;
       send_last_write <= 1'b0;
       acked_write <= 1'b0;
       acked_last <= 1'b0;
-      send_mode <= MODE_OPEN;
-      send_last_mode <= MODE_OPEN;
     end else begin
-      send_valid <= head_go;
       send_write <= head_go && !staged_reset;
-      send_last <= send_valid;
       send_last_write <= send_write && !send_reset;
-      acked_write <= ack_valid && ack_sequenced && !count_underflow && !ack_fenced
-          && !ack_stage_reset;
+      acked_write <= ack_valid && !flow_unexpected && !ack_fenced && !ack_stage_reset;
       acked_last <= acked_write && !acked_reset;
-      send_mode <= head_mode;
-      send_last_mode <= send_mode;
     end
   end
 
@@ -757,42 +1032,9 @@ module phk_admit
     send_last_flow    <= send_flow;
     send_last_entry   <= send_entry;
     acked_write_flow  <= ack_flow;
-    acked_write_entry <= acked_next;
+    acked_write_entry <= ack_acked + 1'b1;
     acked_last_flow   <= acked_write_flow;
     acked_last_entry  <= acked_write_entry;
-  end
-
-  // reservations
-  logic [NODES-1:0] reserved_last;
-
-  // A reserved head was decided with the reservation free and reaches its destination many
-  // cycles after it is sent, so a release that meets its table write, or comes in the cycle
-  // after, is not its own. Such a release is unexpected and leaves the new reservation held.
-  always_comb begin
-    for (int node = 0; node < NODES; node++) begin
-      reserving[node] = send_valid && (send_mode == MODE_RESERVED)
-          && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
-      reserved_last[node] = send_last && (send_last_mode == MODE_RESERVED)
-          && (send_last_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
-      release_unheld[node] = ack_valid && ack_release
-          && (ack_flow[FLOW_W-1:CLASS_W] == DEST_W'(node))
-          && (!reservation_held[node] || reserving[node] || reserved_last[node]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reservation_held <= '0;
-    end else begin
-      for (int node = 0; node < NODES; node++) begin
-        if (reserving[node]) begin
-          reservation_held[node] <= 1'b1;
-        end else if (ack_valid && ack_release && (ack_flow[FLOW_W-1:CLASS_W] == DEST_W'(node))
-                     && !release_unheld[node]) begin
-          reservation_held[node] <= 1'b0;
-        end
-      end
-    end
   end
 
   // ecc reports of the words read last cycle that were used from RAM
@@ -814,8 +1056,8 @@ module phk_admit
       || (acked_last && (acked_last_flow == ack_flow));
 
   assign read_checked = {
-    ack_valid && ack_sequenced && ack_acked_known_q && !ack_acked_forwarded,
-    ack_valid && ack_sequenced && ack_sent_known_q && !ack_sent_forwarded,
+    ack_valid && ack_acked_known_q && !ack_acked_forwarded,
+    ack_valid && ack_sent_known_q && !ack_sent_forwarded,
     stage_fresh && head_acked_known_q && !head_acked_forwarded,
     stage_fresh && head_sent_known_q && !head_sent_forwarded
   };
@@ -875,101 +1117,11 @@ module phk_admit
     end
   end
 
-  // packets sent to each destination and not yet acknowledged
-  logic [ NODES-1:0][IN_FLIGHT_W-1:0] in_flight;
-  logic [ NODES-1:0]                  in_flight_zero;
-  logic [ NODES-1:0]                  in_flight_rise;
-  logic [ NODES-1:0]                  in_flight_fall;
-  logic                               settle_valid;
-  logic [DEST_W-1:0]                  settle_dest;
-  logic                               settle_last;
-  logic [DEST_W-1:0]                  settle_last_dest;
-
-  // A flow reset while packets to its destination are in flight is owed their
-  // acknowledgements, which meet counts of 0 and still settle a packet. The debt is cleared
-  // once the destination drains, where a send of the last two cycles is not yet counted.
-  logic [ FLOWS-1:0]                  reset_owed;
-  logic [ NODES-1:0]                  dest_settled;
-
-  always_comb begin
-    for (int node = 0; node < NODES; node++) begin
-      dest_settled[node] = in_flight_zero[node]
-          && !(send_valid && (send_flow[FLOW_W-1:CLASS_W] == DEST_W'(node)))
-          && !(send_last && (send_last_flow[FLOW_W-1:CLASS_W] == DEST_W'(node)));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_owed <= '0;
-    end else begin
-      for (int flow = 0; flow < FLOWS; flow ++) begin
-        if (reset_hit && (reset_flow == FLOW_W'(flow))) begin
-          reset_owed[flow] <= 1'b1;
-        end else if (dest_settled[flow>>CLASS_W]) begin
-          reset_owed[flow] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // An acknowledgement counts once it has been checked, so an unexpected one is left out
-  // unless its flow is owed one.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settle_valid <= 1'b0;
-      settle_last  <= 1'b0;
-    end else begin
-      settle_valid <= ack_valid && ack_sequenced && (!count_underflow || reset_owed[ack_flow]);
-      settle_last  <= settle_valid;
-    end
-    settle_dest      <= ack_flow[FLOW_W-1:CLASS_W];
-    settle_last_dest <= settle_dest;
-  end
-
-  // The counts take each send and acknowledgement a cycle late, from the registers of the
-  // cycle before, so their zero flags are the drain status without a register of their own.
-  // A count at zero never falls.
-  always_comb begin
-    for (int node = 0; node < NODES; node++) begin
-      in_flight_zero[node] = (in_flight[node] == '0);
-      in_flight_rise[node] = send_last && (send_last_flow[FLOW_W-1:CLASS_W] == DEST_W'(node));
-      in_flight_fall[node] = settle_last && (settle_last_dest == DEST_W'(node))
-          && !in_flight_zero[node];
-    end
-  end
-
-  // a count that is sent to and settled in one cycle holds
-  logic [NODES-1:0] in_flight_up_go;
-  logic [NODES-1:0] in_flight_down_go;
-  logic [NODES-1:0] in_flight_hold;
-
-  always_comb begin
-    for (int node = 0; node < NODES; node++) begin
-      in_flight_up_go[node]   = rst_n && in_flight_rise[node] && !in_flight_fall[node];
-      in_flight_down_go[node] = rst_n && in_flight_fall[node] && !in_flight_rise[node];
-      in_flight_hold[node]    = rst_n && (in_flight_rise[node] == in_flight_fall[node]);
-    end
-  end
-
-  phk_admit_drain #(
-      .NODES(NODES),
-      .WIDTH(IN_FLIGHT_W)
-  ) u_drain (
-      .clk  (clk),
-      .up   (in_flight_up_go),
-      .down (in_flight_down_go),
-      .hold (in_flight_hold),
-      .count(in_flight)
-  );
-
-  // destinations beyond the mesh read 0
-  always_comb begin
-    drained = '0;
-    drained[NODES-1:0] = in_flight_zero;
-  end
-
   // statistics and errors
+  logic protocol_found;
+
+  assign protocol_found = flow_unexpected || pages_unexpected;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stat.inc <= '0;
@@ -977,12 +1129,12 @@ module phk_admit
       stat.err_seen <= '0;
     end else begin
       stat.inc <= '0;
-      stat.inc[CNT_ADMIT_WAITS] <= INC_W'(stage_valid && !in_packet && in_head && head_wait
-                                          && !waited && !head_fenced);
+      stat.inc[CNT_ADMIT_WAITS] <= INC_W'(rst_n && head_staged && !head_fits && !waited
+                                          && !head_fenced);
       stat.inc[CNT_RX_DROPS] <= INC_W'(drop_go);
       stat.inc[CNT_OPEN_SENT] <= INC_W'(head_go && (head_mode == MODE_OPEN));
       stat.inc[CNT_ORDERED_SENT] <= INC_W'(head_go && (head_mode == MODE_ORDERED));
-      stat.inc[CNT_RESERVED_SENT] <= INC_W'(head_go && (head_mode == MODE_RESERVED));
+      stat.inc[CNT_SPACE_REQUESTS] <= INC_W'(ask_go);
 
       stat.inc[CNT_ECC_CORRECTED] <= INC_W'($countones(found_corrected));
       stat.inc[CNT_ECC_UNCORRECTED] <= INC_W'($countones(found_double));
@@ -991,7 +1143,7 @@ module phk_admit
       stat.err_seen <= '0;
       stat.err_seen[ERR_ECC_SINGLE] <= (found_corrected != '0);
       stat.err_seen[ERR_ECC_DOUBLE] <= (found_double != '0);
-      stat.err_seen[ERR_PROTOCOL] <= count_underflow || (release_unheld != '0);
+      stat.err_seen[ERR_PROTOCOL] <= protocol_found;
       stat.err_seen[ERR_FLOW_FENCED] <= start_waiting || fence_head || fence_ack || drop_go;
 
       // A fence event goes ahead of the ecc kinds of its cycle, so that the event names the
@@ -1022,15 +1174,11 @@ module phk_admit
         stat.err.detail <= DETAIL_W'({
           ECC_PLACE_TABLE, (found_double[0] || found_double[2]) ? TABLE_SENT : TABLE_ACKED
         });
-      end else if (count_underflow || (release_unheld != '0)) begin
+      end else if (protocol_found) begin
         stat.err.valid <= 1'b1;
         stat.err.kind <= ERR_PROTOCOL;
         stat.err.detail <= DETAIL_W'({
-          8'(ack_flow[FLOW_W-1:CLASS_W]),
-          4'(ack_flow[CLASS_W-1:0]),
-          ack_sequenced,
-          ack_release,
-          ack_mode
+          8'(msg_origin), 4'(msg_cls), flow_unexpected, pages_unexpected, msg_kind[1:0]
         });
       end
     end

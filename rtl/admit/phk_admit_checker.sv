@@ -3,56 +3,68 @@ module phk_admit_checker
 #(
     parameter int unsigned MESH_X = 4,
     parameter int unsigned MESH_Y = 4,
-    localparam int unsigned IN_FLIGHT_W = $clog2(phk_pkg::NUM_CLASSES * 255 + 2)
+    localparam int unsigned NODES = MESH_X * MESH_Y
 ) (
-    input logic                                                  clk,
-    input logic                                                  rst_n,
-    input logic     [               NODE_W-1:0]                  node_id,
-    input logic                                                  inject_ready,
-    input logic                                                  stage_valid,
-    input logic                                                  link_valid,
-    input logic     [                 VC_W-1:0]                  link_vc,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic       [     NODE_W-1:0]   node_id,
+    input logic                           inject_ready,
+    input logic                           stage_valid,
+    input logic                           link_valid,
+    input logic       [       VC_W-1:0]   link_vc,
     // verilator lint_off UNUSEDSIGNAL
     // only the control and header copies are checked here
-    input flit_t                                                 link_flit,
+    input flit_t                          link_flit,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                                  credit_valid,
-    input logic     [                 VC_W-1:0]                  credit_vc,
-    input logic                                                  ack_valid,
-    input logic                                                  ack_ready,
-    input ack_msg_t                                              ack_msg,
-    input logic                                                  err_protocol,
-    input logic                                                  ack_fenced,
-    input logic                                                  flow_reset_hit,
-    input logic     [        MESH_X*MESH_Y-1:0]                  in_flight_rise,
-    input logic                                                  settle_valid,
-    input logic     [$clog2(MESH_X*MESH_Y)-1:0]                  settle_dest,
-    input logic     [        MESH_X*MESH_Y-1:0][IN_FLIGHT_W-1:0] in_flight,
-    input logic                                                  load_head,
-    input logic     [                LEN_W-1:0]                  load_len,
-    input logic     [               TIME_W-1:0]                  presented,
-    input logic     [        FAIR_PERIOD_W-1:0]                  fair_period,
-    input logic     [        FAIR_WINDOW_W-1:0]                  fair_window,
-    input logic     [                     14:0]                  lead,
+    input logic                           credit_valid,
+    input logic       [       VC_W-1:0]   credit_vc,
+    input logic                           in_valid,
+    input logic                           in_ready,
+    input space_msg_t                     in_msg,
+    input logic                           out_valid,
+    input logic                           out_ready,
+    input space_msg_t                     out_msg,
+    input logic                           err_protocol,
+    input logic                           ack_fenced,
+    input logic                           flow_reset_hit,
+    input logic       [     PAGE_W-1:0]   lease        [NODES],
+    input logic       [       PAGE_W:0]   used         [NODES],
+    input logic       [     PAGE_W-1:0]   give         [NODES],
+    input logic       [      NODES-1:0]   asked,
+    input logic       [      NODES-1:0]   ask_waiting,
+    input logic       [      NODES-1:0]   out_pick,
+    input logic                           out_pick_valid,
+    input logic       [  MAX_NODES-1:0]   drained,
+    input logic                           head_go,
+    input logic                           ask_go,
+    input logic       [     PAGE_W-1:0]   head_cost,
+    input logic       [     PAGE_W-1:0]   head_lease,
+    input logic       [       PAGE_W:0]   head_free,
+    input logic                           head_asked,
+    input logic                           load_head,
+    input logic       [      LEN_W-1:0]   load_len,
+    input logic       [     TIME_W-1:0]   presented,
+    input logic       [FAIR_PERIOD_W-1:0] fair_period,
+    input logic       [FAIR_WINDOW_W-1:0] fair_window,
+    input logic       [             14:0] lead,
     // verilator lint_off UNUSEDSIGNAL
     // the flow number of the smaller mesh leaves the top bits zero
-    input logic     [                      7:0]                  flow_reset_flow,
+    input logic       [              7:0] flow_reset_flow,
     // verilator lint_on UNUSEDSIGNAL
-    input logic     [               TIME_W-1:0]                  now,
-    input logic                                                  head_staged,
-    input logic                                                  head_fenced,
-    input logic                                                  stage_accept,
+    input logic       [     TIME_W-1:0]   now,
+    input logic                           head_staged,
+    input logic                           head_fenced,
+    input logic                           stage_accept,
     // verilator lint_off UNUSEDSIGNAL
     // only the destination, class and length of the staged head are used
-    input header_t                                               stage_hdr
+    input header_t                        stage_hdr
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned NODES = MESH_X * MESH_Y;
   localparam int unsigned DEST_W = $clog2(NODES);
   localparam int unsigned FLOWS = NODES * NUM_CLASSES;
   localparam int unsigned FLOW_W = DEST_W + CLASS_W;
-  localparam int unsigned IDLE_PERIOD_W = idle_period_w(NODES);
+  localparam int unsigned POOL = pool_pages(NODES);
 
   // verilator lint_off UNUSEDSIGNAL
   // fields outside ordering and flit type are the router's concern
@@ -62,61 +74,55 @@ module phk_admit_checker
   logic                 link_head;
   logic                 link_tail;
   logic    [FLOW_W-1:0] link_flow;
-  logic    [FLOW_W-1:0] ack_flow;
+  logic    [DEST_W-1:0] link_dest;
+  logic                 in_known;
+  logic                 in_ack;
+  logic    [FLOW_W-1:0] in_flow;
 
   assign link_ctrl = ctrl_t'(link_flit.ctrl_a[CTRL_W-1:0]);
   assign link_hdr  = header_t'(link_flit.hdr_a[HEADER_W-1:0]);
   assign link_head = link_valid && link_ctrl.ftype[0];
   assign link_tail = link_valid && link_ctrl.ftype[1];
-  assign link_flow = {link_hdr.dest[DEST_W-1:0], link_hdr.cls};
-  assign ack_flow  = {ack_msg.acker[DEST_W-1:0], ack_msg.cls};
+  assign link_dest = link_hdr.dest[DEST_W-1:0];
+  assign link_flow = {link_dest, link_hdr.cls};
+  assign in_known  = (32'(in_msg.origin) < NODES);
+  assign in_ack    = in_valid && in_known && (in_msg.kind == SPACE_ACK);
+  assign in_flow   = {in_msg.origin[DEST_W-1:0], in_msg.cls};
 
-  // shadow state from the link and acknowledgement handshakes
-  int unsigned              credit            [NUM_VCS];
+  function automatic int unsigned share_of(int unsigned node);
+    return (node == int'(node_id)) ? OWN_SHARE_PAGES : share_pages(NODES);
+  endfunction
+
+  function automatic int unsigned free_of(int unsigned node);
+    int held;
+    held = int'(share_of(node)) + int'(lease[node]);
+    return (held > int'(used[node])) ? held - int'(used[node]) : 0;
+  endfunction
+
+  // Every comparison with the cycle before waits for a cycle out of reset, because after a
+  // reset of one edge the values sampled a cycle earlier are those from before the reset.
+  logic running_q;
+
+  always_ff @(posedge clk) running_q <= rst_n;
+
+  // link state from the handshakes
+  int unsigned              credit  [NUM_VCS];
   logic                     open_packet;
   logic        [  VC_W-1:0] open_vc;
-  int unsigned              outstanding       [  FLOWS] [3];
-  logic        [ SEQ_W-1:0] next_seq          [  FLOWS];
-  logic        [ NODES-1:0] held;
+  logic        [ SEQ_W-1:0] next_seq[  FLOWS];
 
   // A flow reset clears the flow a cycle late in this model, because the head the unit sends
   // in the reset cycle is on the link in the next one and still takes the old number.
   logic                     flow_reset_q;
   logic        [FLOW_W-1:0] flow_reset_flow_q;
 
-  // The unit checks an acknowledgement a cycle after it arrives, against every head sent up to
-  // its arrival cycle, which is the head on the link then. The model does the same.
-  logic                     ack_q;
-  logic        [FLOW_W-1:0] ack_flow_q;
-  mode_e                    ack_mode_q;
-  logic                     ack_mode_known_q;
-  logic                     ack_head_q;
-  int unsigned              ack_visible;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flow_reset_q <= 1'b0;
-      ack_q        <= 1'b0;
     end else begin
       flow_reset_q <= flow_reset_hit;
-      ack_q        <= ack_valid && ack_msg.kind[0];
     end
     flow_reset_flow_q <= flow_reset_flow[FLOW_W-1:0];
-    ack_flow_q        <= ack_flow;
-    ack_mode_q        <= ack_msg.mode;
-  end
-
-  assign ack_mode_known_q = (ack_mode_q == MODE_OPEN) || (ack_mode_q == MODE_ORDERED)
-      || (ack_mode_q == MODE_RESERVED);
-  assign ack_head_q = link_head && (link_flow == ack_flow_q) && (link_hdr.mode == ack_mode_q);
-
-  // the reset reaches the acknowledgements that arrive in its cycle
-  always_comb begin
-    if (!ack_mode_known_q || (flow_reset_q && (flow_reset_flow_q == ack_flow_q))) begin
-      ack_visible = 0;
-    end else begin
-      ack_visible = outstanding[ack_flow_q][int'(ack_mode_q)] + (ack_head_q ? 1 : 0);
-    end
   end
 
   always_ff @(posedge clk) begin
@@ -124,77 +130,23 @@ module phk_admit_checker
       for (int vc = 0; vc < NUM_VCS; vc++) credit[vc] <= VC_DEPTH;
       open_packet <= 1'b0;
       open_vc     <= '0;
-      for (int flow = 0; flow < FLOWS; flow ++) begin
-        next_seq[flow] <= '0;
-        for (int mode = 0; mode < 3; mode++) outstanding[flow][mode] <= 0;
-      end
-      held <= '0;
+      for (int flow = 0; flow < FLOWS; flow ++) next_seq[flow] <= '0;
     end else begin
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         credit[vc] <= credit[vc]
             - ((link_valid && (link_vc == VC_W'(vc))) ? 1 : 0)
             + ((credit_valid && (credit_vc == VC_W'(vc))) ? 1 : 0);
       end
-
       if (link_head) begin
         open_packet <= !link_tail;
         open_vc     <= link_vc;
       end else if (link_tail) begin
         open_packet <= 1'b0;
       end
-
-      if (link_head) begin
-        next_seq[link_flow] <= link_hdr.seq + 1'b1;
-      end
-      if (flow_reset_q) begin
-        next_seq[flow_reset_flow_q] <= '0;
-      end
-
-      for (int flow = 0; flow < FLOWS; flow ++) begin
-        for (int mode = 0; mode < 3; mode++) begin
-          if (flow_reset_q && (flow_reset_flow_q == FLOW_W'(flow))) begin
-            outstanding[flow][mode] <= 0;
-          end else begin
-            outstanding[flow][mode] <= outstanding[flow][mode]
-                + ((link_head && (link_flow == FLOW_W'(flow)) && (int'(link_hdr.mode) == mode)) ? 1 : 0)
-                - ((ack_q && (ack_flow_q == FLOW_W'(flow)) && (int'(ack_mode_q) == mode)
-                    && (ack_visible != 0)) ? 1 : 0);
-          end
-        end
-      end
-
-      for (int node = 0; node < NODES; node++) begin
-        if (link_head && (link_hdr.mode == MODE_RESERVED)
-            && (link_hdr.dest[DEST_W-1:0] == DEST_W'(node))) begin
-          held[node] <= 1'b1;
-        end else if (ack_valid && ack_msg.kind[1] && (ack_flow[FLOW_W-1:CLASS_W] == DEST_W'(node))) begin
-          held[node] <= 1'b0;
-        end
-      end
+      if (link_head) next_seq[link_flow] <= link_hdr.seq + 1'b1;
+      if (flow_reset_q) next_seq[flow_reset_flow_q] <= '0;
     end
   end
-
-  // unexpected acknowledgements
-  logic release_unexpected;
-  logic release_unexpected_q;
-  logic sequenced_report;
-  logic release_report;
-
-  // A release in the cycle of a reserved head or the one after is never the new reserved
-  // packet's own and is always reported.
-  assign release_unexpected = ack_valid && ack_msg.kind[1] && !held[ack_flow[FLOW_W-1:CLASS_W]];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      release_unexpected_q <= 1'b0;
-    end else begin
-      release_unexpected_q <= release_unexpected;
-    end
-  end
-
-  // the sequenced part of an acknowledgement of a fenced flow is absorbed without a report
-  assign sequenced_report = ack_q && (ack_visible == 0) && !ack_fenced;
-  assign release_report   = release_unexpected_q;
 
   // link credits
   assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> credit[link_vc] != 0)
@@ -213,53 +165,22 @@ module phk_admit_checker
   else $error("phk_admit: body flit outside its packet or vc");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_head |-> link_vc == ((link_hdr.mode == MODE_ORDERED) ? escape_vc(
-      link_hdr.cls
-  ) : adaptive_vc(
-      link_hdr.cls
-  )))
-  else $error("phk_admit: head on the wrong vc for its mode");
+      link_head |-> (link_hdr.mode == MODE_OPEN && link_vc == adaptive_vc(link_hdr.cls))
+      || (link_hdr.mode == MODE_ORDERED && link_vc == escape_vc(link_hdr.cls)))
+  else $error("phk_admit: head in an unknown mode or on the wrong vc for its mode");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       link_valid |-> link_flit.ctrl_a == link_flit.ctrl_b && link_flit.hdr_a == link_flit.hdr_b)
   else $error("phk_admit: copies differ");
 
-  // ordering state
   assert property (@(posedge clk) disable iff (!rst_n)
       link_head |-> link_hdr.seq == next_seq[link_flow])
   else $error("phk_admit: sequence number skipped or repeated");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      link_head && link_hdr.mode == MODE_RESERVED |-> !held[link_hdr.dest[DEST_W-1:0]])
-  else $error("phk_admit: second reservation at one destination");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sequenced_report || release_report |=> err_protocol)
-  else $error("phk_admit: unexpected acknowledgement not reported");
-
-  // Every comparison with the cycle before waits for a cycle out of reset, because after a
-  // reset of one edge the values sampled a cycle earlier are those from before the reset.
-  logic running_q;
-
-  always_ff @(posedge clk) running_q <= rst_n;
-
-  assert property (@(posedge clk) disable iff (!rst_n) running_q && err_protocol |-> $past(
-      sequenced_report || release_report
-  ))
-  else $error("phk_admit: protocol error reported for an expected acknowledgement");
-
-  // acknowledgement port
-  assert property (@(posedge clk) disable iff (!rst_n) ack_ready)
-  else $error("phk_admit: acknowledgement refused");
-
-  assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> ack_msg.dest == node_id)
-  else $error("phk_admit: acknowledgement for another node");
-
-  // reset
+  // reset and stage
   assert property (@(posedge clk) !rst_n |-> !inject_ready)
   else $error("phk_admit: inject accepted during reset");
 
-  // every flit on the link passed the stage register
   assert property (@(posedge clk) disable iff (!rst_n) running_q && link_valid |-> $past(
       stage_valid
   ))
@@ -268,41 +189,444 @@ module phk_admit_checker
   assert property (@(posedge clk) disable iff (!rst_n) !stage_valid |-> inject_ready)
   else $error("phk_admit: empty stage refuses a flit");
 
-  // binary drain counts beside the encoded ones of the unit
-  logic [NODES-1:0][IN_FLIGHT_W-1:0] shadow_count;
-  logic [NODES-1:0]                  shadow_fall;
-  logic [NODES-1:0]                  shadow_zero;
-  logic [NODES-1:0]                  shadow_full;
-  logic [NODES-1:0]                  in_flight_zero;
+  // space held at every destination
+  logic [DEST_W-1:0] stage_dest;
+
+  assign stage_dest = stage_hdr.dest[DEST_W-1:0];
 
   always_comb begin
-    for (int node = 0; node < NODES; node++) begin
-      shadow_zero[node] = (shadow_count[node] == '0);
-      shadow_full[node] = (shadow_count[node] == '1);
-      shadow_fall[node] = settle_valid && (settle_dest == DEST_W'(node)) && !shadow_zero[node];
-      in_flight_zero[node] = (in_flight[node] == '0);
+    if (rst_n) begin
+      for (int node = 0; node < NODES; node++) begin
+        assert (int'(used[node]) <= int'(share_of(node)) + int'(lease[node]))
+        else $error("phk_admit: %0d pages used at %0d beyond the %0d held", used[node], node,
+                    share_of(node) + lease[node]);
+        assert (int'(lease[node]) <= POOL)
+        else $error("phk_admit: lease %0d at %0d beyond the pool", lease[node], node);
+        assert (drained[node] == (used[node] == 0))
+        else $error("phk_admit: drain bit %0d does not follow the pages used", node);
+      end
     end
   end
 
+  // the copy of the staged head's destination and the decision made on it
+  assert property (@(posedge clk) disable iff (!rst_n) head_staged |->
+      int'(head_free) == free_of(stage_dest) && head_lease == lease[stage_dest]
+      && head_asked == asked[stage_dest])
+  else $error("phk_admit: space copy of the staged head differs from destination %0d", stage_dest);
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_go |->
+      free_of(stage_dest) >= int'(head_cost) && int'(head_cost) == int'(cost_pages(stage_hdr.len)))
+  else $error("phk_admit: head sent to %0d without the space for it", stage_dest);
+
+  // Model of one cycle at every destination: the decision of the staged head, then the message
+  // of the cycle, which sees the change made by the decision.
+  logic             msg_q;
+  space_msg_t       msg_held;
+  logic             msg_known;
+  logic [DEST_W-1:0] msg_dest;
+  logic             pages_bad;
+  logic             pages_bad_q;
+  logic             ask_want;
+  int               ask_need_want;
+  int               ask_short;
+  int               ask_return;
+  int               model_lease[NODES];
+  int               model_used [NODES];
+  logic             model_asked[NODES];
+
+  assign msg_known = (32'(msg_held.origin) < NODES);
+  assign msg_dest  = msg_held.origin[DEST_W-1:0];
+
+  always_comb begin
+    pages_bad = msg_q && !msg_known;
+    ask_want = 1'b0;
+    ask_need_want = 0;
+    ask_short = 0;
+    ask_return = 0;
+    for (int node = 0; node < NODES; node++) begin
+      int held_lease;
+      int held_used;
+      int free;
+      int cost;
+      int keep;
+      int give;
+      logic asking_now;
+      held_lease = int'(lease[node]);
+      held_used = int'(used[node]);
+      asking_now = asked[node];
+      free = free_of(node);
+      cost = int'(cost_pages(stage_hdr.len));
+      keep = 0;
+      if (head_staged && !head_fenced && stage_dest == DEST_W'(node)) begin
+        if (head_go) begin
+          held_used += cost;
+          free -= cost;
+        end
+        if (!asking_now && (free + POOL - held_lease >= cost)
+            && (free_of(node) < cost || (head_go && free < cost))) begin
+          ask_want = 1'b1;
+          give = (held_lease < free) ? held_lease : free;
+          held_lease -= give;
+          free -= give;
+          asking_now = 1'b1;
+          ask_return = give;
+          ask_short = cost - free;
+          ask_need_want = int'(share_of(node)) + held_lease;
+          if (ask_short > ask_need_want) ask_need_want = ask_short;
+          if (POOL - held_lease < ask_need_want) ask_need_want = POOL - held_lease;
+          if (MAX_COST_PAGES < ask_need_want) ask_need_want = MAX_COST_PAGES;
+        end
+        if (free_of(node) >= cost && !head_go) keep = cost;
+      end
+      if (msg_q && msg_known && msg_dest == DEST_W'(node)) begin
+        if (msg_held.kind == SPACE_ACK) begin
+          if (int'(msg_held.pages) > held_used) begin
+            pages_bad = 1'b1;
+          end else begin
+            held_used -= int'(msg_held.pages);
+            free += int'(msg_held.pages);
+          end
+        end else if (msg_held.kind == SPACE_GRANT) begin
+          if (!asking_now || held_lease + int'(msg_held.pages) > POOL) begin
+            pages_bad = 1'b1;
+          end else begin
+            held_lease += int'(msg_held.pages);
+            free += int'(msg_held.pages);
+            asking_now = 1'b0;
+          end
+        end else if (msg_held.kind != SPACE_RECALL) begin
+          pages_bad = 1'b1;
+        end
+        if ((msg_held.kind == SPACE_ACK && msg_held.wanted) || msg_held.kind == SPACE_RECALL) begin
+          give = (held_lease < free - keep) ? held_lease : free - keep;
+          held_lease -= give;
+        end
+      end
+      model_lease[node] = held_lease;
+      model_used[node]  = held_used;
+      model_asked[node] = asking_now;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) ask_go == ask_want)
+  else $error("phk_admit: request %0s at %0d against the rules", ask_go ? "made" : "missed",
+              stage_dest);
+
+  assert property (@(posedge clk) disable iff (!rst_n) ask_go |-> ask_need_want >= ask_short)
+  else $error("phk_admit: request at %0d of %0d pages cannot cover the head", stage_dest,
+              ask_need_want);
+
+  // lease and used follow the model, and the lease drops only with a request, a wanted
+  // acknowledgement or a recall
+  int   model_lease_q[NODES];
+  int   model_used_q [NODES];
+  logic model_asked_q[NODES];
+  logic takes_back_q [NODES];
+
+  always_ff @(posedge clk) begin
+    for (int node = 0; node < NODES; node++) begin
+      model_lease_q[node] <= model_lease[node];
+      model_used_q[node]  <= model_used[node];
+      model_asked_q[node] <= model_asked[node];
+      takes_back_q[node]  <= (ask_go && stage_dest == DEST_W'(node))
+          || (msg_q && msg_known && msg_dest == DEST_W'(node)
+              && ((msg_held.kind == SPACE_ACK && msg_held.wanted)
+                  || msg_held.kind == SPACE_RECALL));
+    end
+  end
+
+  always_comb begin
+    if (rst_n && running_q) begin
+      for (int node = 0; node < NODES; node++) begin
+        assert (int'(lease[node]) == model_lease_q[node] && int'(used[node]) == model_used_q[node]
+                && asked[node] == model_asked_q[node])
+        else $error("phk_admit: lease %0d used %0d asked %0d at %0d, the rules give %0d %0d %0d",
+                    lease[node], used[node], asked[node], node, model_lease_q[node],
+                    model_used_q[node], model_asked_q[node]);
+      end
+    end
+  end
+
+  logic [PAGE_W-1:0] lease_before[NODES];
+
+  always_ff @(posedge clk) lease_before <= lease;
+
+  always_comb begin
+    if (rst_n && running_q) begin
+      for (int node = 0; node < NODES; node++) begin
+        assert (lease[node] >= lease_before[node] || takes_back_q[node])
+        else $error("phk_admit: lease returned at %0d without a request, wanted ack or recall",
+                    node);
+      end
+    end
+  end
+
+  // pages granted, held and given back, and pages used, from the messages and the link
+  int unsigned granted [NODES];
+  int unsigned returned[NODES];
+  int unsigned charged [NODES];
+  int unsigned asking  [NODES];
+  logic        give_first[NODES];
+  int          need_due[NODES];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shadow_count <= '0;
-    end else begin
+      msg_q <= 1'b0;
+      pages_bad_q <= 1'b0;
       for (int node = 0; node < NODES; node++) begin
-        if (in_flight_rise[node] && !shadow_fall[node]) begin
-          shadow_count[node] <= shadow_count[node] + 1'b1;
-        end else if (shadow_fall[node] && !in_flight_rise[node]) begin
-          shadow_count[node] <= shadow_count[node] - 1'b1;
+        granted[node] <= 0;
+        returned[node] <= 0;
+        charged[node] <= 0;
+        asking[node] <= 0;
+        give_first[node] <= 1'b0;
+        need_due[node] <= 0;
+      end
+    end else begin
+      msg_q <= in_valid;
+      pages_bad_q <= pages_bad;
+      for (int node = 0; node < NODES; node++) begin
+        int unsigned charge;
+        charge = charged[node];
+        if (link_head && link_dest == DEST_W'(node)) charge += cost_pages(link_hdr.len);
+        if (msg_q && !pages_bad && msg_held.kind == SPACE_ACK
+            && msg_held.origin == NODE_W'(node)) begin
+          charge -= msg_held.pages;
+        end
+        charged[node] <= charge;
+        if (msg_q && !pages_bad && msg_held.kind == SPACE_GRANT
+            && msg_held.origin == NODE_W'(node)) begin
+          granted[node] <= granted[node] + msg_held.pages;
+          asking[node] <= asking[node] - 1;
+        end
+        if (out_valid && out_ready && out_msg.dest == NODE_W'(node)) begin
+          if (out_msg.kind == SPACE_RETURN) begin
+            returned[node] <= returned[node] + out_msg.pages;
+            give_first[node] <= 1'b0;
+          end else begin
+            asking[node] <= asking[node] + 1;
+          end
+        end
+        if (ask_go && stage_dest == DEST_W'(node)) begin
+          need_due[node] <= ask_need_want;
+          if (ask_return != 0) give_first[node] <= 1'b1;
+        end
+      end
+    end
+    msg_held <= in_msg;
+  end
+
+  // A head is charged here when it is on the link, a cycle after the unit charged it.
+  always_comb begin
+    if (rst_n && running_q) begin
+      for (int node = 0; node < NODES; node++) begin
+        assert (granted[node] == int'(lease[node]) + int'(give[node]) + returned[node]
+                + ((out_valid && out_msg.kind == SPACE_RETURN && out_msg.dest == NODE_W'(node)) ?
+                   int'(out_msg.pages) : 0))
+        else $error("phk_admit: pages granted to %0d not held nor given back", node);
+        assert (int'(used[node]) == charged[node]
+                + ((link_head && link_dest == DEST_W'(node)) ? int'(cost_pages(link_hdr.len)) : 0))
+        else $error("phk_admit: pages used at %0d differ from the heads sent less those acked",
+                    node);
+        assert (asking[node] <= 1)
+        else $error("phk_admit: second request at %0d before its grant", node);
+      end
+    end
+  end
+
+  // outgoing messages
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |->
+      (out_msg.kind == SPACE_RETURN || out_msg.kind == SPACE_REQUEST) && out_msg.origin == node_id
+      && 32'(out_msg.dest) < NODES && !out_msg.wanted && out_msg.pages != 0)
+  else $error("phk_admit: malformed space message");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_msg.kind == SPACE_RETURN
+      |-> out_msg.cls == '0)
+  else $error("phk_admit: return with a class");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_msg.kind == SPACE_REQUEST
+      |-> int'(out_msg.pages) == need_due[out_msg.dest[DEST_W-1:0]]
+      && !give_first[out_msg.dest[DEST_W-1:0]])
+  else $error("phk_admit: request of %0d pages where %0d are due, or ahead of its return",
+              out_msg.pages, need_due[out_msg.dest[DEST_W-1:0]]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && $past(out_valid && !out_ready)
+      |-> out_valid && out_msg == $past(out_msg))
+  else $error("phk_admit: space message changed before it was taken");
+
+  // The picked destination holds a message until the output register loads it, and the
+  // choice is made again only once the pick is taken.
+  logic [NODES-1:0] waiting;
+
+  always_comb begin
+    for (int node = 0; node < NODES; node++) begin
+      waiting[node] = (give[node] != '0) || ask_waiting[node];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_pick_valid |->
+      $onehot(out_pick) && (out_pick & waiting) != '0)
+  else $error("phk_admit: picked destination %0h has no message waiting", out_pick);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !out_pick_valid |-> out_pick == '0)
+  else $error("phk_admit: pick left set without a message");
+
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && $past(out_pick_valid)
+      && $past(out_valid && !out_ready) |-> out_pick_valid && out_pick == $past(out_pick))
+  else $error("phk_admit: pick changed while the output was held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (waiting & ~out_pick) != '0
+      |=> out_pick_valid)
+  else $error("phk_admit: messages waiting with no pick made");
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready)
+  else $error("phk_admit: space message refused");
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_msg.dest == node_id)
+  else $error("phk_admit: space message for another node");
+
+  // flow part of the acknowledgements, checked a cycle after arrival against every head sent
+  // up to the arrival cycle, which is the head on the link then
+  int unsigned              outstanding[FLOWS];
+  logic                     ack_q;
+  logic        [FLOW_W-1:0] ack_flow_q;
+  int unsigned              ack_visible;
+  logic                     flow_bad;
+  logic                     flow_bad_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_q <= 1'b0;
+      flow_bad_q <= 1'b0;
+    end else begin
+      ack_q <= in_ack;
+      flow_bad_q <= flow_bad;
+    end
+    ack_flow_q <= in_flow;
+  end
+
+  // the reset reaches the acknowledgements that arrive in its cycle
+  always_comb begin
+    if (flow_reset_q && (flow_reset_flow_q == ack_flow_q)) begin
+      ack_visible = 0;
+    end else begin
+      ack_visible = outstanding[ack_flow_q] + ((link_head && link_flow == ack_flow_q) ? 1 : 0);
+    end
+  end
+
+  assign flow_bad = ack_q && (ack_visible == 0) && !ack_fenced;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int flow = 0; flow < FLOWS; flow ++) outstanding[flow] <= 0;
+    end else begin
+      for (int flow = 0; flow < FLOWS; flow ++) begin
+        if (flow_reset_q && (flow_reset_flow_q == FLOW_W'(flow))) begin
+          outstanding[flow] <= 0;
+        end else begin
+          outstanding[flow] <= outstanding[flow]
+              + ((link_head && (link_flow == FLOW_W'(flow))) ? 1 : 0)
+              - ((ack_q && (ack_flow_q == FLOW_W'(flow)) && (ack_visible != 0)) ? 1 : 0);
         end
       end
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight_zero == shadow_zero)
-  else $error("phk_admit: drain count zero where the binary count is not, or the reverse");
+  assert property (@(posedge clk) disable iff (!rst_n) running_q
+      |-> err_protocol == (flow_bad_q || pages_bad_q))
+  else $error("phk_admit: protocol report %0d where the message gives flow %0d pages %0d",
+              err_protocol, flow_bad_q, pages_bad_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) (in_flight_rise & shadow_full) == '0)
-  else $error("phk_admit: packets in flight to a destination overflow their count");
+  // routing mode of every head: open when nothing of its flow is outstanding as the
+  // decision sees it, the heads before it and the acknowledgements of two cycles ago
+  longint                   cycles;
+  int unsigned              seen       [FLOWS];
+  logic                     loose      [FLOWS];
+  logic                     ack_late_valid;
+  logic                     ack_later_valid;
+  logic        [FLOW_W-1:0] ack_late_flow;
+  logic        [FLOW_W-1:0] later_flow;
+  logic        [FLOW_W-1:0] reset_flow;
+  logic        [FLOW_W-1:0] reset_flow_q [2];
+  logic                     reset_q      [2];
+  logic        [FLOW_W-1:0] stage_flow;
+  logic                     pick_valid;
+  mode_e                    pick_mode;
+  logic                     pick_loose;
+  mode_e                    stage_mode;
+  logic                     stage_loose;
+
+  assign reset_flow = flow_reset_flow[FLOW_W-1:0];
+  assign stage_flow = {stage_dest, stage_hdr.cls};
+
+  function automatic int unsigned seen_now(logic [FLOW_W-1:0] flow);
+    int unsigned count;
+    count = seen[flow];
+    if (ack_later_valid && later_flow == flow && count != 0) count--;
+    if (link_head && link_flow == flow) count++;
+    return count;
+  endfunction
+
+  always_comb begin
+    stage_mode = (seen_now(stage_flow) != 0) ? MODE_ORDERED : MODE_OPEN;
+    stage_loose = loose[stage_flow]
+        || (flow_reset_hit && reset_flow == stage_flow)
+        || (reset_q[0] && reset_flow_q[0] == stage_flow)
+        || (reset_q[1] && reset_flow_q[1] == stage_flow);
+  end
+
+  // A flow reset while packets of the flow are outstanding, or while one of its heads is being
+  // sent, leaves the outcome of the flow free, so its heads are not checked until it has
+  // drained.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles <= 0;
+      ack_late_valid <= 1'b0;
+      ack_later_valid <= 1'b0;
+      reset_q <= '{default: 1'b0};
+      pick_valid <= 1'b0;
+      for (int flow = 0; flow < FLOWS; flow ++) begin
+        loose[flow] <= 1'b0;
+        seen[flow] <= 0;
+      end
+    end else begin
+      cycles <= cycles + 1;
+      ack_late_valid <= in_ack;
+      ack_later_valid <= ack_late_valid;
+      reset_q[0] <= flow_reset_hit;
+      reset_q[1] <= reset_q[0];
+      for (int flow = 0; flow < FLOWS; flow ++) begin
+        seen[flow] <= seen_now(FLOW_W'(flow));
+        if (flow_reset_hit && reset_flow == FLOW_W'(flow)) begin
+          loose[flow] <= seen_now(FLOW_W'(flow)) != 0;
+        end else if (loose[flow] && seen_now(FLOW_W'(flow)) == 0) begin
+          loose[flow] <= 1'b0;
+        end
+      end
+      if (link_head && ((reset_q[0] && reset_flow_q[0] == link_flow)
+                        || (reset_q[1] && reset_flow_q[1] == link_flow))) begin
+        loose[link_flow] <= 1'b1;
+      end
+      pick_valid <= head_staged && !head_fenced;
+    end
+    ack_late_flow <= in_flow;
+    later_flow <= ack_late_flow;
+    reset_flow_q[0] <= reset_flow;
+    reset_flow_q[1] <= reset_flow_q[0];
+    pick_mode <= stage_mode;
+    pick_loose <= stage_loose;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) now == TIME_W'(cycles))
+  else $error("phk_admit: cycle counter %0d where reset gives %0d", now, TIME_W'(cycles));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_head |-> pick_loose || (pick_valid && link_hdr.mode == pick_mode))
+  else $error("phk_admit: head sent %s where the rules give %s", link_hdr.mode.name(),
+              !pick_valid ? "no head" : pick_mode.name());
+
+  // stage_accept is kept for the cover model
+  logic unused_accept;
+  assign unused_accept = stage_accept;
 
   // fair share lead, rebuilt from the heads on the link a cycle late
 
@@ -395,177 +719,12 @@ module phk_admit_checker
   )))
   else $error("phk_admit: body flit birth differs from its head");
 
-  // admission mode of every head, from the rules of the specification and the heads and
-  // acknowledgements as the decision sees them
-
-  localparam int unsigned RES_FLITS = PAGE_FLITS * res_pages(NODES);
-
-  longint                   cycles;
-  longint                   sent_period     [FLOWS];
-  int unsigned              seen            [FLOWS] [3];
-  logic                     loose           [FLOWS];
-  logic                     ack_late_valid;
-  logic                     ack_later_valid;
-  ack_msg_t                 ack_late;
-  // verilator lint_off UNUSEDSIGNAL
-  // the destination of the delayed message is checked on arrival
-  ack_msg_t                 ack_later;
-  // verilator lint_on UNUSEDSIGNAL
-  logic        [FLOW_W-1:0] later_flow;
-  logic                     later_counts;
-  logic        [FLOW_W-1:0] reset_flow;
-  logic        [FLOW_W-1:0] reset_flow_q    [    2];
-  logic                     reset_q         [    2];
-  logic        [FLOW_W-1:0] stage_flow;
-  logic                     model_waited;
-  logic                     pick_valid;
-  logic                     pick_wait;
-  logic                     pick_loose;
-  mode_e                    pick_mode;
-  logic                     stage_wait;
-  mode_e                    stage_mode;
-  logic                     stage_loose;
-
-  assign later_flow = {ack_later.acker[DEST_W-1:0], ack_later.cls};
-  assign later_counts = ack_later_valid && ack_later.kind[0] && (ack_later.mode == MODE_OPEN
-      || ack_later.mode == MODE_ORDERED || ack_later.mode == MODE_RESERVED);
-  assign reset_flow = flow_reset_flow[FLOW_W-1:0];
-  assign stage_flow = {stage_hdr.dest[DEST_W-1:0], stage_hdr.cls};
-
-  // cycles in a row in which the local escape vc of a class held a flit on the link then or
-  // before without its credit, and returned no credit
-  int unsigned escape_quiet[NUM_CLASSES];
-
-  always_ff @(posedge clk) begin
-    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      if (!rst_n || (credit[2*cls+1] == VC_DEPTH && !(link_valid && link_vc == VC_W'(2 * cls + 1)))
-          || (credit_valid && credit_vc == VC_W'(2 * cls + 1))) begin
-        escape_quiet[cls] <= 0;
-      end else begin
-        escape_quiet[cls] <= escape_quiet[cls] + 1;
-      end
-    end
-  end
-
-  // A head decided this cycle sees the heads decided before it, which are on the link by now,
-  // and the sequenced acknowledgements that arrived two cycles ago or earlier. One that finds
-  // nothing outstanding changes no count.
-  function automatic int unsigned seen_now(logic [FLOW_W-1:0] flow, int mode);
-    int unsigned count;
-    count = seen[flow][mode];
-    if (later_counts && later_flow == flow && int'(ack_later.mode) == mode && count != 0) count--;
-    if (link_head && link_flow == flow && int'(link_hdr.mode) == mode) count++;
-    return count;
-  endfunction
-
-  function automatic logic outstanding_now(logic [FLOW_W-1:0] flow);
-    return seen_now(flow, 0) != 0 || seen_now(flow, 1) != 0 || seen_now(flow, 2) != 0;
-  endfunction
-
-  // a head on the link was decided, and counts as sent, in the cycle before
-  always_comb begin
-    logic idle;
-    logic held_now;
-    idle = (!(link_head && link_flow == stage_flow)
-            && (sent_period[stage_flow] + 1 < (cycles >>> IDLE_PERIOD_W)))
-        || (escape_quiet[stage_hdr.cls] >= ESCAPE_STALL_CYCLES);
-    held_now = held[stage_hdr.dest[DEST_W-1:0]] || (link_head && link_hdr.mode == MODE_RESERVED
-        && link_hdr.dest[DEST_W-1:0] == stage_hdr.dest[DEST_W-1:0]);
-    stage_wait = 1'b0;
-    if (!outstanding_now(stage_flow) && !model_waited && idle) begin
-      stage_mode = MODE_OPEN;
-    end else if (seen_now(
-            stage_flow, int'(MODE_OPEN)
-        ) == 0 && seen_now(
-            stage_flow, int'(MODE_RESERVED)
-        ) == 0 && seen_now(
-            stage_flow, int'(MODE_ORDERED)
-        ) < 255) begin
-      stage_mode = MODE_ORDERED;
-    end else if (!held_now && int'(stage_hdr.len) <= RES_FLITS
-                 && stage_hdr.dest[DEST_W-1:0] != node_id[DEST_W-1:0]) begin
-      stage_mode = MODE_RESERVED;
-    end else begin
-      stage_mode = MODE_OPEN;
-      stage_wait = 1'b1;
-    end
-    stage_loose = loose[stage_flow]
-        || (flow_reset_hit && reset_flow == stage_flow)
-        || (reset_q[0] && reset_flow_q[0] == stage_flow)
-        || (reset_q[1] && reset_flow_q[1] == stage_flow);
-  end
-
-  // A flow reset while packets of the flow are outstanding, or while one of its heads is being
-  // sent, leaves the outcome of the flow free, so its heads are not checked until it has
-  // drained.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cycles <= 0;
-      ack_late_valid <= 1'b0;
-      ack_later_valid <= 1'b0;
-      reset_q <= '{default: 1'b0};
-      model_waited <= 1'b0;
-      pick_valid <= 1'b0;
-      for (int flow = 0; flow < FLOWS; flow ++) begin
-        sent_period[flow] <= -2;
-        loose[flow] <= 1'b0;
-        for (int mode = 0; mode < 3; mode++) seen[flow][mode] <= 0;
-      end
-    end else begin
-      cycles <= cycles + 1;
-      ack_late_valid <= ack_valid;
-      ack_later_valid <= ack_late_valid;
-      reset_q[0] <= flow_reset_hit;
-      reset_q[1] <= reset_q[0];
-
-      if (link_head) sent_period[link_flow] <= (cycles - 1) >>> IDLE_PERIOD_W;
-      for (int flow = 0; flow < FLOWS; flow ++) begin
-        for (int mode = 0; mode < 3; mode++) seen[flow][mode] <= seen_now(FLOW_W'(flow), mode);
-        if (flow_reset_hit && reset_flow == FLOW_W'(flow)) begin
-          loose[flow] <= outstanding_now(FLOW_W'(flow));
-        end else if (loose[flow] && !outstanding_now(FLOW_W'(flow))) begin
-          loose[flow] <= 1'b0;
-        end
-      end
-      if (link_head && ((reset_q[0] && reset_flow_q[0] == link_flow)
-                        || (reset_q[1] && reset_flow_q[1] == link_flow))) begin
-        loose[link_flow] <= 1'b1;
-      end
-
-      if (head_staged && stage_accept) begin
-        model_waited <= 1'b0;
-      end else if (head_staged && !head_fenced && stage_wait) begin
-        model_waited <= 1'b1;
-      end
-      pick_valid <= head_staged && !head_fenced;
-    end
-    ack_late <= ack_msg;
-    ack_later <= ack_late;
-    reset_flow_q[0] <= reset_flow;
-    reset_flow_q[1] <= reset_flow_q[0];
-    pick_wait <= stage_wait;
-    pick_mode <= stage_mode;
-    pick_loose <= stage_loose;
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) now == TIME_W'(cycles))
-  else $error("phk_admit: cycle counter %0d where reset gives %0d", now, TIME_W'(cycles));
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      link_head |-> pick_loose || (pick_valid && !pick_wait && link_hdr.mode == pick_mode))
-  else
-    $error(
-        "phk_admit: head sent in mode %s where the rules give %s",
-        link_hdr.mode.name(),
-        !pick_valid ? "no head" : pick_wait ? "a wait" : pick_mode.name()
-    );
-
 endmodule
 
 bind phk_admit phk_admit_checker #(
     .MESH_X(MESH_X),
     .MESH_Y(MESH_Y)
-) u_admit_checker (
+) u_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .node_id        (node_id),
@@ -576,17 +735,30 @@ bind phk_admit phk_admit_checker #(
     .link_flit      (to_router.flit),
     .credit_valid   (to_router.credit_valid),
     .credit_vc      (to_router.credit_vc),
-    .ack_valid      (ack_in.valid),
-    .ack_ready      (ack_in.ready),
-    .ack_msg        (ack_in.msg),
+    .in_valid       (space_in.valid),
+    .in_ready       (space_in.ready),
+    .in_msg         (space_in.msg),
+    .out_valid      (space_out.valid),
+    .out_ready      (space_out.ready),
+    .out_msg        (space_out.msg),
     .err_protocol   (stat.err_seen[ERR_PROTOCOL]),
     .ack_fenced     (ack_fenced),
     .flow_reset_hit (reset_hit),
-    .in_flight_rise (in_flight_rise),
-    .settle_valid   (settle_last),
-    .settle_dest    (settle_last_dest),
-    .in_flight      (in_flight),
-    .load_head      (load && next_head),
+    .lease          (lease_q),
+    .used           (used_q),
+    .give           (give_q),
+    .asked          (asked_q),
+    .ask_waiting    (ask_q),
+    .out_pick       (pick_q),
+    .out_pick_valid (pick_valid_q),
+    .drained        (drained),
+    .head_go        (head_go),
+    .ask_go         (ask_go),
+    .head_cost      (head_cost),
+    .head_lease     (head_lease_q),
+    .head_free      (head_free_q),
+    .head_asked     (head_asked_q),
+    .load_head      (load_head),
     .load_len       (inject.flit.hdr.len),
     .presented      (in_flit.birth),
     .fair_period    (cfg.fair_period),
@@ -594,7 +766,7 @@ bind phk_admit phk_admit_checker #(
     .lead           (lead),
     .flow_reset_flow(8'(reset_flow)),
     .now            (now),
-    .head_staged    (stage_valid && !in_packet && in_head),
+    .head_staged    (head_staged),
     .head_fenced    (head_fenced),
     .stage_accept   (accept),
     .stage_hdr      (in_flit.hdr)

@@ -14,7 +14,10 @@ rtl/egress/phk_egress_decide.sv
 rtl/egress/phk_egress_writer.sv
 rtl/egress/phk_egress_pages.sv
 rtl/egress/phk_egress_desc.sv
+rtl/egress/phk_egress_classes.sv
 rtl/egress/phk_egress_reader.sv
 rtl/egress/phk_egress_output.sv
+rtl/egress/phk_egress_grant.sv
 rtl/egress/phk_egress.sv
 rtl/egress/phk_egress_checker.sv
+rtl/egress/phk_egress_grant_checker.sv

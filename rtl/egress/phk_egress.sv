@@ -4,8 +4,7 @@ module phk_egress
 #(
     parameter  int unsigned MESH_X = 4,
     parameter  int unsigned MESH_Y = 4,
-    localparam int unsigned NODES  = MESH_X * MESH_Y,
-    localparam int unsigned DESCS  = INORDER_DESCRIPTORS + NODES
+    localparam int unsigned NODES  = MESH_X * MESH_Y
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -16,7 +15,8 @@ module phk_egress
     // verilator lint_on UNUSEDSIGNAL
           phk_link_if.rx                  from_router,
           phk_axis_if.master              m_axis,
-          phk_ack_if.tx                   ack_out,
+          phk_space_if.tx                 space_out,
+          phk_space_if.rx                 space_in,
           phk_stat_if.unit                stat
 );
 
@@ -63,9 +63,18 @@ module phk_egress
   logic decide_discarded;
   logic decide_fenced;
   logic [DETAIL_W-1:0] decide_detail;
-  logic [DETAIL_W-1:0] protocol_detail;
-  logic [PAGE_W-1:0] region_used;
   logic fence_start;
+
+  // grant unit
+  logic grant_valid;
+  space_msg_t grant_msg;
+  logic grant_taken;
+  logic wanted;
+  logic [$clog2(NODES)-1:0] chosen_source;
+  logic wanted_sent;
+  logic [$clog2(NODES)-1:0] wanted_source;
+  logic grant_protocol;
+  logic [DETAIL_W-1:0] grant_detail;
   logic flow_reset_hit;
   logic [$clog2(NODES * NUM_CLASSES)-1:0] flow_reset_flow;
 
@@ -103,7 +112,6 @@ module phk_egress
   logic reader_lost;
   logic [DETAIL_W-1:0] reader_detail;
   logic [1:0] desc_lost;
-  logic [PAGE_W-1:0] record_pages;
   logic [PAGE_W-1:0] record_first;
   logic [PAGE_W-1:0] record_last;
 
@@ -150,9 +158,6 @@ module phk_egress
       .clk               (clk),
       .rst_n             (rst_n),
       .node_id           (node_id),
-      .class_weight      (cfg.class_weight),
-      .c0_rate           (cfg.c0_rate),
-      .c0_burst          (cfg.c0_burst),
       .flow_reset_valid  (flow_reset_hit),
       .flow_reset_flow   (flow_reset_flow),
       .heads             (heads),
@@ -161,16 +166,41 @@ module phk_egress
       .ready             (ready),
       .retire            (retire),
       .port              (port),
-      .ack_out           (ack_out),
+      .grant_valid       (grant_valid),
+      .grant_msg         (grant_msg),
+      .grant_taken       (grant_taken),
+      .wanted            (wanted),
+      .chosen_source     (chosen_source),
+      .wanted_sent       (wanted_sent),
+      .wanted_source     (wanted_source),
+      .space_out         (space_out),
+      .retired           (decide_discarded),
+      .retired_fenced    (decide_fenced),
       .protocol_error    (protocol_error),
-      .discarded         (decide_discarded),
-      .discarded_fenced  (decide_fenced),
       .detail            (decide_detail),
-      .protocol_detail   (protocol_detail),
-      .region_used       (region_used),
       .expected_corrected(expected_corrected),
       .expected_double   (expected_double),
       .fence_start       (fence_start)
+  );
+
+  // space requests and returns
+  phk_egress_grant #(
+      .NODES(NODES)
+  ) u_grant (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .node_id        (node_id),
+      .class_weight   (cfg.class_weight),
+      .space_in       (space_in),
+      .grant_valid    (grant_valid),
+      .grant_msg      (grant_msg),
+      .grant_taken    (grant_taken),
+      .wanted         (wanted),
+      .chosen_source  (chosen_source),
+      .wanted_sent    (wanted_sent),
+      .wanted_source  (wanted_source),
+      .protocol_valid (grant_protocol),
+      .protocol_detail(grant_detail)
   );
 
   // The bypass beat is taken from the arrival at this level, so the payload does not pass
@@ -221,9 +251,7 @@ module phk_egress
       .lookup_next  (next_page)
   );
 
-  phk_egress_desc #(
-      .DESCS(DESCS)
-  ) u_desc (
+  phk_egress_desc u_desc (
       .clk            (clk),
       .rst_n          (rst_n),
       .init           (init),
@@ -233,7 +261,6 @@ module phk_egress
       .table_corrected(desc_corrected),
       .table_double   (desc_double),
       .table_lost     (desc_lost),
-      .record_pages   (record_pages),
       .record_first   (record_first),
       .record_last    (record_last)
   );
@@ -257,11 +284,13 @@ module phk_egress
   phk_egress_reader u_reader (
       .clk           (clk),
       .rst_n         (rst_n),
-      .node_id       (node_id),
+      .class_weight  (cfg.class_weight),
+      .c0_rate       (cfg.c0_rate),
+      .c0_burst      (cfg.c0_burst),
+      .port_flit     (port.flit),
       .ready         (ready),
       .lookup        (lookup),
       .lookup_lost   (desc_lost),
-      .record_pages  (record_pages),
       .record_first  (record_first),
       .record_last   (record_last),
       .progress      (progress),
@@ -304,7 +333,8 @@ module phk_egress
       .drop_detail    (output_drop_detail)
   );
 
-  assign read.store_idle = ready.empty && !reader_busy;
+  // the appends in the push register of the decision count as queued
+  assign read.store_idle = !reader_busy && (ready.append == '0);
   assign discard = read.discard;
 
   // ecc event found at the link, in a landing buffer refill or payload read, or in the store
@@ -339,13 +369,14 @@ module phk_egress
 
   // A packet retired for a fenced flow reports the fence instead of its drop, and one
   // retired for a lost descriptor word has only the double error of its read.
-  assign any_dropped = (decide_discarded && !decide_fenced) || (reader_dropped && !reader_fenced) ||
-      (beat_dropped != '0);
+  // A head behind its expected number reports PROTOCOL instead of its drop.
+  assign any_dropped = (decide_discarded && !decide_fenced && !protocol_error) ||
+      (reader_dropped && !reader_fenced) || (beat_dropped != '0);
   assign fenced_dropped = decide_fenced || reader_fenced;
   assign fenced_detail = decide_fenced ? decide_detail[DETAIL_W-1:4] : reader_detail[DETAIL_W-1:4];
 
   always_comb begin
-    if (decide_discarded && !decide_fenced) begin
+    if (decide_discarded && !decide_fenced && !protocol_error) begin
       drop_detail = decide_detail;
     end else if (reader_dropped && !reader_fenced) begin
       drop_detail = reader_detail;
@@ -392,7 +423,7 @@ module phk_egress
       stat.err_seen[ERR_EGRESS_DROP] <= any_dropped && cfg.port_enable[node_id];
       stat.err_seen[ERR_STALL] <= stall_event;
       stat.err_seen[ERR_PORT_DISABLED] <= any_dropped && !cfg.port_enable[node_id];
-      stat.err_seen[ERR_PROTOCOL] <= protocol_error;
+      stat.err_seen[ERR_PROTOCOL] <= protocol_error || grant_protocol;
       stat.err_seen[ERR_FLOW_FENCED] <= fence_start || fenced_dropped;
 
       // The event carries the lowest kind found, except that the start of a fence goes
@@ -438,7 +469,9 @@ module phk_egress
       end else if (any_dropped) begin
         stat.err <= '{valid: 1'b1, kind: ERR_PORT_DISABLED, detail: drop_detail};
       end else if (protocol_error) begin
-        stat.err <= '{valid: 1'b1, kind: ERR_PROTOCOL, detail: protocol_detail};
+        stat.err <= '{valid: 1'b1, kind: ERR_PROTOCOL, detail: decide_detail};
+      end else if (grant_protocol) begin
+        stat.err <= '{valid: 1'b1, kind: ERR_PROTOCOL, detail: grant_detail};
       end
     end
   end

@@ -3,96 +3,115 @@ module phk_egress_checker
   import phk_egress_pkg::*;
 #(
     parameter int unsigned NODES = 16,
-    parameter int unsigned DESCS = 80,
     localparam int unsigned SOURCE_W = $clog2(NODES),
     localparam int unsigned FLOWS = NODES * NUM_CLASSES,
-    localparam int unsigned INORDER_PAGES = inorder_pages(NODES),
-    localparam int unsigned RES_PAGES = res_pages(NODES),
-    localparam int unsigned READY_COUNT_W = $clog2(READY_DEPTH + 1),
-    localparam int unsigned ACK_COUNT_W = $clog2(ACK_DEPTH + 1)
+    localparam int unsigned FLOW_W = $clog2(FLOWS),
+    localparam int unsigned DESCS = DESCRIPTORS,
+    localparam int unsigned COUNT_W = $clog2(DESCS + 1)
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic        [       NODE_W-1:0]            node_id,
-    input logic                                       link_valid,
-    input logic        [         VC_W-1:0]            link_vc,
-    input logic                                       credit_valid,
-    input logic                                       pop_valid,
-    input logic        [         VC_W-1:0]            pop_vc,
-    input logic                                       tvalid,
-    input logic                                       tready,
-    input logic        [       DATA_W-1:0]            tdata,
-    input logic        [       KEEP_W-1:0]            tkeep,
-    input logic                                       tlast,
-    input logic        [    M_TUSER_W-1:0]            tuser,
-    input logic                                       ack_valid,
-    input logic                                       ack_ready,
-    input ack_msg_t                                   ack_msg,
-    input logic                                       decide_take,
-    input logic                                       decide_front,
-    input logic                                       decide_reserved,
-    input logic        [      CLASS_W-1:0]            decide_cls,
-    input logic                                       hold_valid,
-    input logic        [      CLASS_W-1:0]            hold_cls,
-    input logic        [  NUM_CLASSES-1:0]            class_request,
-    input logic        [      BURST_W+9:0]            bucket,
-    input logic        [      BURST_W-1:0]            c0_burst,
-    input logic                                       decide_discard,
-    input logic        [       NODE_W-1:0]            decide_src,
-    input logic        [        NODES-1:0]            slot_valid,
-    input logic                                       protocol_error,
-    input logic        [$clog2(FLOWS)-1:0]            protocol_flow,
-    input flow_reset_t                                flow_reset,
-    input logic        [       PAGE_W-1:0]            region_used,
-    input logic                                       init_valid,
-    input logic        [       DESC_W-1:0]            init_desc,
-    input logic        [       PAGE_W-1:0]            init_pages,
-    input logic        [       NODE_W-1:0]            init_src,
-    input logic        [      CLASS_W-1:0]            init_cls,
-    input logic                                       lookup_used,
-    input logic        [       DESC_W-1:0]            lookup_desc,
-    input logic        [       PAGE_W-1:0]            lookup_pages,
-    input logic        [       NODE_W-1:0]            lookup_src,
-    input logic        [      CLASS_W-1:0]            lookup_cls,
-    input logic        [              1:0]            lookup_lost,
-    input logic        [       PAGE_W-1:0]            record_pages,
-    input logic        [              1:0]            record_double,
-    input logic                                       pool_release_valid,
-    input logic        [       POOL_W-1:0]            pool_release_id,
-    input logic                                       slot_release_valid,
-    input logic        [       NODE_W-1:0]            slot_release_src,
-    input logic                                       alloc_valid,
-    input logic        [       PAGE_W-1:0]            alloc_page,
-    input logic        [       DESC_W-1:0]            alloc_desc,
-    input logic        [ PAGE_COUNT_W-1:0]            free_count,
-    input logic                                       release_valid,
-    input logic        [       PAGE_W-1:0]            release_first,
-    input logic        [ PAGE_COUNT_W-1:0]            release_count,
-    input logic                                       abandon_valid,
-    input logic        [       DESC_W-1:0]            abandon_desc,
-    input logic                                       walking,
-    input logic                                       walk_end,
-    input logic        [       DESC_W-1:0]            reader_desc,
-    input logic        [READY_COUNT_W-1:0]            ready_count,
-    input logic        [  ACK_COUNT_W-1:0]            ack_count,
-    input logic        [      NUM_VCS-1:0]            page_start,
-    input logic        [      NUM_VCS-1:0][LEN_W-1:0] index
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic         [       NODE_W-1:0]            node_id,
+    input logic                                        link_valid,
+    input logic         [         VC_W-1:0]            link_vc,
+    input logic                                        credit_valid,
+    input logic                                        pop_valid,
+    input logic         [         VC_W-1:0]            pop_vc,
+    input logic                                        tvalid,
+    input logic                                        tready,
+    input logic         [       DATA_W-1:0]            tdata,
+    input logic         [       KEEP_W-1:0]            tkeep,
+    input logic                                        tlast,
+    input logic         [    M_TUSER_W-1:0]            tuser,
+    input logic                                        space_valid,
+    input logic                                        space_ready,
+    input space_msg_t                                  space_msg,
+    input logic                                        select_valid,
+    input logic                                        free_any,
+    input logic                                        take,
+    input logic         [       DESC_W-1:0]            take_desc,
+    input logic         [       FLOW_W-1:0]            take_flow,
+    input logic         [        SEQ_W-1:0]            take_seq,
+    input logic         [        LEN_W-1:0]            take_len,
+    input logic         [        SEQ_W-1:0]            take_expected,
+    input logic                                        take_fenced,
+    input logic                                        take_lost,
+    input logic                                        take_in_sequence,
+    input logic                                        take_ahead,
+    input logic                                        take_store,
+    input logic                                        promote_valid,
+    input logic                                        promote_append,
+    input logic         [       DESC_W-1:0]            promote_desc,
+    input logic         [       FLOW_W-1:0]            promote_flow,
+    input logic         [        SEQ_W-1:0]            promote_seq,
+    input logic         [        DESCS-1:0]            waiting,
+    input logic         [        DESCS-1:0]            due,
+    input logic         [       FLOW_W-1:0]            desc_flow    [DESCS],
+    input logic         [        SEQ_W-1:0]            desc_seq     [DESCS],
+    input logic         [        LEN_W-1:0]            desc_len     [DESCS],
+    input logic                                        ack_pop,
+    input logic         [       DESC_W-1:0]            ack_desc,
+    input logic         [              1:0]            ack_push,
+    input logic         [              1:0][DESC_W-1:0] ack_push_desc,
+    input logic         [      COUNT_W-1:0]            ack_count,
+    input logic                                        grant_taken,
+    input logic                                        wanted,
+    input logic         [     SOURCE_W-1:0]            chosen_source,
+    input logic                                        wanted_sent,
+    input logic         [     SOURCE_W-1:0]            wanted_source,
+    input logic                                        protocol_error,
+    input flow_reset_t                                 flow_reset,
+    input logic                                        init_valid,
+    input logic         [       DESC_W-1:0]            init_desc,
+    input logic         [       PAGE_W-1:0]            init_pages,
+    input logic         [       NODE_W-1:0]            init_src,
+    input logic         [      CLASS_W-1:0]            init_cls,
+    input logic                                        lookup_used,
+    input logic         [       DESC_W-1:0]            lookup_desc,
+    input logic         [       PAGE_W-1:0]            lookup_pages,
+    input logic         [       NODE_W-1:0]            lookup_src,
+    input logic         [      CLASS_W-1:0]            lookup_cls,
+    input logic         [              1:0]            lookup_lost,
+    input logic                                        record_double,
+    input logic                                        finish,
+    input logic         [       DESC_W-1:0]            reader_desc,
+    input logic                                        alloc_valid,
+    input logic         [       PAGE_W-1:0]            alloc_page,
+    input logic         [       DESC_W-1:0]            alloc_desc,
+    input logic         [ PAGE_COUNT_W-1:0]            free_count,
+    input logic                                        release_valid,
+    input logic         [       PAGE_W-1:0]            release_first,
+    input logic         [ PAGE_COUNT_W-1:0]            release_count,
+    input logic                                        abandon_valid,
+    input logic         [       DESC_W-1:0]            abandon_desc,
+    input logic                                        walking,
+    input logic                                        walk_end,
+    input logic         [              1:0]            append,
+    input logic         [              1:0][CLASS_W-1:0] append_cls,
+    input ready_entry_t [              1:0]            append_entry,
+    input logic                                        choice_update,
+    input logic         [  NUM_CLASSES-1:0]            choice_pick,
+    input logic                                        choice_profile,
+    input logic         [  NUM_CLASSES-1:0]            choice_candidates,
+    input logic                                        choice_valid,
+    input logic         [      COUNT_W-1:0]            choice_count,
+    input logic         [  NUM_CLASSES-1:0]            weight_set,
+    input logic                                        discard,
+    input logic         [      BURST_W+9:0]            bucket,
+    input logic         [      BURST_W-1:0]            c0_burst,
+    input logic         [      NUM_VCS-1:0]            page_start,
+    input logic         [      NUM_VCS-1:0][LEN_W-1:0] index
 );
 
   // page ownership, descriptor use and landing occupancy
   logic [DESC_W:0] owner_q[STORE_PAGES];
   logic [PAGE_COUNT_W-1:0] desc_pages_q[DESCS];
-  logic [DESCS-1:0] in_use_q;
   logic [NUM_VCS-1:0][SLOT_W+1:0] occupancy_q;
   logic [PAGE_COUNT_W-1:0] abandoned_pages;
-  logic [PAGE_COUNT_W-1:0] inorder_pages_held;
   logic double_alloc;
   logic foreign_release;
   logic chain_mismatch;
-  logic reserved_over;
   logic page_flags_match;
-  logic slot_released_q;
-  logic [SOURCE_W-1:0] released_source_q;
   logic [PAGE_W+NODE_W+CLASS_W-1:0] static_q[DESCS];
   logic abandon_whole;
 
@@ -101,14 +120,8 @@ module phk_egress_checker
 
   always_comb begin
     abandoned_pages = '0;
-    inorder_pages_held = '0;
-    reserved_over = 1'b0;
     for (int p = 0; p < STORE_PAGES; p++) begin
       if (owner_q[p] == {1'b1, abandon_desc}) abandoned_pages++;
-    end
-    for (int d = 0; d < DESCS; d++) begin
-      if (d < INORDER_DESCRIPTORS) inorder_pages_held += desc_pages_q[d];
-      else if (desc_pages_q[d] > PAGE_COUNT_W'(RES_PAGES)) reserved_over = 1'b1;
     end
     double_alloc = alloc_valid && owner_q[alloc_page][DESC_W];
     foreign_release = release_valid && !abandon_whole &&
@@ -120,10 +133,7 @@ module phk_egress_checker
     if (!rst_n) begin
       for (int p = 0; p < STORE_PAGES; p++) owner_q[p] <= '0;
       for (int d = 0; d < DESCS; d++) desc_pages_q[d] <= '0;
-      in_use_q <= '0;
       occupancy_q <= '0;
-      slot_released_q <= 1'b0;
-      released_source_q <= '0;
     end else begin
       if (release_valid && !abandon_whole) begin
         owner_q[release_first] <= '0;
@@ -145,13 +155,6 @@ module phk_egress_checker
               PAGE_COUNT_W'(release_valid && (reader_desc == DESC_W'(d)));
         end
       end
-      if (pool_release_valid) in_use_q[DESC_W'(pool_release_id)] <= 1'b0;
-      if (slot_release_valid) begin
-        in_use_q[DESC_W'(INORDER_DESCRIPTORS)+DESC_W'(slot_release_src)] <= 1'b0;
-      end
-      if (init_valid) in_use_q[init_desc] <= 1'b1;
-      slot_released_q   <= slot_release_valid;
-      released_source_q <= slot_release_src[SOURCE_W-1:0];
       for (int v = 0; v < NUM_VCS; v++) begin
         occupancy_q[v] <= occupancy_q[v] + (SLOT_W + 2)'(link_valid && (link_vc == VC_W'(v))) -
             (SLOT_W + 2)'(pop_valid && (pop_vc == VC_W'(v)));
@@ -163,24 +166,105 @@ module phk_egress_checker
     if (init_valid) static_q[init_desc] <= {init_pages, init_src, init_cls};
   end
 
+  // Descriptor life: taken at a head decision, acknowledged once, freed when the
+  // acknowledgement is sent. The reader takes only packets that are taken and not yet
+  // acknowledged.
+  logic [DESCS-1:0] in_use_q;
+  logic [DESCS-1:0] acked_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_use_q <= '0;
+      acked_q  <= '0;
+    end else begin
+      if (take) begin
+        in_use_q[take_desc] <= 1'b1;
+        acked_q[take_desc]  <= 1'b0;
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (ack_push[i]) acked_q[ack_push_desc[i]] <= 1'b1;
+      end
+      if (ack_pop) in_use_q[ack_desc] <= 1'b0;
+    end
+  end
+
+  descriptor_taken_free :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !in_use_q[take_desc]);
+
+  one_ack_per_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!ack_push[0] || (in_use_q[ack_push_desc[0]] && !acked_q[ack_push_desc[0]])) &&
+      (!ack_push[1] || (in_use_q[ack_push_desc[1]] && !acked_q[ack_push_desc[1]])) &&
+      !(ack_push == 2'b11 && ack_push_desc[0] == ack_push_desc[1]));
+
+  ack_sent_once_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_pop |-> in_use_q[ack_desc] && acked_q[ack_desc]);
+
+  ack_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_count <= COUNT_W'(DESCS));
+
+  reader_takes_live_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_used |-> in_use_q[lookup_desc] && !acked_q[lookup_desc]);
+
+  reader_finishes_live_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finish |-> in_use_q[reader_desc] && !acked_q[reader_desc]);
+
+  // every head is taken at its decision, so a descriptor is always free for it
+  no_head_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) select_valid |-> free_any);
+
+  // acknowledgement content, from the packet's own header
+  logic [FLOW_W-1:0] sent_flow;
+
+  assign sent_flow = {space_msg.dest[SOURCE_W-1:0], space_msg.cls};
+
+  logic [FLOW_W-1:0] popped_flow_q;
+  logic [LEN_W-1:0] popped_len_q;
+
+  always_ff @(posedge clk) begin
+    popped_flow_q <= desc_flow[ack_desc];
+    popped_len_q  <= desc_len[ack_desc];
+  end
+
+  ack_message_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_pop |=> space_valid && space_msg.kind == SPACE_ACK && space_msg.origin == node_id &&
+      space_msg.pages == cost_pages(popped_len_q) && sent_flow == popped_flow_q);
+
+  // the wanted flag of the cycle an acknowledgement is taken, never to the chosen source
+  logic popped_wanted_q;
+
+  always_ff @(posedge clk) begin
+    popped_wanted_q <= wanted && (SOURCE_W'(desc_flow[ack_desc] >> CLASS_W) != chosen_source);
+  end
+
+  ack_wanted_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_pop |=> space_msg.wanted == popped_wanted_q);
+
+  wanted_ack_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wanted_sent == ($past(ack_pop) && space_msg.wanted) &&
+      (!wanted_sent || 32'(wanted_source) == 32'(space_msg.dest)));
+
+  grant_message_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_taken |=> space_valid && space_msg.kind inside {SPACE_GRANT, SPACE_RECALL});
+
   // the reader takes the fields written for its descriptor, read ahead or forwarded
   reader_takes_written_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_used |-> in_use_q[lookup_desc] &&
+      lookup_used |->
       (lookup_lost[0] || ({lookup_pages, lookup_src, lookup_cls} == static_q[lookup_desc])));
-
-  lost_static_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_used && lookup_lost[0] && (lookup_desc < DESC_W'(INORDER_DESCRIPTORS)) |->
-      record_pages == static_q[lookup_desc][NODE_W+CLASS_W+:PAGE_W]);
 
   // A record word with a double error beside a lost table word has no outcome of its own,
   // so a test that reaches it stops here.
   lost_record_intact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_used |->
-      !(lookup_lost[0] && (lookup_desc < DESC_W'(INORDER_DESCRIPTORS)) && record_double[0]) &&
-      !(lookup_lost[1] && record_double[1]));
+      lookup_used |-> !(lookup_lost[1] && record_double));
 
   // a progress word is read only once its first page is held
   lost_progress_holds_pages :
@@ -193,16 +277,6 @@ module phk_egress_checker
       walk_end |-> desc_pages_q[reader_desc] == PAGE_COUNT_W'(1));
 
   // store accounting
-  inorder_region_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) region_used <= PAGE_W'(INORDER_PAGES));
-
-  inorder_pages_within_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      inorder_pages_held <= PAGE_COUNT_W'(region_used));
-
-  reserved_pages_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) !reserved_over);
-
   page_never_double_allocated :
   assert property (@(posedge clk) disable iff (!rst_n) !double_alloc);
 
@@ -218,24 +292,21 @@ module phk_egress_checker
   abandoned_chain_whole :
   assert property (@(posedge clk) disable iff (!rst_n) !chain_mismatch);
 
-  descriptor_never_double_used :
-  assert property (@(posedge clk) disable iff (!rst_n) init_valid |-> !in_use_q[init_desc]);
-
-  // ordering, unless a bench puts wrong numbers on purpose (+source_faults)
+  // Ordering, unless a bench puts wrong numbers on purpose (+source_faults).
   bit source_faults;
 
   initial source_faults = $test$plusargs("source_faults");
 
   // A FLOW_RESET without a FLOW_FENCE of the same flow since its last reset leaves that flow
-  // unspecified, because packets sent before it can still land with the old numbers and move
-  // the expected number. The ordering check stands down for that flow from the cycle after
-  // the reset. The flow counts as drained again only at its next reset that follows a
-  // FLOW_FENCE of it, because only that procedure waits for every packet sent before to be
-  // acknowledged, so the check resumes there and at rst_n.
+  // unspecified, because packets sent before it can still land with the old numbers. The
+  // ordering checks stand down for that flow from the cycle after the reset. The flow counts as
+  // drained again only at its next reset that follows a FLOW_FENCE of it, because only that
+  // procedure waits for every packet sent before to be acknowledged, so the checks resume
+  // there and at rst_n.
   logic [FLOWS-1:0] fence_written_q;
   logic [FLOWS-1:0] unfenced_q;
   logic reset_named;
-  logic [$clog2(FLOWS)-1:0] reset_flow;
+  logic [FLOW_W-1:0] reset_flow;
 
   assign reset_named = (flow_reset.dest == node_id) && (32'(flow_reset.src) < NODES);
   assign reset_flow  = {flow_reset.src[SOURCE_W-1:0], flow_reset.cls};
@@ -253,25 +324,90 @@ module phk_egress_checker
     end
   end
 
-  unreserved_head_expected :
+  // Expected numbers kept here from the appends and retirements alone. The table read with
+  // its forwarding must give the same number at every decision, every head in sequence and
+  // every promoted packet must carry it, and the appends of a flow follow its numbers.
+  logic [SEQ_W-1:0] expected_q[FLOWS];
+  logic stand_down;
+  logic promote_stand_down;
+
+  assign stand_down = source_faults || unfenced_q[take_flow];
+  assign promote_stand_down = source_faults || unfenced_q[promote_flow];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int f = 0; f < FLOWS; f++) expected_q[f] <= '0;
+    end else begin
+      if (take && take_in_sequence) expected_q[take_flow] <= take_seq + 1'b1;
+      if (promote_append) expected_q[promote_flow] <= promote_seq + 1'b1;
+      if (reset_named && flow_reset.valid) expected_q[reset_flow] <= '0;
+    end
+  end
+
+  expected_number_read :
   assert property (@(posedge clk) disable iff (!rst_n || source_faults)
-      !protocol_error || unfenced_q[protocol_flow]);
+      take && !take_fenced && !take_lost |-> take_expected == expected_q[take_flow]);
 
-  reserved_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decide_take && decide_reserved |-> !slot_valid[decide_src[SOURCE_W-1:0]]);
+  head_behind_only_unfenced :
+  assert property (@(posedge clk) disable iff (!rst_n || source_faults)
+      !protocol_error || unfenced_q[take_flow]);
 
-  // a source hears of its release through the ack mesh, so its slot is empty in the next cycle
-  slot_free_after_release :
+  append_in_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(slot_released_q && slot_valid[released_source_q]));
+      take && take_in_sequence && !stand_down |-> take_seq == expected_q[take_flow]);
 
-  reserved_not_from_own_node :
+  promote_in_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decide_take && decide_reserved |-> decide_src != node_id);
+      promote_append && !promote_stand_down |-> promote_seq == expected_q[promote_flow]);
+
+  promote_takes_its_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      promote_valid |-> in_use_q[promote_desc] && !acked_q[promote_desc] &&
+      desc_flow[promote_desc] == promote_flow &&
+      (!promote_append || desc_seq[promote_desc] == promote_seq));
+
+  // a waiting packet is promoted within 128 cycles of becoming expected
+  logic [7:0] overdue_q[DESCS];
+
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < DESCS; d++) begin
+      if (!rst_n || !(waiting[d] || due[d]) || unfenced_q[desc_flow[d]] ||
+          (desc_seq[d] != expected_q[desc_flow[d]])) begin
+        overdue_q[d] <= '0;
+      end else if (overdue_q[d] != '1) begin
+        overdue_q[d] <= overdue_q[d] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < DESCS; d++) begin
+      waiting_promoted :
+      assert (!rst_n || source_faults || overdue_q[d] <= 8'd130)
+      else $error("phk_egress: waiting descriptor %0d not promoted in time", d);
+    end
+  end
+
+  // a head waits only while it is ahead of its flow, and is stored
+  wait_only_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && take_ahead |-> take_store && !take_in_sequence);
+
+  // a flow reset leaves no packet of its flow waiting
+  flush_on_flow_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_named && flow_reset.valid |=> flow_flushed($past(reset_flow)));
+
+  function automatic bit flow_flushed(logic [FLOW_W-1:0] flow);
+    for (int d = 0; d < DESCS; d++) begin
+      if ((waiting[d] || due[d]) && desc_flow[d] == flow) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   source_in_mesh :
-  assert property (@(posedge clk) disable iff (!rst_n) decide_take |-> 32'(decide_src) < NODES);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> 32'(take_flow >> CLASS_W) < NODES && take_len != '0);
 
   // writer page start flags
   always_comb begin
@@ -284,16 +420,10 @@ module phk_egress_checker
   writer_page_start_flags :
   assert property (@(posedge clk) disable iff (!rst_n) page_flags_match);
 
-  // buffers and queues
+  // buffers
   landing_within_credits :
   assert property (@(posedge clk) disable iff (!rst_n)
       occupancy_q[link_vc] < (SLOT_W + 2)'(VC_DEPTH) || !link_valid);
-
-  ready_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_count <= READY_COUNT_W'(READY_DEPTH));
-
-  ack_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_count <= ACK_COUNT_W'(ACK_DEPTH));
 
   // handshakes
   axis_held_until_taken :
@@ -301,22 +431,92 @@ module phk_egress_checker
       {tdata, tkeep, tlast, tuser}
   ));
 
-  ack_held_until_taken :
+  space_held_until_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ack_valid && !ack_ready |=> ack_valid && $stable(
-      ack_msg
+      space_valid && !space_ready |=> space_valid && $stable(
+      space_msg
   ));
 
-  // class tiers
-  held_class_goes_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decide_take && decide_front && !decide_reserved && !decide_discard && hold_valid &&
-      class_request[hold_cls] |-> decide_cls == hold_cls);
+  // Class queues. Each append is numbered within its class, and the reader must take every
+  // appended descriptor once, in the order of its class. The reader can take the first
+  // append of a cycle in that same cycle.
+  logic [DESCS-1:0] queued_q;
+  logic [CLASS_W-1:0] queued_cls_q[DESCS];
+  logic [15:0] queued_order_q[DESCS];
+  logic [15:0] appended_q[NUM_CLASSES];
+  logic [15:0] taken_q[NUM_CLASSES];
+  logic [DESC_W-1:0] first_desc;
+  logic [CLASS_W-1:0] first_cls;
+  logic take_queued;
+  logic take_appended;
+  logic [CLASS_W-1:0] take_cls;
+  logic [15:0] take_order;
+  logic double_append;
 
-  // a head taken off the link ends the hold, so the next head of its class is picked again
-  link_take_ends_hold :
+  assign first_desc = append[0] ? append_entry[0].desc : append_entry[1].desc;
+  assign first_cls = append[0] ? append_cls[0] : append_cls[1];
+  assign take_queued = queued_q[lookup_desc];
+  assign take_appended = (append != '0) && (first_desc == lookup_desc);
+  assign take_cls = take_queued ? queued_cls_q[lookup_desc] : first_cls;
+  assign take_order = take_queued ? queued_order_q[lookup_desc] : appended_q[first_cls];
+  assign double_append = ((append == 2'b11) && (append_entry[0].desc == append_entry[1].desc)) ||
+      (append[0] && queued_q[append_entry[0].desc]) ||
+      (append[1] && queued_q[append_entry[1].desc]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+      appended_q <= '{default: '0};
+      taken_q <= '{default: '0};
+    end else begin
+      logic [15:0] counted[NUM_CLASSES];
+      counted = appended_q;
+      if (lookup_used) begin
+        taken_q[take_cls] <= taken_q[take_cls] + 1'b1;
+        queued_q[lookup_desc] <= 1'b0;
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (append[i]) begin
+          if (!(lookup_used && !take_queued && take_appended &&
+                (append_entry[i].desc == lookup_desc))) begin
+            queued_q[append_entry[i].desc] <= 1'b1;
+            queued_cls_q[append_entry[i].desc] <= append_cls[i];
+            queued_order_q[append_entry[i].desc] <= counted[append_cls[i]];
+          end
+          counted[append_cls[i]] = counted[append_cls[i]] + 1'b1;
+        end
+      end
+      appended_q <= counted;
+    end
+  end
+
+  appended_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !double_append);
+
+  taken_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decide_take && !decide_front && !decide_discard |=> !hold_valid);
+      lookup_used |-> take_queued || take_appended);
+
+  class_append_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_used |-> take_order == taken_q[take_cls]);
+
+  // class tiers
+  chosen_class_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) choice_valid |-> choice_count != '0);
+
+  choice_among_candidates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      choice_update |-> (choice_pick & ~choice_candidates) == '0 && $onehot0(
+      choice_pick
+  ));
+
+  // a class of weight 0 goes in the weighted tier only when no class of nonzero weight has a
+  // packet
+  weight_zero_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      choice_update && !discard && !choice_profile && ((choice_pick & ~weight_set) != '0)
+      |-> (choice_candidates & weight_set) == '0);
 
   // The cap of the cycle before applies, because C0_BURST can be lowered at any time. After a
   // one-edge reset that cycle is the reset cycle, whose burst also filled the bucket.
@@ -336,83 +536,104 @@ module phk_egress_checker
       (BURST_W + 10)'(MAX_FLITS * 256)
   ));
 
-  discard_stores_only_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decide_discard && init_valid |-> init_desc >= DESC_W'(INORDER_DESCRIPTORS));
-
   quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !tvalid && !credit_valid && !ack_valid);
+  assert property (@(posedge clk) !rst_n |=> !tvalid && !credit_valid && !space_valid);
 
 endmodule
 
 bind phk_egress phk_egress_checker #(
-    .NODES(NODES),
-    .DESCS(DESCS)
+    .NODES(NODES)
 ) u_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .node_id           (node_id),
-    .link_valid        (from_router.valid),
-    .link_vc           (from_router.vc),
-    .credit_valid      (from_router.credit_valid),
-    .pop_valid         (pop_valid),
-    .pop_vc            (pop_vc),
-    .tvalid            (m_axis.tvalid),
-    .tready            (m_axis.tready),
-    .tdata             (m_axis.tdata),
-    .tkeep             (m_axis.tkeep),
-    .tlast             (m_axis.tlast),
-    .tuser             (m_axis.tuser),
-    .ack_valid         (ack_out.valid),
-    .ack_ready         (ack_out.ready),
-    .ack_msg           (ack_out.msg),
-    .decide_take       (u_decide.take),
-    .decide_front      (u_decide.take_front),
-    .decide_reserved   (u_decide.reserved),
-    .decide_cls        (u_decide.hdr.cls),
-    .hold_valid        (u_decide.hold_q),
-    .hold_cls          (u_decide.hold_cls_q),
-    .class_request     (u_decide.class_request),
-    .bucket            (u_decide.bucket_q),
-    .c0_burst          (cfg.c0_burst),
-    .decide_discard    (discard),
-    .decide_src        (u_decide.hdr.src),
-    .slot_valid        (u_decide.slot_valid_q),
-    .protocol_error    (protocol_error),
-    .protocol_flow     (u_decide.write_last_flow_q),
-    .flow_reset        (cfg.flow_reset),
-    .region_used       (region_used),
-    .init_valid        (init.valid),
-    .init_desc         (init.desc),
-    .init_pages        (init.pages),
-    .init_src          (init.src),
-    .init_cls          (init.cls),
-    .lookup_used       (lookup.used),
-    .lookup_desc       (lookup.desc),
-    .lookup_pages      (lookup.pages),
-    .lookup_src        (lookup.src),
-    .lookup_cls        (lookup.cls),
-    .lookup_lost       (desc_lost),
-    .record_pages      (record_pages),
-    .record_double     (u_desc.record_double),
-    .pool_release_valid(retire.pool_valid),
-    .pool_release_id   (retire.pool_id),
-    .slot_release_valid(retire.slot_valid),
-    .slot_release_src  (retire.slot_src),
-    .alloc_valid       (alloc_valid),
-    .alloc_page        (free_page),
-    .alloc_desc        (u_writer.write_desc),
-    .free_count        (free_count),
-    .release_valid     (release_valid),
-    .release_first     (release_first),
-    .release_count     (release_count),
-    .abandon_valid     (abandon_valid),
-    .abandon_desc      (abandon_desc),
-    .walking           (u_reader.walking),
-    .walk_end          (u_reader.walk_end),
-    .reader_desc       (u_reader.desc_q),
-    .ready_count       (ready.count),
-    .ack_count         (u_decide.ack_count_q),
-    .page_start        (u_writer.page_start_q),
-    .index             (u_writer.index_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .node_id          (node_id),
+    .link_valid       (from_router.valid),
+    .link_vc          (from_router.vc),
+    .credit_valid     (from_router.credit_valid),
+    .pop_valid        (pop_valid),
+    .pop_vc           (pop_vc),
+    .tvalid           (m_axis.tvalid),
+    .tready           (m_axis.tready),
+    .tdata            (m_axis.tdata),
+    .tkeep            (m_axis.tkeep),
+    .tlast            (m_axis.tlast),
+    .tuser            (m_axis.tuser),
+    .space_valid      (space_out.valid),
+    .space_ready      (space_out.ready),
+    .space_msg        (space_out.msg),
+    .select_valid     (u_decide.select_valid_q),
+    .free_any         (u_decide.free_any),
+    .take             (u_decide.take),
+    .take_desc        (u_decide.free_desc),
+    .take_flow        (u_decide.flow),
+    .take_seq         (u_decide.hdr_q.seq),
+    .take_len         (u_decide.hdr_q.len),
+    .take_expected    (u_decide.expected),
+    .take_fenced      (u_decide.fenced_q[u_decide.flow]),
+    .take_lost        (u_decide.lost),
+    .take_in_sequence (u_decide.in_sequence),
+    .take_ahead       (u_decide.ahead),
+    .take_store       (u_decide.store),
+    .promote_valid    (u_decide.promote_valid_q),
+    .promote_append   (u_decide.promote_append),
+    .promote_desc     (u_decide.promote_desc_q),
+    .promote_flow     (u_decide.promote_flow_q),
+    .promote_seq      (u_decide.promote_seq_q),
+    .waiting          (u_decide.waiting_q),
+    .due              (u_decide.due_q),
+    .desc_flow        (u_decide.flow_q),
+    .desc_seq         (u_decide.seq_q),
+    .desc_len         (u_decide.len_q),
+    .ack_pop          (u_decide.ack_pop),
+    .ack_desc         (u_decide.ack_head),
+    .ack_push         (u_decide.ack_push_q),
+    .ack_push_desc    (u_decide.ack_push_desc_q),
+    .ack_count        (u_decide.ack_count),
+    .grant_taken      (grant_taken),
+    .wanted           (wanted),
+    .chosen_source    (chosen_source),
+    .wanted_sent      (wanted_sent),
+    .wanted_source    (wanted_source),
+    .protocol_error   (protocol_error),
+    .flow_reset       (cfg.flow_reset),
+    .init_valid       (init.valid),
+    .init_desc        (init.desc),
+    .init_pages       (init.pages),
+    .init_src         (init.src),
+    .init_cls         (init.cls),
+    .lookup_used      (lookup.used),
+    .lookup_desc      (lookup.desc),
+    .lookup_pages     (lookup.pages),
+    .lookup_src       (lookup.src),
+    .lookup_cls       (lookup.cls),
+    .lookup_lost      (desc_lost),
+    .record_double    (u_desc.record_double),
+    .finish           (u_reader.finish),
+    .reader_desc      (u_reader.desc_q),
+    .alloc_valid      (alloc_valid),
+    .alloc_page       (free_page),
+    .alloc_desc       (u_writer.write_desc),
+    .free_count       (free_count),
+    .release_valid    (release_valid),
+    .release_first    (release_first),
+    .release_count    (release_count),
+    .abandon_valid    (abandon_valid),
+    .abandon_desc     (abandon_desc),
+    .walking          (u_reader.walking),
+    .walk_end         (u_reader.walk_end),
+    .append           (ready.append),
+    .append_cls       (ready.append_cls),
+    .append_entry     (ready.entry),
+    .choice_update    (u_reader.u_classes.update),
+    .choice_pick      (u_reader.u_classes.pick),
+    .choice_profile   (u_reader.u_classes.pick_profile),
+    .choice_candidates(u_reader.u_classes.candidates),
+    .choice_valid     (u_reader.u_classes.choice_valid_q),
+    .choice_count     (u_reader.u_classes.count_q[u_reader.u_classes.choice_cls_q]),
+    .weight_set       (u_reader.u_classes.weight_set_q),
+    .discard          (discard),
+    .bucket           (u_reader.u_classes.bucket_q),
+    .c0_burst         (cfg.c0_burst),
+    .page_start       (u_writer.page_start_q),
+    .index            (u_writer.index_q)
 );

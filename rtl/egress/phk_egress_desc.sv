@@ -2,7 +2,7 @@ module phk_egress_desc
   import phk_pkg::*;
   import phk_egress_pkg::*;
 #(
-    parameter int unsigned DESCS = 80
+    parameter int unsigned DESCS = DESCRIPTORS
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -13,7 +13,6 @@ module phk_egress_desc
     output logic                       [       1:0] table_corrected,
     output logic                       [       1:0] table_double,
     output logic                       [       1:0] table_lost,
-    output logic                       [PAGE_W-1:0] record_pages,
     output logic                       [PAGE_W-1:0] record_first,
     output logic                       [PAGE_W-1:0] record_last
 );
@@ -72,20 +71,16 @@ module phk_egress_desc
   // Words the reader needs to retire a packet whose table word is lost. They are kept in
   // one SECDED copy and used only after such a loss, so their errors are corrected but
   // neither counted nor written back. The next init or progress write replaces the word.
-  localparam int unsigned DECLARED_CODE_W = PAGE_W + secded_check_w(PAGE_W);
   localparam int unsigned CHAIN_CODE_W = 2 * PAGE_W + secded_check_w(2 * PAGE_W);
 
-  logic [DECLARED_CODE_W-1:0] declared_code;
-  logic [DECLARED_CODE_W-1:0] declared_read;
   logic [2*PAGE_W-1:0] chain_word;
   logic [CHAIN_CODE_W-1:0] chain_code;
   logic [CHAIN_CODE_W-1:0] chain_read;
   // verilator lint_off UNUSEDSIGNAL
   // the error flags are for the checker and the testbench, and nothing is written back
-  logic [DECLARED_CODE_W-1:0] declared_fixed;
   logic [CHAIN_CODE_W-1:0] chain_fixed;
-  logic [1:0] record_single;
-  logic [1:0] record_double;
+  logic record_single;
+  logic record_double;
   // verilator lint_on UNUSEDSIGNAL
 
   phk_ram_ecc #(
@@ -196,27 +191,6 @@ module phk_egress_desc
   assign table_lost = read_checked & read_lost;
 
   // loss record
-  phk_secded_enc #(
-      .DATA_BITS(PAGE_W)
-  ) u_declared_enc (
-      .data(init.pages),
-      .code(declared_code)
-  );
-
-  phk_ram_1r1w #(
-      .WIDTH        (DECLARED_CODE_W),
-      .DEPTH        (INORDER_DESCRIPTORS),
-      .FLOP_MAX_BITS(0)
-  ) u_declared (
-      .clk    (clk),
-      .wr_en  (rst_n && init.valid && (init.desc < DESC_W'(INORDER_DESCRIPTORS))),
-      .wr_addr(init.desc[POOL_W-1:0]),
-      .wr_data(declared_code),
-      .rd_en  (rst_n && ready.next_valid),
-      .rd_addr(ready.next.desc[POOL_W-1:0]),
-      .rd_data(declared_read)
-  );
-
   assign chain_word = {progress.first_page, progress.page};
 
   phk_secded_enc #(
@@ -241,23 +215,13 @@ module phk_egress_desc
   );
 
   phk_secded_dec #(
-      .DATA_BITS(PAGE_W)
-  ) u_declared_dec (
-      .code      (declared_read),
-      .data      (record_pages),
-      .code_fixed(declared_fixed),
-      .single_err(record_single[0]),
-      .double_err(record_double[0])
-  );
-
-  phk_secded_dec #(
       .DATA_BITS(2 * PAGE_W)
   ) u_chain_dec (
       .code      (chain_read),
       .data      ({record_first, record_last}),
       .code_fixed(chain_fixed),
-      .single_err(record_single[1]),
-      .double_err(record_double[1])
+      .single_err(record_single),
+      .double_err(record_double)
   );
 
   assign lookup.first_page = progress_seen.first_page;

@@ -69,10 +69,11 @@ module phk_egress_landing
   logic [NUM_VCS-1:0][SLOT_W-1:0] ram_write_q;
   logic [NUM_VCS-1:0][SLOT_W-1:0] ram_read_q;
   logic [NUM_VCS-1:0][SLOT_W:0] ram_count_q;
-  logic [NUM_VCS-1:0][1:0] front_count_q;
+  logic [NUM_VCS-1:0][2:0] front_count_q;
   landing_entry_t front_first_q[NUM_VCS];
   landing_entry_t front_second_q[NUM_VCS];
   landing_entry_t front_third_q[NUM_VCS];
+  landing_entry_t front_fourth_q[NUM_VCS];
   logic read_valid_q;
   logic [VC_W-1:0] read_vc_q;
   logic [NUM_VCS-1:0][SLOT_W-1:0] payload_write_q;
@@ -179,13 +180,15 @@ module phk_egress_landing
       returning[v] = read_valid_q && (read_vc_q == VC_W'(v));
       vc_empty[v] = (ram_count_q[v] == '0) && !returning[v] && (front_count_q[v] == '0);
       direct[v] = arrive[v] && (ram_count_q[v] == '0) && !returning[v] &&
-          (front_count_q[v] != 2'd3);
+          (front_count_q[v] != 3'd4);
       refill_request[v] = (ram_count_q[v] != '0) &&
-          ((3'(front_count_q[v]) + 3'(returning[v]) - 3'(pop[v])) <= 3'd2);
+          ((front_count_q[v] + 3'(returning[v]) - 3'(pop[v])) <= 3'd3);
       heads.front_valid[v] = (front_count_q[v] != '0);
       heads.front[v] = front_first_q[v];
-      heads.second_valid[v] = (front_count_q[v] >= 2'd2);
+      heads.second_valid[v] = (front_count_q[v] >= 3'd2);
       heads.second[v] = front_second_q[v];
+      heads.third_valid[v] = (front_count_q[v] >= 3'd3);
+      heads.third[v] = front_third_q[v];
     end
   end
 
@@ -351,24 +354,27 @@ module phk_egress_landing
         end
         ram_count_q[v] <= ram_count_q[v] + (SLOT_W + 1)'(arrive[v] && !direct[v]) -
             (SLOT_W + 1)'(refill_grant[v]);
-        front_count_q[v] <= front_count_q[v] + 2'(direct[v] || returning[v]) - 2'(pop[v]);
+        front_count_q[v] <= front_count_q[v] + 3'(direct[v] || returning[v]) - 3'(pop[v]);
       end
     end
   end
 
-  // three front registers per vc keep the head behind a one-flit packet visible while a
-  // refill is in flight, so one vc alone runs at one packet per cycle
+  // Four front registers per vc keep the two heads behind a one-flit packet visible while a
+  // refill is in flight, because the head decided after a one-flit packet can already be
+  // second in its vc. One vc alone then runs at one packet per cycle.
   always_ff @(posedge clk) begin
     for (int v = 0; v < NUM_VCS; v++) begin
       if (pop[v]) begin
         front_first_q[v]  <= front_second_q[v];
         front_second_q[v] <= front_third_q[v];
+        front_third_q[v]  <= front_fourth_q[v];
       end
       if (direct[v] || returning[v]) begin
-        case (front_count_q[v] - 2'(pop[v]))
-          2'd0: front_first_q[v] <= direct[v] ? arrival : ram_entry;
-          2'd1: front_second_q[v] <= direct[v] ? arrival : ram_entry;
-          default: front_third_q[v] <= direct[v] ? arrival : ram_entry;
+        case (front_count_q[v] - 3'(pop[v]))
+          3'd0: front_first_q[v] <= direct[v] ? arrival : ram_entry;
+          3'd1: front_second_q[v] <= direct[v] ? arrival : ram_entry;
+          3'd2: front_third_q[v] <= direct[v] ? arrival : ram_entry;
+          default: front_fourth_q[v] <= direct[v] ? arrival : ram_entry;
         endcase
       end
     end

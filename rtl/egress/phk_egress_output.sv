@@ -54,14 +54,13 @@ module phk_egress_output
   logic transfer;
   logic load_beat;
   logic load_closing;
+  beat_t bypass_q;
 
   // discard control
   logic discard_q;
   logic [STALL_W-1:0] stall_count_q;
-  logic [STALL_W-1:0] wait_count_q;
   logic stalled;
   logic stall_hit;
-  logic wait_hit;
   logic enabled;
   logic enter;
   logic leave;
@@ -137,6 +136,11 @@ module phk_egress_output
   assign beat_dropped = 2'(discard_q && !queue_empty && queue_beat.last) +
       2'(pending_q && discard_q && pending_last_q);
 
+  // a head on the link is kept while it is decided, and goes out from here past the store
+  always_ff @(posedge clk) begin
+    if (port.bypass_capture) bypass_q <= port.bypass_beat;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tvalid_q <= 1'b0;
@@ -184,7 +188,7 @@ module phk_egress_output
       out_q.src   <= frame_src_q;
       out_q.cls   <= frame_cls_q;
     end else if (port.bypass_valid) begin
-      out_q <= port.bypass_beat;
+      out_q <= bypass_q;
     end else if (load_beat) begin
       out_q <= queue_beat;
     end
@@ -220,11 +224,10 @@ module phk_egress_output
   assign enabled = port_enable;
   assign stalled = tvalid_q && !m_axis.tready;
   assign stall_hit = stalled && (stall_limit != '0) && (stall_count_q >= stall_limit - 1'b1);
-  assign wait_hit = port.head_wait && (stall_limit != '0) && (wait_count_q >= stall_limit - 1'b1);
-  assign enter = !discard_q && (stall_hit || wait_hit || !enabled);
+  assign enter = !discard_q && (stall_hit || !enabled);
   assign leave = discard_q && enabled && !tvalid_q && !frame_open_q && read.store_idle &&
       queue_empty && !pending_q;
-  assign stall_event = enter && (stall_hit || wait_hit);
+  assign stall_event = enter && stall_hit;
   assign read.discard = discard_q;
   assign port.idle = !discard_q && read.store_idle && queue_empty && !pending_q && !tvalid_q &&
       !frame_open_q;
@@ -233,7 +236,6 @@ module phk_egress_output
     if (!rst_n) begin
       discard_q <= 1'b0;
       stall_count_q <= '0;
-      wait_count_q <= '0;
     end else begin
       if (enter) begin
         discard_q <= 1'b1;
@@ -241,7 +243,6 @@ module phk_egress_output
         discard_q <= 1'b0;
       end
       stall_count_q <= (stalled && !discard_q) ? stall_count_q + 1'b1 : '0;
-      wait_count_q  <= (port.head_wait && !discard_q) ? wait_count_q + 1'b1 : '0;
     end
   end
 

@@ -1,16 +1,12 @@
 package phk_egress_pkg;
   import phk_pkg::*;
 
-  // in-order descriptor pool first, then one reserved slot per source
-  localparam int unsigned DESC_W = $clog2(INORDER_DESCRIPTORS + MAX_NODES);
-  localparam int unsigned POOL_W = $clog2(INORDER_DESCRIPTORS);
+  localparam int unsigned DESC_W = $clog2(DESCRIPTORS);
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_FLITS);
   localparam int unsigned PAGE_COUNT_W = PAGE_W + 1;
   localparam int unsigned OFFSET_W = $clog2(PAGE_FLITS);
   localparam int unsigned LANDING_ADDR_W = $clog2(NUM_VCS * VC_DEPTH);
   localparam int unsigned SLOT_W = $clog2(VC_DEPTH);
-  localparam int unsigned READY_DEPTH = 128;
-  localparam int unsigned ACK_DEPTH = 8;
   localparam int unsigned BEAT_DEPTH = 4;
 
   // side fields of a landed flit, corrected on arrival; the payload stays in its own RAM
@@ -28,12 +24,15 @@ package phk_egress_pkg;
     header_code_t hdr_b;
   } landing_word_t;
 
-  // a dropped entry is retired by the reader instead of sent, and a whole entry is a one-flit
-  // packet that took the bypass
+  // A dropped entry is retired by the reader instead of sent, a fenced one for a flow fenced at
+  // this port, and a whole entry is a one-flit packet that took the bypass. The declared length
+  // is what the class tiers charge.
   typedef struct packed {
     logic              bypass;
     logic              whole;
     logic              drop;
+    logic              fenced;
+    logic [LEN_W-1:0]  len;
     logic [DESC_W-1:0] desc;
   } ready_entry_t;
 

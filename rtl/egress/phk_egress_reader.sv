@@ -1,36 +1,40 @@
 module phk_egress_reader
   import phk_pkg::*;
   import phk_egress_pkg::*;
-(
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                       [      NODE_W-1:0] node_id,
-           phk_egress_ready_if.reader                     ready,
-           phk_egress_lookup_if.reader                    lookup,
-    input  logic                       [             1:0] lookup_lost,
-    input  logic                       [      PAGE_W-1:0] record_pages,
-    input  logic                       [      PAGE_W-1:0] record_first,
-    input  logic                       [      PAGE_W-1:0] record_last,
-           phk_egress_progress_if.rx                      progress,
-    output logic                       [      PAGE_W-1:0] next_lookup,
-    input  logic                       [      PAGE_W-1:0] next_page,
-    input  logic                                          link_valid,
-    input  logic                       [      PAGE_W-1:0] link_from,
-    input  logic                       [      PAGE_W-1:0] link_to,
-    output logic                                          busy,
-           phk_egress_read_if.tx                          read,
-    output logic                       [STORE_ADDR_W-1:0] store_addr,
-    output logic                                          release_valid,
-    output logic                       [      PAGE_W-1:0] release_first,
-    output logic                       [      PAGE_W-1:0] release_last,
-    output logic                       [PAGE_COUNT_W-1:0] release_count,
-           phk_egress_retire_if.reader                    retire,
-    output logic                                          abandon_valid,
-    output logic                       [      DESC_W-1:0] abandon_desc,
-    output logic                                          dropped,
-    output logic                                          dropped_fenced,
-    output logic                                          lost_retired,
-    output logic                       [    DETAIL_W-1:0] detail
+#(
+    parameter int unsigned DESCS = DESCRIPTORS
+) (
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                       [ NUM_CLASSES-1:0][WEIGHT_W-1:0] class_weight,
+    input  logic                       [      RATE_W-1:0]               c0_rate,
+    input  logic                       [     BURST_W-1:0]               c0_burst,
+    input  logic                                                        port_flit,
+           phk_egress_ready_if.reader                                   ready,
+           phk_egress_lookup_if.reader                                  lookup,
+    input  logic                       [             1:0]               lookup_lost,
+    input  logic                       [      PAGE_W-1:0]               record_first,
+    input  logic                       [      PAGE_W-1:0]               record_last,
+           phk_egress_progress_if.rx                                    progress,
+    output logic                       [      PAGE_W-1:0]               next_lookup,
+    input  logic                       [      PAGE_W-1:0]               next_page,
+    input  logic                                                        link_valid,
+    input  logic                       [      PAGE_W-1:0]               link_from,
+    input  logic                       [      PAGE_W-1:0]               link_to,
+    output logic                                                        busy,
+           phk_egress_read_if.tx                                        read,
+    output logic                       [STORE_ADDR_W-1:0]               store_addr,
+    output logic                                                        release_valid,
+    output logic                       [      PAGE_W-1:0]               release_first,
+    output logic                       [      PAGE_W-1:0]               release_last,
+    output logic                       [PAGE_COUNT_W-1:0]               release_count,
+           phk_egress_retire_if.reader                                  retire,
+    output logic                                                        abandon_valid,
+    output logic                       [      DESC_W-1:0]               abandon_desc,
+    output logic                                                        dropped,
+    output logic                                                        dropped_fenced,
+    output logic                                                        lost_retired,
+    output logic                       [    DETAIL_W-1:0]               detail
 );
 
   // packet being read, with its descriptor fields held locally
@@ -38,7 +42,7 @@ module phk_egress_reader
   logic bypass_q;
   logic whole_q;
   logic drop_q;
-  logic reserved_q;
+  logic fenced_q;
   logic [DESC_W-1:0] desc_q;
   logic [PAGE_W-1:0] first_page_q;
   logic [PAGE_W-1:0] last_page_q;
@@ -46,7 +50,6 @@ module phk_egress_reader
   logic complete_q;
   logic error_q;
   logic error_tail_q;
-  logic [PAGE_W-1:0] declared_pages_q;
   logic [NODE_W-1:0] src_q;
   logic [CLASS_W-1:0] cls_q;
 
@@ -60,10 +63,11 @@ module phk_egress_reader
   logic walk_step;
   logic walk_end;
   logic [PAGE_W-1:0] walk_page;
-  logic head_reserved;
   logic head_walk;
 
   logic [LEN_W-1:0] index_q;
+  logic [LEN_W-1:0] len_q;
+  logic [LEN_W-1:0] left;
   logic [PAGE_W-1:0] page_q;
   logic [PAGE_W-1:0] following_q;
 
@@ -77,8 +81,11 @@ module phk_egress_reader
   logic error;
   logic error_tail;
 
+  ready_entry_t head;
   logic head_valid;
   logic head_ready;
+  logic pop;
+  logic queues_empty;
   logic started;
   logic skip;
   logic available;
@@ -102,9 +109,9 @@ module phk_egress_reader
   assign error = error_q || (progress_current && progress.error);
   assign error_tail = progress_current ? progress.error_tail : error_tail_q;
 
-  assign busy = current_q;
-  assign lookup.desc = ready.head.desc;
-  assign lookup.used = ready.pop;
+  assign busy = current_q || !queues_empty;
+  assign lookup.desc = head.desc;
+  assign lookup.used = pop;
   assign next_lookup = walking ? walk_page : page_q;
   assign pages_done = PAGE_W'(index_q >> OFFSET_W);
   assign pages_held = PAGE_COUNT_W'(pages_for(written)) - PAGE_COUNT_W'(pages_done);
@@ -115,14 +122,14 @@ module phk_egress_reader
   assign started = (index_q != '0) || bypass_q;
   assign skip = current_q && !walk_q &&
       ((read.discard && !whole_q) || drop_q || lost_q || (!started && complete && error_tail));
-  assign abandon_valid = (skip || (walking && !walk_started_q)) && retire.ack_room;
+  assign abandon_valid = skip || (walking && !walk_started_q);
   assign abandon_desc = desc_q;
 
   // The writer is stopped in the first cycle of a walk, and the progress word of its last
   // pop still moves the last page in that cycle.
   assign walking = current_q && walk_q;
   assign walk_page = walk_started_q ? walk_page_q : first_page;
-  assign walk_step = walking && retire.ack_room;
+  assign walk_step = walking;
   assign walk_end = walk_step && (walk_page == last_page);
 
   // The newest flit of a progress word is written to the store in that same cycle. A
@@ -132,15 +139,35 @@ module phk_egress_reader
   assign is_last = complete && ((index_q + 1'b1) == written);
   assign page_start = (index_q[OFFSET_W-1:0] == '0);
   assign no_read = bypass_q && (index_q == '0);
-  assign issue = current_q && !walk_q && !skip && available && (no_read || read.room) &&
-      (!is_last || retire.ack_room);
-  assign finish = (issue && is_last) || (skip && retire.ack_room) || walk_end;
+  assign issue = current_q && !walk_q && !skip && available && (no_read || read.room);
+  assign finish = (issue && is_last) || skip || walk_end;
   assign load = !current_q || finish;
 
-  // a head pushed into an empty ready queue may wait a cycle for its table read
-  assign head_valid = !ready.empty;
+  // class queues and tiers
+  phk_egress_classes #(
+      .DESCS(DESCS)
+  ) u_classes (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .class_weight(class_weight),
+      .c0_rate     (c0_rate),
+      .c0_burst    (c0_burst),
+      .port_flit   (port_flit),
+      .discard     (read.discard),
+      .reader_left (left),
+      .ready       (ready),
+      .head_valid  (head_valid),
+      .head        (head),
+      .pop         (pop),
+      .empty       (queues_empty)
+  );
+
+  // declared flits of the current packet still to read, for the class choice
+  assign left = (current_q && (index_q < len_q)) ? len_q - index_q : '0;
+
+  // a packet appended alone to idle queues without its static word may wait a cycle for it
   assign head_ready = head_valid && lookup.valid;
-  assign ready.pop = load && head_ready;
+  assign pop = load && head_ready;
 
   always_comb begin
     if (index_q == '0) begin
@@ -166,52 +193,31 @@ module phk_egress_reader
     release_first = issue_page;
     release_last  = issue_page;
     release_count = PAGE_COUNT_W'(1);
-    retire.region = '0;
     if (walk_step) begin
       release_valid = 1'b1;
       release_first = walk_page;
       release_last  = walk_page;
-      if (walk_end && !reserved_q) retire.region = declared_pages_q;
     end else if (abandon_valid) begin
       release_valid = (pages_held != '0);
       release_last  = last_page;
       release_count = pages_held;
-      if (!reserved_q) retire.region = declared_pages_q - pages_done;
     end else if (issue && ((index_q[OFFSET_W-1:0] == OFFSET_W'(PAGE_FLITS - 1)) || is_last)) begin
       release_valid = 1'b1;
-      if (!reserved_q) retire.region = is_last ? declared_pages_q - pages_done : PAGE_W'(1);
     end
   end
 
-  // descriptor return
-  assign retire.pool_valid = finish && !reserved_q;
-  assign retire.pool_id = desc_q[POOL_W-1:0];
-  assign retire.slot_valid = finish && reserved_q;
-  assign retire.slot_src = NODE_W'(desc_q - DESC_W'(INORDER_DESCRIPTORS));
+  // the acknowledgement of every packet the reader finishes, delivered or retired
+  assign retire.valid = finish;
+  assign retire.desc = desc_q;
 
-  always_comb begin
-    retire.ack = '0;
-    retire.ack.dest = src_q;
-    retire.ack.acker = node_id;
-    retire.ack.cls = cls_q;
-    retire.ack.mode = MODE_RESERVED;
-    retire.ack.kind = ACK_RELEASE;
-  end
-
-  assign retire.ack_valid = finish && reserved_q;
-
-  // Only a fenced flow marks an in-order entry for dropping, because a slot promoted in
-  // discard keeps its slot descriptor.
-  assign dropped = skip && retire.ack_room && !lost_q;
-  assign dropped_fenced = dropped && drop_q && !reserved_q;
+  assign dropped = skip && !lost_q;
+  assign dropped_fenced = dropped && fenced_q;
   assign lost_retired = finish && lost_q;
   assign detail = {8'(src_q), 4'(cls_q), 4'(index_q)};
 
   // next packet from the ready queue
-  assign progress_head = progress.valid && (progress.desc == ready.head.desc);
-  assign head_reserved = (ready.head.desc >= DESC_W'(INORDER_DESCRIPTORS));
+  assign progress_head = progress.valid && (progress.desc == head.desc);
   assign head_walk = lookup_lost[1] && !progress_head;
-  assign retire.query_src = NODE_W'(ready.head.desc - DESC_W'(INORDER_DESCRIPTORS));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -225,18 +231,18 @@ module phk_egress_reader
   // flag included, because that read may come from a word lost in both copies.
   always_ff @(posedge clk) begin
     if (load) begin
-      bypass_q <= ready.head.bypass;
-      whole_q <= ready.head.whole;
-      drop_q <= ready.head.drop;
-      reserved_q <= head_reserved;
-      desc_q <= ready.head.desc;
+      bypass_q <= head.bypass;
+      whole_q <= head.whole;
+      drop_q <= head.drop;
+      fenced_q <= head.fenced;
+      desc_q <= head.desc;
+      len_q <= head.len;
       first_page_q <= progress_head ? progress.first_page : lookup.first_page;
       last_page_q <= progress_head ? progress.page : lookup.last_page;
       written_q <= progress_head ? progress.written : lookup.written;
       complete_q <= progress_head ? progress.tail : lookup.complete;
       error_q <= progress_head ? progress.error : lookup.error;
       error_tail_q <= progress_head ? progress.error_tail : lookup.error_tail;
-      declared_pages_q <= lookup.pages;
       src_q <= lookup.src;
       cls_q <= lookup.cls;
       lost_q <= lookup_lost != '0;
@@ -245,11 +251,10 @@ module phk_egress_reader
         first_page_q <= record_first;
         last_page_q  <= record_last;
       end
-      // the class of a slot is kept by the decision stage while the slot is held
+      // a packet whose static word is lost is retired unread and reports only the read
       if (lookup_lost[0]) begin
-        declared_pages_q <= record_pages;
-        src_q <= head_reserved ? retire.query_src : '0;
-        cls_q <= head_reserved ? retire.query_cls : '0;
+        src_q <= '0;
+        cls_q <= '0;
       end
     end else begin
       first_page_q <= first_page;

@@ -61,6 +61,7 @@ module phk_egress_writer
       request[v] = (state_q[v] != VC_IDLE) && heads.front_valid[v];
       admit.vc_idle[v] = (state_q[v] == VC_IDLE);
       admit.vc_lookahead[v] = (state_q[v] != VC_IDLE) && !next_valid_q[v];
+      admit.vc_leaving[v] = pop_valid && (pop_vc == VC_W'(v)) && is_tail && !next_valid_q[v];
     end
   end
 

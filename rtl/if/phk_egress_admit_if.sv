@@ -11,6 +11,7 @@ interface phk_egress_admit_if;
   // write state of every landing vc
   logic [NUM_VCS-1:0] vc_idle;
   logic [NUM_VCS-1:0] vc_lookahead;
+  logic [NUM_VCS-1:0] vc_leaving;
 
   modport decide(
       output valid,
@@ -18,7 +19,8 @@ interface phk_egress_admit_if;
       output desc,
       output store,
       input vc_idle,
-      input vc_lookahead
+      input vc_lookahead,
+      input vc_leaving
   );
 
   modport writer(
@@ -27,6 +29,7 @@ interface phk_egress_admit_if;
       input desc,
       input store,
       output vc_idle,
-      output vc_lookahead
+      output vc_lookahead,
+      output vc_leaving
   );
 endinterface

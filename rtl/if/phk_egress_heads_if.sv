@@ -2,11 +2,13 @@ interface phk_egress_heads_if;
   import phk_pkg::*;
   import phk_egress_pkg::*;
 
-  // front two entries of every landing vc
+  // front three entries of every landing vc
   logic           [NUM_VCS-1:0] front_valid;
   landing_entry_t [NUM_VCS-1:0] front;
   logic           [NUM_VCS-1:0] second_valid;
   landing_entry_t [NUM_VCS-1:0] second;
+  logic           [NUM_VCS-1:0] third_valid;
+  landing_entry_t [NUM_VCS-1:0] third;
 
   // head on the link this cycle, for an empty vc
   logic                         arrival_head;
@@ -18,6 +20,8 @@ interface phk_egress_heads_if;
       output front,
       output second_valid,
       output second,
+      output third_valid,
+      output third,
       output arrival_head,
       output arrival_vc,
       output arrival
@@ -28,6 +32,8 @@ interface phk_egress_heads_if;
       input front,
       input second_valid,
       input second,
+      input third_valid,
+      input third,
       input arrival_head,
       input arrival_vc,
       input arrival

@@ -14,7 +14,10 @@ interface phk_egress_lookup_if;
   logic               complete;
   logic               error;
   logic               error_tail;
+  // verilator lint_off UNUSEDSIGNAL
+  // the acknowledgement takes its pages from the decision unit, so only the checker reads these
   logic [ PAGE_W-1:0] pages;
+  // verilator lint_on UNUSEDSIGNAL
   logic [ NODE_W-1:0] src;
   logic [CLASS_W-1:0] cls;
 

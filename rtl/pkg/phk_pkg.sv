@@ -55,7 +55,14 @@ package phk_pkg;
   localparam int unsigned STORE_PAGES = STORE_FLITS / PAGE_FLITS;
   localparam int unsigned PAGE_W = 8;
   localparam int unsigned INORDER_MIN_PAGES = 72;
-  localparam int unsigned INORDER_DESCRIPTORS = 64;
+
+  // space held by sources at each destination, in pages
+  localparam int unsigned DESCRIPTORS = 128;
+  localparam int unsigned DESC_INDEX_W = $clog2(DESCRIPTORS);
+  localparam int unsigned MIN_COST_PAGES = 2;
+  localparam int unsigned MAX_COST_PAGES = (MAX_FLITS + PAGE_FLITS - 1) / PAGE_FLITS;
+  localparam int unsigned OWN_SHARE_PAGES = 2;
+  localparam int unsigned SPACE_W = PAGE_W + 1;
 
   // register fields
   localparam int unsigned WEIGHT_W = 8;
@@ -84,6 +91,21 @@ package phk_pkg;
 
   function automatic int unsigned idle_period_w(int unsigned nodes);
     return $clog2(IDLE_CYCLES_PER_NODE * nodes);
+  endfunction
+
+  // standing share of every other source, and the pool left for leases
+  function automatic int unsigned share_pages(int unsigned nodes);
+    return (STORE_PAGES - MAX_COST_PAGES - OWN_SHARE_PAGES) / (nodes - 1);
+  endfunction
+
+  function automatic int unsigned pool_pages(int unsigned nodes);
+    return STORE_PAGES - (nodes - 1) * share_pages(nodes) - OWN_SHARE_PAGES;
+  endfunction
+
+  function automatic logic [PAGE_W-1:0] cost_pages(logic [LEN_W-1:0] len);
+    logic [LEN_W-1:0] pages;
+    pages = (len + LEN_W'(PAGE_FLITS - 1)) >> $clog2(PAGE_FLITS);
+    return (pages < LEN_W'(MIN_COST_PAGES)) ? PAGE_W'(MIN_COST_PAGES) : PAGE_W'(pages);
   endfunction
 
   function automatic int unsigned inorder_pages(int unsigned nodes);
@@ -269,6 +291,25 @@ package phk_pkg;
     ack_kind_e          kind;
   } ack_msg_t;
 
+  // space and acknowledgement message, routed XY to node dest: acknowledgements, grants
+  // and recalls go from an egress to an admission unit, requests and returns the other way
+  typedef enum logic [2:0] {
+    SPACE_ACK     = 3'd0,
+    SPACE_GRANT   = 3'd1,
+    SPACE_REQUEST = 3'd2,
+    SPACE_RETURN  = 3'd3,
+    SPACE_RECALL  = 3'd4
+  } space_kind_e;
+
+  typedef struct packed {
+    logic [NODE_W-1:0]  dest;
+    logic [NODE_W-1:0]  origin;
+    space_kind_e        kind;
+    logic [CLASS_W-1:0] cls;
+    logic [PAGE_W-1:0]  pages;
+    logic               wanted;
+  } space_msg_t;
+
   // Flow named by a FLOW_RESET write (valid) or a FLOW_FENCE write (fence), for one cycle.
   // The fence command keeps valid low, so units that only reset flows never see it.
   typedef struct packed {
@@ -319,7 +360,7 @@ package phk_pkg;
     CNT_HDR_REPAIRS      = 5'd10,
     CNT_STALL_EVENTS     = 5'd11,
     CNT_ADMIT_WAITS      = 5'd12,
-    CNT_RESERVED_SENT    = 5'd13,
+    CNT_SPACE_REQUESTS   = 5'd13,
     CNT_ORDERED_SENT     = 5'd14,
     CNT_OPEN_SENT        = 5'd15
   } counter_e;

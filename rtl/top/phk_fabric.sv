@@ -61,7 +61,7 @@ module phk_fabric
   logic     [NODES-1:0][NEIGHBOURS-1:0]           credit_valid;
   logic     [NODES-1:0][NEIGHBOURS-1:0][VC_W-1:0] credit_vc;
   logic     [NODES-1:0][NEIGHBOURS-1:0]           ack_valid;
-  ack_msg_t [NODES-1:0][NEIGHBOURS-1:0]           ack_msg;
+  space_msg_t [NODES-1:0][NEIGHBOURS-1:0]         ack_msg;
   logic     [NODES-1:0][NEIGHBOURS-1:0]           ack_ready;
 
   phk_apb_if apb ();
@@ -115,7 +115,7 @@ module phk_fabric
     logic     [NEIGHBOURS-1:0]           out_credit_valid;
     logic     [NEIGHBOURS-1:0][VC_W-1:0] out_credit_vc;
     logic     [NEIGHBOURS-1:0]           in_ack_valid;
-    ack_msg_t [NEIGHBOURS-1:0]           in_ack_msg;
+    space_msg_t [NEIGHBOURS-1:0]         in_ack_msg;
     logic     [NEIGHBOURS-1:0]           out_ack_ready;
     logic                                tvalid;
     logic                                tready;

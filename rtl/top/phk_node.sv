@@ -20,10 +20,10 @@ module phk_node
     input  logic     [   NEIGHBOURS-1:0]           link_out_credit_valid,
     input  logic     [   NEIGHBOURS-1:0][VC_W-1:0] link_out_credit_vc,
     input  logic     [   NEIGHBOURS-1:0]           ack_in_valid,
-    input  ack_msg_t [   NEIGHBOURS-1:0]           ack_in_msg,
+    input  space_msg_t [ NEIGHBOURS-1:0]           ack_in_msg,
     output logic     [   NEIGHBOURS-1:0]           ack_in_ready,
     output logic     [   NEIGHBOURS-1:0]           ack_out_valid,
-    output ack_msg_t [   NEIGHBOURS-1:0]           ack_out_msg,
+    output space_msg_t [ NEIGHBOURS-1:0]           ack_out_msg,
     input  logic     [   NEIGHBOURS-1:0]           ack_out_ready,
     input  logic                                   s_axis_tvalid,
     output logic                                   s_axis_tready,
@@ -60,8 +60,10 @@ module phk_node
   phk_inject_if inject ();
   phk_link_if router_in[NUM_PORTS] ();
   phk_link_if router_out[NUM_PORTS] ();
-  phk_ack_if ack_router_in[NUM_PORTS] ();
-  phk_ack_if ack_router_out[NUM_PORTS] ();
+  phk_space_if ack_router_in[NUM_PORTS] ();
+  phk_space_if ack_router_out[NUM_PORTS] ();
+  phk_space_if admit_space ();
+  phk_space_if egress_space ();
   phk_stat_if ingress_stat ();
   phk_stat_if admit_stat ();
   phk_stat_if router_stat ();
@@ -188,7 +190,8 @@ module phk_node
       .cfg      (cfg),
       .inject   (inject),
       .to_router(router_in[PORT_LOCAL]),
-      .ack_in   (ack_router_out[PORT_LOCAL]),
+      .space_in (ack_router_out[PORT_LOCAL]),
+      .space_out(admit_space),
       .stat     (admit_stat),
       .drained  (drained)
   );
@@ -216,7 +219,8 @@ module phk_node
       .cfg        (cfg),
       .from_router(router_out[PORT_LOCAL]),
       .m_axis     (m_axis),
-      .ack_out    (ack_router_in[PORT_LOCAL]),
+      .space_out  (ack_router_in[PORT_LOCAL]),
+      .space_in   (egress_space),
       .stat       (egress_stat)
   );
 
@@ -227,8 +231,10 @@ module phk_node
       .clk     (clk),
       .rst_n   (ack_router_reset_q),
       .node_id (node_id),
-      .in_port (ack_router_in),
-      .out_port(ack_router_out)
+      .in_port   (ack_router_in),
+      .out_port  (ack_router_out),
+      .from_admit(admit_space),
+      .to_egress (egress_space)
   );
 
   phk_tile_stats u_stats (

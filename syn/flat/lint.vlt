@@ -7,10 +7,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv" -match "Signal is not driven, n
 // egress package constants are shared by units that use only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/egress/phk_egress_pkg.sv"
 
-// The admission unit is the destination of every acknowledgement it takes, so it
-// never reads the dest field.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/phk_ack_if.sv" -match "Bits of signal are not used: 'msg'[17:12]"
-
 // The egress is the end of the path, so the birth and age level of the link flit
 // are not read there.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/phk_link_if.sv" -match "Bits of signal are not used: 'flit'[294:272]"
@@ -20,7 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/phk_link_if.sv" -match "Bits of signa
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/phk_output_unit.sv" -match "Signal is not used: 'owner'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/egress/phk_egress.sv" -match "Signal is not used: 'region_used'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/egress/phk_egress.sv" -match "Signal is not used: 'free_count'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/phk_egress_ready_if.sv" -match "Signal is not used: 'count'"
 
 // The output unit of the local port has no escape clamp, so it ignores the fair
 // share enable.

@@ -17,9 +17,12 @@ module phk_admit_flat
     output flit_t                            link_flit,
     input  logic                             link_credit_valid,
     input  logic         [         VC_W-1:0] link_credit_vc,
-    input  logic                             ack_valid,
-    output logic                             ack_ready,
-    input  ack_msg_t                         ack_msg,
+    input  logic                             space_in_valid,
+    output logic                             space_in_ready,
+    input  space_msg_t                       space_in_msg,
+    output logic                             space_out_valid,
+    input  logic                             space_out_ready,
+    output space_msg_t                       space_out_msg,
     output stat_inc_t                        stat_inc,
     output err_evt_t                         stat_err,
     output logic         [NUM_ERR_KINDS-1:0] stat_err_seen,
@@ -28,7 +31,8 @@ module phk_admit_flat
 
   phk_inject_if inject ();
   phk_link_if to_router ();
-  phk_ack_if ack_in ();
+  phk_space_if space_in ();
+  phk_space_if space_out ();
   phk_stat_if stat ();
 
   assign inject.valid = inject_valid;
@@ -41,9 +45,13 @@ module phk_admit_flat
   assign to_router.credit_valid = link_credit_valid;
   assign to_router.credit_vc = link_credit_vc;
 
-  assign ack_in.valid = ack_valid;
-  assign ack_ready = ack_in.ready;
-  assign ack_in.msg = ack_msg;
+  assign space_in.valid = space_in_valid;
+  assign space_in_ready = space_in.ready;
+  assign space_in.msg = space_in_msg;
+
+  assign space_out_valid = space_out.valid;
+  assign space_out.ready = space_out_ready;
+  assign space_out_msg = space_out.msg;
 
   assign stat_inc = stat.inc;
   assign stat_err = stat.err;
@@ -60,7 +68,8 @@ module phk_admit_flat
       .cfg      (cfg),
       .inject   (inject),
       .to_router(to_router),
-      .ack_in   (ack_in),
+      .space_in (space_in),
+      .space_out(space_out),
       .stat     (stat),
       .drained  (drained)
   );

@@ -36,7 +36,6 @@ module phk_egress_desc_flat
     output logic [        1:0] table_corrected,
     output logic [        1:0] table_double,
     output logic [        1:0] table_lost,
-    output logic [ PAGE_W-1:0] record_pages,
     output logic [ PAGE_W-1:0] record_first,
     output logic [ PAGE_W-1:0] record_last
 );
@@ -53,7 +52,7 @@ module phk_egress_desc_flat
   assign init.cls = init_cls;
 
   assign ready.next_valid = lookup_next_valid;
-  assign ready.next = '{bypass: 1'b0, whole: 1'b0, drop: 1'b0, desc: lookup_next_desc};
+  assign ready.next = '{desc: lookup_next_desc, default: '0};
 
   assign progress.valid = progress_valid;
   assign progress.desc = progress_desc;
@@ -89,7 +88,6 @@ module phk_egress_desc_flat
       .table_corrected(table_corrected),
       .table_double   (table_double),
       .table_lost     (table_lost),
-      .record_pages   (record_pages),
       .record_first   (record_first),
       .record_last    (record_last)
   );

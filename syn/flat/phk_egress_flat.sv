@@ -19,9 +19,12 @@ module phk_egress_flat
     output logic      [       KEEP_W-1:0] m_axis_tkeep,
     output logic                          m_axis_tlast,
     output logic      [    M_TUSER_W-1:0] m_axis_tuser,
-    output logic                          ack_valid,
-    input  logic                          ack_ready,
-    output ack_msg_t                      ack_msg,
+    output logic                          space_out_valid,
+    input  logic                          space_out_ready,
+    output space_msg_t                    space_out_msg,
+    input  logic                          space_in_valid,
+    input  space_msg_t                    space_in_msg,
+    output logic                          space_in_ready,
     output stat_inc_t                     stat_inc,
     output err_evt_t                      stat_err,
     output logic      [NUM_ERR_KINDS-1:0] stat_err_seen
@@ -29,7 +32,8 @@ module phk_egress_flat
 
   phk_link_if from_router ();
   phk_axis_if #(.USER_W(M_TUSER_W)) m_axis ();
-  phk_ack_if ack_out ();
+  phk_space_if space_out ();
+  phk_space_if space_in ();
   phk_stat_if stat ();
 
   assign from_router.valid = in_valid;
@@ -45,9 +49,12 @@ module phk_egress_flat
   assign m_axis_tlast = m_axis.tlast;
   assign m_axis_tuser = m_axis.tuser;
 
-  assign ack_valid = ack_out.valid;
-  assign ack_out.ready = ack_ready;
-  assign ack_msg = ack_out.msg;
+  assign space_out_valid = space_out.valid;
+  assign space_out.ready = space_out_ready;
+  assign space_out_msg = space_out.msg;
+  assign space_in.valid = space_in_valid;
+  assign space_in.msg = space_in_msg;
+  assign space_in_ready = space_in.ready;
 
   assign stat_inc = stat.inc;
   assign stat_err = stat.err;
@@ -63,7 +70,8 @@ module phk_egress_flat
       .cfg        (cfg),
       .from_router(from_router),
       .m_axis     (m_axis),
-      .ack_out    (ack_out),
+      .space_out  (space_out),
+      .space_in   (space_in),
       .stat       (stat)
   );
 

@@ -13,6 +13,8 @@ module phk_egress_landing_flat
     output landing_entry_t [NUM_VCS-1:0] front,
     output logic           [NUM_VCS-1:0] second_valid,
     output landing_entry_t [NUM_VCS-1:0] second,
+    output logic           [NUM_VCS-1:0] third_valid,
+    output landing_entry_t [NUM_VCS-1:0] third,
     input  logic                         pop_valid,
     input  logic           [   VC_W-1:0] pop_vc,
     output logic                         arrival_head,
@@ -38,6 +40,8 @@ module phk_egress_landing_flat
   assign front_valid = heads.front_valid;
   assign front = heads.front;
   assign second_valid = heads.second_valid;
+  assign third_valid = heads.third_valid;
+  assign third = heads.third;
   assign second = heads.second;
   assign arrival_head = heads.arrival_head;
   assign arrival_vc = heads.arrival_vc;

@@ -13,9 +13,9 @@ module phk_egress_output_flat
     input  logic          [  CLASS_W-1:0] read_cls,
     input  payload_code_t                 read_data,
     output logic                          beat_room,
-    input  logic                          bypass_valid,
+    input  logic                          bypass_capture,
     input  beat_t                         bypass_beat,
-    input  logic                          head_wait,
+    input  logic                          bypass_valid,
     input  logic                          store_idle,
     output logic                          m_axis_tvalid,
     input  logic                          m_axis_tready,
@@ -40,9 +40,9 @@ module phk_egress_output_flat
   phk_axis_if #(.USER_W(M_TUSER_W)) m_axis ();
   phk_egress_port_if port ();
 
-  assign port.bypass_valid = bypass_valid;
+  assign port.bypass_capture = bypass_capture;
   assign port.bypass_beat = bypass_beat;
-  assign port.head_wait = head_wait;
+  assign port.bypass_valid = bypass_valid;
   assign output_idle = port.idle;
   assign tx_flit = port.flit;
 

@@ -10,6 +10,7 @@ module phk_egress_writer_flat
     output logic           [        VC_W-1:0] pop_vc,
     output logic           [     NUM_VCS-1:0] vc_idle,
     output logic           [     NUM_VCS-1:0] vc_lookahead,
+    output logic           [     NUM_VCS-1:0] vc_leaving,
     input  logic                              admit_valid,
     input  logic           [        VC_W-1:0] admit_vc,
     input  logic           [      DESC_W-1:0] admit_desc,
@@ -46,6 +47,7 @@ module phk_egress_writer_flat
   assign admit.store = admit_store;
   assign vc_idle = admit.vc_idle;
   assign vc_lookahead = admit.vc_lookahead;
+  assign vc_leaving = admit.vc_leaving;
 
   assign progress_valid = progress.valid;
   assign progress_desc = progress.desc;

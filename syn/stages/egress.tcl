@@ -1,6 +1,6 @@
 # Register inputs of the egress grouped by the unit that holds them. Flops that yosys
 # built from small arrays have no name, so they land in "unnamed".
-set egress_units { landing decide writer pages desc store reader output }
+set egress_units { landing decide writer pages desc store reader output grant }
 
 proc stage_endpoints { } {
   global egress_units
@@ -22,13 +22,14 @@ proc stage_endpoints { } {
   }
   dict lappend groups "outputs" {*}[all_outputs]
 
-  # the push path of the decision, also counted in decide above
+  # the push path of the decision and the class queues, also counted in their units above
   set queue_groups [dict create]
   foreach { label pattern } {
     "decide push valid" "u_egress.u_decide.*_push_q*"
     "decide push data" "u_egress.u_decide.*_data_q*"
-    "ready queue entries" "u_egress.u_decide.u_ready.entries*"
-    "ready queue count" "u_egress.u_decide.u_ready.count*"
+    "class queue fronts" "u_egress.u_reader.u_classes.front_q*"
+    "class queue links" "u_egress.u_reader.u_classes.following_q*"
+    "class queue count" "u_egress.u_reader.u_classes.count_q*"
     "ack queue entries" "u_egress.u_decide.u_acks.entries*"
     "ack queue count" "u_egress.u_decide.u_acks.count*"
   } {
