@@ -248,26 +248,14 @@ Timing
 
 ``make synth BLOCK=admit`` synthesizes the unit alone at 8x8 sizes, with the
 table RAMs as ASAP7 macros, and times it against the 2.5 ns clock at both
-corners. The figures below are from that run.
+corners. It gives 36,176 cells, the 16 RAM macros included, and +463 ps of
+setup slack at the slow corner before placement.
 
-=================================  ==========  ==========
-Figure                             WC          BC
-=================================  ==========  ==========
-cells, the 16 RAM macros included  36,176
-flops                              4,449
-worst setup slack                  +463 ps     +1,376 ps
-=================================  ==========  ==========
-
-The slowest path at WC runs from the acknowledged table read through the ECC
-decode, the outstanding count, the mode and the VC credit to the select of the
-decision's outcomes, and from there through the sum of ``give_q``. The other state of the copy and the
-destinations ends close behind it (``lease_q`` +513 ps, ``head_free_q``
-+596 ps). At BC the slowest path runs from the same read to ``inject_ready``.
-
-Because the message arbiter registers its pick, no path runs from ``give_q``
-through the round robin over 64 destinations back into ``give_q``. The
-arbiter paths end at ``pick_q`` and the arbiter mask with +1,047 ps at WC, and
-the send from ``pick_q`` into the output register has +1,921 ps.
+The slowest path at the slow corner runs from the acknowledged table read
+through the ECC decode, the outstanding count, the mode and the VC credit to
+the select of the decision's outcomes, and from there through the sum of
+``give_q``. Because the message arbiter registers its pick, no path runs from
+``give_q`` through the round robin over 64 destinations back into ``give_q``.
 
 Router
 ------
@@ -372,7 +360,7 @@ the remaining direction at this router, so the productive ports
 (``route_productive``) and the dimension-order port (``route_xy_port``) are
 known in stage 1. When the head is sent out of port ``p``, the router writes
 the route at the neighbour in direction ``p`` into both header copies, and the
-local output gets none in both dimensions. An open or reserved head requests
+local output gets none in both dimensions. An open head requests
 the adaptive VC of its class on each productive port and the escape VC of its
 class on the dimension-order port. An ordered head requests only the escape VC
 on the dimension-order port. ``xy_only`` reduces the productive set to the
@@ -791,16 +779,72 @@ report comes one cycle later. That RECALL returns only the pages freed at the
 source after the acknowledgement.
 
 One-flit packets at the port rate need the whole message port for their
-acknowledgements, so every GRANT and RECALL then costs the port one packet. When every source sends one-flit packets to the port as fast as its
-space allows, the sources keep running short and asking, and the port carries
-4,000 packets in 4,857 cycles beside 207 grants and 695 recalls (egress
-``line_rate_hot``). At the port rate offered by the sources together, no
-source runs short and the port runs at one packet per cycle (egress
-``line_rate``).
+acknowledgements, so every GRANT and RECALL then costs the port one packet.
+When every source sends one-flit packets to the port as fast as its space
+allows, the sources keep running short and asking, and the port loses a
+packet slot to every grant and recall (egress ``line_rate_hot``). At the port
+rate offered by the sources together, no source runs short and the port runs
+at one packet per cycle (egress ``line_rate``).
 
 The grant unit takes ``space_in`` directly, and its ``PROTOCOL`` reports join
 those of the decision, with the message detail of the interface
 specification.
+
+Grant unit
+~~~~~~~~~~
+
+The grant unit (``phk_egress_grant``) keeps the pool and the leases of its
+port and chooses one request at a time. Its state is in flops.
+
+==========================  =====================================================
+State                       Content
+==========================  =====================================================
+``pool_free_q``             free pages of the pool, the pool size after reset
+``lease_q``                 pages leased to each source
+``pending_valid_q``,        at most one pending request per source, with its
+``pending_cls_q``,          class and need
+``pending_need_q``
+``summary_any_q``,          per class, whether a request is pending and the
+``summary_source_q``,       source and need of the one that round robin picks
+``summary_need_q``
+``chosen_valid_q``,         the chosen request
+``chosen_source_q``,
+``chosen_cls_q``,
+``chosen_need_q``
+``quota_q``                 signed quota of each class, in pages
+``class_ptr_q``             class that the weighted round robin serves next
+``source_ptr_q``            per class, the source chosen last
+``recalled_q``              sources recalled for the chosen request
+``grant_valid_q``,          the GRANT or RECALL waiting for the message port
+``grant_msg_q``
+==========================  =====================================================
+
+A REQUEST is accepted into the pending set when its origin has no request
+pending or chosen and its need is 1 to 72 pages, and a RETURN when its pages
+do not exceed the lease of its origin. Anything else raises ``PROTOCOL``
+from a register in the next cycle. The unit takes ``space_in`` directly and
+always accepts.
+
+The choice takes two cycles. Each class picks a source by round robin from
+the source after its pointer, and the picks are registered as the summary.
+From the summary the class is chosen by the weighted round robin of the
+interface specification, and the choice loads the chosen request, clears its
+pending flag and charges the need to the quota of its class. While no request
+is chosen and no class of nonzero weight with a pending request has quota,
+the quotas refill and the summary is held. A refill adds eight weights at
+once when eight single refills would still leave every waiting class without
+quota, so a choice waits at most 16 refill cycles.
+
+The chosen request is granted when ``pool_free_q`` covers its need and the
+message register is free. The grant takes the need from the pool and adds it
+to the lease of the source in the same cycle. Leases change only at the
+source of the grant and at the origin of a return, so two shared adders serve
+every source, and the grant adder also takes a return from the chosen source
+in the same cycle. While the chosen request does not fit, ``wanted`` is
+asserted and one RECALL per cycle goes to the lowest source that holds lease,
+is not the chosen one and is not yet recalled. A grant needs the request to
+fit and a recall needs it not to, so the two never compete for the message
+register. The recall flags are cleared when the next request is chosen.
 
 Class queues and tiers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -877,9 +921,8 @@ charged, and in discard the choice goes round the classes without the tiers.
 A 288-flit packet leaves its class in debt for many rounds, and its next head
 waits until the other classes have been served for those rounds. With a high
 ``C0_RATE`` and class 0 backlogged this wait is several drains of the store
-(5,057 cycles at ``C0_RATE`` 192 in egress ``large_head_class0_priority``,
-``make test``), so such heads are bounded by the progress bound of the
-interface specification and not by a store drain.
+(egress ``large_head_class0_priority``), so such heads are bounded by the
+progress bound of the interface specification and not by a store drain.
 
 Store
 ~~~~~
@@ -991,21 +1034,18 @@ The table gives ``make synth BLOCK=<unit>`` at 8x8 sizes, with the slack of
 the worst setup path at the slow corner before placement and a clock of
 2.5 ns. Cells include the RAM macros. The promotion match over 128
 descriptors and the descriptor find-first of the decision unit stay off its
-worst paths (about +890 ps into the promotion register), so no stage was added
-for them.
+worst paths, so no stage was added for them.
 
-=================  =======  =========  ==========  ========  ====================================
-Unit               Cells    Registers  Area (um2)  WC setup  Worst path
-=================  =======  =========  ==========  ========  ====================================
-``egress_decide``  59,518   6,516      9,804       +719 ps   expected number read address to the
-                                                             ``retired`` output
-``egress_reader``  36,406   2,917      4,436       +939 ps   ``progress_desc`` input to the
-                                                             following table of the class queues
-``egress_desc``    2,797    322        1,756       +1281 ps  progress table read to the
-                                                             ``lookup_written`` output
-``egress_output``  9,149    1,685      1,351       +1357 ps  ``stall_limit`` input to the
-                                                             ``stall_event`` output
-=================  =======  =========  ==========  ========  ====================================
+=================  =======  ==========  =============================================
+Unit               Cells    WC setup    Note
+=================  =======  ==========  =============================================
+``egress_decide``  59,518   +719 ps     before the last change of the head
+                                        selection, which is being reworked
+``egress_reader``  36,406   +939 ps
+``egress_desc``    2,797    ---
+``egress_output``  9,149    ---
+``egress_grant``   13,380   +1,186 ps   before its last two ports were added
+=================  =======  ==========  =============================================
 
 Acknowledgement mesh
 --------------------
@@ -1034,8 +1074,8 @@ cycle, in parallel with the mode rules, so a fenced head never reaches the
 link register. The head and the rest of its frame leave the stage register at
 one flit per cycle without a credit, which keeps the ingress draining, and a
 flag marks the flits of the dropped frame. A sequenced acknowledgement of a
-fenced flow writes nothing, and its underflow check is masked. The release
-part still acts on the reservation flags.
+fenced flow has its flow part absorbed, and its space part is applied as for
+any other flow.
 
 At the egress every head decision reads the expected number of its flow, and a
 read that finds the word lost in the named bank starts the fence. The head is
@@ -1066,97 +1106,12 @@ acknowledgement, which bounds the wait only by the acknowledgement traffic,
 and table 0 carries the sequence number, which only the head RAM holds. A
 word is therefore lost when both copies in its reader's RAM are damaged.
 
-Software needs to know when a fenced flow has drained before it resets it.
-The sequence number and counts of a flow fenced at the source are the lost
-word, so no drain status can be built from them. Four ways were weighed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 36 36
-
-   * - Condition
-     - Cost
-     - Drawback
-   * - count of outstanding packets per flow at the source
-     - 256 counters of 9 bits per tile in the 8x8 build (255 ordered
-       packets and one reserved packet), 2,304 flops
-     - too large for the admission unit
-   * - count per destination at the source
-     - 64 counters of 10 bits per tile, one increment and one decrement per
-       cycle
-     - the other classes from the source to that destination must be
-       stopped while the flow drains
-   * - count per source tile
-     - one counter
-     - every flow of the source must be stopped
-   * - wait after the flow is stopped, from the progress bound
-     - no hardware
-     - the wait grows with ``Y``, ``R`` and ``S``, which software cannot see
-       for the traffic of other sources, so no finite worst case holds while
-       other flows run
-
-The count per destination is used. An acknowledgement is counted once it has
-been checked, so an unexpected acknowledgement of an unfenced flow leaves the
-count alone. A flow reset while packets to its destination are in flight is
-the exception. The acknowledgements of those packets meet counts of 0 and are
-unexpected, but each still settles a packet, so the reset marks the flow
-(``reset_owed``) and its unexpected acknowledgements are counted until the
-count of the destination is zero with no send on its way into it. Without the
-mark a reset issued without the fence would hold ``DRAINED`` of that
-destination at 0 for every class. A count at zero does not fall, because an
-unexpected acknowledgement of a fenced flow cannot be told from an expected
-one. Each class can have 255 ordered packets outstanding to a destination, and
-the destination one reserved packet, so 1,021 packets fit in 10 bits.
-
-Each count takes its events from the second register after them, the send
-from ``send_last_flow`` and the checked acknowledgement from
-``settle_last_dest``. A count therefore rises two cycles after a head to its
-destination is sent and falls three cycles after a sequenced acknowledgement
-from it arrives. Its zero flag drives ``DRAINED`` directly, which gives the
-same timing at the port as a register of zero flags behind counts that take
-their events a cycle earlier. The tile statistics block returns the flags on
-two extra indexes of its read bus (16 and 17), which the register block maps
-to ``DRAINED``.
-
-A count is not kept in binary. It steps through the 1,024 states of a 10-bit
-shift register whose feedback is that of x^10 + x^7 + 1, with the all-zero
-state put in after ``10'h200`` by a term that tests the other nine bits for
-zero. A step up shifts the bits towards the top and a step down towards the
-bottom, each with one new bit, so no count needs a carry chain. The sequence
-has every state once, so a count wraps after 1,024 steps as a binary count
-does, and zero is the all-zero state. Each bit is an and-or of the bit below,
-the bit above and itself, picked by the up, down and hold selects of its
-count, and the reset clears the selects instead of the bits. The counts are
-placed in a module of their own (``phk_admit_drain``) that synthesis keeps as
-a level of hierarchy. With the selects as module inputs most bits map to a
-single and-or cell, while the same counts flat in the admission unit take
-about 1,800 cells more.
-The admission checker keeps a binary count beside each one and asserts that
-the two are zero in the same cycles.
-
-The first form of the counts, with a binary adder per count and a register of
-zero flags, cost the admission unit 716 flops and about 6,100 cells at 8x8
-sizes, against 13,925 cells and 1,871 flops without them. Two shared adders
-with a multiplexer per count came out larger, at 22,519 cells. The table gives
-``make synth BLOCK=admit`` for the three forms on the same flow. Cells and
-registers include the 16 RAM macros, and the cells of the last form include
-the drain module. The slack is
-that of the worst setup path at the slow corner before placement, which starts
-at the read data of the sent-head RAM in every form.
-
-=====================================  ======  =========  ==========  =========
-Drain counts                           Cells   Registers  Area (um2)  WC setup
-=====================================  ======  =========  ==========  =========
-binary adders, register of zero flags  20,276  2,663      7,069       +819 ps
-shift-register states, flat            19,702  2,600      6,989       +835 ps
-shift-register states, own module      17,912  2,600      6,884       +890 ps
-=====================================  ======  =========  ==========  =========
-
-In the tile (``make synth BLOCK=node``) the last form gives the admission
-unit 18,042 cells, 2,233 of them in the drain module, and +869 ps of setup
-slack at the slow corner into its registers. The tile table of the synthesis
-results (Tile by unit) gives 20,814 cells for the first form. The whole tile
-comes to 222,574 cells, so it still misses its budget of 200,000 cells.
+Software resets a fenced flow once bit ``d`` of ``DRAINED`` at its source
+reads 1, which is ``used_q[d] == 0`` (see Space state). The bit covers every
+class from the source to ``d``, so the other classes to that destination must
+be stopped while the flow drains. The tile statistics block returns the bits
+on two extra indexes of its read bus (16 and 17), which the register block
+maps to ``DRAINED``.
 
 ``FLOW_FENCE`` travels as a second one-cycle command in the configuration
 word, the fence bit of ``cfg.flow_reset`` with the valid bit low, so the
@@ -1184,8 +1139,7 @@ registers are dropped in the reset cycle. These are the two send writes and
 the two acknowledged writes, each with its forwarding, and the entry of a head
 of the flow that waits in the stage, which is cleared to the values after
 reset. A waiting head is then decided as a fresh head of the reset flow would
-be, and does not wait for acknowledgements that can no longer reach its
-counts. A head sent in the reset cycle keeps its old number, and its send
+be. A head sent in the reset cycle keeps its old number, and its send
 write is dropped.
 
 A lost descriptor word (tables 2 and 3) fences nothing. The reader retires
