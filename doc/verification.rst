@@ -6,7 +6,9 @@ units and by a top-level testbench for both builds, all checked against one
 transaction-level reference model. This document describes the benches, the
 checks and the runs. Results of the 4x4 benches, coverage, proofs and mutants
 are given in their sections and in the README, and those of the 8x8
-top-level bench in its own section.
+top-level bench in its own section. A figure in this plan was measured on the
+RTL before held destination space unless it is said to be measured on the
+held-space RTL.
 
 Every expected value comes from the reference model or from an independent
 implementation written from the interface specification, never from the RTL.
@@ -49,23 +51,27 @@ a minute.
        in one cycle (``ecc_two_kinds``), credit conservation
    * - ``egress``
      - ``phk_egress`` driven through its link with a model of the local router
-     - in-sequence delivery per flow, reserved slot promotion, oldest-first
-       admission, store rate, bypass, stall and discard rules,
-       acknowledgements, and the expected number after an unreserved head with
-       a wrong number (``wrong_number``)
+       and of the sources' space
+     - in-sequence delivery per flow, decisions of expected, ahead and behind
+       heads, promotion of waiting packets, store rate, bypass, class tiers,
+       stall and discard rules, acknowledgements with the wanted flag, and
+       GRANT and RECALL beside the acknowledgements at the message port
    * - ``admit``
-     - ``phk_admit`` with an ingress driver and a modelled acknowledgement
-       source
-     - mode rules, sequence numbers, outstanding counts, reservation state,
-       waits and acknowledgements from several nodes, and unexpected
-       acknowledgements reported as ``PROTOCOL`` without changing any flow,
-       including releases in the cycle of a reserved head to their node and
-       in the cycle before (``release_window``), and the idle periods of the
-       open rule at their boundaries (``idle_period``)
+     - ``phk_admit`` with an ingress driver and a modelled egress that
+       acknowledges, grants and recalls
+     - routing modes, sequence numbers, outstanding counts, space held per
+       destination, requests, returns and waits, and unexpected messages
+       reported as ``PROTOCOL`` without changing any flow or any space
+   * - ``grant``
+     - ``phk_egress_grant`` with modelled sources
+     - pool and leases, one chosen request at a time, weighted round robin
+       over classes and round robin over sources, RECALL to every other
+       source holding lease while the chosen request does not fit, the
+       wanted flag, and unexpected REQUEST and RETURN messages
    * - ``ack``
      - a mesh of ``phk_ack_router`` instances
-     - every message delivered once to its destination on its XY path, with
-       registered ready and round robin per output
+     - every message of the five kinds delivered once to its destination on
+       its XY path, with registered ready and round robin per output
    * - ``ingress``
      - ``phk_ingress`` with an AXI4-Stream driver and an inject monitor
      - head and body checks, every error kind of a beat (``two_checks``),
@@ -75,23 +81,254 @@ a minute.
      - ``phk_csr`` with modelled tiles
      - register map, reset values, strobes, PSLVERR cases, PREADY on counter
        reads, error log capture with the lowest node, interrupt
-   * - ``top``
-     - ``phk_fabric``, built once as 4x4 and once as 8x8
+   * - ``top``, ``top8``
+     - ``phk_fabric``, built as 4x4 (``top``) and as 8x8 (``top8``)
      - every rule of the interface specification seen at the ports and
        registers, and the performance targets
    * - ``formal``
      - ``phk_router`` with one class, two VCs and two-flit buffers
      - no flit lost, duplicated or interleaved within a VC, by SymbiYosys
+   * - ``formal_sva``
+     - the formal environment of the router in simulation
+     - the properties of the proofs under random legal stimulus
+
+Tests by bench
+~~~~~~~~~~~~~~
+
+Each bench runs the tests below, in the order of its test list. A name ending
+in ``_seedN`` is the same test with another seed, and a name ending in
+``_mesh8`` runs the unit at 8x8 sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 80
+
+   * - Bench
+     - Tests
+     - Names
+   * - ``prim``
+     - 20
+     - ``secded_seed1``, ``secded_seed2``, ``dual_select_seed1``,
+       ``dual_select_seed2``, ``rr_arb_seed1``, ``rr_arb_seed2``,
+       ``age_arb_seed1``, ``age_arb_seed2``, ``fifo_seed1``,
+       ``fifo_seed2``, ``skid_seed1``, ``skid_seed2``,
+       ``fifo_reset_edge``, ``skid_reset_edge``, ``ram_seed1``,
+       ``ram_seed2``, ``ram_ecc_seed1``, ``ram_ecc_seed2``,
+       ``ram_ecc_scrub_seed1``, ``ram_ecc_scrub_seed2``
+   * - ``router``
+     - 54
+     - ``random_seed1``, ``random_seed2``, ``random_seed3``,
+       ``random_xy_seed1``, ``random_xy_seed2``, ``ordered_seed1``,
+       ``tier_c0``, ``tier_wrr``, ``tier_age``, ``adaptive_credit``,
+       ``escape_stream``, ``latency``, ``reset_edge_seed1``,
+       ``reset_edge_seed2``, ``ecc_single``, ``ecc_double_payload``,
+       ``ecc_poisoned_payload_seed1``, ``ecc_poisoned_payload_seed2``,
+       ``ecc_double_header``, ``ecc_mix_seed1``, ``ecc_mix_seed2``,
+       ``random_heavy_seed1``, ``random_heavy_seed2``, ``tier_c0_light``,
+       ``escape_stream_deep``, ``side_refill_offsets``,
+       ``side_refill_overlap``, ``side_ram_same_address``,
+       ``tier_age_arrival``, ``ecc_side_ram``, ``tier_c0_cross``,
+       ``switch_match``, ``tier_wrr_local``, ``ecc_buffer_seed1``,
+       ``ecc_buffer_seed2``, ``ecc_single_b``, ``ecc_burst``,
+       ``local_follow``, ``tier_age_long_wait``, ``tier_age_hot_spot``,
+       ``ecc_two_kinds_seed1``, ``ecc_two_kinds_seed2``,
+       ``tier_age_top_hold``, ``tier_age_top_body``,
+       ``tier_age_top_escape``, ``tier_age_top_next``,
+       ``tier_age_escape_place``, ``tier_age_escape_limit``,
+       ``tier_age_escape_limit_high``, ``tier_age_top_edge``,
+       ``tier_age_escape_boundary``, ``tier_age_escape_boundary_high``,
+       ``tier_age_future``, ``escape_clamp``
+   * - ``egress``
+     - 110
+     - ``random_seed1``, ``random_seed2``, ``random_seed3``,
+       ``random_seed4``, ``random_seed5``, ``random_mesh8_seed6``,
+       ``error_tail_seed7``, ``error_tail_seed8``, ``ecc_seed9``,
+       ``sink_stops_seed10``, ``sink_stops_seed11``, ``latency``,
+       ``line_rate``, ``line_rate_one_vc``, ``line_rate_one_vc_short``,
+       ``line_rate_discard``, ``line_rate_hot``,
+       ``line_rate_hot_discard``, ``large_head``, ``acks``,
+       ``acks_mesh8``, ``successor_timing``, ``successor_timing_mesh8``,
+       ``full_store``, ``full_store_mesh8``, ``dropped_waiting``,
+       ``stall_only_sink``, ``promote_then_output``,
+       ``promote_then_output_mesh8``, ``acks_beside_decision``,
+       ``acks_beside_decision_mesh8``, ``behind_head``,
+       ``behind_head_mesh8``, ``wait_at_discard``,
+       ``wait_at_discard_mesh8``, ``wait_at_discard_retired``,
+       ``wait_in_discard``, ``wait_in_discard_mesh8``,
+       ``wait_in_discard_retired``, ``wait_in_discard_retired_mesh8``,
+       ``wait_at_exit``, ``late_error_tail``, ``late_error_tail_mesh8``,
+       ``out_of_order``, ``out_of_order_mesh8``, ``promote_chain``,
+       ``promote_chain_mesh8``, ``flow_reset_waiting``,
+       ``flow_reset_waiting_mesh8``, ``discard_queues``,
+       ``discard_queues_mesh8``, ``ack_grant_share``,
+       ``ack_grant_share_mesh8``, ``wanted_other``,
+       ``wanted_other_mesh8``, ``stall_held_not_last``,
+       ``stall_held_last``, ``disable``, ``one_flit_disable``,
+       ``one_flit_disable_mesh8``, ``one_flit_stall``,
+       ``one_flit_stall_mesh8``, ``reset_mid_traffic``,
+       ``reset_mid_traffic_mesh8``, ``reset_one_edge``,
+       ``reset_one_edge_mesh8``, ``landing_upsets_seed12``,
+       ``store_upsets_seed13``, ``ecc_double``, ``ecc_double_mesh8``,
+       ``class_shares_reset``, ``class_shares_weighted``,
+       ``class_shares_mesh8``, ``class0_profile``,
+       ``class0_profile_reset``, ``class_weight_zero``,
+       ``large_head_class0_priority``, ``class_shares_burst``,
+       ``class_weights_slow_sink``, ``class_weights_slow_sink_mesh8``,
+       ``class_line_rate``, ``class_line_rate_mesh8``, ``fence``,
+       ``fence_mesh8``, ``fence_slow_sink``, ``fence_cases``,
+       ``fence_cases_mesh8``, ``fence_stall``, ``unfenced_reset``,
+       ``unfenced_reset_mesh8``, ``lost_static_inorder``,
+       ``lost_static_slot``, ``lost_progress_inorder``,
+       ``lost_progress_slot``, ``lost_static_slot_mesh8``,
+       ``lost_progress_inorder_mesh8``, ``lost_landing_progress``,
+       ``lost_landing_static``, ``lost_landing_progress_stall``,
+       ``lost_landing_static_stall``, ``lost_landing_progress_disabled``,
+       ``lost_landing_progress_mesh8``, ``lost_landing_progress_slot``,
+       ``lost_landing_static_slot_stall``,
+       ``lost_landing_progress_slot_mesh8``,
+       ``lost_landing_progress_error_flag``,
+       ``lost_landing_progress_error_flag_slot``, ``lost_static_record``,
+       ``lost_progress_record``, ``lost_progress_record_slot``
+   * - ``admit``
+     - 60
+     - ``random_seed1``, ``random_seed2``, ``random_seed3``,
+       ``slow_acks_seed1``, ``one_flow_seed1``,
+       ``two_destinations_seed1``, ``two_destinations_seed2``,
+       ``credit_stall_seed1``, ``long_packets_seed1``,
+       ``reset_mid_seed1``, ``illegal_acks_seed1``,
+       ``illegal_acks_seed2``, ``busy_flows_seed1``,
+       ``busy_flows_seed2``, ``wanted_acks_seed1``, ``own_port_seed1``,
+       ``grant_wait``, ``share_before_grant``, ``keep_while_asking``,
+       ``no_idle_return``, ``wanted_return``, ``unexpected_ack``,
+       ``unexpected_grant``, ``lone_source``, ``ecc_tables_seed1``,
+       ``ecc_tables_seed2``, ``fence_seed1``, ``fence_seed2``,
+       ``fence_pair_seed1``, ``fence_pair_seed2``, ``drain_seed1``,
+       ``drain_seed2``, ``reset_edge``, ``pending_lost``,
+       ``reset_unfenced_seed1``, ``reset_unfenced_seed2``,
+       ``reset_unfenced_seed3``, ``reset_unfenced_seed4``,
+       ``fair_grow_seed1``, ``fair_grow_far_seed1``,
+       ``fair_shrink_seed1``, ``fair_shrink_seed2``,
+       ``reset_one_edge_seed1``, ``two_requests``,
+       ``recall_while_waiting``, ``need_after_return``,
+       ``recall_return``, ``held_limit``, ``mode_only``,
+       ``give_with_head``, ``ack_meets_ask``,
+       ``unexpected_window_seed1``, ``unexpected_window_seed2``,
+       ``one_flow_rate``, ``one_flow_pairs``, ``follower``,
+       ``own_port_rate``, ``request_ahead``, ``cover_check``,
+       ``grant_then_recall``
+   * - ``grant``
+     - 19
+     - ``random_seed1``, ``random_seed2``, ``random_seed3``,
+       ``shares_seed1``, ``shares_seed2``, ``hold_seed1``,
+       ``wanted_seed1``, ``unexpected_seed1``, ``weight_zero_seed1``,
+       ``weight_zero_seed2``, ``reset_seed1``, ``reset_seed2``,
+       ``recall_idle_seed1``, ``recall_fit_seed1``,
+       ``recall_chosen_seed1``, ``recall_once_seed1``,
+       ``quota_zero_seed1``, ``wanted_chosen_seed1``,
+       ``wanted_recalls_seed1``
+   * - ``ack``
+     - 13
+     - ``random_seed1``, ``random_seed2``, ``backpressure_seed1``,
+       ``backpressure_seed2``, ``saturate_seed1``, ``hotspot_seed1``,
+       ``any_kind_seed1``, ``any_kind_seed2``, ``own_node_seed1``,
+       ``saturate_egress_seed1``, ``saturate_admit_seed1``,
+       ``saturate_mixed_seed1``, ``saturate_mixed_seed2``
+   * - ``ingress``
+     - 9
+     - ``good_seed1``, ``good_seed2``, ``errors_seed1``,
+       ``errors_seed2``, ``errors_seed3``, ``reset_seed1``,
+       ``reset_seed2``, ``two_checks_seed1``, ``two_checks_seed2``
+   * - ``csr``
+     - 5
+     - ``directed``, ``random_seed1``, ``random_seed2``, ``reset_seed1``,
+       ``reset_seed2``
+   * - ``formal_sva``
+     - 15
+     - ``random_seed1``, ``random_seed2``, ``random_seed3``,
+       ``xy_only_seed4``, ``heavy_seed5``, ``single_flit_seed6``,
+       ``reset_seed7``, ``random_seed8``, ``xy_only_seed9``,
+       ``heavy_seed10``, ``short_drain_seed11``, ``short_drain_seed12``,
+       ``drains_seed13``, ``drains_heavy_seed14``,
+       ``drains_single_flit_seed15``
+   * - ``top``
+     - 114
+     - ``smoke``, ``apb``, ``random_seed1``, ``random_seed2``,
+       ``random_seed3``, ``hotspot_seed1``, ``hotspot_seed2``,
+       ``stream``, ``reset``, ``reset_single_edge``, ``reset_edge_read``,
+       ``malformed``, ``malformed_random_seed1``,
+       ``malformed_random_seed2``, ``malformed_load_method``,
+       ``disable``, ``dead_sink``, ``latency``, ``truncated_wormhole``,
+       ``hotspot_class0``, ``double_bit_head``, ``store_full_escape``,
+       ``disable_in_flight``, ``trickle_sink``, ``two_ackers``,
+       ``random_long_seed1``, ``random_long_seed2``,
+       ``random_long_faults_seed1``, ``random_long_faults_seed2``,
+       ``ecc_egress``, ``dead_flows``, ``reset_config``, ``hotspot_far``,
+       ``state_ecc``, ``ordered_overtake_discard``,
+       ``ordered_overtake_slot``, ``bound_hotspot``,
+       ``bound_hotspot_mixed``, ``bound_hotspot_long``, ``state_scrub``,
+       ``state_two_kinds``, ``state_lost_sent_head``,
+       ``state_lost_sent_ack``, ``state_lost_acked_head``,
+       ``state_lost_acked_ack``, ``state_lost_static``,
+       ``state_lost_progress``, ``state_lost_select``,
+       ``state_lost_check``, ``bound_weighted``, ``bound_weighted_held``,
+       ``bound_weighted_class3``, ``state_drain_sent``,
+       ``state_drain_acked``, ``state_drain_expected``,
+       ``state_drain_held``, ``state_fenced_report``,
+       ``state_writeback_lost``, ``state_drain_ingress``,
+       ``state_drain_unacked``, ``state_lost_sent_head_procedure``,
+       ``state_lost_sent_ack_procedure``,
+       ``state_lost_acked_head_procedure``,
+       ``state_lost_acked_ack_procedure``,
+       ``state_lost_select_procedure``, ``state_lost_check_procedure``,
+       ``drain_deep``, ``drain_deep_relaxed``,
+       ``drain_deep_output_stage``, ``random_modes_seed1``,
+       ``random_modes_seed2``, ``random_modes_faults_seed1``,
+       ``fair_off``, ``fair_saturate_alone``, ``fair_below_share``,
+       ``flow_reset_unfenced_seed1``, ``flow_reset_unfenced_seed2``,
+       ``flow_reset_unfenced_seed3``, ``flow_reset_unfenced_seed4``,
+       ``reset_one_edge``, ``fair_change_grow``,
+       ``fair_change_grow_period``, ``fair_change_shrink``,
+       ``fair_change_period``, ``disable_count``, ``lone_source_seed1``,
+       ``lone_source_seed2``, ``stopped_sink_row``, ``latency_ordered``,
+       ``escape_stall_open``, ``escape_stall_open_spaced``,
+       ``lone_source_classes_seed1``, ``lone_source_classes_seed2``,
+       ``stopped_sink_unlimited_seed1``,
+       ``stopped_sink_unlimited_seed2``,
+       ``stopped_sink_unlimited_seed3``,
+       ``stopped_sink_unlimited_seed4``, ``space_requests_seed1``,
+       ``space_requests_seed2``, ``space_drained``,
+       ``space_stopped_source_seed1``, ``space_stopped_source_seed2``,
+       ``space_hotspot``, ``space_hotspot_corner``, ``space_weights``,
+       ``stream_short``, ``lone_source_long_seed1``,
+       ``lone_source_long_seed2``, ``grant_beside_acks_seed1``,
+       ``grant_beside_acks_seed2``, ``stopped_sink_pool``,
+       ``reset_at_drained_seed1``, ``reset_at_drained_seed2``,
+       ``recall_pool``
+   * - ``top8``
+     - 24
+     - ``smoke8``, ``fault_path8``, ``latency8``, ``throughput8``,
+       ``fairness8``, ``hotspot_far8``, ``malformed_load8_part1``,
+       ``malformed_load8_part2``, ``malformed_load8_part3``,
+       ``malformed_load8_part4``, ``malformed_load8_part5``,
+       ``malformed_load8_part6``, ``malformed_load8_method``,
+       ``truncated_wormhole8``, ``hotspot_class0_8``,
+       ``double_bit_head8``, ``store_full_escape8``,
+       ``disable_in_flight8``, ``trickle_sink8``, ``two_ackers8``,
+       ``bound_hotspot8``, ``bound_hotspot_mixed8``, ``lone_source8``,
+       ``lone_source_medium8``
 
 Protocol models
 ---------------
 
-The admission and reorder protocol is model-checked with Murphi (rumur)
-before its RTL is written. The message-level model has two or three sources,
-one destination, an adaptive and an escape path, and treats a message that a
-state does not expect as an error. A cycle-level model of the egress head
-decision pipeline holds its tables and only the stalls and bypasses of the
-design. Both check slot and page ownership, data, order and deadlock.
+The space and ordering protocol is model-checked with Murphi (rumur). The
+message model (``space_msg``) runs with two sources and one destination, with
+three sources, and with two destinations, and treats a message that a state
+does not expect as an error. ``space_order`` checks the order of delivery,
+``space_quota`` the weighted round robin of the grant unit, and
+``order_pipe`` the egress decision pipeline. Beside them, 16 deliberately
+broken copies of the models must each fail with their own message. The
+ordering protocol models document describes the models and what they leave
+out.
 ``make model`` runs them outside CI, and a model that runs past five minutes
 is cut down, with what it leaves out stated here. Each counterexample becomes
 a directed test, and what the models find goes into the interface
@@ -177,7 +414,7 @@ Invariants
      - a watchdog on every undelivered packet using the progress bound of the interface specification, in every top-level test
    * - no output VC held by two packets
      - router checker assertion
-   * - unreserved head carries the expected number
+   * - every appended head carries the expected number of its flow
      - egress checker assertion, which stands down for a flow reset without the fence until the flow is next reset after a ``FLOW_FENCE``
    * - stream rules at both sides
      - a checker on every port asserts that a presented beat stays stable until it is transferred and that class and source stay constant within a frame
@@ -248,8 +485,8 @@ Requirement corner cases
        ``TX_FLITS`` and ``TX_DISCARDS`` of the port agree with what was seen,
        no stall event or error delivery is raised, and the other ports
        deliver in every 500-cycle interval.
-   * - ``malformed_frames``
-     - top, 8x8
+   * - ``malformed_load8_part1`` to ``malformed_load8_part6``
+     - top8
      - One frame in a hundred is malformed, on random ports. No good packet
        is lost or reordered, and good-packet throughput falls by no more than the share
        of the bad frames.
@@ -268,17 +505,11 @@ the 4x4 build unless the row says otherwise.
      - Test
      - Bench
      - Setup and check
-   * - DR-1
-     - ``reserved_meets_admit``
-     - egress
-     - An in-order head waiting for region space is admitted in the same
-       cycle, and one cycle before and after, the write of its reserved
-       successor. Both are delivered in order.
    * - DR-2
-     - ``big_head_busy_port``
-     - top
-     - A 288-flit in-order head among many 20-flit heads at a port whose sink
-       accepts 90% of cycles. It is delivered within the progress bound.
+     - ``large_head``, ``large_head_class0_priority``
+     - egress
+     - 288-flit heads among shorter packets at a loaded port. Each is
+       delivered within the progress bound.
    * - DR-3
      - ``dead_sink``
      - top
@@ -286,29 +517,29 @@ the 4x4 build unless the row says otherwise.
        packets arrive from two sources and 20-flit frames from the first.
        Traffic between other ports keeps its rate after the stall limit.
    * - DR-4
-     - ``ecc_inject``
+     - ``ecc_double_header``
      - router
      - Double-bit errors in the type copies of a body flit and an error tail
        and in each header copy of a buffered head. VCs are released exactly
        once.
    * - DR-5
-     - ``one_flit_line_rate``
+     - ``line_rate``, ``line_rate_discard``
      - egress
      - Back-to-back one-flit packets at one per cycle, in normal operation and
        in discard, sustain one packet per cycle.
    * - DR-6
-     - ``zero_load_latency``
-     - top, 8x8
+     - ``latency8``
+     - top8
      - One packet at a time over every distance. Latency at most ``3*H + 8``
        and reported against ``3*H + 7``, one cycle of it in the admission stage
        register.
    * - DR-7
-     - ``saturation``
-     - top, 8x8
+     - ``throughput8``
+     - top8
      - The throughput setup of the specification at offered load 1.0.
        Accepted throughput at least 0.40, four-class mix reported beside it.
    * - DR-8
-     - ``ordered_stream_rate``
+     - ``stream``
      - top
      - One source streams 2-flit and 20-flit packets to one destination. The
        delivered rate is reported against port rate.
@@ -327,11 +558,6 @@ the 4x4 build unless the row says otherwise.
      - tile synthesis
      - syn
      - Cells, flops and macros of one tile.
-   * - R2-1
-     - ``dropped_reserved_gap``
-     - egress
-     - A reserved packet is dropped by an error tail before its predecessor
-       arrives. The flow continues in order after the predecessor.
    * - R2-2
      - ``trickle_sink``
      - top
@@ -345,24 +571,24 @@ the 4x4 build unless the row says otherwise.
        interval. Afterwards every frame cut by the discard ends with a
        closing beat and the counters of the port agree with what was seen.
    * - R2-3
-     - ``alloc_overlap``
+     - ``random_heavy_seed1``, ``random_heavy_seed2``
      - router
-     - Heads arriving every cycle on several inputs compete for one free
-       output VC across overlapping iterations. The ownership assertion holds
-       and no credit goes negative.
+     - Heavy random traffic on every input keeps heads competing for the same
+       output VCs across overlapping iterations. The ownership assertion of
+       the checker holds and no credit goes negative.
    * - R2-4
-     - ``stall_tlast_held``
+     - ``stall_held_last``
      - egress
      - The sink stalls on a beat with TLAST and returns. No closing beat is
        sent and the packet counts as delivered.
    * - R2-5
-     - ``hotspot_far_sources``
-     - top, 8x8
+     - ``hotspot_far8``
+     - top8
      - Every source sends to one port. The far sources receive within 15% of
        the mean share.
    * - R6-1, R6-3
-     - ``bound_hotspot``, ``bound_hotspot_mixed``
-     - top, 8x8
+     - ``bound_hotspot8``, ``bound_hotspot_mixed8``
+     - top8
      - Every other source keeps 288-flit frames waiting for port 0, so fair
        waits reach ``(NODES - 1) * 288`` cycles. Every packet is delivered
        within the progress bound (see `Progress bound under a hot spot`_).
@@ -390,7 +616,7 @@ the 4x4 build unless the row says otherwise.
      - ``state_lost_static``, ``state_lost_progress``
      - top
      - A descriptor word lost in both copies retires only its packet, and the
-       port then takes a full in-order region and a 288-flit packet (see
+       port then takes further packets of the flow and a 288-flit packet (see
        `State table words lost in both copies`_).
    * - F-2
      - ``state_drain_sent``, ``state_drain_acked``, ``state_drain_expected``,
@@ -444,13 +670,13 @@ the 4x4 build unless the row says otherwise.
    * - F-1
      - ``lost_static_*``, ``lost_progress_*``
      - egress
-     - A table 2 or 3 word of an in-order or slot packet is lost in both
+     - A table 2 or 3 word of an expected or a waiting packet is lost in both
        copies with other flows running, in the 4x4 and 8x8 sizes, and in the
        record variants a single-bit error is also written into the loss record.
-       The packet is retired once, and every page, region share, descriptor and
-       slot is free afterwards.
+       The packet is retired once, and every page and descriptor is free
+       afterwards.
    * - F-4
-     - ``fence_pair``
+     - ``fence_pair_seed1``, ``fence_pair_seed2``
      - admit
      - A head and an acknowledgement start fences in one cycle. The second start
        is reported in the next cycle.
@@ -551,17 +777,16 @@ a smaller value written later does not shorten leads already stamped.
        reads 0x00010000 and a write to it is answered with ``pslverr`` and
        leaves it unchanged.
 
-Admission modes
----------------
+Routing modes
+-------------
 
-The admission checker predicts the mode of every head from the rules of the
-interface specification, with its own outstanding counts, the acknowledgements
-delayed by the two cycles in which they reach the decision, the reservation,
-the waited flag, the idle periods counted from reset and the escape stall of
-each class counted from its own credit counts of the local link, and stops the
-run on any other mode. It leaves a flow unchecked from a flow reset with packets of
+The admission checker predicts the mode of every head from the rule of the
+interface specification, open when no packet of its flow is outstanding and
+ordered otherwise, with its own outstanding counts and the acknowledgements
+delayed by the cycles in which they reach the decision, and stops the run on
+any other mode. It leaves a flow unchecked from a flow reset with packets of
 the flow outstanding, or beside one of its heads, until the flow has drained.
-The admission bench model applies the same rules and predicts every head
+The admission bench model applies the same rule and predicts every head
 exactly.
 
 .. list-table::
@@ -571,26 +796,6 @@ exactly.
    * - Test
      - Bench
      - Check
-   * - ``idle_period``
-     - admit
-     - Pairs of heads of one flow, the first acknowledged before the second
-       is decided, in chosen cycles: the last cycle of a period and of the
-       next (ordered), the last cycle of a period and the first two
-       boundaries later (open, 129 cycles apart), the first cycle of a period
-       and the last of the next (ordered, 255 cycles), the first cycles of
-       periods two apart (open), and 168 cycles across two boundaries (open).
-       Every decision cycle is checked against the one intended. A flow reset
-       keeps the head sent before it, and reset clears every period.
-   * - ``escape_stall``
-     - admit
-     - A blocking flow sends a two-flit ordered packet on the class 1 escape
-       VC and its credits are held back. A class 1 flow that sent a head
-       earlier in the same period and has nothing outstanding is decided 63
-       cycles after the blocking head was on the link (ordered) and, in a
-       second round, 64 cycles after (open). With one credit returned 15
-       cycles after the head, the count starts again after it, and the flow
-       is decided 63 (ordered) and 64 (open) cycles after the credit cycle. A
-       class 2 flow decided 70 cycles after the class 1 head is sent ordered.
    * - ``lone_source_seed1``, ``lone_source_seed2``
      - top, 4x4
      - One source alone with every sink ready sends short frames to several
@@ -790,29 +995,29 @@ Performance and reset tests
    * - Test
      - Bench
      - Check
-   * - ``fairness``
-     - top, 8x8
+   * - ``fairness8``
+     - top8
      - every source within 15% of the mean at offered load 1.0, forced dimension order printed beside it
-   * - ``reset_mid_traffic``
+   * - ``reset``
      - top, 4x4
      - reset under full traffic, then new traffic is delivered exactly as after power-up
-   * - ``reset_first_cycle``
-     - top, 4x4
-     - a beat on every ingress and an APB access in the first cycle after reset are accepted, and no port moves before it
+   * - ``reset_mid_traffic``, ``reset_mid_traffic_mesh8``
+     - egress
+     - reset under traffic, then a head on the link in the first cycle after reset, and new traffic delivered as after power-up
    * - ``reset_single_edge``
      - top, 4x4
      - as ``reset`` with ``rst_n`` low for exactly one edge
    * - ``reset_edge_read``
      - top, 4x4
      - eight resets of one edge, each a cycle further into a counter read, with traffic and counters checked after each
-   * - ``reset_edge``
+   * - ``reset_edge_seed1``, ``reset_edge_seed2``
      - router
      - four resets of one edge while every input sends, then random traffic as after power-up
    * - ``fifo_reset_edge``, ``skid_reset_edge``
      - prim
      - resets of one edge with entries held and the caller still pushing, popping or stalling
-   * - ``random``
-     - every bench
+   * - ``random_seed1`` and the other ``random_*`` tests
+     - every unit bench and top
      - constrained random traffic with backpressure, errors and reset on several fixed seeds
 
 Long random runs
@@ -973,9 +1178,9 @@ Egress ECC injection
 The ``ecc_egress`` test flips one or two bits of one payload word as it is
 written into the reorder store or a landing buffer of a random destination,
 twice for each of the four combinations. The sink of the destination is held
-low until the fault has been applied. For the landing buffer, three 100-flit
-packets first fill the in-order region, and the target's flow is idle with no
-earlier packet outstanding, so it is sent open and waits in its landing buffer. A fault that is not applied
+low until the fault has been applied. For the landing buffer, three other sources
+first send 100-flit packets of another class to the stopped sink, and the
+target follows ``fill_wait`` cycles later (400 by default). A fault that is not applied
 within 500 cycles fails the test. The sink is then low for at most 920 cycles,
 so the progress bound is applied with ``R`` of 963 and ``STALL_LIMIT`` of
 ``1088 * 963``. Two flips fall inside the 256 data bits, and
@@ -1132,16 +1337,6 @@ damaged word. The probe also prints the cycles in which the error flags of the
 RAM are high. They are high in many cycles without a read, so that figure
 does not count reads.
 
-=====================  ===========================  ===============================
-Test                   Result on main               Result with the write-back
-=====================  ===========================  ===============================
-``state_scrub``        fails, the table 0           passes, two reads of the
-                       acknowledgement RAM counts   damaged word before its next
-                       ``ECC_CORRECTED`` twice      write in both two-read cases
-``state_two_kinds``    fails, ``IRQ_STATUS`` holds  passes
-                       ``ECC_DOUBLE`` only
-=====================  ===========================  ===============================
-
 The ``state_two_kinds`` test arms a single-bit fault for one copy and a
 double-bit fault for the other copy of the same write, in the head RAMs of
 tables 0 and 1 and the decision bank of table 4, with the setups of
@@ -1206,14 +1401,13 @@ and from a third node to the destination for tables 2 to 4. Its time from the
 first beat accepted to the last beat delivered must not exceed the time
 without the fault by more than 5% and 16 cycles.
 
-In the table 2 and 3 cases the target has 24 flits, so it holds six pages,
-more than the four pages that the 4x4 in-order region has beyond one packet of
-288 flits. After the other flow, fillers take the whole in-order region at the
-stopped sink and one more 16-flit packet must wait there without leaving the
-port. The sink then runs and a 288-flit packet is sent to the port, and all of
-them must be delivered intact. A region that counts the target's pages twice
-takes the waiting packet over live data, and one that never gets them back
-cannot take the 288-flit packet.
+In the table 2 and 3 cases every page of the store at the stopped sink is
+then taken: a packet of the share from every other source, one into the 2
+pages of the own port, and the pool of 74 pages by a 288-flit packet (72
+pages) and an 8-flit one. The sink then runs, and all of them must be
+delivered intact. A store that lost pages to the retired target runs out
+before the last head, and one that counts pages it does not have writes over
+live data.
 
 The node that reads the word must count ``ECC_UNCORRECTED`` once for the read
 that loses it. In the head RAMs of tables 0 and 1 and in table 4 every later
@@ -1246,47 +1440,6 @@ of ``DRAINED`` of the source is read until it is 1 (at most 20,000 cycles),
 ``FLOW_RESET`` is written, and the error log is cleared and must read 0. The
 heads of the three frames after the reset must land with the numbers 0 to 2.
 
-The table gives the results on main and on main with the changes for review
-rows F-1 to F-3 and F-7 merged, each with these tests. The other flow's time
-is given without and with the fault.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 38 40
-
-   * - Test
-     - Main
-     - With rows F-1 to F-3 and F-7
-   * - ``state_lost_sent_head``
-     - passes, 1 packet delivered and 5 frames dropped, 537 and 552 cycles
-     - passes, as on main
-   * - ``state_lost_sent_ack``
-     - passes, 1 delivered and 5 dropped, 531 and 522 cycles
-     - passes, as on main
-   * - ``state_lost_acked_head``
-     - passes, 1 delivered and 5 dropped, 544 and 544 cycles
-     - passes, as on main
-   * - ``state_lost_acked_ack``
-     - passes, 2 delivered and 4 dropped, 542 and 534 cycles
-     - passes, as on main
-   * - ``state_lost_static``
-     - fails, egress checker ``reader_takes_written_fields``
-     - passes, 4 delivered and the target retired, 535 and 534 cycles
-   * - ``state_lost_progress``
-     - fails, egress checker ``page_released_by_owner``
-     - passes, 4 delivered and the target retired, 549 and 540 cycles
-   * - ``state_lost_select``
-     - passes, 1 delivered and 6 retired, 519 and 523 cycles
-     - passes, as on main
-   * - ``state_lost_check``
-     - passes, every packet delivered, 535 and 519 cycles
-     - passes, as on main
-
-On main the egress checker stops ``state_lost_static`` and
-``state_lost_progress`` at the first read of the lost descriptor word, and
-both tests are listed as known failures. Without the fault both pass the
-full-region check on main.
-
 Retirement reports of a fenced flow
 -----------------------------------
 
@@ -1298,9 +1451,7 @@ rise by four, ``IRQ_STATUS`` must hold ``FLOW_FENCED`` and ``ECC_DOUBLE``
 only (each decision reads the lost word), ``ERR_LOG0`` must
 hold ``FLOW_FENCED`` at the destination with the source and class and without
 the start bit, and ``ERR_LOG1`` must count eight reports. The flow is then reset
-as in ``state_lost``. On main the test fails, because the retired packets
-raise ``EGRESS_DROP``. With rows F-1 to F-3 and F-7 it passes, and the four
-packets are counted and reported once each.
+as in ``state_lost``.
 
 Flow drain and reset
 --------------------
@@ -1457,8 +1608,8 @@ printed ``arrival_head`` found it low for exactly the missed numbers, and for
 the probe on the link both tests record every number, and the ordered
 overtake tests record the same three heads at the same cycles.
 
-Deep drain counts
------------------
+Deep drain
+----------
 
 The ``drain_deep`` test holds many packets from one source unacknowledged at
 one destination and reads bit ``d`` of ``DRAINED`` as the count falls one
@@ -1521,11 +1672,6 @@ packet must arrive in order, ``ECC_UNCORRECTED`` of the source must count two,
 one for each damaged copy, ``IRQ_STATUS`` must hold ``ECC_DOUBLE`` only and
 ``ERR_LOG0`` must hold ``ECC_DOUBLE`` with place 7 and table 0.
 
-On main the case is exercised (one read of the word while the write-back
-waits), and the test fails when the progress watchdog finds the next packet
-of the flow undelivered. With rows F-1 to F-3 and F-7 it passes, with one
-such read, two counts and two reports at the source, and all 67 packets
-delivered.
 
 Discard runs within a flow
 --------------------------
@@ -2080,30 +2226,10 @@ frame, cycle or counter that differs.
        each late frame as delivered after its delay or still held. Port 0
        must count no stall event.
 
-``stopped_sink_row`` is listed in ``dv/known_failures.txt``. On the present
-RTL no frame from B reaches C for 3,542 cycles after D stops, against at most
-28 cycles before, and 0.060 flit per cycle is delivered against 0.454. The
-known limitations of the interface specification describe this delay.
-
-``lone_source_classes_seed1`` and ``_seed2`` are listed in
-``dv/known_failures.txt``. Source 1 (seed 335) takes 0.846 flit per cycle
-with 1-flit frames and 0.923 with 2-flit frames, and source 8 (seed 334)
-0.838 and 0.957. In the 1-flit phase source 1 sends 137 packets open, 33
-reserved and 1,030 ordered, and 12 wait at admission with TREADY low. The
-figure depends on the order in which the flows are drawn. Ten runs of sources
-1, 2, 4 and 8 gave 0.838 to 0.943 with 1-flit frames and 0.906 to 0.976 with
-2-flit frames, and two of the ten pass.
-
-``stopped_sink_unlimited_seed1`` is listed in ``dv/known_failures.txt``. Of
-118 seeds tried (401 to 518) only seed 482 fails. There a 1-flit class 1
-frame from port 6 to port 8, handed to its driver at bench cycle 6,486, is not
-delivered within its limit of 317 cycles and is still held 6,318 cycles
-later. It was handed over 196 cycles after the previous frame of its flow, so
-the flow was not idle, and it was the one packet that node 6 sent ordered.
-Its dimension-order path runs west through routers 5 and 4, whose class 1
-escape VCs it shares with the packets of port 5 held for port 0. The other
-seeds deliver every frame within 43 cycles, at least 294 cycles inside the
-limit. Seeds 401 to 403 are kept as ``_seed2`` to ``_seed4`` and pass.
+On the held-space RTL ``stopped_sink_row``, ``stopped_sink_unlimited_seed1``,
+``lone_source_seed1`` and ``lone_source_seed2`` pass. ``lone_source_classes_seed1``
+takes 0.988 flit per cycle with 1-flit frames and 1.000 with 2-flit frames.
+The other tests of this section are not yet measured on the held-space RTL.
 
 8x8 bench
 ---------
@@ -2290,6 +2416,9 @@ Nothing in ``rtl/`` refers to it, and the 4x4 bench does not build it.
 
 Results of the 8x8 bench
 ~~~~~~~~~~~~~~~~~~~~~~~~
+
+The results in this section were measured on the RTL before held destination
+space, and none of them is yet measured on the held-space RTL.
 
 Every test of ``dv/top8/tests.txt`` was run once from the bench binary with
 the arguments of its line, up to four at a time on the shared machine.
@@ -2676,272 +2805,187 @@ The cover points are ``cover property`` statements in modules under
 internal signals of the unit and change no RTL file. Verilator's
 ``get_coverage()`` returns 0, so the report reads each point's count from the
 merged data file and lists it as hit or missed by name. A missed point, or one
-that no bench elaborated, fails ``make coverage``. A point bound to a unit
-that appears several times, such as the switch arbiter of each router output,
-counts every instance. The hits are those of the ``make test`` run of the last
-``.ci/run``.
+that no bench elaborated, fails ``make coverage``, unless it is listed in
+``dv/cover/known_misses.txt``. A point bound to a unit that appears several
+times, such as the switch arbiter of each router output, counts every
+instance. There are 82 points.
 
 .. list-table::
    :header-rows: 1
-   :widths: 38 44 18
+   :widths: 45 55
 
    * - Point
      - Event
-     - Hits
    * - ``phk_admit_cover.open_sent``
      - a head sent open
-     - 140776
    * - ``phk_admit_cover.ordered_sent``
      - a head sent ordered
-     - 56500
-   * - ``phk_admit_cover.reserved_sent``
-     - a head sent reserved
-     - 20532
-   * - ``phk_admit_cover.head_waits``
-     - a head starting to wait at the admission unit
-     - 10395
-   * - ``phk_admit_cover.wait_ends_ordered``
-     - a wait ending with the head sent ordered
-     - 7523
-   * - ``phk_admit_cover.wait_ends_reserved``
-     - a wait ending with the head sent reserved
-     - 2653
    * - ``phk_admit_cover.sequence_wraps``
      - a flow's sequence number wrapping from 4095 to 0
-     - 12
-   * - ``phk_egress_decide_cover.reserved_in_sequence``
-     - a reserved head that is the expected one, appended at its own slot write
-     - 2902
-   * - ``phk_egress_decide_cover.reserved_to_slot``
-     - a reserved head stored in its slot out of order
-     - 746
-   * - ``phk_egress_decide_cover.promote_after_append``
-     - a slot promoted after an in-order append
-     - 695
-   * - ``phk_egress_decide_cover.promote_after_retire``
-     - a slot promoted after an in-order head is retired in discard
-     - 47
-   * - ``phk_egress_decide_cover.held_at_entry_retired``
-     - a slot that held a waiting packet at discard entry, retired in the same
-       discard period
-     - 17 in the egress suite, not yet in a whole run
-   * - ``phk_egress_decide_cover.reserved_to_slot_in_discard``
-     - a reserved head stored in its slot out of order while the port is in
-       discard
-     - 54
-   * - ``phk_egress_decide_cover.oldest_does_not_fit``
-     - the chosen in-order head not fitting the region
-     - 506454
-   * - ``phk_egress_decide_cover.held_behind_oldest``
-     - an in-order head held back behind a chosen head that does not fit
-     - 441070
-   * - ``phk_egress_decide_cover.reserved_turn``
-     - a reserved head taking its turn over an in-order head that fits
-     - 23
-   * - ``phk_egress_decide_cover.bypass``
-     - a head going from the landing buffer to the output register
-     - 9753
-   * - ``phk_egress_decide_cover.class0_during_wait``
-     - a class 0 head in profile taken while another class is held
-     - 3181
-   * - ``phk_egress_decide_cover.refill_without_choice``
-     - a quota refill at a loaded port that leaves no class to choose
-     - 243081
-   * - ``phk_egress_decide_cover.wait_for_class_head``
-     - the chosen class held at a loaded port while its next head has not landed
-     - 1697769
-   * - ``phk_router_cover.local_head_follows_tail``
-     - a head entering an adaptive VC of the local input in the cycle after the tail, while that VC is still owed credits
-     - 26676
-   * - ``phk_stat_cover.class_range``
-     - a tile reporting error kind ``CLASS_RANGE``
-     - 88
-   * - ``phk_stat_cover.dest_disabled``
-     - a tile reporting error kind ``DEST_DISABLED``
-     - 738
-   * - ``phk_stat_cover.dest_range``
-     - a tile reporting error kind ``DEST_RANGE``
-     - 76
-   * - ``phk_stat_cover.ecc_double``
-     - a tile reporting error kind ``ECC_DOUBLE``
-     - 1553
-   * - ``phk_stat_cover.ecc_single``
-     - a tile reporting error kind ``ECC_SINGLE``
-     - 4892
-   * - ``phk_stat_cover.egress_drop``
-     - a tile reporting error kind ``EGRESS_DROP``
-     - 1757
-   * - ``phk_stat_cover.error_delivery``
-     - a tile reporting error kind ``ERROR_DELIVERY``
-     - 134
-   * - ``phk_stat_cover.gap``
-     - a tile reporting error kind ``GAP``
-     - 137
-   * - ``phk_stat_cover.hdr_copy``
-     - a tile reporting error kind ``HDR_COPY``
-     - 2034
-   * - ``phk_stat_cover.keep_hole``
-     - a tile reporting error kind ``KEEP_HOLE``
-     - 405
-   * - ``phk_stat_cover.len_range``
-     - a tile reporting error kind ``LEN_RANGE``
-     - 178
-   * - ``phk_stat_cover.long_frame``
-     - a tile reporting error kind ``LONG_FRAME``
-     - 191
-   * - ``phk_stat_cover.port_disabled``
-     - a tile reporting error kind ``PORT_DISABLED``
-     - 5016
-   * - ``phk_stat_cover.protocol``
-     - a tile reporting error kind ``PROTOCOL``
-     - 49390
-   * - ``phk_stat_cover.several_kinds``
-     - one unit reporting two or more error kinds in one cycle
-     - added after the last run
-   * - ``phk_stat_cover.short_frame``
-     - a tile reporting error kind ``SHORT_FRAME``
-     - 204
-   * - ``phk_stat_cover.stall``
-     - a tile reporting error kind ``STALL``
-     - 46
-   * - ``phk_egress_output_cover.enter_on_stall``
-     - discard entered on the TREADY stall limit
-     - 36
-   * - ``phk_egress_output_cover.enter_on_region_wait``
-     - discard entered on the region wait limit
-     - 10
-   * - ``phk_egress_output_cover.enter_on_disable``
-     - discard entered because the port is disabled
-     - 58
-   * - ``phk_egress_output_cover.leave_discard``
-     - discard left
-     - 92
-   * - ``phk_egress_output_cover.closing_beat``
-     - a closing beat ending a cut frame
-     - 48
-   * - ``phk_egress_output_cover.held_last_beat``
-     - a held beat with TLAST transferred in discard
-     - 1
-   * - ``phk_ingress_cover.body_error_drop``
-     - a body error dropping a frame whose head has not left
-     - 195
-   * - ``phk_ingress_cover.body_error_tail``
-     - a body error closing a packet with an error tail
-     - 219
-   * - ``phk_ingress_cover.gap_drop``
-     - an idle gap dropping a frame whose head has not left
-     - 34
-   * - ``phk_ingress_cover.gap_tail``
-     - an idle gap closing a packet with a tail of its own
-     - 103
-   * - ``phk_ingress_cover.one_beat_frame_error``
-     - a body error on the first and last beat of a frame
-     - 229
-   * - ``phk_stat_cover.*``
-     - each of the 16 error kinds reported by some unit (one point per kind, named after it)
-     - 15 of 16 kinds hit, missed: ``protocol``
-   * - ``phk_switch_arb_cover.class0_in_profile``
-     - a first-iteration grant to class 0 in profile
-     - 2365579
-   * - ``phk_switch_arb_cover.class0_beyond_profile``
-     - a grant to class 0 beyond its profile, in the weighted tier
-     - 259706
-   * - ``phk_switch_arb_cover.weighted_among_classes``
-     - a weighted round robin choice among several classes
-     - 615561
-   * - ``phk_switch_arb_cover.weights_refilled``
-     - a grant that refills the class quotas
-     - 1027436
-   * - ``phk_switch_arb_cover.second_iteration_grant``
-     - a grant in the second iteration
-     - 151631
-   * - ``phk_switch_age_cover.oldest_wins``
-     - a grant decided by age
-     - 657956
-   * - ``phk_switch_age_cover.equal_age_round_robin``
-     - a grant between equal ages decided by round robin
-     - 250118
-   * - ``phk_switch_accept_cover.two_ports_granted``
-     - a head granted two ports
-     - 33589
-   * - ``phk_switch_accept_cover.more_credits_chosen``
-     - a head granted two ports taking the higher port for its free credits
-     - 15619
-   * - ``phk_output_unit_cover.escape_head_behind_tail``
-     - a head entering an escape VC while flits of the last packet are still downstream
-     - 303408
+   * - ``phk_admit_cover.head_waits_for_space``
+     - a head that does not fit the free space at its destination starting to wait
+   * - ``phk_admit_cover.wait_ends_open``
+     - a wait ending with the head sent open
+   * - ``phk_admit_cover.wait_ends_ordered``
+     - a wait ending with the head sent ordered
+   * - ``phk_admit_cover.request_while_waiting``
+     - a request made for a head that waits
+   * - ``phk_admit_cover.request_ahead``
+     - a request made in the decision of a head that is sent
+   * - ``phk_admit_cover.grant_after_head_sent``
+     - a grant arriving after the head that made its request was sent
+   * - ``phk_admit_cover.recall_returns_lease``
+     - a RECALL returning free lease
+   * - ``phk_admit_cover.wanted_ack_returns_lease``
+     - an acknowledgement with the wanted flag returning free lease
+   * - ``phk_admit_cover.credit_wait_keeps_cost``
+     - a return while a head that fits waits for a credit, keeping its cost
+   * - ``phk_admit_cover.return_ahead_of_request``
+     - a RETURN sent ahead of the REQUEST of the same decision
+   * - ``phk_admit_cover.pick_held_by_output``
+     - the message pick held while ``space_out`` is stalled
+   * - ``phk_admit_cover.fence_at_head``
+     - a fence started by the read of a head
+   * - ``phk_admit_cover.fence_at_ack``
+     - a fence started by the read of an acknowledgement
+   * - ``phk_admit_cover.fenced_frame_dropped``
+     - a frame of a fenced flow dropped at the stage
+   * - ``phk_admit_cover.fenced_ack_absorbed``
+     - an acknowledgement of a fenced flow with its flow part absorbed
+   * - ``phk_admit_cover.fenced_flow_reset``
+     - a fenced flow cleared by ``FLOW_RESET``
    * - ``phk_csr_cover.several_tiles_report``
      - several tiles reporting errors in one cycle
-     - 39
    * - ``phk_csr_cover.status_set_and_clear``
      - a status bit cleared by a write and set by a report in one cycle
-     - 58
    * - ``phk_csr_cover.log_clear_meets_report``
      - an error log clear meeting a new report
-     - 160
+   * - ``phk_csr_cover.flow_reset_by_lanes``
+     - a ``FLOW_RESET`` write with only some byte lanes enabled
+   * - ``phk_egress_decide_cover.head_expected``
+     - a head found expected at its decision
+   * - ``phk_egress_decide_cover.head_ahead_waits``
+     - a head ahead of its expected number stored to wait
+   * - ``phk_egress_decide_cover.head_ahead_waits_in_discard``
+     - a head ahead of its expected number stored to wait while the port is in discard
+   * - ``phk_egress_decide_cover.head_behind_retired``
+     - a head behind its expected number retired at its decision
+   * - ``phk_egress_decide_cover.bypass_taken``
+     - a head sent past the store through the bypass
+   * - ``phk_egress_decide_cover.next_head_same_vc``
+     - the head behind a one-flit head selected from the VC under decision
+   * - ``phk_egress_decide_cover.next_head_same_vc_leaving``
+     - the head behind a one-flit head selected while the tail ahead of it leaves
+   * - ``phk_egress_decide_cover.promotion``
+     - a waiting packet promoted and appended
+   * - ``phk_egress_decide_cover.promotion_in_discard``
+     - a waiting packet promoted while the port is in discard
+   * - ``phk_egress_decide_cover.promotion_chain``
+     - a promotion followed at once by the next packet of the same flow
+   * - ``phk_egress_decide_cover.promotion_chain_of_three``
+     - a chain of three promotions of one flow in consecutive cycles
+   * - ``phk_egress_decide_cover.promotion_held_by_head``
+     - a promotion held a cycle by a head of its flow under decision
+   * - ``phk_egress_decide_cover.flow_reset_flushes_waiting``
+     - a flow reset flushing waiting packets
+   * - ``phk_egress_decide_cover.fence_flushes_waiting``
+     - a fence start flushing waiting packets
+   * - ``phk_egress_decide_cover.flushed_packet_leaves``
+     - a flushed packet passing the promotion register
+   * - ``phk_egress_decide_cover.fence_started``
+     - a fence started by a lost expected-number word
+   * - ``phk_egress_decide_cover.fenced_head_retired``
+     - a head of a fenced flow retired at its decision
+   * - ``phk_egress_decide_cover.ack_meets_grant``
+     - an acknowledgement and a GRANT waiting for the message port together
+   * - ``phk_egress_decide_cover.ack_meets_recall``
+     - an acknowledgement and a RECALL waiting for the message port together
+   * - ``phk_egress_decide_cover.ack_then_grant_turn``
+     - the message port taking the acknowledgement and then the grant unit message
+   * - ``phk_egress_output_cover.enter_on_stall``
+     - discard entered on the TREADY stall limit
+   * - ``phk_egress_output_cover.enter_on_disable``
+     - discard entered because the port is disabled
+   * - ``phk_egress_output_cover.leave_discard``
+     - discard left
+   * - ``phk_egress_output_cover.closing_beat``
+     - a closing beat ending a cut frame
+   * - ``phk_egress_output_cover.held_last_beat``
+     - a held beat with TLAST transferred in discard
+   * - ``phk_egress_reader_cover.head_waits_for_read``
+     - a promoted packet appended alone to idle queues waiting a cycle for its table read
+   * - ``phk_ingress_cover.body_error_drop``
+     - a body error dropping a frame whose head has not left
+   * - ``phk_ingress_cover.body_error_tail``
+     - a body error closing a packet with an error tail
+   * - ``phk_ingress_cover.gap_drop``
+     - an idle gap dropping a frame whose head has not left
+   * - ``phk_ingress_cover.gap_tail``
+     - an idle gap closing a packet with a tail of its own
+   * - ``phk_ingress_cover.one_beat_frame_error``
+     - a body error on the first and last beat of a frame
+   * - ``phk_output_unit_cover.escape_head_behind_tail``
+     - a head entering an escape VC while flits of the last packet are still downstream
+   * - ``phk_router_cover.local_head_follows_tail``
+     - a head entering an adaptive VC of the local input in the cycle after the tail, while that VC is still owed credits
+   * - ``phk_stat_cover.several_kinds``
+     - one unit reporting two or more error kinds in one cycle
+   * - ``phk_stat_cover.ecc_single``
+     - a tile reporting error kind ``ECC_SINGLE``
+   * - ``phk_stat_cover.dest_range``
+     - a tile reporting error kind ``DEST_RANGE``
+   * - ``phk_stat_cover.dest_disabled``
+     - a tile reporting error kind ``DEST_DISABLED``
+   * - ``phk_stat_cover.class_range``
+     - a tile reporting error kind ``CLASS_RANGE``
+   * - ``phk_stat_cover.len_range``
+     - a tile reporting error kind ``LEN_RANGE``
+   * - ``phk_stat_cover.short_frame``
+     - a tile reporting error kind ``SHORT_FRAME``
+   * - ``phk_stat_cover.long_frame``
+     - a tile reporting error kind ``LONG_FRAME``
+   * - ``phk_stat_cover.keep_hole``
+     - a tile reporting error kind ``KEEP_HOLE``
+   * - ``phk_stat_cover.gap``
+     - a tile reporting error kind ``GAP``
+   * - ``phk_stat_cover.ecc_double``
+     - a tile reporting error kind ``ECC_DOUBLE``
+   * - ``phk_stat_cover.hdr_copy``
+     - a tile reporting error kind ``HDR_COPY``
+   * - ``phk_stat_cover.error_delivery``
+     - a tile reporting error kind ``ERROR_DELIVERY``
+   * - ``phk_stat_cover.egress_drop``
+     - a tile reporting error kind ``EGRESS_DROP``
+   * - ``phk_stat_cover.stall``
+     - a tile reporting error kind ``STALL``
+   * - ``phk_stat_cover.port_disabled``
+     - a tile reporting error kind ``PORT_DISABLED``
+   * - ``phk_stat_cover.protocol``
+     - a tile reporting error kind ``PROTOCOL``
+   * - ``phk_switch_accept_cover.two_ports_granted``
+     - a head granted two ports
+   * - ``phk_switch_accept_cover.more_credits_chosen``
+     - a head granted two ports taking the higher port for its free credits
+   * - ``phk_switch_age_cover.oldest_wins``
+     - a grant decided by age
+   * - ``phk_switch_age_cover.equal_age_round_robin``
+     - a grant between equal ages decided by round robin
+   * - ``phk_switch_arb_cover.class0_in_profile``
+     - a first-iteration grant to class 0 in profile
+   * - ``phk_switch_arb_cover.class0_beyond_profile``
+     - a grant to class 0 beyond its profile, in the weighted tier
+   * - ``phk_switch_arb_cover.weighted_among_classes``
+     - a weighted round robin choice among several classes
+   * - ``phk_switch_arb_cover.weights_refilled``
+     - a grant that refills the class quotas
+   * - ``phk_switch_arb_cover.second_iteration_grant``
+     - a grant in the second iteration
 
 Results
 ~~~~~~~
 
-The figures below were taken with ``make coverage`` over the data of the
-``make test`` run of the last ``.ci/run``, with every bench except the 8x8 one
-built with coverage. Every one of the 61 cover points was hit. The ``top`` row
-holds ``phk_fabric``, ``phk_node`` and ``phk_tile_stats``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 20 20 20
-
-   * - Unit
-     - Line points hit
-     - Line coverage
-     - Branch points hit
-     - Branch coverage
-   * - admit
-     - 58/58
-     - 100.0%
-     - 68/68
-     - 100.0%
-   * - csr
-     - 40/40
-     - 100.0%
-     - 36/37
-     - 97.3%
-   * - egress
-     - 139/140
-     - 99.3%
-     - 294/302
-     - 97.4%
-   * - ingress
-     - 36/36
-     - 100.0%
-     - 57/58
-     - 98.3%
-   * - prim
-     - 21/21
-     - 100.0%
-     - 45/45
-     - 100.0%
-   * - router
-     - 126/126
-     - 100.0%
-     - 153/157
-     - 97.5%
-   * - top
-     - 10/16
-     - 62.5%
-     - 24/32
-     - 75.0%
-   * - overall
-     - 430/437
-     - 98.4%
-     - 677/699
-     - 96.9%
-
-The least covered files are ``phk_fabric.sv`` (0 of 6 line points, 0 of 8
-branch points), none of which is counted as hit, and ``phk_egress.sv`` (15 of
-16 and 10 of 16), whose protocol-error report no test reaches, with six of its
-branch points not hit.
+Line, branch and cover point coverage are not yet measured on the held-space
+RTL.
 
 Formal and mutation
 -------------------
@@ -3100,7 +3144,8 @@ with ``N passed, N failed``, where waived rows count as neither, and exits
 nonzero when a row fails. Rows run four at a time with two compile jobs each
 (``MUTANT_PARALLEL`` and ``MUTANT_JOBS``), slow benches first.
 
-The table gives the last run of every row. The admission and register block
+The table gives the last run of every row, made on the RTL before held
+destination space, and no row has yet been run on the held-space RTL. The admission and register block
 rows were run earlier against their whole benches, so their catching tests are
 not recorded yet and the runner still searches their bench in test
 order. The router, egress and primitive rows were run on a shared eight-core
@@ -3202,8 +3247,9 @@ it is equivalent. ``packet_vc`` is read only while ``in_packet`` is set, the
 same reset clears ``in_packet``, and only a head that is sent sets it, in the
 cycle that loads ``packet_vc`` with the VC of that head.
 ``dv/mutants/equiv/M21.sby`` proves this on a miter of the two admission units
-(``phk_admit_miter``) of a 2x2 mesh, which keeps every flow table, reservation
-and drain count, because the mesh size sets only how many there are. Both
+(``phk_admit_miter``) of a 2x2 mesh, which keeps every flow table,
+reservation and drain count of that RTL, because the mesh size sets only how
+many there are. Both
 copies power up in the same state (all zero) and start in reset, and reset is
 free after the first cycle. Every input is free in every cycle, including
 ``node_id``, ``now`` and the configuration, and every output of the unit is
