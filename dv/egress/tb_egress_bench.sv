@@ -936,6 +936,7 @@ module tb_egress_bench
   `include "tb_egress_lost.svh"
   `include "tb_egress_lost_landing.svh"
   `include "tb_egress_order.svh"
+  `include "tb_egress_follower.svh"
 
   // discard entered by port disable, or by a sink that stops behind a packet of source 3
   task automatic enter_discard(bit by_stall);
@@ -1501,6 +1502,7 @@ module tb_egress_bench
         "lost_landing": test_lost_landing();
         "late_error_tail": test_late_error_tail();
         "wait_at_exit": test_wait_at_exit();
+        "follower_latency": test_follower_latency();
         default: model.fail($sformatf("unknown test %s", test));
       endcase
       finish_test();
