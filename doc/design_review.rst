@@ -2819,3 +2819,84 @@ The last column names the test or run that covers each row, and says where it ha
      - holds, as Known limitations state.
      - ``stopped_sink_pool`` of row H-6, to add, with ports 1 and 2
        streaming 1-flit frames to port 0 from cycle 0
+
+Rows W-1 to W-7 come from a review of a proposed wait limit for the packets
+that a ``FLOW_RESET`` without the fence can leave waiting at the destination.
+The proposal retired every packet that was still waiting at the second of two
+marks 1,048,576 cycles apart, with the expected number of its flow unchanged.
+The review worked from the interface specification and the proposal, ran an
+event model of one flow under the limit, and ran a case of its own in copies of
+the egress unit bench (4x4 and 8x8 builds) on the RTL of that time. The model
+and the copied bench were not kept, because the proposal was withdrawn. Rows
+W-1 to W-3 are faults, and the change of rows E-1 to E-10 replaced the
+proposal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - W-1
+     - A retirement by time leaves a gap in a live flow. Packet ``e`` is held
+       in the mesh past two marks while ``e + 1`` waits. ``e + 1`` is retired,
+       ``e`` then arrives and is appended, and the expected number stops at
+       the retired number, so every later packet of the flow waits and is
+       retired in turn until the numbers wrap. The event model lost 4,096
+       good packets, and the source waited at admission 94 times for 524,288
+       cycles or more.
+     - major
+     - Withdrawn. No packet of a live numbering is retired by time.
+     - none needed, because nothing is retired by time
+   * - W-2
+     - The time from a send to the egress decision has no bound below the
+       limit. With ``CLASS_WEIGHT`` 0x04040004 a class 1 head behind class 2
+       and 3 streams at one router is never served while they run, and with
+       weights 255, 1, 255, 255 ten 288-flit class 1 frames ahead of it at
+       one port hold it past 2,097,152 cycles. A waiting follower of such a
+       head would be retired in normal operation.
+     - major
+     - Withdrawn, as row W-1.
+     - none needed, as row W-1
+   * - W-3
+     - Two waiting packets with one number. After a reset without the fence
+       an old packet numbered 1 waits beside the new packet numbered 1. When
+       the new packet 0 is decided both are marked due and promoted, and the
+       promotions write the expected number 2, 3 and then 2 again, so the new
+       packet 3 and every later one wait for ever. Shown on the RTL of that
+       time in a copy of the egress bench.
+     - major
+     - Fixed with rule 4 of the flow epoch change (row E-1): a promotion
+       appends one packet per number and retires every other waiting packet
+       of that number as behind.
+     - egress ``duplicate_number`` and ``duplicate_number_mesh8``
+   * - W-4
+     - Retired packets free their pages through the reader. A packet retired
+       at a stopped sink with ``STALL_LIMIT`` 0 is queued as a drop entry
+       behind packets that are never read, so its pages stay held.
+     - minor
+     - Carried into row E-5.
+     - as row E-5
+   * - W-5
+     - Events in one cycle with a retirement by the limit (a promotion of the
+       same packet, a flow reset, a fence, a lost descriptor word, the reuse
+       of a descriptor) had no rule.
+     - minor
+     - Withdrawn with the proposal.
+     - none needed
+   * - W-6
+     - Retirements after promotions have no bounded window while a promotion
+       is due in every cycle.
+     - minor
+     - Withdrawn with the proposal.
+     - none needed
+   * - W-7
+     - The root cause is that a packet sent before a reset cannot be told
+       from one sent after it. One header bit (the unused bit 1 of the mode
+       field) can carry a flow epoch that every reset toggles at both ends.
+     - minor
+     - Adopted as the flow epoch (rows E-1 to E-10).
+     - as rows E-1 to E-10
