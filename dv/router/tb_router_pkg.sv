@@ -234,9 +234,8 @@ package tb_router_pkg;
     }
     constraint mode_c {
       mode dist {
-        MODE_OPEN := 4,
-        MODE_ORDERED := 3,
-        MODE_RESERVED := 3
+        MODE_OPEN := 7,
+        MODE_ORDERED := 3
       };
     }
     constraint error_c {

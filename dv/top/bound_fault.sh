@@ -9,8 +9,9 @@ tree="$out/tree"
 
 # The east input of every router loses its requests to the local output, for good or while
 # any other input requests that output. Node 0 is the hot port, and its east input carries the
-# frames of nodes 1 to 3, which have no other path to it. The egress fault leaves every head
-# from node 1 waiting in its landing VC.
+# frames of nodes 1 to 3, which have no other path to it. The egress fault keeps every landed
+# head from node 1 out of the decision, so it waits in its landing VC. A head from node 1 that
+# arrives into an empty VC while no other head waits still takes the bypass.
 mask="{(3*VCS*NUM_PORTS)'(0), {VCS{NUM_PORTS'(1)}}, (VCS*NUM_PORTS)'(0)}"
 busy="(requests.request & ~$mask & {(NUM_PORTS*VCS){NUM_PORTS'(1)}}) != '0"
 case "$fault" in
@@ -26,8 +27,8 @@ case "$fault" in
     ;;
   skip_source_egress)
     file=rtl/egress/phk_egress_decide.sv
-    original="      pending_inorder[v] = pending[v] && (head[v].hdr.mode != MODE_RESERVED);"
-    faulty="      pending_inorder[v] = pending[v] && (head[v].hdr.mode != MODE_RESERVED) && (head[v].hdr.src != NODE_W'(1));"
+    original="      pending[v] = heads.front_valid[v] && (admit.vc_idle[v] ? heads.front[v].ctrl.ftype[0] :"
+    faulty="      pending[v] = heads.front_valid[v] && (head[v].hdr.src != NODE_W'(1)) && (admit.vc_idle[v] ? heads.front[v].ctrl.ftype[0] :"
     ;;
   *)
     echo "unknown fault $fault"

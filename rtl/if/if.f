@@ -1,4 +1,3 @@
-rtl/if/phk_ack_if.sv
 rtl/if/phk_space_if.sv
 rtl/if/phk_apb_if.sv
 rtl/if/phk_axis_if.sv

@@ -45,16 +45,11 @@ package phk_pkg;
   localparam int unsigned AGE_BAND_W = 7;
   localparam logic [EPOCH_W-1:0] AGE_TOP = EPOCH_W'((1 << AGE_W) - 1);
 
-  // admission idle period and escape stall time of the open rule
-  localparam int unsigned IDLE_CYCLES_PER_NODE = 8;
-  localparam int unsigned ESCAPE_STALL_CYCLES = 64;
-
   // reorder store
   localparam int unsigned STORE_FLITS = 1024;
   localparam int unsigned PAGE_FLITS = 4;
   localparam int unsigned STORE_PAGES = STORE_FLITS / PAGE_FLITS;
   localparam int unsigned PAGE_W = 8;
-  localparam int unsigned INORDER_MIN_PAGES = 72;
 
   // space held by sources at each destination, in pages
   localparam int unsigned DESCRIPTORS = 128;
@@ -85,14 +80,6 @@ package phk_pkg;
     return hamming + 1;
   endfunction
 
-  function automatic int unsigned res_pages(int unsigned nodes);
-    return (STORE_PAGES - INORDER_MIN_PAGES) / (nodes - 1);
-  endfunction
-
-  function automatic int unsigned idle_period_w(int unsigned nodes);
-    return $clog2(IDLE_CYCLES_PER_NODE * nodes);
-  endfunction
-
   // standing share of every other source, and the pool left for leases
   function automatic int unsigned share_pages(int unsigned nodes);
     return (STORE_PAGES - MAX_COST_PAGES - OWN_SHARE_PAGES) / (nodes - 1);
@@ -108,10 +95,6 @@ package phk_pkg;
     return (pages < LEN_W'(MIN_COST_PAGES)) ? PAGE_W'(MIN_COST_PAGES) : PAGE_W'(pages);
   endfunction
 
-  function automatic int unsigned inorder_pages(int unsigned nodes);
-    return STORE_PAGES - (nodes - 1) * res_pages(nodes);
-  endfunction
-
   // flit type: bit 0 head, bit 1 tail
   typedef enum logic [1:0] {
     FLIT_BODY      = 2'b00,
@@ -121,9 +104,8 @@ package phk_pkg;
   } flit_type_e;
 
   typedef enum logic [1:0] {
-    MODE_OPEN     = 2'd0,
-    MODE_ORDERED  = 2'd1,
-    MODE_RESERVED = 2'd2
+    MODE_OPEN    = 2'd0,
+    MODE_ORDERED = 2'd1
   } mode_e;
 
   typedef enum logic [1:0] {
@@ -274,22 +256,6 @@ package phk_pkg;
     logic [TIME_W-1:0] birth;
     payload_code_t     payload;
   } inject_flit_t;
-
-  // acknowledgement message, routed XY to node dest
-  typedef enum logic [1:0] {
-    ACK_NONE      = 2'b00,
-    ACK_SEQUENCED = 2'b01,
-    ACK_RELEASE   = 2'b10,
-    ACK_BOTH      = 2'b11
-  } ack_kind_e;
-
-  typedef struct packed {
-    logic [NODE_W-1:0]  dest;
-    logic [NODE_W-1:0]  acker;
-    logic [CLASS_W-1:0] cls;
-    mode_e              mode;
-    ack_kind_e          kind;
-  } ack_msg_t;
 
   // space and acknowledgement message, routed XY to node dest: acknowledgements, grants
   // and recalls go from an egress to an admission unit, requests and returns the other way

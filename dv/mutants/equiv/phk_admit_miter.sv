@@ -13,8 +13,9 @@ module phk_admit_miter
     input inject_flit_t              inject_flit,
     input logic                      credit_valid,
     input logic         [  VC_W-1:0] credit_vc,
-    input logic                      ack_valid,
-    input ack_msg_t                  ack_msg
+    input logic                      space_valid,
+    input space_msg_t                space_msg,
+    input logic                      space_ready
 );
 
   // Both copies power up in the same state, zero after the proof script, and start in
@@ -35,8 +36,10 @@ module phk_admit_miter
   phk_inject_if gate_inject ();
   phk_link_if gold_link ();
   phk_link_if gate_link ();
-  phk_ack_if gold_ack ();
-  phk_ack_if gate_ack ();
+  phk_space_if gold_space_in ();
+  phk_space_if gate_space_in ();
+  phk_space_if gold_space_out ();
+  phk_space_if gate_space_out ();
   phk_stat_if gold_stat ();
   phk_stat_if gate_stat ();
   logic [MAX_NODES-1:0] gold_drained;
@@ -53,10 +56,13 @@ module phk_admit_miter
   assign gate_link.credit_valid = credit_valid;
   assign gate_link.credit_vc = credit_vc;
 
-  assign gold_ack.valid = ack_valid;
-  assign gold_ack.msg = ack_msg;
-  assign gate_ack.valid = ack_valid;
-  assign gate_ack.msg = ack_msg;
+  assign gold_space_in.valid = space_valid;
+  assign gold_space_in.msg = space_msg;
+  assign gate_space_in.valid = space_valid;
+  assign gate_space_in.msg = space_msg;
+
+  assign gold_space_out.ready = space_ready;
+  assign gate_space_out.ready = space_ready;
 
   phk_admit #(
       .MESH_X(MESH_X),
@@ -69,7 +75,8 @@ module phk_admit_miter
       .cfg      (cfg),
       .inject   (gold_inject),
       .to_router(gold_link),
-      .ack_in   (gold_ack),
+      .space_in (gold_space_in),
+      .space_out(gold_space_out),
       .stat     (gold_stat),
       .drained  (gold_drained)
   );
@@ -85,7 +92,8 @@ module phk_admit_miter
       .cfg      (cfg),
       .inject   (gate_inject),
       .to_router(gate_link),
-      .ack_in   (gate_ack),
+      .space_in (gate_space_in),
+      .space_out(gate_space_out),
       .stat     (gate_stat),
       .drained  (gate_drained)
   );
@@ -98,7 +106,9 @@ module phk_admit_miter
     assert (gold_link.vc == gate_link.vc);
     assert (gold_link.flit == gate_link.flit);
 
-    assert (gold_ack.ready == gate_ack.ready);
+    assert (gold_space_in.ready == gate_space_in.ready);
+    assert (gold_space_out.valid == gate_space_out.valid);
+    assert (gold_space_out.msg == gate_space_out.msg);
 
     assert (gold_stat.inc == gate_stat.inc);
     assert (gold_stat.err == gate_stat.err);
