@@ -110,6 +110,14 @@
 #define PHK_DETAIL_CLASS_SHIFT        4u
 #define PHK_DETAIL_CLASS_MASK         0x00F0u
 
+/* ERR_LOG0 detail, PROTOCOL for a message, origin and class as the egress kinds */
+#define PHK_DETAIL_MSG_FLOW_SHIFT     3u
+#define PHK_DETAIL_MSG_FLOW_MASK      0x0008u
+#define PHK_DETAIL_MSG_PAGES_SHIFT    2u
+#define PHK_DETAIL_MSG_PAGES_MASK     0x0004u
+#define PHK_DETAIL_MSG_KIND_SHIFT     0u
+#define PHK_DETAIL_MSG_KIND_MASK      0x0003u
+
 /* ERR_LOG0 detail, FLOW_FENCED */
 #define PHK_DETAIL_FENCE_NODE_SHIFT   8u
 #define PHK_DETAIL_FENCE_NODE_MASK    0xFF00u
@@ -170,7 +178,7 @@ enum phk_counter {
     PHK_CNT_HDR_REPAIRS = 10,
     PHK_CNT_STALL_EVENTS = 11,
     PHK_CNT_ADMIT_WAITS = 12,
-    PHK_CNT_RESERVED_SENT = 13,
+    PHK_CNT_SPACE_REQUESTS = 13,
     PHK_CNT_ORDERED_SENT = 14,
     PHK_CNT_OPEN_SENT = 15,
     PHK_NUM_COUNTERS = 16
