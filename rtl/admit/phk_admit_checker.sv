@@ -199,7 +199,7 @@ module phk_admit_checker
       for (int node = 0; node < NODES; node++) begin
         assert (int'(used[node]) <= int'(share_of(node)) + int'(lease[node]))
         else $error("phk_admit: %0d pages used at %0d beyond the %0d held", used[node], node,
-                    share_of(node) + lease[node]);
+                    share_of(node) + int'(lease[node]));
         assert (int'(lease[node]) <= POOL)
         else $error("phk_admit: lease %0d at %0d beyond the pool", lease[node], node);
         assert (drained[node] == (used[node] == 0))
@@ -210,12 +210,13 @@ module phk_admit_checker
 
   // the copy of the staged head's destination and the decision made on it
   assert property (@(posedge clk) disable iff (!rst_n) head_staged |->
-      int'(head_free) == free_of(stage_dest) && head_lease == lease[stage_dest]
+      int'(head_free) == free_of(int'(stage_dest)) && head_lease == lease[stage_dest]
       && head_asked == asked[stage_dest])
   else $error("phk_admit: space copy of the staged head differs from destination %0d", stage_dest);
 
   assert property (@(posedge clk) disable iff (!rst_n) head_go |->
-      free_of(stage_dest) >= int'(head_cost) && int'(head_cost) == int'(cost_pages(stage_hdr.len)))
+      free_of(int'(stage_dest)) >= int'(head_cost)
+      && int'(head_cost) == int'(cost_pages(stage_hdr.len)))
   else $error("phk_admit: head sent to %0d without the space for it", stage_dest);
 
   // Model of one cycle at every destination: the decision of the staged head, then the message
@@ -249,7 +250,7 @@ module phk_admit_checker
       int free;
       int cost;
       int keep;
-      int give;
+      int handed;
       logic asking_now;
       held_lease = int'(lease[node]);
       held_used = int'(used[node]);
@@ -257,6 +258,7 @@ module phk_admit_checker
       free = free_of(node);
       cost = int'(cost_pages(stage_hdr.len));
       keep = 0;
+      handed = 0;
       if (head_staged && !head_fenced && stage_dest == DEST_W'(node)) begin
         if (head_go) begin
           held_used += cost;
@@ -265,11 +267,11 @@ module phk_admit_checker
         if (!asking_now && (free + POOL - held_lease >= cost)
             && (free_of(node) < cost || (head_go && free < cost))) begin
           ask_want = 1'b1;
-          give = (held_lease < free) ? held_lease : free;
-          held_lease -= give;
-          free -= give;
+          handed = (held_lease < free) ? held_lease : free;
+          held_lease -= handed;
+          free -= handed;
           asking_now = 1'b1;
-          ask_return = give;
+          ask_return = handed;
           ask_short = cost - free;
           ask_need_want = int'(share_of(node)) + held_lease;
           if (ask_short > ask_need_want) ask_need_want = ask_short;
@@ -298,8 +300,8 @@ module phk_admit_checker
           pages_bad = 1'b1;
         end
         if ((msg_held.kind == SPACE_ACK && msg_held.wanted) || msg_held.kind == SPACE_RECALL) begin
-          give = (held_lease < free - keep) ? held_lease : free - keep;
-          held_lease -= give;
+          handed = (held_lease < free - keep) ? held_lease : free - keep;
+          held_lease -= handed;
         end
       end
       model_lease[node] = held_lease;
@@ -387,20 +389,20 @@ module phk_admit_checker
       for (int node = 0; node < NODES; node++) begin
         int unsigned charge;
         charge = charged[node];
-        if (link_head && link_dest == DEST_W'(node)) charge += cost_pages(link_hdr.len);
+        if (link_head && link_dest == DEST_W'(node)) charge += 32'(cost_pages(link_hdr.len));
         if (msg_q && !pages_bad && msg_held.kind == SPACE_ACK
             && msg_held.origin == NODE_W'(node)) begin
-          charge -= msg_held.pages;
+          charge -= 32'(msg_held.pages);
         end
         charged[node] <= charge;
         if (msg_q && !pages_bad && msg_held.kind == SPACE_GRANT
             && msg_held.origin == NODE_W'(node)) begin
-          granted[node] <= granted[node] + msg_held.pages;
+          granted[node] <= granted[node] + 32'(msg_held.pages);
           asking[node] <= asking[node] - 1;
         end
         if (out_valid && out_ready && out_msg.dest == NODE_W'(node)) begin
           if (out_msg.kind == SPACE_RETURN) begin
-            returned[node] <= returned[node] + out_msg.pages;
+            returned[node] <= returned[node] + 32'(out_msg.pages);
             give_first[node] <= 1'b0;
           end else begin
             asking[node] <= asking[node] + 1;
