@@ -1,6 +1,8 @@
+dv/cover/phk_ack_router_cover.sv
 dv/cover/phk_admit_cover.sv
 dv/cover/phk_csr_cover.sv
 dv/cover/phk_egress_decide_cover.sv
+dv/cover/phk_egress_grant_cover.sv
 dv/cover/phk_egress_output_cover.sv
 dv/cover/phk_egress_reader_cover.sv
 dv/cover/phk_ingress_cover.sv

@@ -53,10 +53,10 @@ bind phk_router phk_router_cover #(
 ) u_router_cover (
     .clk         (clk),
     .rst_n       (rst_n),
-    .valid       (in_link[PORT_LOCAL].valid),
-    .vc          (in_link[PORT_LOCAL].vc),
-    .ctrl_a      (in_link[PORT_LOCAL].flit.ctrl_a[CTRL_W-1:0]),
-    .ctrl_b      (in_link[PORT_LOCAL].flit.ctrl_b[CTRL_W-1:0]),
-    .credit_valid(in_link[PORT_LOCAL].credit_valid),
-    .credit_vc   (in_link[PORT_LOCAL].credit_vc)
+    .valid       (in_link[phk_pkg::PORT_LOCAL].valid),
+    .vc          (in_link[phk_pkg::PORT_LOCAL].vc),
+    .ctrl_a      (in_link[phk_pkg::PORT_LOCAL].flit.ctrl_a[phk_pkg::CTRL_W-1:0]),
+    .ctrl_b      (in_link[phk_pkg::PORT_LOCAL].flit.ctrl_b[phk_pkg::CTRL_W-1:0]),
+    .credit_valid(in_link[phk_pkg::PORT_LOCAL].credit_valid),
+    .credit_vc   (in_link[phk_pkg::PORT_LOCAL].credit_vc)
 );

@@ -59,6 +59,9 @@ module phk_stat_cover
   protocol :
   cover property (@(posedge clk) disable iff (!rst_n) err_seen[ERR_PROTOCOL]);
 
+  flow_fenced :
+  cover property (@(posedge clk) disable iff (!rst_n) err_seen[ERR_FLOW_FENCED]);
+
 endmodule
 
 bind phk_ingress phk_stat_cover u_ingress_stat_cover (
