@@ -1051,7 +1051,7 @@ Acknowledgement mesh
 --------------------
 
 Each tile has one ``phk_ack_router`` with five ports. Messages are single
-``ack_msg_t`` flits routed in XY order on ``dest``, with valid and ready on
+``space_msg_t`` flits routed in XY order on ``dest``, with valid and ready on
 every link. Each input port has a small FIFO or skid buffer so that ready is
 registered, and each output port chooses by round robin. The local input comes
 from the egress and the local output goes to the admission unit, which always

@@ -1891,7 +1891,7 @@ east input of its router.
      - fails near cycle 26,400, frame 1 of node 2 in class 0 (bound 26,320
        cycles)
    * - ``skip_source_egress``
-     - the egress never takes an in-order head from node 1
+     - the egress decision never selects a head from node 1
      - fails near cycle 35,300, frame 2 of node 1 (bound 34,974 cycles)
      - fails near cycle 26,800, frame 2 of node 1 in class 0 (bound 26,312
        cycles)
@@ -3139,7 +3139,7 @@ never counts as a kill. The product's verdict on a killing test is read from
 the ``PASS`` lines of the test step's tally (``build/sim/tally.txt``), and a
 test missing there is run on a product build of its own. A row that leaves the table is moved to
 ``dv/mutants/removed.tsv`` with its reason, and ``draw.py`` then adds rows,
-with new identifiers, to keep 30 rows, half in control logic. The script ends
+with new identifiers, to keep at least 30 rows, half in control logic. The script ends
 with ``N passed, N failed``, where waived rows count as neither, and exits
 nonzero when a row fails. Rows run four at a time with two compile jobs each
 (``MUTANT_PARALLEL`` and ``MUTANT_JOBS``), slow benches first.
@@ -3247,8 +3247,8 @@ it is equivalent. ``packet_vc`` is read only while ``in_packet`` is set, the
 same reset clears ``in_packet``, and only a head that is sent sets it, in the
 cycle that loads ``packet_vc`` with the VC of that head.
 ``dv/mutants/equiv/M21.sby`` proves this on a miter of the two admission units
-(``phk_admit_miter``) of a 2x2 mesh, which keeps every flow table,
-reservation and drain count of that RTL, because the mesh size sets only how
+(``phk_admit_miter``) of a 2x2 mesh, which keeps every flow table and
+space count of the unit, because the mesh size sets only how
 many there are. Both
 copies power up in the same state (all zero) and start in reset, and reset is
 free after the first cycle. Every input is free in every cycle, including
