@@ -115,7 +115,7 @@ module tb_ack;
 
   // the endpoint that a kind is addressed to
   function automatic int endpoint_of(space_kind_e kind);
-    return (kind == SPACE_ACK || kind == SPACE_GRANT) ? ADMIT : EGRESS;
+    return (kind == SPACE_REQUEST || kind == SPACE_RETURN) ? EGRESS : ADMIT;
   endfunction
 
   // mesh wiring
@@ -175,7 +175,7 @@ module tb_ack;
   int unsigned tag_count     [NODES] [NODES];
   int unsigned generated     [NODES] [ENDPOINTS];
   int unsigned received      [NODES] [ENDPOINTS];
-  int unsigned kind_seen     [4];
+  int unsigned kind_seen     [5];
   int unsigned total_sent;
   int unsigned total_seen;
   int unsigned hops;
@@ -194,9 +194,13 @@ module tb_ack;
   endfunction
 
   function automatic space_kind_e pick_kind(int endpoint);
-    if (any_kind) return space_kind_e'($urandom_range(3));
+    if (any_kind) return space_kind_e'($urandom_range(4));
     if (endpoint == ADMIT) return ($urandom_range(1) != 0) ? SPACE_REQUEST : SPACE_RETURN;
-    return ($urandom_range(1) != 0) ? SPACE_ACK : SPACE_GRANT;
+    case ($urandom_range(2))
+      0: return SPACE_ACK;
+      1: return SPACE_GRANT;
+      default: return SPACE_RECALL;
+    endcase
   endfunction
 
   function automatic int pick_dest(int node, int endpoint);
@@ -342,7 +346,7 @@ module tb_ack;
         end
       end
     end
-    for (int kind = 0; kind < 4; kind++) begin
+    for (int kind = 0; kind < 5; kind++) begin
       int sender;
       sender = 1 - endpoint_of(space_kind_e'(kind));
       if (kind_seen[kind] == 0 && (any_kind || per_node[sender] != 0)) begin
@@ -351,8 +355,8 @@ module tb_ack;
     end
     $display("delivered %0d messages over %0d hops in %0d cycles, %0d source stall cycles",
              total_seen, hops, cycle, stalled_cycles);
-    $display("kinds delivered: %0d ack, %0d grant, %0d request, %0d return", kind_seen[0],
-             kind_seen[1], kind_seen[2], kind_seen[3]);
+    $display("kinds delivered: %0d ack, %0d grant, %0d request, %0d return, %0d recall",
+             kind_seen[0], kind_seen[1], kind_seen[2], kind_seen[3], kind_seen[4]);
     $display("longest wait from offer to delivery %0d cycles", max_wait);
     if (hot_output >= 0) check_window();
     $display("TEST PASSED");
@@ -377,7 +381,7 @@ module tb_ack;
         end
         for (int dest = 0; dest < NODES; dest++) tag_count[node][dest] = 0;
       end
-      kind_seen = '{0, 0, 0, 0};
+      kind_seen = '{default: 0};
       total_sent = 0;
       total_seen = 0;
       hops = 0;
