@@ -214,17 +214,28 @@
   endtask
 
   // Table 4 at the destination, as in the state_ecc case. The damaged write is the advance
-  // made by the first packet. The second packet is held unacknowledged at the stopped sink and
-  // its decision reads the word, and the third is sent ordered behind it. A lost word fences
-  // the flow at the second decision, so both are retired.
+  // made by the first packet, or in the promotion bank by the promotion of an ordered packet
+  // that overtook its open predecessor. The second packet is held unacknowledged at the
+  // stopped sink and its decision reads the word, and the third is sent ordered behind it. A
+  // lost word fences the flow at the second decision, so both are retired.
   task automatic lost_expected(state_ram_e ram, bit with_fault, int flip_a, int flip_b, output longint span);
     int slots[2];
     logic [31:0] earlier;
+    phk_tb_frame open_frame;
+    phk_tb_frame ordered_frame;
     phk_tb_frame second;
     phk_tb_frame third;
 
-    if (with_fault) lost_arm(ram, lost_dest, flip_a, flip_b, slots);
-    env.send(lost_frame($urandom_range(8, 1)));
+    if (ram == STATE_EXPECTED_CHECK) begin
+      open_frame = lost_frame(OVERTAKE_OPEN_FLITS);
+      ordered_frame = lost_frame(OVERTAKE_ORDERED_FLITS);
+      overtake_hold(open_frame, ordered_frame);
+      if (with_fault) lost_arm(ram, lost_dest, flip_a, flip_b, slots);
+      overtake_release(open_frame, ordered_frame);
+    end else begin
+      if (with_fault) lost_arm(ram, lost_dest, flip_a, flip_b, slots);
+      env.send(lost_frame($urandom_range(8, 1)));
+    end
     lost_drain(20000, "first packet");
     if (with_fault) lost_applied(ram, lost_dest, slots, 0);
     read_counter(lost_dest, CNT_ECC_UNCORRECTED, earlier);
@@ -463,12 +474,18 @@
     for (int p = 0; p < env.nodes; p++) env.sinks[p].mode = SINK_ALWAYS;
     wait_cycles(1000);
 
-    lost_src = $urandom_range(env.nodes - 1);
-    avoid = '{lost_src};
-    lost_dest = other_node(avoid);
-    avoid.push_back(lost_dest);
-    lost_peer = other_node(avoid);
-    lost_cls = $urandom_range(NUM_CLASSES - 1);
+    if (ram == STATE_EXPECTED_CHECK) begin
+      overtake_flow(lost_src, lost_dest, lost_cls);
+      avoid = '{lost_src, lost_dest};
+      lost_peer = other_node(avoid);
+    end else begin
+      lost_src = $urandom_range(env.nodes - 1);
+      avoid = '{lost_src};
+      lost_dest = other_node(avoid);
+      avoid.push_back(lost_dest);
+      lost_peer = other_node(avoid);
+      lost_cls = $urandom_range(NUM_CLASSES - 1);
+    end
     lost_peer_is_dest = lost_at_source(ram);
     width = state_code_width(ram);
     flip_a = $urandom_range(width - 1);

@@ -209,35 +209,182 @@
     check_modes(lead, lead_modes, 2, 0);
   endtask
 
+  // promoted packet of the flow
+
+  localparam int unsigned OVERTAKE_OPEN_FLITS = 16;
+  localparam int unsigned OVERTAKE_ORDERED_FLITS = 4;
+  localparam int unsigned OVERTAKE_LAND_MARGIN = 400;
+
+  bit state_flooding;
+  bit state_steering;
+
+  // The promotion bank is written only when a waiting packet is promoted, so its cases use
+  // the flow from (1,1) to (2,2) in class 3, whose open packet the floods below can hold while
+  // an ordered one overtakes it.
+  function automatic void overtake_flow(output int unsigned src, output int unsigned dest, output int unsigned cls);
+    src = node_at(1, 1);
+    dest = node_at(2, 2);
+    cls = NUM_CLASSES - 1;
+  endfunction
+
+  // The open packet turns north at (1,1) away from the row 1 flood and is held at the east
+  // output of (1,2) by the row 2 flood, with its class at weight 0. The row 1 flood then ends
+  // and the ordered packet goes east and north on the escape path, lands first and waits in
+  // its pages. Floods are handed over only while CTRL.xy_only is set, so they keep to their
+  // rows.
+  task automatic overtake_hold(phk_tb_frame open_frame, phk_tb_frame ordered_frame);
+    int unsigned port;
+    int open_place;
+    int ordered_place;
+    int seq;
+    longint start;
+    longint row_beats[2];
+
+    if (MESH_X < 4 || MESH_Y < 4) tb_fail("an overtake needs at least a 4x4 mesh");
+    port = open_frame.dest;
+`ifdef PHK_UNIT_PROBES
+    phk_landing_clear();
+`endif
+
+    // both floods
+    env.scoreboard.draining[port] = 0;
+    apb_write(REG_CLASS_WEIGHT, {8'd0, WEIGHT_RESET, WEIGHT_RESET, WEIGHT_RESET});
+    apb_write(REG_CTRL, 32'(1) << CTRL_XY_ONLY);
+    state_flooding = 1;
+    state_steering = 1;
+    fork
+      overtake_flood(node_at(0, 1), node_at(3, 1), node_at(2, 1), node_at(3, 0), state_steering);
+      overtake_flood(node_at(0, 2), node_at(3, 2), node_at(1, 2), node_at(3, 3), state_flooding);
+    join_none
+
+    start = env.now;
+    do begin
+      row_beats[0] = env.monitors[node_at(3, 1)].beats + env.monitors[node_at(3, 0)].beats;
+      row_beats[1] = env.monitors[node_at(3, 2)].beats + env.monitors[node_at(3, 3)].beats;
+      wait_cycles(400);
+      if (env.now - start > 20000) tb_fail("the floods did not fill their links");
+    end while (env.monitors[node_at(3, 1)].beats + env.monitors[node_at(3, 0)].beats - row_beats[0] < 380 ||
+               env.monitors[node_at(3, 2)].beats + env.monitors[node_at(3, 3)].beats - row_beats[1] < 380);
+
+    // open head routed adaptively
+    apb_write(REG_CTRL, 32'(0));
+    wait_cycles(10);
+    env.send(open_frame);
+    wait_accepted(open_frame, "the open packet");
+    wait_cycles(20);
+    apb_write(REG_CTRL, 32'(1) << CTRL_XY_ONLY);
+    wait_cycles(100);
+    if (open_frame.resolved) tb_fail($sformatf("%s passed the flood", open_frame.describe()));
+
+    // row 1 clear for the ordered packet
+    state_steering = 0;
+    start = env.now;
+    while (env.drivers[node_at(0, 1)].busy() || env.drivers[node_at(2, 1)].busy()) begin
+      @(posedge clk);
+      if (env.now - start > 20000) tb_fail("the row 1 flood did not end");
+    end
+    wait_cycles(1000);
+    env.send(ordered_frame);
+    wait_accepted(ordered_frame, "the ordered packet");
+    wait_cycles(OVERTAKE_LAND_MARGIN);
+
+    open_place = landing_place(open_frame, MODE_OPEN, seq);
+    ordered_place = landing_place(ordered_frame, MODE_ORDERED, seq);
+    if (open_place >= 0 || open_frame.resolved)
+      tb_fail($sformatf("%s reached port %0d before its release, so nothing overtook it", open_frame.describe(),
+                        port));
+    if (ordered_place < 0)
+      tb_fail($sformatf("%s had not landed at port %0d while its predecessor was held", ordered_frame.describe(),
+                        port));
+  endtask
+
+  // The open packet is released, appended at its decision, and the waiting ordered packet is
+  // promoted behind it.
+  task automatic overtake_release(phk_tb_frame open_frame, phk_tb_frame ordered_frame);
+    int unsigned port;
+    int open_place;
+    int ordered_place;
+    int open_seq;
+    int ordered_seq;
+    longint start;
+
+    port = open_frame.dest;
+    state_flooding = 0;
+    apb_write(REG_CLASS_WEIGHT, {4{WEIGHT_RESET}});
+    apb_write(REG_CTRL, 32'(0));
+    env.scoreboard.resume(port, env.now);
+    start = env.now;
+    while (!open_frame.resolved || !ordered_frame.resolved) begin
+      @(posedge clk);
+      if (env.now - start > 20000) tb_fail("the overtaken pair was not delivered after the release");
+    end
+    if (!open_frame.delivered || !ordered_frame.delivered)
+      tb_fail($sformatf("%s and %s were not both delivered", open_frame.describe(), ordered_frame.describe()));
+    if (ordered_frame.t_first_out <= open_frame.t_first_out)
+      tb_fail($sformatf("%s was delivered ahead of its predecessor", ordered_frame.describe()));
+
+    open_place = landing_place(open_frame, MODE_OPEN, open_seq);
+    ordered_place = landing_place(ordered_frame, MODE_ORDERED, ordered_seq);
+    $display("port %0d: ordered head seq %0d landed %0d, open head seq %0d landed %0d", port, ordered_seq,
+             ordered_place, open_seq, open_place);
+    if (open_place < ordered_place)
+      tb_fail($sformatf("%s landed at port %0d ahead of the ordered packet", open_frame.describe(), port));
+    if (ordered_seq != (open_seq + 1) % (1 << SEQ_W))
+      tb_fail($sformatf("the ordered head carries sequence number %0d after the open head's %0d", ordered_seq,
+                        open_seq));
+    drain(20000);
+  endtask
+
   // Table 4 at the destination. The damaged write is the advance made by a first packet, and
   // the read that counts it is the decision of the second head of the flow. The sink is stopped
   // so that the second packet, a landing VC long and more than the output stage reads ahead,
   // stays unacknowledged and the third is sent ordered behind it. The third decision reads
-  // the word as rewritten by the second advance and finds nothing.
+  // the word as rewritten by the second advance and finds nothing. In the promotion bank the
+  // first packet is an ordered one that overtook its open predecessor, and the damaged write
+  // is the advance made by its promotion.
   task automatic state_expected(state_ram_e ram, int unsigned copy, int flip_a, int flip_b, output int unsigned node);
     int unsigned src;
     int unsigned dest;
     int unsigned cls;
     int unsigned avoid[$];
+    int unsigned ordered;
     int slot;
     string where;
     logic [31:0] modes[4];
     logic [31:0] earlier;
     phk_tb_frame second;
+    phk_tb_frame open_frame;
+    phk_tb_frame ordered_frame;
 
-    dest = $urandom_range(env.nodes - 1);
-    avoid = '{dest};
-    src = other_node(avoid);
-    cls = $urandom_range(NUM_CLASSES - 1);
+    if (ram == STATE_EXPECTED_CHECK) begin
+      overtake_flow(src, dest, cls);
+    end else begin
+      dest = $urandom_range(env.nodes - 1);
+      avoid = '{dest};
+      src = other_node(avoid);
+      cls = $urandom_range(NUM_CLASSES - 1);
+    end
     node = dest;
     {state_src, state_dest, state_cls} = {src, dest, cls};
     where = state_ram_path(ram, dest, copy);
     read_modes(src, modes);
 
-    slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
-    if (slot < 0) tb_fail("no free fault slot");
-    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
-    drain(20000);
+    if (ram == STATE_EXPECTED_CHECK) begin
+      open_frame = env.generators[src].make_directed(src, dest, cls, OVERTAKE_OPEN_FLITS, $urandom_range(KEEP_W, 1));
+      ordered_frame = env.generators[src].make_directed(src, dest, cls, OVERTAKE_ORDERED_FLITS,
+                                                        $urandom_range(KEEP_W, 1));
+      overtake_hold(open_frame, ordered_frame);
+      slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
+      if (slot < 0) tb_fail("no free fault slot");
+      overtake_release(open_frame, ordered_frame);
+      ordered = 2;
+    end else begin
+      slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
+      if (slot < 0) tb_fail("no free fault slot");
+      env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
+      drain(20000);
+      ordered = 1;
+    end
     wait_applied(slot, where, 0);
     $display("%s: bits %0d %0d, flow %0d -> %0d class %0d", where, flip_a, flip_b, src, dest, cls);
     read_counter(dest, flip_b >= 0 ? CNT_ECC_UNCORRECTED : CNT_ECC_CORRECTED, earlier);
@@ -251,7 +398,7 @@
     if (second.t_first_out >= 0) tb_fail($sformatf("%s left the stopped sink", second.describe()));
     env.sinks[dest].mode = SINK_ALWAYS;
     drain(20000);
-    check_modes(src, modes, 2, 1);
+    check_modes(src, modes, 2, ordered);
   endtask
 
   // One error in one copy of one RAM. It must be counted once at its node, logged as the only
