@@ -221,17 +221,17 @@
   task automatic lost_expected(state_ram_e ram, bit with_fault, int flip_a, int flip_b, output longint span);
     int slots[2];
     logic [31:0] earlier;
-    phk_tb_frame open_frame;
-    phk_tb_frame ordered_frame;
+    int unsigned opens;
+    int unsigned ordereds;
+    phk_tb_frame pair[$];
     phk_tb_frame second;
     phk_tb_frame third;
 
     if (ram == STATE_EXPECTED_CHECK) begin
-      open_frame = lost_frame(OVERTAKE_OPEN_FLITS);
-      ordered_frame = lost_frame(OVERTAKE_ORDERED_FLITS);
-      overtake_hold(open_frame, ordered_frame);
+      overtake(lost_src, lost_dest, lost_cls, pair, opens, ordereds);
+      foreach (pair[i]) lost_flow.push_back(pair[i]);
       if (with_fault) lost_arm(ram, lost_dest, flip_a, flip_b, slots);
-      overtake_release(open_frame, ordered_frame);
+      overtake_release(pair[pair.size()-2], pair[pair.size()-1]);
     end else begin
       if (with_fault) lost_arm(ram, lost_dest, flip_a, flip_b, slots);
       env.send(lost_frame($urandom_range(8, 1)));

@@ -227,12 +227,16 @@
     cls = NUM_CLASSES - 1;
   endfunction
 
+  localparam int unsigned OVERTAKE_ATTEMPTS = 4;
+
   // The open packet turns north at (1,1) away from the row 1 flood and is held at the east
   // output of (1,2) by the row 2 flood, with its class at weight 0. The row 1 flood then ends
   // and the ordered packet goes east and north on the escape path, lands first and waits in
   // its pages. Floods are handed over only while CTRL.xy_only is set, so they keep to their
-  // rows.
-  task automatic overtake_hold(phk_tb_frame open_frame, phk_tb_frame ordered_frame);
+  // rows. The ordered packet is not sent once the open head has landed, because it would then
+  // be sent open.
+  task automatic overtake_hold(phk_tb_frame open_frame, phk_tb_frame ordered_frame, output bit held,
+                               output bit ordered_sent);
     int unsigned port;
     int open_place;
     int ordered_place;
@@ -242,6 +246,8 @@
 
     if (MESH_X < 4 || MESH_Y < 4) tb_fail("an overtake needs at least a 4x4 mesh");
     port = open_frame.dest;
+    held = 0;
+    ordered_sent = 0;
 `ifdef PHK_UNIT_PROBES
     phk_landing_clear();
 `endif
@@ -274,7 +280,6 @@
     wait_cycles(20);
     apb_write(REG_CTRL, 32'(1) << CTRL_XY_ONLY);
     wait_cycles(100);
-    if (open_frame.resolved) tb_fail($sformatf("%s passed the flood", open_frame.describe()));
 
     // row 1 clear for the ordered packet
     state_steering = 0;
@@ -284,18 +289,64 @@
       if (env.now - start > 20000) tb_fail("the row 1 flood did not end");
     end
     wait_cycles(1000);
+    if (landing_place(open_frame, MODE_OPEN, seq) >= 0 || open_frame.resolved) begin
+      $display("%s reached port %0d past the flood", open_frame.describe(), port);
+      return;
+    end
     env.send(ordered_frame);
+    ordered_sent = 1;
     wait_accepted(ordered_frame, "the ordered packet");
     wait_cycles(OVERTAKE_LAND_MARGIN);
 
     open_place = landing_place(open_frame, MODE_OPEN, seq);
     ordered_place = landing_place(ordered_frame, MODE_ORDERED, seq);
-    if (open_place >= 0 || open_frame.resolved)
-      tb_fail($sformatf("%s reached port %0d before its release, so nothing overtook it", open_frame.describe(),
-                        port));
+    if (open_place >= 0 || open_frame.resolved) begin
+      $display("%s reached port %0d past the flood behind its ordered successor", open_frame.describe(), port);
+      return;
+    end
     if (ordered_place < 0)
       tb_fail($sformatf("%s had not landed at port %0d while its predecessor was held", ordered_frame.describe(),
                         port));
+    held = 1;
+  endtask
+
+  task automatic overtake_stop(int unsigned port);
+    state_flooding = 0;
+    state_steering = 0;
+    apb_write(REG_CLASS_WEIGHT, {4{WEIGHT_RESET}});
+    apb_write(REG_CTRL, 32'(0));
+    env.scoreboard.resume(port, env.now);
+  endtask
+
+  // Pairs of the flow until an ordered packet waits at the port for its held open predecessor.
+  // Every frame sent is returned, the held pair last, with the packets sent in each mode.
+  task automatic overtake(int unsigned src, int unsigned dest, int unsigned cls, output phk_tb_frame frames[$],
+                          output int unsigned opens, output int unsigned ordereds);
+    phk_tb_frame open_frame;
+    phk_tb_frame ordered_frame;
+    bit held;
+    bit ordered_sent;
+
+    frames.delete();
+    opens = 0;
+    ordereds = 0;
+    for (int attempt = 0; attempt < OVERTAKE_ATTEMPTS; attempt++) begin
+      open_frame = env.generators[src].make_directed(src, dest, cls, OVERTAKE_OPEN_FLITS, $urandom_range(KEEP_W, 1));
+      ordered_frame = env.generators[src].make_directed(src, dest, cls, OVERTAKE_ORDERED_FLITS,
+                                                        $urandom_range(KEEP_W, 1));
+      overtake_hold(open_frame, ordered_frame, held, ordered_sent);
+      frames.push_back(open_frame);
+      opens++;
+      if (ordered_sent) begin
+        frames.push_back(ordered_frame);
+        ordereds++;
+      end
+      if (held) return;
+      overtake_stop(dest);
+      drain(20000);
+    end
+    tb_fail($sformatf("no ordered packet overtook its open predecessor from %0d to %0d in %0d attempts", src, dest,
+                      OVERTAKE_ATTEMPTS));
   endtask
 
   // The open packet is released, appended at its decision, and the waiting ordered packet is
@@ -309,10 +360,7 @@
     longint start;
 
     port = open_frame.dest;
-    state_flooding = 0;
-    apb_write(REG_CLASS_WEIGHT, {4{WEIGHT_RESET}});
-    apb_write(REG_CTRL, 32'(0));
-    env.scoreboard.resume(port, env.now);
+    overtake_stop(port);
     start = env.now;
     while (!open_frame.resolved || !ordered_frame.resolved) begin
       @(posedge clk);
@@ -347,14 +395,14 @@
     int unsigned dest;
     int unsigned cls;
     int unsigned avoid[$];
-    int unsigned ordered;
+    int unsigned opens;
+    int unsigned ordereds;
     int slot;
     string where;
     logic [31:0] modes[4];
     logic [31:0] earlier;
     phk_tb_frame second;
-    phk_tb_frame open_frame;
-    phk_tb_frame ordered_frame;
+    phk_tb_frame pair[$];
 
     if (ram == STATE_EXPECTED_CHECK) begin
       overtake_flow(src, dest, cls);
@@ -370,20 +418,17 @@
     read_modes(src, modes);
 
     if (ram == STATE_EXPECTED_CHECK) begin
-      open_frame = env.generators[src].make_directed(src, dest, cls, OVERTAKE_OPEN_FLITS, $urandom_range(KEEP_W, 1));
-      ordered_frame = env.generators[src].make_directed(src, dest, cls, OVERTAKE_ORDERED_FLITS,
-                                                        $urandom_range(KEEP_W, 1));
-      overtake_hold(open_frame, ordered_frame);
+      overtake(src, dest, cls, pair, opens, ordereds);
       slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
       if (slot < 0) tb_fail("no free fault slot");
-      overtake_release(open_frame, ordered_frame);
-      ordered = 2;
+      overtake_release(pair[pair.size()-2], pair[pair.size()-1]);
     end else begin
       slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
       if (slot < 0) tb_fail("no free fault slot");
       env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
       drain(20000);
-      ordered = 1;
+      opens = 1;
+      ordereds = 0;
     end
     wait_applied(slot, where, 0);
     $display("%s: bits %0d %0d, flow %0d -> %0d class %0d", where, flip_a, flip_b, src, dest, cls);
@@ -398,7 +443,7 @@
     if (second.t_first_out >= 0) tb_fail($sformatf("%s left the stopped sink", second.describe()));
     env.sinks[dest].mode = SINK_ALWAYS;
     drain(20000);
-    check_modes(src, modes, 2, ordered);
+    check_modes(src, modes, opens + 1, ordereds + 1);
   endtask
 
   // One error in one copy of one RAM. It must be counted once at its node, logged as the only
