@@ -83,6 +83,7 @@ module tb_admit;
   int unsigned dest_choice[$];
   int unsigned class_limit;
   bit          scripted;
+  bit          review;
   bit          directed;
   bit          traffic;
   bit          auto_ack;
@@ -214,6 +215,10 @@ module tb_admit;
           "mode_only", "follower", "give_with_head", "ack_meets_ask", "request_ahead", "cover_check",
           "grant_then_recall":
       scripted = 1'b1;
+      "recall_edge", "lease_ceiling", "own_cover", "late_recall", "far_flow_rate": begin
+        scripted = 1'b1;
+        review = 1'b1;
+      end
       "unexpected_window": begin
         class_limit = 2;
         dest_choice = {2, 9, 11};
@@ -709,10 +714,13 @@ module tb_admit;
   `include "tb_admit_space.svh"
   `include "tb_admit_fence.svh"
   `include "tb_admit_traffic.svh"
+  `include "tb_admit_review.svh"
 
   initial begin
     wait (rst_n === 1'b1);
-    if (scripted) begin
+    if (review) begin
+      run_review();
+    end else if (scripted) begin
       run_scripted();
     end else if (directed) begin
       run_directed();

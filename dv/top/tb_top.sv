@@ -148,6 +148,7 @@ module tb_top #(
   `include "phk_tb_tests_reset.svh"
   `include "phk_tb_tests_escape.svh"
   `include "phk_tb_tests_space.svh"
+  `include "phk_tb_tests_review.svh"
 
   initial begin
     string name;
@@ -241,6 +242,12 @@ module tb_top #(
       "lone_source_medium": test_lone_source_medium();
       "stream_short": test_stream_short();
       "reset_at_drained": test_reset_at_drained();
+      "hot_spot_short": test_hot_spot_short();
+      "hot_spot_long": test_hot_spot_long();
+      "crossed_leases": test_crossed_leases();
+      "reset_in_recall": test_reset_in_recall();
+      "diagonal_flow": test_diagonal_flow();
+      "stopped_sink_stream": test_stopped_sink_stream();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
