@@ -148,6 +148,7 @@ module tb_top #(
   `include "phk_tb_tests_reset.svh"
   `include "phk_tb_tests_escape.svh"
   `include "phk_tb_tests_space.svh"
+  `include "phk_tb_tests_unfenced.svh"
 
   initial begin
     string name;
@@ -241,6 +242,9 @@ module tb_top #(
       "lone_source_medium": test_lone_source_medium();
       "stream_short": test_stream_short();
       "reset_at_drained": test_reset_at_drained();
+      "unfenced_stopped_sink": test_unfenced_stopped_sink();
+      "unfenced_load": test_unfenced_load();
+      "unfenced_wait_limit": test_unfenced_wait_limit();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
