@@ -149,6 +149,7 @@ module tb_top #(
   `include "phk_tb_tests_escape.svh"
   `include "phk_tb_tests_space.svh"
   `include "phk_tb_tests_review.svh"
+  `include "phk_tb_tests_unfenced.svh"
 
   initial begin
     string name;
@@ -248,6 +249,9 @@ module tb_top #(
       "reset_in_recall": test_reset_in_recall();
       "diagonal_flow": test_diagonal_flow();
       "stopped_sink_stream": test_stopped_sink_stream();
+      "unfenced_stopped_sink": test_unfenced_stopped_sink();
+      "unfenced_load": test_unfenced_load();
+      "unfenced_wait_limit": test_unfenced_wait_limit();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
