@@ -1,19 +1,18 @@
-  // flow resets without the fence, and the wait limit
+  // flow resets without the fence
 
-  localparam longint UNFENCED_PERIOD = 64'd1 << 20;
-
-  // A packet left by the reset can hold pages, and so a head at admission, until the wait limit
-  // retires it, at most two periods after it landed. A port may therefore hold TREADY low that
-  // long, and 20,000 cycles more for the grant and the drain.
-  localparam longint UNFENCED_HOLD_LIMIT = 2 * UNFENCED_PERIOD + 20000;
+  // Nothing a reset leaves behind may hold a port, so a port holds TREADY low only while its
+  // head waits for a stopped sink or for the space of the packets ahead of it.
+  localparam longint UNFENCED_HOLD_LIMIT = 20000;
   localparam int unsigned UNFENCED_FLITS = 1100;
   localparam int unsigned UNFENCED_AHEAD = 3;
   localparam int unsigned UNFENCED_TRIES = 8;
   localparam int unsigned UNFENCED_SETTLE = 2000;
-  localparam int unsigned UNFENCED_TICK = 10000;
-  localparam longint UNFENCED_POLL = 65536;
-  localparam int unsigned UNFENCED_POOL_AFTER = 100000;
-  localparam int unsigned UNFENCED_OBSERVE = 64;
+  localparam int unsigned UNFENCED_TICK = 2000;
+  localparam int unsigned UNFENCED_TICKS = 5;
+
+  // A packet sent before the reset and decided after it is retired at its decision, so its
+  // PROTOCOL report follows its landing within the decision and report pipeline.
+  localparam int unsigned UNFENCED_STALE_LIMIT = 64;
 
   function automatic logic [31:0] unfenced_flow_word(int unsigned src, int unsigned dest, int unsigned cls);
     logic [31:0] word;
@@ -286,11 +285,12 @@
   endtask
 
   // A packet of the flow with number UNFENCED_AHEAD is in the mesh when FLOW_RESET is written
-  // without the fence, so it lands ahead of the new numbering and waits. The new flow sends
-  // UNFENCED_AHEAD - 1 packets and stops, and the packet must then be retired by the wait limit.
-  // The held packet is of 288 flits, so most of its pages are leased from the pool, and a
-  // 288-flit head of another source to the same port waits for them.
-  task automatic test_unfenced_wait_limit();
+  // without the fence, so it lands after the reset with the epoch of the old numbering and must be
+  // retired at its decision with a PROTOCOL report, ahead of the new numbering or not. The new flow
+  // sends UNFENCED_AHEAD - 1 packets and stops, so the packet would otherwise wait with its pages.
+  // It is of 288 flits, so most of its pages are leased from the pool, and a 288-flit head of
+  // another source to the same port needs them.
+  task automatic test_unfenced_stale();
     int unsigned src;
     int unsigned dest;
     int unsigned cls;
@@ -311,15 +311,11 @@
     int mode;
     int unsigned delivered;
     bit drained;
-    bit pool_sent;
     longint start;
     longint sent_at;
     longint written_at;
     longint waited_from;
     longint waited;
-    longint next_tick;
-    longint next_poll;
-    longint pool_at;
     logic [31:0] discards_before;
     logic [31:0] discards_after;
     logic [31:0] log0;
@@ -342,7 +338,7 @@
     other_dest = unfenced_pick(src, dest);
     other_src = unfenced_pick(src, dest);
     pool_src = unfenced_pick(src, dest, other_src);
-    $display("wait limit: flow %0d -> %0d class %0d, side flows %0d -> %0d, %0d -> %0d and %0d -> %0d",
+    $display("stale packet: flow %0d -> %0d class %0d, side flows %0d -> %0d, %0d -> %0d and %0d -> %0d",
              src, dest, cls, src, dest, src, other_dest, other_src, dest);
     $display("pool head from port %0d", pool_src);
 
@@ -351,7 +347,7 @@
       env.sinks[p].mode = SINK_ALWAYS;
     end
     env.model.drain_interval = 1;
-    env.model.kind(ERR_PROTOCOL, 0);
+    env.model.kind(ERR_PROTOCOL, 1);
     waiting_src = src;
     waiting_dest = dest;
     waiting_cls = cls;
@@ -366,6 +362,13 @@
         space_wait_delivered(frame);
       end
       space_wait_drained(src, dest);
+
+      // PROTOCOL alone raises irq from here
+      clear_errors();
+      apb_write(REG_IRQ_MASK, 32'(1) << ERR_PROTOCOL);
+      read_counter(dest, CNT_TX_DISCARDS, discards_before);
+      waiting_irq_at = -1;
+      waiting_irq_watch = 1;
 
 `ifdef PHK_UNIT_PROBES
       phk_landing_clear();
@@ -396,130 +399,77 @@
       if (reset_write.slverr) tb_fail("FLOW_RESET answered with PSLVERR");
       written_at = reset_write.t_end;
       wait_cycles(UNFENCED_SETTLE);
-      read_drained(src, dest, drained);
       $display("attempt %0d: head sent at cycle %0d, FLOW_RESET access ended at %0d, head landed at %0d",
                tries, sent_at, written_at, waiting_landed_at);
-      $display("attempt %0d: DRAINED bit %0d of node %0d reads %0d", tries, dest, src, drained);
-      if (!drained) break;
+      if (waiting_landed_at < 0)
+        tb_fail($sformatf("%s was sent and never landed at port %0d", held.describe(), dest));
+      if (waiting_landed_at > written_at + 8) break;
+      waiting_irq_watch = 0;
+      env.scoreboard.free_flow_start(src, dest, cls);
     end
     if (tries > UNFENCED_TRIES)
       tb_fail($sformatf("in %0d attempts the packet always reached port %0d before the reset", UNFENCED_TRIES, dest));
-    if (waiting_landed_at < 0)
-      tb_fail($sformatf("%s was sent and never landed at port %0d", held.describe(), dest));
     waited_from = waiting_landed_at;
     waiting_landing_watch = 0;
-
-    // the new flow stops short of the held number
-    for (int i = 0; i < UNFENCED_AHEAD - 1; i++) begin
-      late.push_back(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), KEEP_W));
-      env.send(late[i]);
-    end
-    start = env.now;
-    foreach (late[i])
-      while (late[i].t_last_in < 0) begin
-        @(posedge clk);
-        if (env.now - start > SPACE_LIMIT) tb_fail("the new packets of the flow were not taken at their port");
-      end
-    wait_cycles(UNFENCED_SETTLE);
-    delivered = 0;
-    foreach (late[i]) if (late[i].delivered) delivered++;
-    $display("new packets of the flow: %0d of %0d delivered", delivered, late.size());
-    read_drained(src, dest, drained);
-    if (drained)
-      tb_fail($sformatf("DRAINED bit %0d of node %0d reads 1 %0d cycles after the held packet landed", dest, src,
-                        env.now - waited_from));
-
-    // PROTOCOL alone raises irq from here
-    clear_errors();
-    env.model.kind(ERR_PROTOCOL, 1);
-    waiting_irq_at = -1;
-    waiting_irq_watch = 1;
-    apb_write(REG_IRQ_MASK, 32'(1) << ERR_PROTOCOL);
-    read_counter(dest, CNT_TX_DISCARDS, discards_before);
-
-    // Side flows every UNFENCED_TICK cycles, each delivered before the next. The flow from the source
-    // to the held port stops before the pool head is sent, because the recall of that head
-    // takes the free lease of the source, and its heads there then wait with the pool head.
-    pool_sent = 0;
-    pooled = null;
-    next_tick = env.now;
-    next_poll = env.now + UNFENCED_POLL;
-    while (waiting_irq_at < 0) begin
-      @(posedge clk);
-      if (env.now - waited_from > 2 * UNFENCED_PERIOD + UNFENCED_OBSERVE) begin
-        read_drained(src, dest, drained);
-        read_counter(dest, CNT_TX_DISCARDS, discards_after);
-        tb_fail($sformatf("%s landed at cycle %0d and was not retired by cycle %0d (TX_DISCARDS of %0d %0d -> %0d, %s)",
-                          held.describe(), waited_from, env.now, dest, discards_before, discards_after,
-                          drained ? "DRAINED 1" : "DRAINED 0"));
-      end
-      if (env.now >= next_tick) begin
-        foreach (ticks[i])
-          if (!ticks[i].resolved || !ticks[i].delivered)
-            tb_fail($sformatf("%s not delivered within %0d cycles while the held packet waits", ticks[i].describe(),
-                              UNFENCED_TICK));
-        ticks.delete();
-        ticks.push_back(env.generators[other_src].make_directed(other_src, dest, $urandom_range(NUM_CLASSES - 1),
-                                                                $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
-        ticks.push_back(env.generators[src].make_directed(src, other_dest, $urandom_range(NUM_CLASSES - 1),
-                                                          $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
-        if (!pool_sent)
-          ticks.push_back(env.generators[src].make_directed(src, dest, side_cls, $urandom_range(8, 1),
-                                                            $urandom_range(KEEP_W, 1)));
-        foreach (ticks[i]) env.send(ticks[i]);
-        next_tick = env.now + UNFENCED_TICK;
-      end
-      if (!pool_sent && env.now - waited_from >= UNFENCED_POOL_AFTER && env.now + UNFENCED_TICK / 2 >= next_tick) begin
-        pooled = env.generators[pool_src].make_directed(pool_src, dest, side_cls, MAX_FLITS, KEEP_W);
-        env.send(pooled);
-        pool_sent = 1;
-        pool_at = env.now;
-      end
-      if (env.now >= next_poll) begin
-        read_drained(src, dest, drained);
-        if (drained && waiting_irq_at < 0 && irq !== 1'b1)
-          tb_fail($sformatf("DRAINED bit %0d of node %0d reads 1 at cycle %0d, %0d cycles after the held packet %s",
-                            dest, src, env.now, env.now - waited_from, "landed, with no PROTOCOL raised"));
-        next_poll = env.now + UNFENCED_POLL;
-      end
+    if (waiting_irq_at < 0) begin
+      read_drained(src, dest, drained);
+      read_counter(dest, CNT_TX_DISCARDS, discards_after);
+      tb_fail($sformatf("%s landed at cycle %0d after the reset and raised no PROTOCOL by cycle %0d (TX_DISCARDS of %0d %0d -> %0d, %s)",
+                        held.describe(), waited_from, env.now, dest, discards_before, discards_after,
+                        drained ? "DRAINED 1" : "DRAINED 0"));
     end
     waiting_irq_watch = 0;
     waited = waiting_irq_at - waited_from;
     $display("held packet landed at cycle %0d, PROTOCOL raised at cycle %0d, %0d cycles later", waited_from,
              waiting_irq_at, waited);
-
-    // The landing is seen before the decision and irq follows the event, so only the upper
-    // limit allows UNFENCED_OBSERVE cycles for the two.
-    if (waited < UNFENCED_PERIOD)
-      tb_fail($sformatf("the held packet was retired %0d cycles after it landed, sooner than %0d", waited,
-                        UNFENCED_PERIOD));
+    if (waited > UNFENCED_STALE_LIMIT)
+      tb_fail($sformatf("the held packet was retired %0d cycles after it landed, later than %0d", waited,
+                        UNFENCED_STALE_LIMIT));
     apb_read(REG_ERR_LOG0, log0);
     $display("ERR_LOG0 %08h", log0);
     if (!log0[31] || log0[28:24] != ERR_PROTOCOL || log0[21:16] != 6'(dest) || log0[15:8] != 8'(src)
         || log0[7:4] != 4'(cls))
       tb_fail($sformatf("ERR_LOG0 reads %08h, expected PROTOCOL at node %0d for source %0d class %0d", log0, dest, src,
                         cls));
-    space_wait_drained(src, dest);
-    $display("DRAINED bit %0d of node %0d reads 1 again at cycle %0d", dest, src, env.now);
-    wait_cycles(80);
     read_counter(dest, CNT_TX_DISCARDS, discards_after);
     if (discards_after - discards_before != 1)
-      tb_fail($sformatf("TX_DISCARDS of node %0d went from %0d to %0d over the wait", dest, discards_before,
-                        discards_after));
+      tb_fail($sformatf("TX_DISCARDS of node %0d went from %0d to %0d, expected one retired packet", dest,
+                        discards_before, discards_after));
+    space_wait_drained(src, dest);
+    $display("DRAINED bit %0d of node %0d reads 1 again at cycle %0d", dest, src, env.now);
 
-    // the pool head and every side flow go on
-    if (pooled != null) begin
-      $display("pool head from port %0d: sent at cycle %0d, first beat taken at %0d, last beat taken at %0d", pool_src,
-               pool_at, pooled.t_first_in, pooled.t_last_in);
-      space_wait_delivered(pooled);
-      $display("pool head delivered at cycle %0d", pooled.t_first_out);
+    // the new flow stops short of the held number, and every packet of it is delivered in order
+    for (int i = 0; i < UNFENCED_AHEAD - 1; i++) begin
+      late.push_back(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), KEEP_W));
+      env.send(late[i]);
     end
-    foreach (ticks[i]) space_wait_delivered(ticks[i]);
-    frame = env.generators[src].make_directed(src, dest, side_cls, $urandom_range(8, 1), KEEP_W);
-    env.send(frame);
-    space_wait_delivered(frame);
+    foreach (late[i]) space_wait_delivered(late[i]);
+    delivered = 0;
+    foreach (late[i]) if (late[i].delivered) delivered++;
+    $display("new packets of the flow: %0d of %0d delivered", delivered, late.size());
+    if (delivered != late.size()) tb_fail("a packet of the new numbering was not delivered");
+
+    // a 288-flit head of another source and the side flows go on
+    pooled = env.generators[pool_src].make_directed(pool_src, dest, side_cls, MAX_FLITS, KEEP_W);
+    env.send(pooled);
+    for (int tick = 0; tick < UNFENCED_TICKS; tick++) begin
+      ticks.push_back(env.generators[other_src].make_directed(other_src, dest, $urandom_range(NUM_CLASSES - 1),
+                                                              $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
+      ticks.push_back(env.generators[src].make_directed(src, other_dest, $urandom_range(NUM_CLASSES - 1),
+                                                        $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
+      ticks.push_back(env.generators[src].make_directed(src, dest, side_cls, $urandom_range(8, 1),
+                                                        $urandom_range(KEEP_W, 1)));
+      foreach (ticks[i]) if (ticks[i].t_first_in < 0) env.send(ticks[i]);
+      wait_cycles(UNFENCED_TICK);
+      foreach (ticks[i])
+        if (!ticks[i].resolved || !ticks[i].delivered)
+          tb_fail($sformatf("%s not delivered within %0d cycles after the reset", ticks[i].describe(), UNFENCED_TICK));
+      ticks.delete();
+    end
+    space_wait_delivered(pooled);
+    $display("pool head from port %0d delivered at cycle %0d", pool_src, pooled.t_first_out);
     drain(20000);
-    report_traffic("unfenced_wait_limit");
+    report_traffic("unfenced_stale");
     unfenced_counters(src);
     check_kinds();
   endtask

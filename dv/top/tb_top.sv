@@ -251,7 +251,7 @@ module tb_top #(
       "stopped_sink_stream": test_stopped_sink_stream();
       "unfenced_stopped_sink": test_unfenced_stopped_sink();
       "unfenced_load": test_unfenced_load();
-      "unfenced_wait_limit": test_unfenced_wait_limit();
+      "unfenced_stale": test_unfenced_stale();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
