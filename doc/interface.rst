@@ -192,7 +192,9 @@ Header field  Bits  Meaning
 ``cls``       2     class
 ``seq``       12    sequence number within the flow
 ``len``       9     declared length in flits, 1 to 288
-``mode``      2     routing mode: open 0, ordered 1
+``epoch``     1     epoch of the flow at the source (see `Flows and routing
+                    modes`_), not read by routers
+``mode``      1     routing mode: open 0, ordered 1
 ``route``     4     remaining direction at the router that reads it, ``dx``
                     then ``dy``, each none 0, plus 1 or minus 2
 ============  ====  ===========================================================
@@ -439,6 +441,12 @@ destination (see `Destination space`_), so the admission unit waits only for
 space. A head is sent in the cycle in which the admission unit decides it,
 which is the cycle before its first flit is on the local link. A packet is
 outstanding from that cycle until its acknowledgement reaches the source.
+
+Every flow also has a 1-bit epoch, held in the admission unit of its source
+and in the egress of its destination. It is 0 after reset, and a
+``FLOW_RESET`` of the flow toggles it at both ends in the cycle in which the
+reset takes effect. The admission unit puts the present epoch of the flow into
+every head it sends.
 
 The mode of a packet chooses its route and nothing else. A packet is sent
 open, on the adaptive VC of its class, when no packet of its flow is
@@ -735,9 +743,19 @@ pages nor the descriptors can run out, because the space held at a
 destination and its pool add up to 256 pages and every packet costs at least
 2.
 
-The egress keeps the expected number of every flow (source and class), 0
-after reset. At its decision a head is compared with the expected number of
-its flow, with ``a = (seq - expected) mod 4096``.
+The egress keeps the expected number and the epoch of every flow (source and
+class), both 0 after reset. At its decision a head is checked in this order:
+
+1. A head of a flow fenced at the destination is retired without further
+   checks (see `Words lost in both copies`_).
+2. A head whose ``epoch`` differs from the epoch of its flow is stale. It is
+   retired as a behind head is (see the table below), and the expected number
+   does not change.
+3. A head whose number is held by a packet of its flow that waits, is due
+   for promotion or is being promoted is retired as behind, because only one
+   packet per number of a flow is ever appended.
+4. Any other head is compared with the expected number of its flow, with
+   ``a = (seq - expected) mod 4096``.
 
 =================  ===========================================================
 ``a``              Head
@@ -751,8 +769,7 @@ its flow, with ``a = (seq - expected) mod 4096``.
 =================  ===========================================================
 
 In discard an expected head is retired instead of appended (see `Stall and
-discard`_), and the heads of a flow fenced at the destination are retired
-without the comparison (see `Words lost in both copies`_).
+discard`_).
 
 After every append or retirement of an expected packet, the waiting packet of
 the same flow that holds the new expected number, if there is one, becomes
@@ -765,7 +782,10 @@ cycle. A chain of waiting packets of one flow is promoted at up to one
 packet per cycle. When waiting packets of several flows are due, the order is free,
 and every waiting packet is promoted within 128 cycles of the append or
 retirement of the packet before it in its flow. The expected number never
-skips a packet, so a retirement never leaves a gap in what follows it.
+skips a packet, so a retirement never leaves a gap in what follows it. A
+promotion sets the expected number to the number of the promoted packet plus
+one, and because no two packets of a flow wait with the same number, it never
+moves the expected number back.
 
 There are four ready queues, one per class, and each keeps its packets in
 append order. The reader chooses the class of its next packet by the tiers of
@@ -1120,8 +1140,8 @@ those of the destination port at the egress node.
      - packets discarded at the egress
      - ``TX_DISCARDS`` per packet
      - ``PORT_DISABLED`` per packet
-   * - head behind the expected number of its flow
-     - never occurs except for a flow reset without the fence (see `Flow reset`_), retired as described below
+   * - head behind the expected number of its flow, stale, or with the number of a waiting packet of its flow
+     - never occurs except for a flow reset without the fence (see `Flow reset`_) or a fault, retired as described below
      - ``TX_DISCARDS``
      - ``PROTOCOL``
    * - unexpected message at either end
@@ -1133,7 +1153,9 @@ A head whose sequence number is 2049 to 4095 ahead of the expected number of
 its flow, modulo 4096, is behind it. It is retired at its decision with its
 acknowledgement, in or out of discard, and its later flits are dropped as
 they land. ``PROTOCOL`` is reported once with its detail, in place of
-``EGRESS_DROP``, and the expected number does not change.
+``EGRESS_DROP``, and the expected number does not change. A stale head and a
+head whose number a packet of its flow already holds at the egress are
+retired in the same way (see `Reorder store`_).
 
 An ECC event is counted at the node that finds it, once per flit. An error in a
 control or header copy held in a router buffer is found when that router reads
@@ -1375,8 +1397,9 @@ Flow reset
 A write of ``FLOW_RESET`` names a flow by source, destination and class. It
 returns the admission words of the flow at the source and the expected
 number of the flow at the destination to the values after reset (sequence
-number 0, every count 0, expected number 0), retires every packet of the flow
-that waits at the destination, and clears both fences of the flow. Each
+number 0, every count 0, expected number 0), toggles the epoch of the flow at
+both ends, retires every packet of the flow that waits at the destination,
+and clears both fences of the flow. Each
 packet retired so sends its acknowledgement, counts in ``TX_DISCARDS`` and
 raises ``EGRESS_DROP`` (``PORT_DISABLED`` at a disabled port), so no packet
 that arrived before the reset keeps its pages. The write takes effect at both
@@ -1442,19 +1465,16 @@ admission after the reset has taken effect. Every packet of the flow sent
 before the reset has been delivered or retired by step 3, so none waits at
 the destination when the reset arrives.
 
-A reset issued before bit ``d`` has read 1 after step 2, or without the fence
-of step 2, leaves the outcome of that flow, and of its source's space at the
-destination, not specified. A packet of the flow sent before such a reset
-that reaches the destination after it is compared with the new numbering. It
-can wait with its pages until the new numbering reaches its number and then
-take the place of the new packet with that number, which is retired as
-behind, or be retired as behind itself, and its acknowledgement finds nothing
-outstanding at the source. Both are reported as ``PROTOCOL``. While such a
-packet waits it holds pages of its source at the destination, which can
-include pages leased from the pool, so requests of other sources at that
-destination can wait until it is retired. A later ``FLOW_RESET`` of the flow
-retires every such packet that has arrived. The flows of other pairs of
-ports are otherwise not affected.
+A reset can also be issued before bit ``d`` has read 1 after step 2, or
+without the fence of step 2. Packets of the flow sent before such a reset and
+decided after it are retired at their decision as stale (``PROTOCOL``), so
+none of them waits or holds pages past its decision. Their acknowledgements
+may find nothing outstanding at the source, or count for a packet sent after
+the reset, which changes only the routing mode of later packets. The outcome
+of the reset flow is otherwise free, no frame of its source waits at
+admission for any state the reset left, and other flows are not affected.
+Two such resets of one flow while a packet is in flight are an exception (see
+`Known limitations`_).
 
 Stall and discard
 ~~~~~~~~~~~~~~~~~
@@ -1693,7 +1713,7 @@ Kind  Name                    Event                                Detail
 13    ``STALL``               port entered discard by a stall      as kind 11, for the interrupted packet
 14    ``PORT_DISABLED``       frame or packet dropped at a         as kind 1 at the ingress, as kind 11
                               disabled port                        at the egress
-15    ``PROTOCOL``            head behind its expected number at   as kind 11 for a head, see below for
+15    ``PROTOCOL``            head retired as behind or stale at   as kind 11 for a head, see below for
                               the egress, or unexpected message    a message
                               at either end
 16    ``FLOW_FENCED``         flow fenced after a lost state       see `Words lost in both copies`_
@@ -1722,7 +1742,7 @@ enabled port, whether it ended with an error tail or was discarded.
 reported otherwise: a packet retired for a flow fenced at the destination
 raises ``FLOW_FENCED`` without the start bit, a packet retired because a
 descriptor word was lost raises only the ``ECC_DOUBLE`` event of that read
-(see `Words lost in both copies`_), and a head behind its expected number
+(see `Words lost in both copies`_), and a head retired as behind or stale
 raises ``PROTOCOL``.
 
 Interrupt
@@ -1820,8 +1840,12 @@ error report and a write of ``ERR_LOG0``                    the new report is ca
 reports from several tiles in one cycle                     lowest node captured, each counted in ``ERR_LOG1``
 counter increment and ``clear_counters``                    increment may be lost, free
 counter increment and a read of that counter                value before or after the increment, free
-``FLOW_RESET`` before the flow has drained                  not specified for that flow and its source's space at the
-                                                            destination
+``FLOW_RESET`` before the flow has drained                  packets sent before it retired as stale at their decision,
+                                                            outcome of the flow otherwise free
+head sent and a ``FLOW_RESET`` of its flow in one cycle     head keeps the number and epoch from before the reset, and is
+                                                            retired as stale at the destination
+head decided and a ``FLOW_RESET`` of its flow in one cycle  head checked against the epoch and expected number from
+                                                            before the reset, appended if expected, otherwise retired
 lost word at an acknowledgement and a head of its flow      head sent as usual, the fence holds from the next cycle
 error reports of several kinds at one node in one cycle     each kind set and counted in ``ERR_LOG1``, lowest kind captured
 state table write-back and a write of the same word         write kept, write-back dropped
@@ -1881,3 +1905,11 @@ Known limitations
   bounded only by conditions 2 and 3 of the progress bound.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
   the error counters.
+* Two ``FLOW_RESET`` writes of one flow while a packet sent before both is
+  still in the mesh return the epoch to the value that packet carries, so it
+  is compared with the new numbering. It can be retired as behind, or wait
+  with its pages until the new numbering reaches its number, when it is
+  appended and the new packet of that number is retired as behind, or until
+  a later ``FLOW_RESET`` of the flow retires it. While it waits, bit ``d`` of
+  ``DRAINED`` of its source reads 0. The procedure of `Flow reset`_ (fence,
+  ``DRAINED``, reset) never meets this case.

@@ -296,6 +296,28 @@ module phk_admit
     acked_q <= staged_reset ? '0 : acked_now;
   end
 
+  // Flow epochs. The staged head keeps the epoch of its flow from its load on, and a reset of
+  // its flow toggles the copy from the next cycle. A head sent in the reset cycle still carries
+  // the number and epoch from before the reset.
+  logic [FLOWS-1:0] epoch_q;
+  logic             stage_epoch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else if (reset_hit) begin
+      epoch_q[reset_flow] <= !epoch_q[reset_flow];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_head) begin
+      stage_epoch <= epoch_q[next_flow] ^ head_reset;
+    end else if (staged_reset) begin
+      stage_epoch <= !stage_epoch;
+    end
+  end
+
   logic [SEQ_W-1:0] seq_now;
   logic             flow_busy;
   mode_e            head_mode;
@@ -919,6 +941,7 @@ module phk_admit
       out_hdr.cls   = in_flit.hdr.cls;
       out_hdr.seq   = seq_now;
       out_hdr.len   = in_flit.hdr.len;
+      out_hdr.epoch = stage_epoch;
       out_hdr.mode  = head_mode;
       out_hdr.route = first_route;
     end

@@ -110,6 +110,7 @@ module phk_admit_checker
   logic                     open_packet;
   logic        [  VC_W-1:0] open_vc;
   logic        [ SEQ_W-1:0] next_seq[  FLOWS];
+  logic        [ FLOWS-1:0] epoch_q;
 
   // A flow reset clears the flow a cycle late in this model, because the head the unit sends
   // in the reset cycle is on the link in the next one and still takes the old number.
@@ -131,6 +132,7 @@ module phk_admit_checker
       open_packet <= 1'b0;
       open_vc     <= '0;
       for (int flow = 0; flow < FLOWS; flow ++) next_seq[flow] <= '0;
+      epoch_q <= '0;
     end else begin
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         credit[vc] <= credit[vc]
@@ -144,7 +146,10 @@ module phk_admit_checker
         open_packet <= 1'b0;
       end
       if (link_head) next_seq[link_flow] <= link_hdr.seq + 1'b1;
-      if (flow_reset_q) next_seq[flow_reset_flow_q] <= '0;
+      if (flow_reset_q) begin
+        next_seq[flow_reset_flow_q] <= '0;
+        epoch_q[flow_reset_flow_q]  <= !epoch_q[flow_reset_flow_q];
+      end
     end
   end
 
@@ -167,7 +172,7 @@ module phk_admit_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       link_head |-> (link_hdr.mode == MODE_OPEN && link_vc == adaptive_vc(link_hdr.cls))
       || (link_hdr.mode == MODE_ORDERED && link_vc == escape_vc(link_hdr.cls)))
-  else $error("phk_admit: head in an unknown mode or on the wrong vc for its mode");
+  else $error("phk_admit: head on the wrong vc for its mode");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       link_valid |-> link_flit.ctrl_a == link_flit.ctrl_b && link_flit.hdr_a == link_flit.hdr_b)
@@ -176,6 +181,11 @@ module phk_admit_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       link_head |-> link_hdr.seq == next_seq[link_flow])
   else $error("phk_admit: sequence number skipped or repeated");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_head |-> link_hdr.epoch == epoch_q[link_flow])
+  else $error("phk_admit: head sent with epoch %0d where its flow has %0d", link_hdr.epoch,
+              epoch_q[link_flow]);
 
   // reset and stage
   assert property (@(posedge clk) !rst_n |-> !inject_ready)

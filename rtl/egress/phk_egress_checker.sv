@@ -39,6 +39,8 @@ module phk_egress_checker
     input logic                                        take_in_sequence,
     input logic                                        take_ahead,
     input logic                                        take_store,
+    input logic                                        take_epoch,
+    input logic                                        take_stale,
     input logic                                        promote_valid,
     input logic                                        promote_append,
     input logic         [       DESC_W-1:0]            promote_desc,
@@ -366,6 +368,56 @@ module phk_egress_checker
       desc_flow[promote_desc] == promote_flow &&
       (!promote_append || desc_seq[promote_desc] == promote_seq));
 
+  // A promotion moves the expected number on by one, whatever left the flow unspecified,
+  // so it never moves back.
+  promote_moves_forward :
+  assert property (@(posedge clk) disable iff (!rst_n || source_faults)
+      promote_append |-> promote_seq == expected_q[promote_flow]);
+
+  // flow epochs at this destination, and the epoch of every taken head
+  logic [FLOWS-1:0] epoch_q;
+  logic desc_epoch_q[DESCS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else if (reset_named && flow_reset.valid) begin
+      epoch_q[reset_flow] <= !epoch_q[reset_flow];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) desc_epoch_q[take_desc] <= take_epoch;
+  end
+
+  stale_by_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && !take_fenced && !take_lost |-> take_stale == (take_epoch != epoch_q[take_flow]));
+
+  stale_retired_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && take_stale |-> !take_store && protocol_error);
+
+  append_in_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && take_in_sequence |-> take_epoch == epoch_q[take_flow]);
+
+  promote_in_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      promote_append |-> desc_epoch_q[promote_desc] == epoch_q[promote_flow]);
+
+  // only one packet per number of a flow waits or is appended
+  function automatic bit number_held(logic [FLOW_W-1:0] flow, logic [SEQ_W-1:0] seq);
+    for (int d = 0; d < DESCS; d++) begin
+      if ((waiting[d] || due[d]) && desc_flow[d] == flow && desc_seq[d] == seq) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  number_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && (take_ahead || take_in_sequence) |-> !number_held(take_flow, take_seq));
+
   // a waiting packet is promoted within 128 cycles of becoming expected
   logic [7:0] overdue_q[DESCS];
 
@@ -574,6 +626,8 @@ bind phk_egress phk_egress_checker #(
     .take_in_sequence (u_decide.in_sequence),
     .take_ahead       (u_decide.ahead),
     .take_store       (u_decide.store),
+    .take_epoch       (u_decide.hdr_q.epoch),
+    .take_stale       (u_decide.stale),
     .promote_valid    (u_decide.promote_valid_q),
     .promote_append   (u_decide.promote_append),
     .promote_desc     (u_decide.promote_desc_q),

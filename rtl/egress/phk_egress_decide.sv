@@ -42,10 +42,11 @@ module phk_egress_decide
     logic [SEQ_W-1:0]  seq;
   } expected_write_t;
 
-  // per flow state in flops: entry written yet, bank of the newest word, fence
+  // per flow state in flops: entry written yet, bank of the newest word, fence, epoch
   logic [FLOWS-1:0] known_q;
   logic [FLOWS-1:0] bank_q;
   logic [FLOWS-1:0] fenced_q;
+  logic [FLOWS-1:0] epoch_q;
 
   // per descriptor: free, flow, length and number, and the waiting state
   logic [DESCRIPTORS-1:0] free_q;
@@ -101,6 +102,14 @@ module phk_egress_decide
   logic [SEQ_W-1:0] distance;
   logic from_ram;
   logic void_head;
+  logic epoch_read_q;
+  logic reset_last_q;
+  logic [FLOW_W-1:0] reset_last_flow_q;
+  logic flow_epoch;
+  logic stale;
+  logic [DESCRIPTORS-1:0] same_number;
+  logic duplicate;
+  logic numbered;
   logic in_sequence;
   logic ahead;
   logic behind;
@@ -231,11 +240,45 @@ module phk_egress_decide
     if (from_ram) expected = bank_read[bank_q[flow]];
   end
 
+  // Epoch of the flow, read with the expected number. A reset in the read cycle toggles the
+  // flop only after the read, so it is applied here. A reset in the decision cycle is not, and
+  // the head is judged by the epoch and numbering from before the reset.
+  always_ff @(posedge clk) begin
+    epoch_read_q <= epoch_q[read_flow];
+    reset_last_flow_q <= flow_reset_flow;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_last_q <= 1'b0;
+    end else begin
+      reset_last_q <= flow_reset_valid;
+    end
+  end
+
+  assign flow_epoch = epoch_read_q ^ (reset_last_q && (reset_last_flow_q == flow));
+
+  // Only one packet per number of a flow is ever appended, so a head that meets a waiting,
+  // due or promoted packet of its flow with its number is retired as behind.
+  always_comb begin
+    for (int d = 0; d < DESCRIPTORS; d++) begin
+      same_number[d] = (waiting_q[d] || due_q[d]) && (flow_q[d] == flow) &&
+          (seq_q[d] == hdr_q.seq);
+    end
+  end
+
+  assign duplicate = (same_number != '0) || (promote_valid_q && !promote_flush_q &&
+                                             (promote_flow_q == flow) &&
+                                             (promote_seq_q == hdr_q.seq));
+
+  // fenced first, then a stale epoch, then the number
   assign lost = from_ram && bank_lost[bank_q[flow]];
   assign distance = hdr_q.seq - expected;
   assign void_head = fenced_q[flow] || lost;
-  assign in_sequence = !void_head && (distance == '0);
-  assign ahead = !void_head && (distance != '0) && (distance <= SEQ_W'(1 << (SEQ_W - 1)));
+  assign stale = !void_head && (hdr_q.epoch != flow_epoch);
+  assign numbered = !void_head && !stale && !duplicate;
+  assign in_sequence = numbered && (distance == '0);
+  assign ahead = numbered && (distance != '0) && (distance <= SEQ_W'(1 << (SEQ_W - 1)));
   assign behind = !void_head && !in_sequence && !ahead;
   assign reset_here = flow_reset_valid && (flow_reset_flow == flow);
 
@@ -433,6 +476,7 @@ module phk_egress_decide
       known_q <= '0;
       bank_q <= '0;
       fenced_q <= '0;
+      epoch_q <= '0;
       free_q <= '1;
       waiting_q <= '0;
       due_q <= '0;
@@ -447,10 +491,11 @@ module phk_egress_decide
       end
       if (fence_start) fenced_q[flow] <= 1'b1;
 
-      // a flow reset restarts the flow at expected number 0 and lifts its fence
+      // a flow reset restarts the flow at expected number 0, lifts its fence and starts an epoch
       if (flow_reset_valid) begin
         known_q[flow_reset_flow]  <= 1'b0;
         fenced_q[flow_reset_flow] <= 1'b0;
+        epoch_q[flow_reset_flow]  <= !epoch_q[flow_reset_flow];
       end
 
       // waiting packets become due, and are retired by a fence or a flow reset

@@ -120,10 +120,9 @@ package phk_pkg;
     FLIT_HEAD_TAIL = 2'b11
   } flit_type_e;
 
-  typedef enum logic [1:0] {
-    MODE_OPEN     = 2'd0,
-    MODE_ORDERED  = 2'd1,
-    MODE_RESERVED = 2'd2
+  typedef enum logic {
+    MODE_OPEN    = 1'b0,
+    MODE_ORDERED = 1'b1
   } mode_e;
 
   typedef enum logic [1:0] {
@@ -152,6 +151,7 @@ package phk_pkg;
     logic [CLASS_W-1:0] cls;
     logic [SEQ_W-1:0]   seq;
     logic [LEN_W-1:0]   len;
+    logic               epoch;
     mode_e              mode;
     route_t             route;
   } header_t;
