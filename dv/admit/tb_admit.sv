@@ -62,6 +62,7 @@ module tb_admit;
     int unsigned cls;
     int unsigned seq;
     mode_e       mode;
+    bit          epoch;
     longint      cycle;
   } head_t;
 
@@ -222,7 +223,7 @@ module tb_admit;
         ack_max = 60;
         num_packets = 10000;
       end
-      "fence", "fence_pair", "drain", "reset_edge", "pending_lost": begin
+      "fence", "fence_pair", "drain", "reset_edge", "pending_lost", "epoch": begin
         directed = 1'b1;
         auto_ack = 1'b0;
         faults_allowed = 1'b1;
@@ -370,6 +371,7 @@ module tb_admit;
   header_t     link_hdr;
   ctrl_t       link_ctrl;
   int unsigned next_seq      [NODES][NUM_CLASSES];
+  bit          epoch_model   [NODES][NUM_CLASSES];
   int unsigned packets_out;
   int unsigned flits_out;
   head_t       heads         [$];
@@ -442,6 +444,7 @@ module tb_admit;
       used_model[node] = 0;
     end
     foreach (next_seq[node, cls]) next_seq[node][cls] = 0;
+    foreach (epoch_model[node, cls]) epoch_model[node][cls] = 1'b0;
   endtask
 
   initial begin
@@ -485,10 +488,14 @@ module tb_admit;
             fail($sformatf("flow %0d.%0d sent number %0d where %0d is next", dest, cls,
                            link_hdr.seq, next_seq[dest][cls]));
           end
+          if (link_hdr.epoch != epoch_model[dest][cls]) begin
+            fail($sformatf("flow %0d.%0d sent epoch %0d where it has %0d", dest, cls,
+                           link_hdr.epoch, epoch_model[dest][cls]));
+          end
           next_seq[dest][cls] = (next_seq[dest][cls] + 1) % (1 << SEQ_W);
           packets_out++;
           head_cycle.push_back(cycle);
-          heads.push_back('{dest, cls, link_hdr.seq, link_hdr.mode, cycle});
+          heads.push_back('{dest, cls, link_hdr.seq, link_hdr.mode, link_hdr.epoch, cycle});
           if (head_presented.size() == 0) fail("head on the link that was never accepted");
           late = int'(EPOCH_W'(link.flit.birth - time_epoch(TIME_W'(head_presented.pop_front()))));
           if (late > stamp_late_max) stamp_late_max = late;
@@ -504,7 +511,10 @@ module tb_admit;
 
       // A flow reset reaches the heads decided from the cycle after it, so the head of its
       // own cycle, on the link now, still took the old numbering.
-      if (reset_pending) next_seq[reset_pending_flow / NUM_CLASSES][reset_pending_flow % NUM_CLASSES] = 0;
+      if (reset_pending) begin
+        next_seq[reset_pending_flow / NUM_CLASSES][reset_pending_flow % NUM_CLASSES] = 0;
+        epoch_model[reset_pending_flow / NUM_CLASSES][reset_pending_flow % NUM_CLASSES] ^= 1'b1;
+      end
       reset_pending = flow_reset_drive.valid && flow_reset_drive.src == NODE_W'(NODE_ID)
           && int'(flow_reset_drive.dest) < NODES;
       reset_pending_flow = int'(flow_reset_drive.dest) * NUM_CLASSES + int'(flow_reset_drive.cls);
@@ -709,6 +719,7 @@ module tb_admit;
   `include "tb_admit_space.svh"
   `include "tb_admit_fence.svh"
   `include "tb_admit_traffic.svh"
+  `include "tb_admit_epoch.svh"
 
   initial begin
     wait (rst_n === 1'b1);

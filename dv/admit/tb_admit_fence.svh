@@ -651,6 +651,7 @@
       "drain": run_drain();
       "reset_edge": run_reset_edge();
       "pending_lost": run_pending_lost();
+      "epoch": run_epoch();
       default: fail($sformatf("no directed test %s", test_name));
     endcase
     repeat (20) @(negedge clk);

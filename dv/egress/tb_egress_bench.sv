@@ -308,6 +308,7 @@ module tb_egress_bench
           cls: CLASS_W'(p.cls),
           seq: SEQ_W'(p.seq),
           len: LEN_W'(p.len),
+          epoch: p.epoch,
           mode: p.mode,
           route: '0
       };
@@ -936,6 +937,7 @@ module tb_egress_bench
   `include "tb_egress_lost.svh"
   `include "tb_egress_lost_landing.svh"
   `include "tb_egress_order.svh"
+  `include "tb_egress_epoch.svh"
 
   // discard entered by port disable, or by a sink that stops behind a packet of source 3
   task automatic enter_discard(bit by_stall);
@@ -1501,6 +1503,10 @@ module tb_egress_bench
         "lost_landing": test_lost_landing();
         "late_error_tail": test_late_error_tail();
         "wait_at_exit": test_wait_at_exit();
+        "duplicate_number": test_duplicate_number();
+        "stale_head": test_stale_head();
+        "stale_beside_promotion": test_stale_beside_promotion();
+        "reset_at_decision": test_reset_at_decision();
         default: model.fail($sformatf("unknown test %s", test));
       endcase
       finish_test();

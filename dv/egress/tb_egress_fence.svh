@@ -65,6 +65,7 @@
     @(posedge clk);
     cfg.flow_reset <= '{valid: !fence, src: NODE_W'(src), dest: NODE_W'(NODE_ID),
                         cls: CLASS_W'(cls), fence: fence};
+    if (!fence) model.epoch[tb_model::key(src, cls)] ^= 1'b1;
     @(posedge clk);
     cfg.flow_reset <= '0;
   endtask

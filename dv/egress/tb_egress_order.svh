@@ -159,6 +159,7 @@
     cfg.flow_reset = '{valid: 1'b1, src: NODE_W'(src), dest: NODE_W'(NODE_ID), cls: CLASS_W'(cls),
                        fence: 1'b0};
     model.next_seq[tb_model::key(src, cls)] = 0;
+    model.epoch[tb_model::key(src, cls)] ^= 1'b1;
     @(negedge clk);
     cfg.flow_reset = '0;
   endtask
