@@ -25,7 +25,7 @@ package phk_formal_pkg;
     logic xy_hop;
     xy_hop = escape_kind || xy_only;
     legal = (route.dx != dir_e'(2'b11)) && (route.dy != dir_e'(2'b11)) &&
-        (mode != mode_e'(2'b11)) && ((mode != MODE_ORDERED) || escape_kind);
+        ((mode != MODE_ORDERED) || escape_kind);
     case (port)
       int'(PORT_LOCAL): legal = legal && ((mode == MODE_ORDERED) == escape_kind);
       int'(PORT_EAST): legal = legal && (route.dx != DIR_PLUS);

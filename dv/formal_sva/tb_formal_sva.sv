@@ -229,7 +229,7 @@ module tb_formal_sva;
     do begin
       route.dx = dir_e'($urandom_range(2, 0));
       route.dy = dir_e'($urandom_range(2, 0));
-      mode = mode_e'($urandom_range(2, 0));
+      mode = mode_e'($urandom_range(1, 0));
     end while (!arrival_legal(
         port, escape_kind, route, mode, cfg.xy_only
     ));

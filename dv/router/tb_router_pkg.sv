@@ -190,6 +190,7 @@ package tb_router_pkg;
     rand int unsigned dest_y;
     rand int unsigned cls;
     rand mode_e mode;
+    rand bit epoch;
     rand int unsigned len;
     rand bit on_escape;
     rand bit error_tail;
@@ -234,9 +235,8 @@ package tb_router_pkg;
     }
     constraint mode_c {
       mode dist {
-        MODE_OPEN := 4,
-        MODE_ORDERED := 3,
-        MODE_RESERVED := 3
+        MODE_OPEN := 7,
+        MODE_ORDERED := 3
       };
     }
     constraint error_c {
@@ -265,6 +265,7 @@ package tb_router_pkg;
       h.cls   = CLASS_W'(cls);
       h.seq   = SEQ_W'(id);
       h.len   = LEN_W'(len);
+      h.epoch = epoch;
       h.mode  = mode;
       h.route = (port_after < 0) ? route_at(dest, HERE_X, HERE_Y) : route_after(dest, port_after);
       return h;
