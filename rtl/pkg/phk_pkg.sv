@@ -103,9 +103,9 @@ package phk_pkg;
     FLIT_HEAD_TAIL = 2'b11
   } flit_type_e;
 
-  typedef enum logic [1:0] {
-    MODE_OPEN    = 2'd0,
-    MODE_ORDERED = 2'd1
+  typedef enum logic {
+    MODE_OPEN    = 1'b0,
+    MODE_ORDERED = 1'b1
   } mode_e;
 
   typedef enum logic [1:0] {
@@ -134,6 +134,7 @@ package phk_pkg;
     logic [CLASS_W-1:0] cls;
     logic [SEQ_W-1:0]   seq;
     logic [LEN_W-1:0]   len;
+    logic               epoch;
     mode_e              mode;
     route_t             route;
   } header_t;
