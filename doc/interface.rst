@@ -1401,8 +1401,11 @@ number 0, every count 0, expected number 0), toggles the epoch of the flow at
 both ends, retires every packet of the flow that waits at the destination,
 and clears both fences of the flow. Each
 packet retired so sends its acknowledgement, counts in ``TX_DISCARDS`` and
-raises ``EGRESS_DROP`` (``PORT_DISABLED`` at a disabled port), so no packet
-that arrived before the reset keeps its pages. The write takes effect at both
+raises ``EGRESS_DROP`` (``PORT_DISABLED`` at a disabled port). Such a packet
+is retired through the ready queue of its class, so it frees its pages and
+sends its acknowledgement when the reader reaches it, after the packets
+appended before it have left. At a port whose sink has stopped with
+``STALL_LIMIT`` 0 it keeps its pages until the sink runs again. The write takes effect at both
 tiles in the same cycle, no later than 8 cycles after the end of its access
 phase, and a damaged word of the flow is ignored from then on until it is
 written again. A write that names a source or a destination not below
@@ -1913,3 +1916,11 @@ Known limitations
   a later ``FLOW_RESET`` of the flow retires it. While it waits, bit ``d`` of
   ``DRAINED`` of its source reads 0. The procedure of `Flow reset`_ (fence,
   ``DRAINED``, reset) never meets this case.
+* The epoch bits of the flows are held in flops without a code. An upset in
+  one makes every later packet of its flow stale at the destination, retired
+  with ``PROTOCOL``, until ``rst_n``, because a ``FLOW_RESET`` toggles both
+  ends and keeps them apart.
+* A header lost in both copies at the landing buffer is used as read. A wrong
+  epoch or number there retires the packet as stale or behind, or lets it
+  wait, and the later packets of its flow then wait for the lost number until
+  a ``FLOW_RESET`` of the flow.
