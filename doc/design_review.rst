@@ -2900,3 +2900,119 @@ proposal.
      - minor
      - Adopted as the flow epoch (rows E-1 to E-10).
      - as rows E-1 to E-10
+
+Rows E-1 to E-10 come from a review of the flow epoch, which replaced the
+wait limit. Every flow has a 1-bit epoch at both ends, toggled by each
+``FLOW_RESET`` at both tiles in one cycle and carried in the header bit that
+the mode field no longer uses, and the egress retires a head of another epoch
+at its decision. The review worked from the interface specification and the
+proposal, read the admission and egress decide RTL for the reset cycle, ran an
+exhaustive state model of one flow (any delivery order, waiting and due
+packets, promotions after any delay, resets and both fences, space counted in
+packets) in eleven configurations, and ran three cases of its own in copies
+of the egress unit bench at both builds. The model and the copies were not
+kept in the tree. Rows E-1 to E-6 are faults, and rows E-7 to E-10 are minor
+points and a holding case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - E-1
+     - A head in sequence beside a due packet of the same number. After two
+       resets or a fault an old packet numbered 1 waits at expected number
+       0. The new packet 0 is appended and the old packet becomes due, and
+       the new packet 1 is decided before the promotion turn comes, so it is
+       appended too. The promotion then writes the expected number 2 after
+       the decisions had moved it to 4, and every later packet waits. Shown
+       on the RTL of that time.
+     - major
+     - Fixed. A head whose number is held by a packet of its flow that
+       waits, is due or is being promoted is retired as behind at its
+       decision, so one packet per number is appended and a promotion moves
+       the expected number on by exactly one.
+     - egress ``duplicate_number``, ``duplicate_number_mesh8`` and
+       ``stale_beside_promotion`` (both builds), checker properties
+       ``number_taken_once`` and ``promote_moves_forward``
+   * - E-2
+     - Two resets of one flow while a packet sent before both is still in
+       the mesh return the epoch to that packet's value. In the 4x4 build a
+       288-flit packet of flow 0 to 15 numbered 9 lands after two resets 200
+       cycles apart and waits with 72 pages, 60 of them leased. The next
+       288-flit head of port 0 cannot be covered by any grant, so it waits
+       for good with TREADY low, and a request of another source at port 15
+       for more than 14 pages holds the grant unit for good.
+     - major
+     - Fixed by the reset guard. A ``FLOW_RESET`` naming source ``s`` and
+       destination ``d`` is refused with ``PSLVERR`` while an earlier reset
+       from ``s`` to ``d`` has not drained, so no packet survives two resets
+       in the mesh.
+     - csr guard tests and top ``reset_guard`` (see the verification plan)
+   * - E-3
+     - A head decided at the source in the cycle of the reset keeps the old
+       number. If it carried the toggled epoch, one reset would bring the
+       bug back.
+     - minor
+     - Fixed. Such a head carries the epoch of the numbering its number came
+       from, and the destination retires it as stale.
+     - admission ``epoch`` and ``epoch_seed2``
+   * - E-4
+     - The expected number is read one cycle before the decision and a reset
+       in between is forwarded. An epoch read at the same stage would meet a
+       head selected in the reset cycle with the old epoch and the new
+       expected number.
+     - minor
+     - Fixed. A registered compare covers a reset in the cycle before the
+       decision, and a head decided in the reset cycle is judged by the epoch
+       and number from before the reset.
+     - egress ``reset_at_decision`` and ``reset_before_decision`` (both
+       builds)
+   * - E-5
+     - Packets retired by a reset or a fence leave through the ready queue of
+       their class, behind packets that a stopped sink never takes, so with
+       ``STALL_LIMIT`` 0 their pages and acknowledgements wait. The
+       specification said that no such packet keeps its pages.
+     - minor
+     - The specification now says that they leave when the reader reaches
+       them. Only sources that send to the stopped port wait, as Known
+       limitations already say of a stopped sink.
+     - the review's probe, not kept in the tree
+   * - E-6
+     - The 2-bit mode field is compared with ``MODE_ORDERED`` in the router,
+       the admission checker, the formal arrival rule and the router bench,
+       so an ordered head with epoch 1 would be routed as open.
+     - major
+     - Fixed. ``epoch`` and ``mode`` are separate 1-bit fields of the
+       header, and every user reads ``mode`` alone.
+     - router bench (heads drawn with both epochs), formal arrival rule
+   * - E-7
+     - The epoch flops carry no code. An upset makes every later packet of
+       its flow stale until ``rst_n``.
+     - minor
+     - Listed in Known limitations.
+     - none
+   * - E-8
+     - The order of a lost expected-number word and a stale head at one
+       decision was not stated.
+     - minor
+     - Fixed. A fenced flow is checked first.
+     - egress fence cases with a stale head
+   * - E-9
+     - Acknowledgements of old packets. They never write the sequence word,
+       the outstanding count of a flow returns to 0 once traffic drains, and
+       the space part is exact.
+     - holds
+     - holds, by the argument of the case.
+     - top ``unfenced_load_seed1`` to ``_seed6``
+   * - E-10
+     - A header lost in both copies is used unrepaired at landing, so a wrong
+       epoch retires the packet as stale and leaves a gap in its flow, as a
+       wrong number already did.
+     - minor
+     - Listed in Known limitations.
+     - none
