@@ -3001,7 +3001,8 @@ points and a holding case.
        decision was not stated.
      - minor
      - Fixed. A fenced flow is checked first.
-     - egress fence cases with a stale head
+     - none yet; no bench case meets a lost expected-number word at a
+       stale head
    * - E-9
      - Acknowledgements of old packets. They never write the sequence word,
        the outstanding count of a flow returns to 0 once traffic drains, and
