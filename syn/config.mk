@@ -36,7 +36,10 @@ PARAMS_fabric = MESH_X $(MESH) MESH_Y $(MESH)
 # them in the 8x8 build.
 EGRESS_UNITS = landing decide writer pages desc reader output grant
 $(foreach unit,$(EGRESS_UNITS),$(eval LISTS_egress_$(unit) = rtl/egress/egress.f))
-PARAMS_egress_decide = NODES 64
+# The decide unit keeps a flow and number compare, a waiting flag and a promotion request per
+# descriptor, and with all 128 it is past the 40,000 cells of a whole layout, so it is laid
+# out with 64 descriptors.
+PARAMS_egress_decide = NODES 64 DESCS 64
 PARAMS_egress_grant = NODES 64
 # The egress list does not hold the grant unit, so it is named here as well. The
 # class queues are inside the reader and are laid out with it.

@@ -3,10 +3,12 @@ module phk_egress_decide
   import phk_egress_pkg::*;
 #(
     parameter int unsigned NODES = 16,
+    parameter int unsigned DESCS = DESCRIPTORS,
     localparam int unsigned SOURCE_W = $clog2(NODES),
     localparam int unsigned FLOWS = NODES * NUM_CLASSES,
     localparam int unsigned FLOW_W = $clog2(FLOWS),
-    localparam int unsigned COUNT_W = $clog2(DESCRIPTORS + 1)
+    localparam int unsigned INDEX_W = $clog2(DESCS),
+    localparam int unsigned COUNT_W = $clog2(DESCS + 1)
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -49,14 +51,14 @@ module phk_egress_decide
   logic [FLOWS-1:0] epoch_q;
 
   // per descriptor: free, flow, length and number, and the waiting state
-  logic [DESCRIPTORS-1:0] free_q;
-  logic [FLOW_W-1:0] flow_q[DESCRIPTORS];
-  logic [LEN_W-1:0] len_q[DESCRIPTORS];
-  logic [SEQ_W-1:0] seq_q[DESCRIPTORS];
-  logic [DESCRIPTORS-1:0] waiting_q;
-  logic [DESCRIPTORS-1:0] due_q;
-  logic [DESCRIPTORS-1:0] flush_q;
-  logic [DESCRIPTORS-1:0] flush_fenced_q;
+  logic [DESCS-1:0] free_q;
+  logic [FLOW_W-1:0] flow_q[DESCS];
+  logic [LEN_W-1:0] len_q[DESCS];
+  logic [SEQ_W-1:0] seq_q[DESCS];
+  logic [DESCS-1:0] waiting_q;
+  logic [DESCS-1:0] due_q;
+  logic [DESCS-1:0] flush_q;
+  logic [DESCS-1:0] flush_fenced_q;
 
   // heads waiting at the front of their vc
   landing_entry_t [NUM_VCS-1:0] head;
@@ -88,7 +90,7 @@ module phk_egress_decide
   logic promote_valid_q;
   logic promote_flush_q;
   logic promote_fenced_q;
-  logic [DESC_W-1:0] promote_desc_q;
+  logic [INDEX_W-1:0] promote_desc_q;
   logic [FLOW_W-1:0] promote_flow_q;
   logic [SEQ_W-1:0] promote_seq_q;
 
@@ -96,7 +98,7 @@ module phk_egress_decide
   logic promote_hold;
   logic promote_active;
   logic take;
-  logic [DESC_W-1:0] free_desc;
+  logic [INDEX_W-1:0] free_desc;
   logic free_any;
   logic [SEQ_W-1:0] expected;
   logic [SEQ_W-1:0] distance;
@@ -107,7 +109,7 @@ module phk_egress_decide
   logic [FLOW_W-1:0] reset_last_flow_q;
   logic flow_epoch;
   logic stale;
-  logic [DESCRIPTORS-1:0] same_number;
+  logic [DESCS-1:0] same_number;
   logic duplicate;
   logic numbered;
   logic in_sequence;
@@ -133,7 +135,7 @@ module phk_egress_decide
 
   // acknowledgement queue head
   logic ack_pop;
-  logic [DESC_W-1:0] ack_head;
+  logic [INDEX_W-1:0] ack_head;
   logic ack_empty;
 
   assign discard = port.discard;
@@ -261,7 +263,7 @@ module phk_egress_decide
   // Only one packet per number of a flow is ever appended, so a head that meets a waiting,
   // due or promoted packet of its flow with its number is retired as behind.
   always_comb begin
-    for (int d = 0; d < DESCRIPTORS; d++) begin
+    for (int d = 0; d < DESCS; d++) begin
       same_number[d] = (waiting_q[d] || due_q[d]) && (flow_q[d] == flow) &&
           (seq_q[d] == hdr_q.seq);
     end
@@ -288,8 +290,8 @@ module phk_egress_decide
 
   always_comb begin
     free_desc = '0;
-    for (int d = DESCRIPTORS - 1; d >= 0; d--) begin
-      if (free_q[d]) free_desc = DESC_W'(d);
+    for (int d = DESCS - 1; d >= 0; d--) begin
+      if (free_q[d]) free_desc = INDEX_W'(d);
     end
   end
 
@@ -306,10 +308,10 @@ module phk_egress_decide
 
   assign admit.valid = take;
   assign admit.vc = select_vc_q;
-  assign admit.desc = free_desc;
+  assign admit.desc = DESC_W'(free_desc);
   assign admit.store = store;
   assign init.valid = take && store;
-  assign init.desc = free_desc;
+  assign init.desc = DESC_W'(free_desc);
   assign init.pages = pages_q;
   assign init.src = hdr_q.src;
   assign init.cls = hdr_q.cls;
@@ -355,17 +357,17 @@ module phk_egress_decide
   logic promote_reset;
   logic [SEQ_W-1:0] head_after;
   logic [SEQ_W-1:0] promote_after;
-  logic [DESCRIPTORS-1:0] head_match;
-  logic [DESCRIPTORS-1:0] chain_match;
-  logic [DESCRIPTORS-1:0] chain_first;
-  logic [DESCRIPTORS-1:0] reset_match;
-  logic [DESCRIPTORS-1:0] fence_match;
-  logic [DESCRIPTORS-1:0] turn_request;
-  logic [DESCRIPTORS-1:0] turn_grant;
+  logic [DESCS-1:0] head_match;
+  logic [DESCS-1:0] chain_match;
+  logic [DESCS-1:0] chain_first;
+  logic [DESCS-1:0] reset_match;
+  logic [DESCS-1:0] fence_match;
+  logic [DESCS-1:0] turn_request;
+  logic [DESCS-1:0] turn_grant;
   logic chain;
-  logic [DESC_W-1:0] chain_desc;
-  logic [DESC_W-1:0] turn_desc;
-  logic [DESC_W-1:0] next_desc;
+  logic [INDEX_W-1:0] chain_desc;
+  logic [INDEX_W-1:0] turn_desc;
+  logic [INDEX_W-1:0] next_desc;
   logic next_valid;
   logic next_flush;
   logic next_fenced;
@@ -381,7 +383,7 @@ module phk_egress_decide
   assign promote_after = promote_seq_q + 1'b1;
 
   always_comb begin
-    for (int d = 0; d < DESCRIPTORS; d++) begin
+    for (int d = 0; d < DESCS; d++) begin
       head_match[d] = waiting_q[d] && (flow_q[d] == flow) && (seq_q[d] == head_after);
       chain_match[d] = waiting_q[d] && (flow_q[d] == promote_flow_q) &&
           (seq_q[d] == promote_after);
@@ -396,16 +398,16 @@ module phk_egress_decide
   always_comb begin
     chain_desc = '0;
     turn_desc  = '0;
-    for (int d = 0; d < DESCRIPTORS; d++) begin
-      if (chain_first[d]) chain_desc = chain_desc | DESC_W'(d);
-      if (turn_grant[d]) turn_desc = turn_desc | DESC_W'(d);
+    for (int d = 0; d < DESCS; d++) begin
+      if (chain_first[d]) chain_desc = chain_desc | INDEX_W'(d);
+      if (turn_grant[d]) turn_desc = turn_desc | INDEX_W'(d);
     end
   end
 
   assign turn_request = due_q | flush_q;
 
   phk_rr_arb #(
-      .N(DESCRIPTORS)
+      .N(DESCS)
   ) u_turn_arb (
       .clk   (clk),
       .rst_n (rst_n),
@@ -499,7 +501,7 @@ module phk_egress_decide
       end
 
       // waiting packets become due, and are retired by a fence or a flow reset
-      for (int d = 0; d < DESCRIPTORS; d++) begin
+      for (int d = 0; d < DESCS; d++) begin
         logic due_set;
         logic flush_set;
         logic fence_set;
@@ -568,7 +570,7 @@ module phk_egress_decide
         drop: 1'b0,
         fenced: 1'b0,
         len: hdr_q.len,
-        desc: free_desc
+        desc: DESC_W'(free_desc)
     };
     entry_q[1] <= '{
         bypass: 1'b0,
@@ -576,7 +578,7 @@ module phk_egress_decide
         drop: !promote_append || discard,
         fenced: promote_fenced_q,
         len: len_q[promote_desc_q],
-        desc: promote_desc_q
+        desc: DESC_W'(promote_desc_q)
     };
   end
 
@@ -589,11 +591,11 @@ module phk_egress_decide
   // length kept per descriptor. A packet retired at its decision and a packet finished by the
   // reader can join in one cycle.
   logic [1:0] ack_push_q;
-  logic [1:0][DESC_W-1:0] ack_push_desc_q;
+  logic [1:0][INDEX_W-1:0] ack_push_desc_q;
   // verilator lint_off UNUSEDSIGNAL
   // the queue is never read ahead, and its count is for the checker
   logic ack_next_valid;
-  logic [DESC_W-1:0] ack_next;
+  logic [INDEX_W-1:0] ack_next;
   logic [COUNT_W-1:0] ack_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -606,12 +608,12 @@ module phk_egress_decide
   end
 
   always_ff @(posedge clk) begin
-    ack_push_desc_q <= {retire.desc, free_desc};
+    ack_push_desc_q <= {INDEX_W'(retire.desc), free_desc};
   end
 
   phk_egress_queue #(
-      .WIDTH (DESC_W),
-      .DEPTH (DESCRIPTORS),
+      .WIDTH (INDEX_W),
+      .DEPTH (DESCS),
       .PUSHES(2)
   ) u_acks (
       .clk       (clk),

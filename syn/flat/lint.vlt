@@ -20,3 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/egress/phk_egress.sv" -match "Signal is 
 // The output unit of the local port has no escape clamp, so it ignores the fair
 // share enable.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/router/phk_output_unit.sv" -match "Signal is not used: 'fair_on'"
+
+// The decide unit is laid out with 64 descriptors, so the top bit of a descriptor
+// number returned by the reader is always 0 there.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/phk_egress_retire_if.sv" -match "Bits of signal are not used: 'desc'[6]"

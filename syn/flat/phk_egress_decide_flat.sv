@@ -3,6 +3,7 @@ module phk_egress_decide_flat
   import phk_egress_pkg::*;
 #(
     parameter  int unsigned NODES    = 16,
+    parameter  int unsigned DESCS    = DESCRIPTORS,
     localparam int unsigned SOURCE_W = $clog2(NODES),
     localparam int unsigned FLOW_W   = $clog2(NODES * NUM_CLASSES)
 ) (
@@ -109,7 +110,8 @@ module phk_egress_decide_flat
   assign space_out_msg = space_out.msg;
 
   phk_egress_decide #(
-      .NODES(NODES)
+      .NODES(NODES),
+      .DESCS(DESCS)
   ) u_decide (
       .clk               (clk),
       .rst_n             (rst_n),
