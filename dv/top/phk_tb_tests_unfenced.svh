@@ -365,6 +365,7 @@
 
       // PROTOCOL alone raises irq from here
       clear_errors();
+      env.model.kind(ERR_PROTOCOL, 1);
       apb_write(REG_IRQ_MASK, 32'(1) << ERR_PROTOCOL);
       read_counter(dest, CNT_TX_DISCARDS, discards_before);
       waiting_irq_at = -1;
