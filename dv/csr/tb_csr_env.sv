@@ -61,6 +61,9 @@ module tb_csr_env
   logic            [             31:0]                                   model_flow_fence;
   bit                                                                    model_fence_due;
   longint unsigned                                                       fence_seen_cycle;
+  logic            [        NODES-1:0][        NODES-1:0]                settling;
+  logic            [        NODES-1:0]                                   model_pending;
+  longint unsigned                                                       reset_seen_cycle;
 
   // reports on their way to the status register, two stages
   logic            [NUM_ERR_KINDS-1:0]                                   pending_seen;
@@ -105,6 +108,14 @@ module tb_csr_env
   longint unsigned                                                       access_start;
   int unsigned                                                           most_waits;
   int unsigned                                                           report_percent;
+  bit                                                                    guard_answered;
+  int unsigned                                                           last_waits;
+  bit                                                                    back_to_back;
+  bit                                                                    guard_refuse;
+  int                                                                    guard_dest;
+  int unsigned                                                           guard_reads;
+  int unsigned                                                           polls_seen;
+  int unsigned                                                           refusals_seen;
 
   task automatic fail(string reason);
     $display("TEST FAILED: %0dx%0d: %s (cycle %0d)", MESH_X, MESH_Y, reason, cycle);
@@ -123,6 +134,10 @@ module tb_csr_env
     assign tile_cfg[node] = tiles[node].cfg;
   end
 
+  function automatic bit tile_drained_bit(int node, int dest);
+    return tile_drained[node][dest/32][dest%32];
+  endfunction
+
   // behavioural tiles answer a counter read after a random delay
   int unsigned answer_delay[NODES];
   int unsigned answer_index[NODES];
@@ -135,7 +150,21 @@ module tb_csr_env
         answer_delay[node] = 0;
       end else if (answer_delay[node] == 1) begin
         tile_ack[node] = 1'b1;
-        if (answer_index[node] >= NUM_COUNTERS) begin
+        if (answer_index[node] == READ_SETTLING) begin
+          tile_data[node] = 32'(|settling[node]);
+          if (settling[node] == '0) model_pending[node] = 1'b0;
+          polls_seen++;
+        end else if (answer_index[node] == READ_GUARD_LO || answer_index[node] == READ_GUARD_HI) begin
+          tile_data[node] = '0;
+          for (int dest = 0; dest < NODES; dest++) begin
+            if (dest / 32 == answer_index[node] - READ_GUARD_LO) begin
+              tile_data[node][dest%32] = settling[node][dest] && !tile_drained_bit(node, dest);
+            end
+          end
+          guard_answered = 1'b1;
+          guard_refuse = tile_data[node][guard_dest%32];
+          guard_reads++;
+        end else if (answer_index[node] >= NUM_COUNTERS) begin
           tile_data[node] = tile_drained[node][answer_index[node]-NUM_COUNTERS];
         end else begin
           tile_data[node] = tile_value[node][answer_index[node]];
@@ -228,6 +257,8 @@ module tb_csr_env
     model_flow_fence = '0;
     model_fence_due = 1'b0;
     fence_seen_cycle = 0;
+    settling = '0;
+    model_pending = '0;
     pending_seen = '0;
     pending_first = '0;
     pending_count = 0;
@@ -370,7 +401,18 @@ module tb_csr_env
       end
       if (model_clear_due) clears_seen++;
       model_clear_due = 1'b0;
-      if (model_flow_due) flow_resets_seen++;
+      for (int node = 0; node < NODES; node++) begin
+        for (int dest = 0; dest < NODES; dest++) begin
+          if (tile_drained_bit(node, dest)) settling[node][dest] = 1'b0;
+        end
+      end
+      if (model_flow_due) begin
+        flow_resets_seen++;
+        if (32'(model_flow_reset[5:0]) < NODES && 32'(model_flow_reset[13:8]) < NODES) begin
+          settling[model_flow_reset[5:0]][model_flow_reset[13:8]] = 1'b1;
+          model_pending[model_flow_reset[5:0]] = 1'b1;
+        end
+      end
       model_flow_due = 1'b0;
       if (model_fence_due) begin
         flow_fences_seen++;
@@ -382,7 +424,13 @@ module tb_csr_env
       for (int node = 0; node < NODES; node++) begin
         if (tile_request[node] === 1'b1) begin
           if (answer_delay[node] != 0) fail("second request to a tile");
-          if (node != request_node || tile_index[node] != request_index) begin
+          if (tile_index[node] == READ_SETTLING) begin
+            if (!model_pending[node]) fail($sformatf("poll of tile %0d with no reset pending", node));
+          end else if (tile_index[node] == READ_GUARD_LO || tile_index[node] == READ_GUARD_HI) begin
+            if (!model_pending[node]) fail($sformatf("guard read of tile %0d, not pending", node));
+          end
+          if (tile_index[node] != READ_SETTLING &&
+              (node != request_node || tile_index[node] != request_index)) begin
             fail($sformatf(
                  "request to tile %0d counter %0d, access is for %0d/%0d",
                  node,
@@ -392,7 +440,7 @@ module tb_csr_env
                  ));
           end
           // a drain status read reaches the tile only once a fence before it has settled there
-          if (tile_index[node] >= NUM_COUNTERS) begin
+          if (tile_index[node] == READ_DRAINED_LO || tile_index[node] == READ_DRAINED_HI) begin
             if (fence_seen_cycle != 0 && cycle - fence_seen_cycle < FENCE_SETTLE) begin
               fail($sformatf("drain status read %0d cycles after a fence command",
                              cycle - fence_seen_cycle));
@@ -415,7 +463,26 @@ module tb_csr_env
 
       // completing transfer
       if (apb.psel && apb.penable && apb.pready) begin
+        logic [31:0] named;
+        bit refuse;
         legal = mapped(apb.paddr, apb.pwrite, counter);
+        refuse = 1'b0;
+        last_waits = int'(cycle - access_start);
+
+        // a reset is refused exactly when its guard read found the flag set and not drained
+        if (apb.pwrite && apb.paddr == REG_FLOW_RESET) begin
+          named = lanes(model_flow_reset, apb.pwdata, apb.pstrb);
+          if (guard_answered) begin
+            refuse = guard_refuse;
+          end else if (32'(named[5:0]) < NODES && 32'(named[13:8]) < NODES &&
+                       settling[named[5:0]][named[13:8]] &&
+                       !tile_drained_bit(int'(named[5:0]), int'(named[13:8]))) begin
+            fail($sformatf("reset of %0d -> %0d taken unread while the flag is set", named[5:0],
+                           named[13:8]));
+          end
+          if (refuse) refusals_seen++;
+        end
+
         if (cycle - access_start > MAX_WAITS) begin
           fail($sformatf("%0d wait states for %h", cycle - access_start, apb.paddr));
         end
@@ -423,7 +490,7 @@ module tb_csr_env
         transfer_done = 1'b1;
         transfer_data = apb.prdata;
         transfer_error = apb.pslverr;
-        if (apb.pslverr !== !legal) begin
+        if (apb.pslverr !== (!legal || refuse)) begin
           fail($sformatf(
                "pslverr %b for %s of %h", apb.pslverr, apb.pwrite ? "write" : "read", apb.paddr));
         end
@@ -438,7 +505,7 @@ module tb_csr_env
           reads_checked++;
           if (apb.paddr == REG_ERR_LOG0 || apb.paddr == REG_IRQ_STATUS) errors_checked++;
         end
-        model_edge(apb.pwrite && legal, apb.paddr, apb.pwdata, apb.pstrb);
+        model_edge(apb.pwrite && legal && !refuse, apb.paddr, apb.pwdata, apb.pstrb);
       end else begin
         model_edge(1'b0, '0, '0, '0);
       end
@@ -462,6 +529,13 @@ module tb_csr_env
       request_node = int'((address - REG_DRAINED_BASE) / DRAINED_NODE_STRIDE);
       request_index = NUM_COUNTERS + int'(address[2]);
     end
+    if (write && address == REG_FLOW_RESET) begin
+      logic [31:0] named = lanes(model_flow_reset, data, strobe);
+      request_node = int'(named[5:0]);
+      guard_dest = int'(named[13:8]);
+      request_index = named[13] ? int'(READ_GUARD_HI) : int'(READ_GUARD_LO);
+    end
+    guard_answered = 1'b0;
     @(negedge clk);
     apb.penable = 1'b1;
     access_start = cycle + 1;
@@ -470,7 +544,7 @@ module tb_csr_env
     error = transfer_error;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
-    repeat ($urandom_range(2, 0)) @(negedge clk);
+    if (!back_to_back) repeat ($urandom_range(2, 0)) @(negedge clk);
   endtask
 
   task automatic write_register(logic [APB_ADDR_W-1:0] address, logic [31:0] data,
@@ -629,7 +703,11 @@ module tb_csr_env
     read_register(REG_ID, data);
     if (data !== {16'h504B, 8'(MESH_Y), 8'(MESH_X)}) fail($sformatf("ID reads %h", data));
 
-    // flow reset commands, whole and by byte lane, the last one naming a missing node
+    // flow reset commands, whole and by byte lane, the last one naming a missing node, with
+    // every named pair drained so that the guard takes them all
+    tile_drained[5][0][3] = 1'b1;
+    tile_drained[5][0][10] = 1'b1;
+    tile_drained[NODES-1][1][31] = 1'b1;
     write_register(REG_FLOW_RESET, 32'hFFFF_FFFF);
     write_register(REG_FLOW_RESET, 32'h0002_0305);
     write_register(REG_FLOW_RESET, 32'h0000_0A00, 4'b0010);
@@ -742,6 +820,148 @@ module tb_csr_env
     if (irq) fail("irq high with mask clear");
   endtask
 
+  // reset guard
+
+  function automatic logic [31:0] flow_word(int src, int dest, int cls);
+    return {14'd0, 2'(cls), 2'd0, 6'(dest), 2'd0, 6'(src)};
+  endfunction
+
+  // drain status of one pair, changed between transfers only
+  task automatic set_drained(int src, int dest, bit value);
+    tile_drained[src][dest/32][dest%32] = value;
+    @(negedge clk);
+  endtask
+
+  task automatic guard_write(int src, int dest, int cls, bit taken, string what,
+                             bit no_waits = 1'b0);
+    logic [31:0] previous;
+    logic [31:0] data;
+    int unsigned resets_before;
+    bit error;
+    read_register(REG_FLOW_RESET, previous);
+    resets_before = flow_resets_seen;
+    apb_transfer(1'b1, REG_FLOW_RESET, flow_word(src, dest, cls), 4'hF, data, error);
+    if (error == taken) begin
+      fail($sformatf("%s: reset of %0d -> %0d class %0d %s", what, src, dest, cls,
+                     error ? "refused" : "taken"));
+    end
+    if (no_waits && last_waits != 0) begin
+      fail($sformatf("%s: reset took %0d wait states", what, last_waits));
+    end
+    repeat (3) @(negedge clk);
+    if (flow_resets_seen != resets_before + int'(taken)) begin
+      fail($sformatf("%s: %0d flow reset commands reached the tiles", what,
+                     flow_resets_seen - resets_before));
+    end
+    read_register(REG_FLOW_RESET, data);
+    if (data !== (taken ? flow_word(src, dest, cls) : previous)) begin
+      fail($sformatf("%s: FLOW_RESET reads %h", what, data));
+    end
+  endtask
+
+  task automatic guard_directed();
+    int src = NODES - 2;
+    int dest = 2;
+    int other = NODES - 1;
+    int unsigned resets_before;
+    int unsigned refusals_before;
+    logic [31:0] data;
+    bit error;
+
+    // first reset with the flag clear
+    set_drained(src, dest, 1'b0);
+    set_drained(src, other, 1'b0);
+    guard_write(src, dest, 0, 1'b1, "first reset", 1'b1);
+
+    // refused while settling and not drained, other classes and the other destination
+    guard_write(src, dest, 0, 1'b0, "second reset");
+    guard_write(src, dest, 3, 1'b0, "reset of another class");
+    guard_write(src, other, 1, 1'b1, "reset of another destination");
+    guard_write(other, dest, 0, 1'b1, "reset of another source", 1'b1);
+
+    // the flag clears once the pair reads drained
+    set_drained(src, dest, 1'b1);
+    guard_write(src, dest, 0, 1'b1, "reset after drained");
+    guard_write(src, dest, 2, 1'b1, "reset while drained");
+
+    // once every flag of the source has cleared, a poll drops it and resets take no waits
+    set_drained(src, other, 1'b1);
+    set_drained(other, dest, 1'b1);
+    repeat (4 * NODES + 20) @(negedge clk);
+    if (model_pending[src] || model_pending[other]) fail("sources still pending after drained");
+    guard_write(src, dest, 1, 1'b1, "reset after the poll", 1'b1);
+
+    // back to back, the second write must see the flag set by the first
+    set_drained(src, dest, 1'b0);
+    repeat (4 * NODES + 20) @(negedge clk);
+    if (model_pending[src]) fail("source still pending before the back to back resets");
+    resets_before = flow_resets_seen;
+    refusals_before = refusals_seen;
+    back_to_back = 1'b1;
+    apb_transfer(1'b1, REG_FLOW_RESET, flow_word(src, dest, 0), 4'hF, data, error);
+    apb_transfer(1'b1, REG_FLOW_RESET, flow_word(src, dest, 1), 4'hF, data, error);
+    apb_transfer(1'b1, REG_FLOW_RESET, flow_word(src, dest, 0), 4'hF, data, error);
+    back_to_back = 1'b0;
+    repeat (3) @(negedge clk);
+    if (flow_resets_seen != resets_before + 1 || refusals_seen != refusals_before + 2) begin
+      fail("back to back resets: the first must be taken and the others refused");
+    end
+    set_drained(src, dest, 1'b1);
+    resets_before = flow_resets_seen;
+    back_to_back = 1'b1;
+    apb_transfer(1'b1, REG_FLOW_RESET, flow_word(src, dest, 0), 4'hF, data, error);
+    apb_transfer(1'b1, REG_FLOW_RESET, flow_word(src, dest, 1), 4'hF, data, error);
+    apb_transfer(1'b1, REG_FLOW_RESET, flow_word(other, dest, 1), 4'hF, data, error);
+    back_to_back = 1'b0;
+    repeat (3) @(negedge clk);
+    if (flow_resets_seen != resets_before + 3) fail("back to back resets of a drained pair refused");
+
+    // a destination or source beyond the mesh is taken and sets nothing
+    if (NODES < MAX_NODES) begin
+      guard_write(src, NODES, 0, 1'b1, "reset of a missing destination");
+      guard_write(NODES, dest, 0, 1'b1, "reset of a missing source", 1'b1);
+    end
+
+    // a lane write is guarded for the flow it names after the merge
+    set_drained(src, dest, 1'b0);
+    guard_write(src, dest, 0, 1'b1, "reset before the lane writes");
+    apb_transfer(1'b1, REG_FLOW_RESET, 32'h0001_0000, 4'b0100, data, error);
+    if (!error) fail("lane write naming a settling pair taken");
+    apb_transfer(1'b1, REG_FLOW_RESET, 32'h0000_0100 * (dest + 1), 4'b0010, data, error);
+    if (error) fail("lane write naming another destination refused");
+    set_drained(src, dest, 1'b1);
+  endtask
+
+  // Resets of a few pairs among counter and drain reads, while their drain status changes.
+  task automatic guard_random(int unsigned transfers);
+    int pairs[4][2];
+    logic [31:0] data;
+    bit error;
+    pairs = '{'{1, 2}, '{1, NODES - 1}, '{NODES - 1, 2}, '{0, NODES / 2}};
+    for (int index = 0; index < 4; index++) set_drained(pairs[index][0], pairs[index][1], 1'b0);
+    for (int unsigned index = 0; index < transfers; index++) begin
+      int pair = $urandom_range(3, 0);
+      int src = pairs[pair][0];
+      int dest = pairs[pair][1];
+      case ($urandom_range(9, 0))
+        0, 1, 2, 3: begin
+          back_to_back = ($urandom_range(3, 0) == 0);
+          apb_transfer(1'b1, REG_FLOW_RESET, flow_word(src, dest, $urandom_range(3, 0)), 4'hF,
+                       data, error);
+          back_to_back = 1'b0;
+        end
+        4: set_drained(src, dest, !tile_drained_bit(src, dest));
+        5: set_drained(src, dest, $urandom_range(3, 0) == 0);
+        6: read_register(APB_ADDR_W'(REG_DRAINED_BASE + DRAINED_NODE_STRIDE * src + 4 * (dest / 32)),
+                         data);
+        7: read_register(APB_ADDR_W'(REG_COUNTER_BASE + COUNTER_NODE_STRIDE * src +
+                                     4 * $urandom_range(NUM_COUNTERS - 1, 0)), data);
+        8: apb_transfer(1'b1, REG_FLOW_FENCE, flow_word(src, dest, 0), 4'hF, data, error);
+        default: repeat ($urandom_range(30, 1)) @(negedge clk);
+      endcase
+    end
+  endtask
+
   task automatic random_traffic(int unsigned transfers);
     logic [31:0] data;
     bit error;
@@ -773,6 +993,7 @@ module tb_csr_env
     end
     fence_seen_cycle = 0;
     most_waits = 0;
+    back_to_back = 1'b0;
     model_reset();
     repeat (3) @(negedge clk);
 
@@ -788,6 +1009,17 @@ module tb_csr_env
         apb.psel = 1'b0;
         apb.penable = 1'b0;
         directed();
+      end
+      "guard": begin
+        rst_n = 1'b1;
+        guard_directed();
+      end
+      "guard_random": begin
+        rst_n = 1'b1;
+        report_percent = 10;
+        guard_random(3000);
+        if (refusals_seen == 0 || polls_seen == 0) fail("no refusal or poll");
+        random_traffic(2000);
       end
       "random": begin
         rst_n = 1'b1;
@@ -827,7 +1059,10 @@ module tb_csr_env
     endcase
 
     if (reads_checked == 0) fail("no read checked");
-    if (test_name != "directed" && (requests_seen == 0 || errors_checked == 0)) begin
+    if (test_name inside {"guard", "guard_random"} && (guard_reads == 0 || refusals_seen == 0)) begin
+      fail("reset guard not exercised");
+    end
+    if (!(test_name inside {"directed", "guard"}) && (requests_seen == 0 || errors_checked == 0)) begin
       fail("counter reads or error registers not exercised");
     end
     if (test_name == "random" && clears_seen == 0) fail("counter clear not exercised");
@@ -840,6 +1075,8 @@ module tb_csr_env
         MESH_X, MESH_Y, reads_checked, requests_seen, errors_checked, clears_seen, flow_resets_seen);
     $display("%0dx%0d: flow fences %0d, drain status reads %0d (%0d held behind a fence), most wait states %0d",
              MESH_X, MESH_Y, flow_fences_seen, drained_reads, drained_after_fence, most_waits);
+    $display("%0dx%0d: guard reads %0d, refused resets %0d, polls %0d", MESH_X, MESH_Y, guard_reads,
+             refusals_seen, polls_seen);
     done = 1'b1;
   end
 

@@ -170,6 +170,88 @@ module tb_csr_tile
     end
   endtask
 
+  // reset guard of one source tile, against its own model
+  localparam int unsigned GUARD_NODES = 64;
+  localparam logic [NODE_W-1:0] GUARD_NODE = 6'd5;
+
+  logic                     guard_reset_valid;
+  logic [       NODE_W-1:0] guard_reset_src;
+  logic [       NODE_W-1:0] guard_reset_dest;
+  logic [  GUARD_NODES-1:0] guard_drained;
+  logic                     guard_read_valid;
+  logic [COUNTER_IDX_W-1:0] guard_read_index;
+  logic                     guard_read_ack;
+  logic [    COUNTER_W-1:0] guard_read_data;
+  logic [  GUARD_NODES-1:0] guard_model;
+  int unsigned              guard_checked;
+  int unsigned              guard_blocked_seen;
+
+  phk_reset_guard #(
+      .NODES(GUARD_NODES)
+  ) guard (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .node_id    (GUARD_NODE),
+      .reset_valid(guard_reset_valid),
+      .reset_src  (guard_reset_src),
+      .reset_dest (guard_reset_dest),
+      .drained    (guard_drained),
+      .read_valid (guard_read_valid),
+      .read_index (guard_read_index),
+      .read_ack   (guard_read_ack),
+      .read_data  (guard_read_data)
+  );
+
+  // the flag of a reset is set in its own cycle and cleared in any later cycle that reads drained
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      guard_model = '0;
+    end else begin
+      guard_model &= ~guard_drained;
+      if (guard_reset_valid && guard_reset_src == GUARD_NODE && 32'(guard_reset_dest) < GUARD_NODES) begin
+        guard_model[guard_reset_dest] = 1'b1;
+      end
+    end
+  end
+
+  task automatic guard_read(logic [COUNTER_IDX_W-1:0] index, output logic [COUNTER_W-1:0] value);
+    logic [GUARD_NODES-1:0] blocked;
+    guard_read_valid = 1'b1;
+    guard_read_index = index;
+    @(negedge clk);
+    guard_read_valid = 1'b0;
+    blocked = guard_model & ~guard_drained;
+    @(negedge clk);
+    if (guard_read_ack !== 1'b1) fail("guard read not answered in two cycles");
+    value = guard_read_data;
+    case (index)
+      READ_GUARD_LO: if (value !== blocked[31:0]) fail($sformatf("guard word 0 %h, expected %h", value, blocked[31:0]));
+      READ_GUARD_HI: if (value !== blocked[63:32]) fail($sformatf("guard word 1 %h, expected %h", value, blocked[63:32]));
+      default: if (value !== COUNTER_W'(|guard_model)) fail($sformatf("settling %0d, expected %0d", value, |guard_model));
+    endcase
+    if (blocked != '0) guard_blocked_seen++;
+    guard_checked++;
+  endtask
+
+  task automatic guard_round(int unsigned steps);
+    logic [COUNTER_W-1:0] value;
+    for (int unsigned step = 0; step < steps; step++) begin
+      guard_reset_valid = ($urandom_range(3, 0) == 0);
+      guard_reset_src = ($urandom_range(1, 0) == 0) ? GUARD_NODE : NODE_W'($urandom());
+      guard_reset_dest = NODE_W'($urandom_range(GUARD_NODES - 1, 0));
+      for (int dest = 0; dest < GUARD_NODES; dest++) begin
+        if ($urandom_range(15, 0) == 0) guard_drained[dest] = !guard_drained[dest];
+      end
+      case ($urandom_range(3, 0))
+        0: guard_read(READ_GUARD_LO, value);
+        1: guard_read(READ_GUARD_HI, value);
+        2: guard_read(READ_SETTLING, value);
+        default: @(negedge clk);
+      endcase
+    end
+    guard_reset_valid = 1'b0;
+  endtask
+
   task automatic clear_all();
     increment_percent = 0;
     repeat (8) @(negedge clk);
@@ -188,6 +270,12 @@ module tb_csr_tile
     csr.rd_valid = 1'b0;
     csr.rd_index = '0;
     drive_drained = '0;
+    guard_reset_valid = 1'b0;
+    guard_reset_src = '0;
+    guard_reset_dest = '0;
+    guard_drained = '0;
+    guard_read_valid = 1'b0;
+    guard_read_index = '0;
     increment_percent = 0;
     error_percent = 0;
     repeat (3) @(negedge clk);
@@ -205,14 +293,18 @@ module tb_csr_tile
         rst_n = 1'b1;
       end
       check_all();
+      guard_round(200);
       if ($urandom_range(2, 0) == 0) begin
         clear_all();
         check_all();
       end
     end
     if (reads_checked == 0 || (rounds > 3 && reports_checked == 0)) fail("nothing checked");
+    if (guard_checked == 0 || guard_blocked_seen == 0) fail("reset guard not checked");
     $display("tile counters: reads checked %0d, reports checked %0d", reads_checked,
              reports_checked);
+    $display("reset guard: reads checked %0d, %0d with a blocked pair", guard_checked,
+             guard_blocked_seen);
     done = 1'b1;
   end
 

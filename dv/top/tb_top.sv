@@ -148,6 +148,7 @@ module tb_top #(
   `include "phk_tb_tests_reset.svh"
   `include "phk_tb_tests_escape.svh"
   `include "phk_tb_tests_space.svh"
+  `include "phk_tb_tests_guard.svh"
 
   initial begin
     string name;
@@ -241,6 +242,7 @@ module tb_top #(
       "lone_source_medium": test_lone_source_medium();
       "stream_short": test_stream_short();
       "reset_at_drained": test_reset_at_drained();
+      "flow_reset_guard": test_flow_reset_guard();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");

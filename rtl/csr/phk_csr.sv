@@ -21,6 +21,8 @@ module phk_csr
   localparam logic [WORD_W-1:0] ID_VALUE = {ID_MAGIC, 8'(MESH_Y), 8'(MESH_X)};
   localparam int unsigned FENCE_SETTLE = 8;
   localparam int unsigned FENCE_WAIT_W = $clog2(FENCE_SETTLE + 1);
+  localparam int unsigned RESET_SETTLE = 4;
+  localparam int unsigned RESET_WAIT_W = $clog2(RESET_SETTLE + 1);
 
   // decode
   logic                                              access;
@@ -76,8 +78,26 @@ module phk_csr
   logic                                              fence_write;
   logic      [  FENCE_WAIT_W-1:0]                    fence_wait;
 
+  // reset guard
+  logic      [        NODE_W-1:0]                    reset_src;
+  logic      [        NODE_W-1:0]                    reset_dest;
+  logic                                              reset_in_mesh;
+  logic                                              reset_write;
+  logic                                              guard_read;
+  logic                                              reset_refused;
+  logic                                              reset_issue;
+  logic      [     MAX_NODES-1:0]                    settle_pending;
+  logic      [  RESET_WAIT_W-1:0]                    reset_wait;
+  logic      [        NODE_W-1:0]                    poll_node;
+  logic                                              poll_start;
+
   // counter read
   logic                                              read_start;
+  logic                                              read_wait;
+  logic      [        NODE_W-1:0]                    read_node;
+  logic      [ COUNTER_IDX_W-1:0]                    read_target;
+  logic                                              read_poll;
+  logic      [        NODE_W-1:0]                    read_source;
   logic      [         NODES-1:0]                    read_request;
   logic      [ COUNTER_IDX_W-1:0]                    read_index;
   logic                                              read_busy;
@@ -183,11 +203,22 @@ module phk_csr
   assign access_error = (apb.paddr[1:0] != 2'b00) || !(register_hit || tile_space) ||
       (apb.pwrite && read_only);
   assign counter_read = tile_space && !apb.pwrite && !access_error;
-  assign write_enable = access && apb.pwrite && !access_error;
+
+  // A FLOW_RESET write whose source may still hold a settling flag reads the guard word of the
+  // source first, and is refused when the flag of its destination is set and not drained.
+  assign reset_src = merged_flow[FLOW_RESET_SRC+:NODE_W];
+  assign reset_dest = merged_flow[FLOW_RESET_DEST+:NODE_W];
+  assign reset_in_mesh = (32'(reset_src) < NODES) && (32'(reset_dest) < NODES);
+  assign reset_write = apb.pwrite && (word_address == REG_FLOW_RESET) && !access_error;
+  assign guard_read = reset_write && reset_in_mesh && settle_pending[reset_src];
+  assign reset_refused = guard_read && read_data[reset_dest[4:0]];
+  assign read_wait = counter_read || guard_read;
 
   // reset gates the ready term directly, so an access in the first cycle after reset completes
-  assign apb.pready = rst_n && access && (!counter_read || read_done);
-  assign apb.pslverr = apb.pready && access_error;
+  assign apb.pready = rst_n && access && (!read_wait || read_done);
+  assign apb.pslverr = apb.pready && (access_error || reset_refused);
+  assign write_enable = apb.pready && apb.pwrite && !apb.pslverr;
+  assign reset_issue = write_enable && (word_address == REG_FLOW_RESET);
   assign apb.prdata = (apb.pwrite || access_error) ? '0 : tile_space ? read_data : register_data;
 
   // configuration registers
@@ -261,9 +292,9 @@ module phk_csr
       flow_reset_dest  <= '0;
       flow_reset_cls   <= '0;
     end else begin
-      flow_reset_valid <= write_enable && (word_address == REG_FLOW_RESET);
+      flow_reset_valid <= reset_issue;
       flow_fence_valid <= fence_write;
-      if (write_enable && (word_address == REG_FLOW_RESET)) begin
+      if (reset_issue) begin
         flow_reset_src  <= merged_flow[FLOW_RESET_SRC+:NODE_W];
         flow_reset_dest <= merged_flow[FLOW_RESET_DEST+:NODE_W];
         flow_reset_cls  <= merged_flow[FLOW_RESET_CLASS+:CLASS_W];
@@ -284,6 +315,43 @@ module phk_csr
       fence_wait <= FENCE_WAIT_W'(FENCE_SETTLE);
     end else if (fence_wait != '0) begin
       fence_wait <= fence_wait - 1'b1;
+    end
+  end
+
+  // Guard reads and polls wait until the flag of the last reset has been set at its tile.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_wait <= '0;
+    end else if (reset_issue) begin
+      reset_wait <= RESET_WAIT_W'(RESET_SETTLE);
+    end else if (reset_wait != '0) begin
+      reset_wait <= reset_wait - 1'b1;
+    end
+  end
+
+  // A source stays pending from a reset until a poll finds no settling flag there. Writes
+  // naming a source that is not pending take no wait states.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_pending <= '0;
+    end else begin
+      for (int node = 0; node < NODES; node++) begin
+        if (reset_issue && reset_in_mesh && (reset_src == NODE_W'(node))) begin
+          settle_pending[node] <= 1'b1;
+        end else if (read_busy && read_poll && (|tile_ack) && (read_source == NODE_W'(node)) &&
+                     !ack_data[0]) begin
+          settle_pending[node] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // poll cursor, one node per cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      poll_node <= '0;
+    end else if (poll_start || !settle_pending[poll_node]) begin
+      poll_node <= (32'(poll_node) == NODES - 1) ? '0 : poll_node + 1'b1;
     end
   end
 
@@ -315,9 +383,24 @@ module phk_csr
     assign first_in[node] = tiles[node].err_first;
   end
 
-  // tile read, one request in flight
-  assign read_start = access && counter_read && !read_busy && !read_done &&
-      !(drained_space && (fence_wait != '0));
+  // tile read, one request in flight, the register access ahead of a poll
+  assign read_start = access && read_wait && !read_busy && !read_done &&
+      !(drained_space && (fence_wait != '0)) && !(guard_read && (reset_wait != '0));
+  assign poll_start = settle_pending[poll_node] && !read_busy && !read_done &&
+      !(access && read_wait) && !reset_issue && (reset_wait == '0);
+
+  always_comb begin
+    if (poll_start) begin
+      read_node   = poll_node;
+      read_target = READ_SETTLING;
+    end else if (guard_read) begin
+      read_node   = reset_src;
+      read_target = reset_dest[5] ? READ_GUARD_HI : READ_GUARD_LO;
+    end else begin
+      read_node   = tile_node;
+      read_target = tile_index;
+    end
+  end
 
   always_comb begin
     ack_data = '0;
@@ -331,21 +414,27 @@ module phk_csr
       read_request <= '0;
       read_index <= '0;
       read_busy <= 1'b0;
+      read_poll <= 1'b0;
+      read_source <= '0;
       read_done <= 1'b0;
       read_data <= '0;
     end else begin
       read_request <= '0;
-      if (read_start) begin
+      if (read_start || poll_start) begin
         for (int node = 0; node < NODES; node++) begin
-          read_request[node] <= (tile_node == NODE_W'(node));
+          read_request[node] <= (read_node == NODE_W'(node));
         end
-        read_index <= tile_index;
-        read_busy  <= 1'b1;
+        read_index  <= read_target;
+        read_busy   <= 1'b1;
+        read_poll   <= poll_start;
+        read_source <= read_node;
       end
       if (read_busy && (|tile_ack)) begin
         read_busy <= 1'b0;
-        read_done <= 1'b1;
-        read_data <= ack_data;
+        if (!read_poll) begin
+          read_done <= 1'b1;
+          read_data <= ack_data;
+        end
       end
       if (apb.pready || !apb.psel) begin
         read_done <= 1'b0;

@@ -15,7 +15,11 @@ module phk_csr_checker
     input logic [     NODES-1:0] read_request,
     input logic                  read_busy,
     input logic                  read_done,
-    input logic [     NODES-1:0] tile_ack
+    input logic [     NODES-1:0] tile_ack,
+    input logic                  flow_reset_valid,
+    input logic [    NODE_W-1:0] flow_reset_src,
+    input logic [    NODE_W-1:0] flow_reset_dest,
+    input logic [ MAX_NODES-1:0] settle_pending
 );
 
   pready_low_in_reset :
@@ -41,6 +45,38 @@ module phk_csr_checker
 
   not_busy_and_done :
   assert property (@(posedge clk) disable iff (!rst_n) !(read_busy && read_done));
+
+  // reset guard
+  logic flow_reset_access;
+  logic flow_reset_taken;
+
+  assign flow_reset_access = pready && pwrite && (paddr == REG_FLOW_RESET);
+  assign flow_reset_taken  = flow_reset_access && !pslverr;
+
+  refused_reset_does_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_reset_access && pslverr |=> !flow_reset_valid);
+
+  reset_after_taken_write :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_reset_taken |=> flow_reset_valid);
+
+  reset_only_after_taken_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !flow_reset_taken |=> !flow_reset_valid);
+
+  reset_leaves_source_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_reset_valid && (32'(flow_reset_src) < NODES) && (32'(flow_reset_dest) < NODES)
+      |-> settle_pending[flow_reset_src]);
+
+  // a read that met a reset on its way would sample the guard before the flag is set
+  no_read_with_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_reset_valid |-> read_request == '0);
+
+  no_read_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_reset_valid |=> read_request == '0);
+
+  pending_only_in_mesh :
+  assert property (@(posedge clk) disable iff (!rst_n) (settle_pending >> NODES) == '0);
 
   // version and fair share registers
   logic version_access;
@@ -78,5 +114,9 @@ bind phk_csr phk_csr_checker #(
     .read_request(read_request),
     .read_busy(read_busy),
     .read_done(read_done),
-    .tile_ack(tile_ack)
+    .tile_ack(tile_ack),
+    .flow_reset_valid(flow_reset_valid),
+    .flow_reset_src(flow_reset_src),
+    .flow_reset_dest(flow_reset_dest),
+    .settle_pending(settle_pending)
 );

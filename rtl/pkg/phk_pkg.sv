@@ -425,6 +425,10 @@ package phk_pkg;
   // tile read indexes past the counters
   localparam logic [COUNTER_IDX_W-1:0] READ_DRAINED_LO = 5'd16;
   localparam logic [COUNTER_IDX_W-1:0] READ_DRAINED_HI = 5'd17;
+  // reset guard of the source tile, read by the register block alone
+  localparam logic [COUNTER_IDX_W-1:0] READ_GUARD_LO = 5'd18;
+  localparam logic [COUNTER_IDX_W-1:0] READ_GUARD_HI = 5'd19;
+  localparam logic [COUNTER_IDX_W-1:0] READ_SETTLING = 5'd20;
 
   localparam logic [15:0] ID_MAGIC = 16'h504B;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;

@@ -53,6 +53,9 @@ module phk_node
   cfg_t                 cfg;
   logic [   TIME_W-1:0] now;
   logic [MAX_NODES-1:0] drained;
+  logic                 guard_index;
+  logic                 guard_ack;
+  logic [COUNTER_W-1:0] guard_data;
 
   phk_axis_if #(.USER_W(S_TUSER_W)) s_axis ();
   phk_axis_if #(.USER_W(M_TUSER_W)) m_axis ();
@@ -80,6 +83,7 @@ module phk_node
   logic egress_reset_q;
   logic ack_router_reset_q;
   logic stats_reset_q;
+  logic guard_reset_q;
 
   (* keep *) always_ff @(posedge clk) tile_reset_q <= rst_n;
   (* keep *) always_ff @(posedge clk) ingress_reset_q <= rst_n;
@@ -88,6 +92,7 @@ module phk_node
   (* keep *) always_ff @(posedge clk) egress_reset_q <= rst_n;
   (* keep *) always_ff @(posedge clk) ack_router_reset_q <= rst_n;
   (* keep *) always_ff @(posedge clk) stats_reset_q <= rst_n;
+  (* keep *) always_ff @(posedge clk) guard_reset_q <= rst_n;
 
   // the entry register resets to the register block's reset values, so the first cycle after
   // reset already sees every port enabled
@@ -135,12 +140,16 @@ module phk_node
 
   assign csr.cfg = csr_cfg;
   assign csr.counters_clear = csr_counters_clear;
-  assign csr.rd_valid = csr_rd_valid;
   assign csr.rd_index = csr_rd_index;
-  assign csr_rd_ack = csr.rd_ack;
-  assign csr_rd_data = csr.rd_data;
   assign csr_err_seen = csr.err_seen;
   assign csr_err_first = csr.err_first;
+
+  // guard reads go to the reset guard, the rest to the counters
+  assign guard_index = (csr_rd_index == READ_GUARD_LO) || (csr_rd_index == READ_GUARD_HI) ||
+      (csr_rd_index == READ_SETTLING);
+  assign csr.rd_valid = csr_rd_valid && !guard_index;
+  assign csr_rd_ack = csr.rd_ack || guard_ack;
+  assign csr_rd_data = csr.rd_data | guard_data;
 
   // neighbour links, index is port - 1
   for (genvar port = 1; port < NUM_PORTS; port++) begin : gen_neighbour
@@ -246,6 +255,22 @@ module phk_node
       .egress_stat  (egress_stat),
       .admit_drained(drained),
       .csr          (csr)
+  );
+
+  phk_reset_guard #(
+      .NODES(NODES)
+  ) u_reset_guard (
+      .clk        (clk),
+      .rst_n      (guard_reset_q),
+      .node_id    (node_id),
+      .reset_valid(cfg.flow_reset.valid),
+      .reset_src  (cfg.flow_reset.src),
+      .reset_dest (cfg.flow_reset.dest),
+      .drained    (drained[NODES-1:0]),
+      .read_valid (csr_rd_valid && guard_index),
+      .read_index (csr_rd_index),
+      .read_ack   (guard_ack),
+      .read_data  (guard_data)
   );
 
 endmodule
