@@ -75,8 +75,10 @@ module phk_csr_checker
   no_read_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n) flow_reset_valid |=> read_request == '0);
 
-  pending_only_in_mesh :
-  assert property (@(posedge clk) disable iff (!rst_n) (settle_pending >> NODES) == '0);
+  if (NODES < MAX_NODES) begin : gen_beyond
+    pending_only_in_mesh :
+    assert property (@(posedge clk) disable iff (!rst_n) settle_pending[MAX_NODES-1:NODES] == '0);
+  end
 
   // version and fair share registers
   logic version_access;
