@@ -150,6 +150,7 @@ module tb_top #(
   `include "phk_tb_tests_space.svh"
   `include "phk_tb_tests_review.svh"
   `include "phk_tb_tests_unfenced.svh"
+  `include "phk_tb_tests_guard.svh"
 
   initial begin
     string name;
@@ -252,6 +253,7 @@ module tb_top #(
       "unfenced_stopped_sink": test_unfenced_stopped_sink();
       "unfenced_load": test_unfenced_load();
       "unfenced_stale": test_unfenced_stale();
+      "flow_reset_guard": test_flow_reset_guard();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
     $display("TEST PASSED");
