@@ -24,7 +24,7 @@ LISTS_router = rtl/router/router.f
 LISTS_egress = rtl/egress/egress.f
 LISTS_node = rtl/router/router.f rtl/admit/admit.f rtl/egress/egress.f \
              rtl/ingress/ingress.f
-FILES_node = rtl/top/phk_tile_stats.sv rtl/top/phk_node.sv
+FILES_node = rtl/top/phk_tile_stats.sv rtl/top/phk_reset_guard.sv rtl/top/phk_node.sv
 TOP_node = phk_node
 PARAMS_node = MESH_X $(MESH) MESH_Y $(MESH)
 LISTS_fabric = $(LISTS_node) rtl/csr/csr.f

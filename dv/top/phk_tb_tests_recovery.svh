@@ -152,7 +152,8 @@
 
   // Source s sends to d at load 0.7, three frames in four of class c and the rest of class
   // c + 1 (mod 4), every other source at 0.25 to uniform destinations, and FLOW_RESET names
-  // (s, d, c) four times without FLOW_FENCE. The reset flow is free from the first write.
+  // (s, d, c) four times without FLOW_FENCE. The reset flow is free from the first write, and a
+  // later write may be refused.
   task automatic test_flow_reset_unfenced();
     int unsigned src;
     int unsigned dest;
@@ -165,6 +166,7 @@
     int unsigned other_after;
     int unsigned other_delivered;
     phk_tb_frame frame;
+    phk_tb_apb_request reset_write;
 
     if (!$value$plusargs("src=%d", src)) src = $urandom_range(NODES - 1);
     if (!$value$plusargs("dest=%d", dest)) begin
@@ -209,9 +211,13 @@
     wait_cycles($urandom_range(900, 600));
     in_flight = env.scoreboard.flows[env.scoreboard.key(src, dest, cls)].size();
     env.scoreboard.free_flow_start(src, dest, cls);
+    // A write after the first is refused with PSLVERR while the pair has not drained.
     for (int i = 0; i < UNFENCED_RESETS; i++) begin
-      apb_write(REG_FLOW_RESET, flow_word);
-      $display("FLOW_RESET %05h written at cycle %0d", flow_word, env.now);
+      reset_write = new(1, REG_FLOW_RESET, flow_word);
+      apb_access(reset_write);
+      if (reset_write.slverr && i == 0) tb_fail("the first FLOW_RESET was refused");
+      $display("FLOW_RESET %05h written at cycle %0d, %s", flow_word, env.now,
+               reset_write.slverr ? "refused" : "taken");
       last_reset = env.now;
       if (i < UNFENCED_RESETS - 1) wait_cycles($urandom_range(250, 150));
     end
