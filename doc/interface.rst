@@ -1414,6 +1414,19 @@ written again. A write that names a source or a destination not below
 share it, and the space part of every acknowledgement is applied whatever the
 state of its flow.
 
+A write of ``FLOW_RESET`` naming ``(s, d, c)`` is refused while the settling
+flag of ``d`` at source ``s`` is set and bit ``d`` of ``DRAINED`` of node ``s``
+reads 0. The flag is set when a ``FLOW_RESET`` naming source ``s`` and
+destination ``d`` takes effect, in any class, and is cleared when bit ``d`` of
+``DRAINED`` of node ``s`` reads 1. ``rst_n`` clears every flag. A refused write
+completes with ``pslverr``. It changes nothing at any tile or in the register,
+raises no event and counts in no counter. A write that names a source or a
+destination not below ``NODES`` is never refused. A reset of one class of a
+pair therefore holds back a reset of any class of that pair until every packet
+from ``s`` to ``d`` sent before it has been acknowledged, so no packet is sent
+before two taken resets of its flow and decided after both. The procedure
+below never meets a refusal, because bit ``d`` reads 1 when step 4 writes.
+
 A write of ``FLOW_FENCE`` names a flow in the same way and fences it at its
 source, with the outcome given above for a flow fenced at the source. It
 raises no event, and every later frame of the flow is dropped at admission
@@ -1468,16 +1481,18 @@ admission after the reset has taken effect. Every packet of the flow sent
 before the reset has been delivered or retired by step 3, so none waits at
 the destination when the reset arrives.
 
-A reset can also be issued before bit ``d`` has read 1 after step 2, or
-without the fence of step 2. Packets of the flow sent before such a reset and
-decided after it are retired at their decision as stale (``PROTOCOL``), so
-none of them waits or holds pages past its decision. Their acknowledgements
-may find nothing outstanding at the source, or count for a packet sent after
-the reset, which changes only the routing mode of later packets. The outcome
-of the reset flow is otherwise free, no frame of its source waits at
-admission for any state the reset left, and other flows are not affected.
-Two such resets of one flow while a packet is in flight are an exception (see
-`Known limitations`_).
+A reset issued before bit ``d`` has read 1 after step 2, or without the
+fence of step 2, is taken only when the settling flag of ``(s, d)`` is clear,
+that is, when no reset of the pair has been taken since bit ``d`` last read 1.
+Packets of the flow sent before such a reset and decided after it are retired
+at their decision as stale (``PROTOCOL``), so none of them waits or holds
+pages past its decision. Their acknowledgements may find nothing outstanding
+at the source, or count for a packet sent after the reset, which changes only
+the routing mode of later packets. The outcome of the reset flow is otherwise
+free, no frame of its source waits at admission for any state the reset left,
+and other flows are not affected. A further reset of the pair is refused until
+bit ``d`` has read 1, and a source that keeps sending to ``d`` in any class can
+keep it at 0, so software that needs the reset uses the procedure.
 
 Stall and discard
 ~~~~~~~~~~~~~~~~~
@@ -1631,7 +1646,8 @@ Address     Name                    Access  Reset                             Co
 0x002C      ``ERR_LOG0``            RO, WC  0x00000000                        first error since the log was cleared
 0x0030      ``ERR_LOG1``            RO      0x00000000                        error reports since the log was cleared
 0x0034      ``FLOW_RESET``          RW      0x00000000                        ``[5:0]`` source, ``[13:8]`` destination,
-                                                                              ``[17:16]`` class, every write resets that flow
+                                                                              ``[17:16]`` class, every write that is not refused
+                                                                              resets that flow (see `Flow reset`_)
 0x0038      ``FLOW_FENCE``          RW      0x00000000                        fields as ``FLOW_RESET``, every write fences that
                                                                               flow at its source
 0x003C      ``VERSION``             RO      0x00010000                        ``[31:16]`` major version, ``[15:0]`` minor version
@@ -1655,9 +1671,10 @@ write, whatever the data and strobes, which also re-arms the capture.
 ``ERR_LOG1`` counts error reports and saturates at 0xFFFFFFFF. Counters are
 32 bits and wrap.
 
-``FLOW_RESET`` and ``FLOW_FENCE`` read back the value last written. Every
-write to either, whatever its strobes, acts on the flow that the register
-names after the write (see `Flow reset`_). After reset every bit of
+``FLOW_RESET`` and ``FLOW_FENCE`` read back the value last written, and a
+refused write leaves ``FLOW_RESET`` unchanged. Every write to either, whatever
+its strobes, acts on the flow that the register names after the write, and the
+guard of a ``FLOW_RESET`` write checks that flow (see `Flow reset`_). After reset every bit of
 ``DRAINED`` of an existing destination reads 1. Bits of destinations not below
 ``NODES`` read 0, so in the 4x4 build the second word of a node reads 0.
 
@@ -1799,14 +1816,32 @@ APB behaviour
 
    * - Access
      - Response
-   * - read of any register below 0x1000, or write of a writable one
+   * - read of any register below 0x1000, or write of a writable one other
+       than ``FLOW_RESET``
      - no wait states
+   * - write of ``FLOW_RESET`` naming a source and a destination below
+       ``NODES``
+     - no wait states while its source is not pending, otherwise up to 16
+       wait states, then taken, or refused as below
    * - read of a counter or of ``DRAINED`` of an existing node
      - up to 16 wait states, then the value
    * - write to ``ID``, ``ERR_LOG1``, ``VERSION``, a counter or ``DRAINED``
      - ``pslverr``, no wait states, no effect
    * - any address not in the map, including counters and ``DRAINED`` of nodes not below ``NODES`` and unaligned addresses
      - ``pslverr``, no wait states, no effect, ``prdata`` zero
+   * - write of ``FLOW_RESET`` while the settling flag of its pair is set and
+       the pair has not drained
+     - ``pslverr``, no effect
+
+A source is pending from a taken ``FLOW_RESET`` that names it until the
+register block has read its tile and found no settling flag set. It reads
+every pending source in turn while no register access waits for a tile, so a
+source is no longer pending within 4 * ``NODES`` + 4 cycles after its last
+flag cleared, plus the cycles in that time spent on register reads of counters
+or ``DRAINED``, on guarded ``FLOW_RESET`` writes, and 5 cycles after each taken
+``FLOW_RESET``. A taken write takes effect at both tiles in the same cycle, no
+later than 8 cycles after the end of its access phase, whatever its wait
+states.
 
 ``prdata`` is valid in the access phase in which ``pready`` is high and is zero
 for writes. ``pready`` is low during reset.
@@ -1843,8 +1878,13 @@ error report and a write of ``ERR_LOG0``                    the new report is ca
 reports from several tiles in one cycle                     lowest node captured, each counted in ``ERR_LOG1``
 counter increment and ``clear_counters``                    increment may be lost, free
 counter increment and a read of that counter                value before or after the increment, free
-``FLOW_RESET`` before the flow has drained                  packets sent before it retired as stale at their decision,
-                                                            outcome of the flow otherwise free
+``FLOW_RESET`` before the flow has drained                  refused while the pair settles from an earlier reset,
+                                                            otherwise packets sent before it retired as stale at their
+                                                            decision, outcome of the flow otherwise free
+``FLOW_RESET`` write and bit ``d`` of ``DRAINED`` becoming  taken or refused, free
+1 during its access
+``FLOW_RESET`` write straight after a taken one of the      the later write sees the flag set by the earlier one
+same pair
 head sent and a ``FLOW_RESET`` of its flow in one cycle     head keeps the number and epoch from before the reset, and is
                                                             retired as stale at the destination
 head decided and a ``FLOW_RESET`` of its flow in one cycle  head checked against the epoch and expected number from
@@ -1908,14 +1948,11 @@ Known limitations
   bounded only by conditions 2 and 3 of the progress bound.
 * ``ERR_LOG1`` counts reports, not events, and can be lower than the sum of
   the error counters.
-* Two ``FLOW_RESET`` writes of one flow while a packet sent before both is
-  still in the mesh return the epoch to the value that packet carries, so it
-  is compared with the new numbering. It can be retired as behind, or wait
-  with its pages until the new numbering reaches its number, when it is
-  appended and the new packet of that number is retired as behind, or until
-  a later ``FLOW_RESET`` of the flow retires it. While it waits, bit ``d`` of
-  ``DRAINED`` of its source reads 0. The procedure of `Flow reset`_ (fence,
-  ``DRAINED``, reset) never meets this case.
+* A ``FLOW_RESET`` of a pair whose settling flag is set is refused for as
+  long as bit ``d`` of ``DRAINED`` of the source reads 0. A source that keeps
+  sending to ``d`` in any class can hold the bit at 0 indefinitely, so a
+  second reset without the fence can be refused for as long as that traffic
+  lasts. The procedure of `Flow reset`_ stops that traffic first.
 * The epoch bits of the flows are held in flops without a code. An upset in
   one makes every later packet of its flow stale at the destination, retired
   with ``PROTOCOL``, until ``rst_n``, because a ``FLOW_RESET`` toggles both
