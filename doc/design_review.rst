@@ -2952,7 +2952,8 @@ points and a holding case.
        destination ``d`` is refused with ``PSLVERR`` while an earlier reset
        from ``s`` to ``d`` has not drained, so no packet survives two resets
        in the mesh.
-     - csr guard tests and top ``reset_guard`` (see the verification plan)
+     - csr ``guard``, ``guard_random_seed1`` and ``guard_random_seed2``, top
+       ``flow_reset_guard_seed1`` to ``_seed3``
    * - E-3
      - A head decided at the source in the cycle of the reset keeps the old
        number. If it carried the toggled epoch, one reset would bring the
