@@ -53,14 +53,17 @@ a minute.
      - ``phk_egress`` driven through its link with a model of the local router
        and of the sources' space
      - in-sequence delivery per flow, decisions of expected, ahead and behind
-       heads, promotion of waiting packets, store rate, bypass, class tiers,
+       heads, stale heads and heads whose number a packet of their flow
+       already holds, promotion of waiting packets, store rate, bypass, class
+       tiers,
        stall and discard rules, acknowledgements with the wanted flag, and
        GRANT and RECALL beside the acknowledgements at the message port
    * - ``admit``
      - ``phk_admit`` with an ingress driver and a modelled egress that
        acknowledges, grants and recalls
-     - routing modes, sequence numbers, outstanding counts, space held per
-       destination, requests, returns and waits, and unexpected messages
+     - routing modes, sequence numbers and flow epochs, outstanding counts,
+       space held per destination, requests, returns and waits, and
+       unexpected messages
        reported as ``PROTOCOL`` without changing any flow or any space
    * - ``grant``
      - ``phk_egress_grant`` with modelled sources
@@ -80,7 +83,8 @@ a minute.
    * - ``csr``
      - ``phk_csr`` with modelled tiles
      - register map, reset values, strobes, PSLVERR cases, PREADY on counter
-       reads, error log capture with the lowest node, interrupt
+       reads, error log capture with the lowest node, interrupt, and the
+       reset guard with its refusals, wait states and polling
    * - ``top``, ``top8``
      - ``phk_fabric``, built as 4x4 (``top``) and as 8x8 (``top8``)
      - every rule of the interface specification seen at the ports and
@@ -139,83 +143,83 @@ in ``_seedN`` is the same test with another seed, and a name ending in
        ``tier_age_escape_boundary``, ``tier_age_escape_boundary_high``,
        ``tier_age_future``, ``escape_clamp``
    * - ``egress``
-     - 110
-     - ``random_seed1``, ``random_seed2``, ``random_seed3``,
-       ``random_seed4``, ``random_seed5``, ``random_mesh8_seed6``,
-       ``error_tail_seed7``, ``error_tail_seed8``, ``ecc_seed9``,
-       ``sink_stops_seed10``, ``sink_stops_seed11``, ``latency``,
-       ``line_rate``, ``line_rate_one_vc``, ``line_rate_one_vc_short``,
-       ``line_rate_discard``, ``line_rate_hot``,
-       ``line_rate_hot_discard``, ``large_head``, ``acks``,
-       ``acks_mesh8``, ``successor_timing``, ``successor_timing_mesh8``,
-       ``full_store``, ``full_store_mesh8``, ``dropped_waiting``,
-       ``stall_only_sink``, ``promote_then_output``,
+     - 124
+     - ``random_seed1``, ``random_seed2``, ``random_seed3``, ``random_seed4``,
+       ``random_seed5``, ``random_mesh8_seed6``, ``error_tail_seed7``,
+       ``error_tail_seed8``, ``ecc_seed9``, ``sink_stops_seed10``,
+       ``sink_stops_seed11``, ``latency``, ``line_rate``,
+       ``line_rate_one_vc``, ``line_rate_one_vc_short``,
+       ``line_rate_discard``, ``line_rate_hot``, ``line_rate_hot_discard``,
+       ``large_head``, ``acks``, ``acks_mesh8``, ``successor_timing``,
+       ``successor_timing_mesh8``, ``full_store``, ``full_store_mesh8``,
+       ``dropped_waiting``, ``stall_only_sink``, ``promote_then_output``,
        ``promote_then_output_mesh8``, ``acks_beside_decision``,
-       ``acks_beside_decision_mesh8``, ``behind_head``,
-       ``behind_head_mesh8``, ``wait_at_discard``,
-       ``wait_at_discard_mesh8``, ``wait_at_discard_retired``,
-       ``wait_in_discard``, ``wait_in_discard_mesh8``,
-       ``wait_in_discard_retired``, ``wait_in_discard_retired_mesh8``,
-       ``wait_at_exit``, ``late_error_tail``, ``late_error_tail_mesh8``,
-       ``out_of_order``, ``out_of_order_mesh8``, ``promote_chain``,
-       ``promote_chain_mesh8``, ``flow_reset_waiting``,
-       ``flow_reset_waiting_mesh8``, ``discard_queues``,
-       ``discard_queues_mesh8``, ``ack_grant_share``,
-       ``ack_grant_share_mesh8``, ``wanted_other``,
-       ``wanted_other_mesh8``, ``stall_held_not_last``,
-       ``stall_held_last``, ``disable``, ``one_flit_disable``,
-       ``one_flit_disable_mesh8``, ``one_flit_stall``,
+       ``acks_beside_decision_mesh8``, ``behind_head``, ``behind_head_mesh8``,
+       ``wait_at_discard``, ``wait_at_discard_mesh8``,
+       ``wait_at_discard_retired``, ``wait_in_discard``,
+       ``wait_in_discard_mesh8``, ``wait_in_discard_retired``,
+       ``wait_in_discard_retired_mesh8``, ``wait_at_exit``,
+       ``late_error_tail``, ``late_error_tail_mesh8``, ``out_of_order``,
+       ``out_of_order_mesh8``, ``promote_chain``, ``promote_chain_mesh8``,
+       ``flow_reset_waiting``, ``flow_reset_waiting_mesh8``,
+       ``discard_queues``, ``discard_queues_mesh8``, ``ack_grant_share``,
+       ``ack_grant_share_mesh8``, ``wanted_other``, ``wanted_other_mesh8``,
+       ``stall_held_not_last``, ``stall_held_last``, ``disable``,
+       ``one_flit_disable``, ``one_flit_disable_mesh8``, ``one_flit_stall``,
        ``one_flit_stall_mesh8``, ``reset_mid_traffic``,
        ``reset_mid_traffic_mesh8``, ``reset_one_edge``,
        ``reset_one_edge_mesh8``, ``landing_upsets_seed12``,
        ``store_upsets_seed13``, ``ecc_double``, ``ecc_double_mesh8``,
        ``class_shares_reset``, ``class_shares_weighted``,
-       ``class_shares_mesh8``, ``class0_profile``,
-       ``class0_profile_reset``, ``class_weight_zero``,
-       ``large_head_class0_priority``, ``class_shares_burst``,
-       ``class_weights_slow_sink``, ``class_weights_slow_sink_mesh8``,
-       ``class_line_rate``, ``class_line_rate_mesh8``, ``fence``,
-       ``fence_mesh8``, ``fence_slow_sink``, ``fence_cases``,
-       ``fence_cases_mesh8``, ``fence_stall``, ``unfenced_reset``,
-       ``unfenced_reset_mesh8``, ``lost_static_inorder``,
-       ``lost_static_slot``, ``lost_progress_inorder``,
-       ``lost_progress_slot``, ``lost_static_slot_mesh8``,
-       ``lost_progress_inorder_mesh8``, ``lost_landing_progress``,
-       ``lost_landing_static``, ``lost_landing_progress_stall``,
-       ``lost_landing_static_stall``, ``lost_landing_progress_disabled``,
-       ``lost_landing_progress_mesh8``, ``lost_landing_progress_slot``,
-       ``lost_landing_static_slot_stall``,
+       ``class_shares_mesh8``, ``class0_profile``, ``class0_profile_reset``,
+       ``class_weight_zero``, ``large_head_class0_priority``,
+       ``class_shares_burst``, ``class_weights_slow_sink``,
+       ``class_weights_slow_sink_mesh8``, ``class_line_rate``,
+       ``class_line_rate_mesh8``, ``fence``, ``fence_mesh8``,
+       ``fence_slow_sink``, ``fence_cases``, ``fence_cases_mesh8``,
+       ``fence_stall``, ``unfenced_reset``, ``unfenced_reset_mesh8``,
+       ``lost_static_inorder``, ``lost_static_slot``,
+       ``lost_progress_inorder``, ``lost_progress_slot``,
+       ``lost_static_slot_mesh8``, ``lost_progress_inorder_mesh8``,
+       ``lost_landing_progress``, ``lost_landing_static``,
+       ``lost_landing_progress_stall``, ``lost_landing_static_stall``,
+       ``lost_landing_progress_disabled``, ``lost_landing_progress_mesh8``,
+       ``lost_landing_progress_slot``, ``lost_landing_static_slot_stall``,
        ``lost_landing_progress_slot_mesh8``,
        ``lost_landing_progress_error_flag``,
        ``lost_landing_progress_error_flag_slot``, ``lost_static_record``,
-       ``lost_progress_record``, ``lost_progress_record_slot``
+       ``lost_progress_record``, ``lost_progress_record_slot``,
+       ``follower_latency``, ``follower_latency_mesh8``,
+       ``duplicate_number_control``, ``duplicate_number_control_mesh8``,
+       ``duplicate_number``, ``duplicate_number_mesh8``, ``stale_head``,
+       ``stale_head_mesh8``, ``stale_beside_promotion``,
+       ``stale_beside_promotion_mesh8``, ``reset_at_decision``,
+       ``reset_at_decision_mesh8``, ``reset_before_decision``,
+       ``reset_before_decision_mesh8``
    * - ``admit``
-     - 60
+     - 67
      - ``random_seed1``, ``random_seed2``, ``random_seed3``,
-       ``slow_acks_seed1``, ``one_flow_seed1``,
-       ``two_destinations_seed1``, ``two_destinations_seed2``,
-       ``credit_stall_seed1``, ``long_packets_seed1``,
-       ``reset_mid_seed1``, ``illegal_acks_seed1``,
-       ``illegal_acks_seed2``, ``busy_flows_seed1``,
-       ``busy_flows_seed2``, ``wanted_acks_seed1``, ``own_port_seed1``,
-       ``grant_wait``, ``share_before_grant``, ``keep_while_asking``,
-       ``no_idle_return``, ``wanted_return``, ``unexpected_ack``,
-       ``unexpected_grant``, ``lone_source``, ``ecc_tables_seed1``,
-       ``ecc_tables_seed2``, ``fence_seed1``, ``fence_seed2``,
-       ``fence_pair_seed1``, ``fence_pair_seed2``, ``drain_seed1``,
-       ``drain_seed2``, ``reset_edge``, ``pending_lost``,
-       ``reset_unfenced_seed1``, ``reset_unfenced_seed2``,
+       ``slow_acks_seed1``, ``one_flow_seed1``, ``two_destinations_seed1``,
+       ``two_destinations_seed2``, ``credit_stall_seed1``,
+       ``long_packets_seed1``, ``reset_mid_seed1``, ``illegal_acks_seed1``,
+       ``illegal_acks_seed2``, ``busy_flows_seed1``, ``busy_flows_seed2``,
+       ``wanted_acks_seed1``, ``own_port_seed1``, ``grant_wait``,
+       ``share_before_grant``, ``keep_while_asking``, ``no_idle_return``,
+       ``wanted_return``, ``unexpected_ack``, ``unexpected_grant``,
+       ``lone_source``, ``ecc_tables_seed1``, ``ecc_tables_seed2``,
+       ``fence_seed1``, ``fence_seed2``, ``fence_pair_seed1``,
+       ``fence_pair_seed2``, ``drain_seed1``, ``drain_seed2``, ``reset_edge``,
+       ``pending_lost``, ``reset_unfenced_seed1``, ``reset_unfenced_seed2``,
        ``reset_unfenced_seed3``, ``reset_unfenced_seed4``,
-       ``fair_grow_seed1``, ``fair_grow_far_seed1``,
-       ``fair_shrink_seed1``, ``fair_shrink_seed2``,
-       ``reset_one_edge_seed1``, ``two_requests``,
-       ``recall_while_waiting``, ``need_after_return``,
-       ``recall_return``, ``held_limit``, ``mode_only``,
-       ``give_with_head``, ``ack_meets_ask``,
+       ``fair_grow_seed1``, ``fair_grow_far_seed1``, ``fair_shrink_seed1``,
+       ``fair_shrink_seed2``, ``reset_one_edge_seed1``, ``two_requests``,
+       ``recall_while_waiting``, ``need_after_return``, ``recall_return``,
+       ``held_limit``, ``mode_only``, ``give_with_head``, ``ack_meets_ask``,
        ``unexpected_window_seed1``, ``unexpected_window_seed2``,
-       ``one_flow_rate``, ``one_flow_pairs``, ``follower``,
-       ``own_port_rate``, ``request_ahead``, ``cover_check``,
-       ``grant_then_recall``
+       ``one_flow_rate``, ``one_flow_pairs``, ``follower``, ``own_port_rate``,
+       ``request_ahead``, ``cover_check``, ``grant_then_recall``,
+       ``recall_edge``, ``lease_ceiling``, ``own_cover``, ``late_recall``,
+       ``far_flow_rate``, ``epoch``, ``epoch_seed2``
    * - ``grant``
      - 19
      - ``random_seed1``, ``random_seed2``, ``random_seed3``,
@@ -239,9 +243,10 @@ in ``_seedN`` is the same test with another seed, and a name ending in
        ``errors_seed2``, ``errors_seed3``, ``reset_seed1``,
        ``reset_seed2``, ``two_checks_seed1``, ``two_checks_seed2``
    * - ``csr``
-     - 5
+     - 8
      - ``directed``, ``random_seed1``, ``random_seed2``, ``reset_seed1``,
-       ``reset_seed2``
+       ``reset_seed2``, ``guard``, ``guard_random_seed1``,
+       ``guard_random_seed2``
    * - ``formal_sva``
      - 15
      - ``random_seed1``, ``random_seed2``, ``random_seed3``,
@@ -251,50 +256,43 @@ in ``_seedN`` is the same test with another seed, and a name ending in
        ``drains_seed13``, ``drains_heavy_seed14``,
        ``drains_single_flit_seed15``
    * - ``top``
-     - 114
+     - 138
      - ``smoke``, ``apb``, ``random_seed1``, ``random_seed2``,
-       ``random_seed3``, ``hotspot_seed1``, ``hotspot_seed2``,
-       ``stream``, ``reset``, ``reset_single_edge``, ``reset_edge_read``,
-       ``malformed``, ``malformed_random_seed1``,
-       ``malformed_random_seed2``, ``malformed_load_method``,
-       ``disable``, ``dead_sink``, ``latency``, ``truncated_wormhole``,
-       ``hotspot_class0``, ``double_bit_head``, ``store_full_escape``,
-       ``disable_in_flight``, ``trickle_sink``, ``two_ackers``,
-       ``random_long_seed1``, ``random_long_seed2``,
+       ``random_seed3``, ``hotspot_seed1``, ``hotspot_seed2``, ``stream``,
+       ``reset``, ``reset_single_edge``, ``reset_edge_read``, ``malformed``,
+       ``malformed_random_seed1``, ``malformed_random_seed2``,
+       ``malformed_load_method``, ``disable``, ``dead_sink``, ``latency``,
+       ``truncated_wormhole``, ``hotspot_class0``, ``double_bit_head``,
+       ``store_full_escape``, ``disable_in_flight``, ``trickle_sink``,
+       ``two_ackers``, ``random_long_seed1``, ``random_long_seed2``,
        ``random_long_faults_seed1``, ``random_long_faults_seed2``,
        ``ecc_egress``, ``dead_flows``, ``reset_config``, ``hotspot_far``,
-       ``state_ecc``, ``ordered_overtake_discard``,
-       ``ordered_overtake_slot``, ``bound_hotspot``,
-       ``bound_hotspot_mixed``, ``bound_hotspot_long``, ``state_scrub``,
-       ``state_two_kinds``, ``state_lost_sent_head``,
+       ``state_ecc``, ``ordered_overtake_discard``, ``ordered_overtake_slot``,
+       ``bound_hotspot``, ``bound_hotspot_mixed``, ``bound_hotspot_long``,
+       ``state_scrub``, ``state_two_kinds``, ``state_lost_sent_head``,
        ``state_lost_sent_ack``, ``state_lost_acked_head``,
        ``state_lost_acked_ack``, ``state_lost_static``,
-       ``state_lost_progress``, ``state_lost_select``,
-       ``state_lost_check``, ``bound_weighted``, ``bound_weighted_held``,
-       ``bound_weighted_class3``, ``state_drain_sent``,
-       ``state_drain_acked``, ``state_drain_expected``,
+       ``state_lost_progress``, ``state_lost_select``, ``state_lost_check``,
+       ``bound_weighted``, ``bound_weighted_held``, ``bound_weighted_class3``,
+       ``state_drain_sent``, ``state_drain_acked``, ``state_drain_expected``,
        ``state_drain_held``, ``state_fenced_report``,
        ``state_writeback_lost``, ``state_drain_ingress``,
        ``state_drain_unacked``, ``state_lost_sent_head_procedure``,
-       ``state_lost_sent_ack_procedure``,
-       ``state_lost_acked_head_procedure``,
-       ``state_lost_acked_ack_procedure``,
-       ``state_lost_select_procedure``, ``state_lost_check_procedure``,
-       ``drain_deep``, ``drain_deep_relaxed``,
+       ``state_lost_sent_ack_procedure``, ``state_lost_acked_head_procedure``,
+       ``state_lost_acked_ack_procedure``, ``state_lost_select_procedure``,
+       ``state_lost_check_procedure``, ``drain_deep``, ``drain_deep_relaxed``,
        ``drain_deep_output_stage``, ``random_modes_seed1``,
-       ``random_modes_seed2``, ``random_modes_faults_seed1``,
-       ``fair_off``, ``fair_saturate_alone``, ``fair_below_share``,
+       ``random_modes_seed2``, ``random_modes_faults_seed1``, ``fair_off``,
+       ``fair_saturate_alone``, ``fair_below_share``,
        ``flow_reset_unfenced_seed1``, ``flow_reset_unfenced_seed2``,
        ``flow_reset_unfenced_seed3``, ``flow_reset_unfenced_seed4``,
-       ``reset_one_edge``, ``fair_change_grow``,
-       ``fair_change_grow_period``, ``fair_change_shrink``,
-       ``fair_change_period``, ``disable_count``, ``lone_source_seed1``,
-       ``lone_source_seed2``, ``stopped_sink_row``, ``latency_ordered``,
-       ``escape_stall_open``, ``escape_stall_open_spaced``,
-       ``lone_source_classes_seed1``, ``lone_source_classes_seed2``,
-       ``stopped_sink_unlimited_seed1``,
-       ``stopped_sink_unlimited_seed2``,
-       ``stopped_sink_unlimited_seed3``,
+       ``reset_one_edge``, ``fair_change_grow``, ``fair_change_grow_period``,
+       ``fair_change_shrink``, ``fair_change_period``, ``disable_count``,
+       ``lone_source_seed1``, ``lone_source_seed2``, ``stopped_sink_row``,
+       ``latency_ordered``, ``escape_stall_open``,
+       ``escape_stall_open_spaced``, ``lone_source_classes_seed1``,
+       ``lone_source_classes_seed2``, ``stopped_sink_unlimited_seed1``,
+       ``stopped_sink_unlimited_seed2``, ``stopped_sink_unlimited_seed3``,
        ``stopped_sink_unlimited_seed4``, ``space_requests_seed1``,
        ``space_requests_seed2``, ``space_drained``,
        ``space_stopped_source_seed1``, ``space_stopped_source_seed2``,
@@ -303,19 +301,30 @@ in ``_seedN`` is the same test with another seed, and a name ending in
        ``lone_source_long_seed2``, ``grant_beside_acks_seed1``,
        ``grant_beside_acks_seed2``, ``stopped_sink_pool``,
        ``reset_at_drained_seed1``, ``reset_at_drained_seed2``,
-       ``recall_pool``
+       ``recall_pool``, ``hot_spot_short_seed1``, ``hot_spot_short_seed2``,
+       ``hot_spot_long``, ``crossed_leases``, ``reset_in_recall``,
+       ``stopped_sink_stream``, ``unfenced_stopped_sink_seed1``,
+       ``unfenced_stopped_sink_seed2``, ``unfenced_stopped_sink_seed3``,
+       ``unfenced_stopped_sink_seed4``, ``unfenced_stopped_sink_seed5``,
+       ``unfenced_stopped_sink_seed6``, ``unfenced_stopped_sink_seed7``,
+       ``unfenced_stopped_sink_seed8``, ``unfenced_load_seed1``,
+       ``unfenced_load_seed2``, ``unfenced_load_seed3``,
+       ``unfenced_load_seed4``, ``unfenced_load_seed5``,
+       ``unfenced_load_seed6``, ``unfenced_stale``,
+       ``flow_reset_guard_seed1``, ``flow_reset_guard_seed2``,
+       ``flow_reset_guard_seed3``
    * - ``top8``
-     - 24
+     - 26
      - ``smoke8``, ``fault_path8``, ``latency8``, ``throughput8``,
        ``fairness8``, ``hotspot_far8``, ``malformed_load8_part1``,
        ``malformed_load8_part2``, ``malformed_load8_part3``,
        ``malformed_load8_part4``, ``malformed_load8_part5``,
        ``malformed_load8_part6``, ``malformed_load8_method``,
-       ``truncated_wormhole8``, ``hotspot_class0_8``,
-       ``double_bit_head8``, ``store_full_escape8``,
-       ``disable_in_flight8``, ``trickle_sink8``, ``two_ackers8``,
-       ``bound_hotspot8``, ``bound_hotspot_mixed8``, ``lone_source8``,
-       ``lone_source_medium8``
+       ``truncated_wormhole8``, ``hotspot_class0_8``, ``double_bit_head8``,
+       ``store_full_escape8``, ``disable_in_flight8``, ``trickle_sink8``,
+       ``two_ackers8``, ``bound_hotspot8``, ``bound_hotspot_mixed8``,
+       ``lone_source8``, ``lone_source_medium8``, ``hot_spot_short8``,
+       ``diagonal_flow``
 
 Protocol models
 ---------------
@@ -416,6 +425,14 @@ Invariants
      - router checker assertion
    * - every appended head carries the expected number of its flow
      - egress checker assertion, which stands down for a flow reset without the fence until the flow is next reset after a ``FLOW_FENCE``
+   * - a head of another epoch than its flow is retired at its decision with ``PROTOCOL``, and every appended head and promoted packet carries the epoch of its flow
+     - egress checker assertions ``stale_by_epoch``, ``stale_retired_behind``, ``append_in_epoch`` and ``promote_in_epoch``, which never stand down
+   * - no head is appended or left waiting with a number that a waiting or due packet of its flow holds, and a promotion moves the expected number on by one
+     - egress checker assertions ``number_taken_once`` and ``promote_moves_forward``
+   * - every head leaves admission with the epoch of its flow
+     - admission checker assertion, with its own epoch per flow toggled by each ``FLOW_RESET``
+   * - a refused ``FLOW_RESET`` write reaches no tile, a taken one always does, and the settling flag of a pair is set by its reset and held until the pair reads drained
+     - register block checker and reset guard checker assertions
    * - stream rules at both sides
      - a checker on every port asserts that a presented beat stays stable until it is transferred and that class and source stay constant within a frame
 
@@ -979,6 +996,109 @@ the pool 74 pages and the cost of a packet of ``n`` flits ``max(2, ceil(n /
        and every frame of the other classes must be delivered.
      - a ``DRAINED`` bit that reads 1 while a packet of the flow waits at
        the destination (review row H-10)
+   * - ``hot_spot_short_seed1``, ``hot_spot_short_seed2``
+     - Ports 1 to 15 each send 2,000 1-flit class 1 frames back to back to
+       port 0, every sink ready. Every frame must be delivered once and in
+       order, and port 0 must deliver at least 0.95 flit per cycle from its
+       first beat to its last. The traffic is fixed, so both seeds give the
+       same figure.
+     - an egress that cannot carry an acknowledgement per packet beside its
+       GRANTs and RECALLs (review row H-13)
+   * - ``hot_spot_short8``
+     - 8x8 bench, the 63 other ports each send 300 1-flit class 1 frames to
+       port 27, with the check of ``hot_spot_short``.
+     - as ``hot_spot_short``
+   * - ``hot_spot_long``
+     - Ports 1 to 15 each send 20 frames of 288 flits to port 0. Every frame
+       must be delivered once and in order, port 0 must deliver at least
+       0.85 flit per cycle, and while a source has a frame presented at its
+       port no other source may have two frames delivered.
+     - requests not served in turn, a pool that holds a lease longer than
+       its packet (review row H-25)
+   * - ``crossed_leases``
+     - Port 1 sends 200 1-flit frames to port 10 and port 2 200 to port 9,
+       with sinks 9 and 10 ready one cycle in two, so that both keep leases
+       there. Port 1 then sends a 288-flit frame to port 9 and port 2 one to
+       port 10 in the same cycle. Both must be delivered within 2,000 cycles,
+       and each of ports 9 and 10 must have sent a RECALL.
+     - a source that keeps its lease while its own head waits (review row
+       H-18)
+   * - ``reset_in_recall``
+     - Ports 1 and 2 send 288-flit frames to port 9, and ``rst_n`` is low for
+       one edge as soon as the first RECALL is seen leaving tile 9. Every
+       port then sends 50 frames of 1 to 288 flits to uniform destinations.
+       Every frame must be delivered once and in order, and the leases seen
+       on the links must stay within every pool.
+     - a lease or message that outlives ``rst_n`` (review row H-22)
+   * - ``stopped_sink_stream``
+     - With ``STALL_LIMIT`` 0 the sink of port 0 is stopped from the start,
+       while ports 1 and 2 stream 1-flit frames to it and then send 1-flit
+       frames to port 3. Neither may take its first frame to port 3 while the
+       sink is stopped. Port 6 sends a 1-flit frame to port 7 every 100
+       cycles, and each must arrive within ``3*H + 8 + 100`` cycles of being
+       handed over. ``STALL_LIMIT`` is then written to 4096, port 0 must
+       count its stall within 4,200 cycles, and every frame to port 3 must be
+       delivered once and in order.
+     - a request made ahead that holds traffic between other ports (review
+       row H-26)
+   * - ``diagonal_flow``
+     - 8x8 bench, 10,000 1-flit class 1 frames from port 0 to port 63, then
+       3,000 2-flit frames, every sink ready. The space that node 0 uses at
+       node 63, counted from the admission probe, must never exceed 130
+       pages, every frame must be delivered once and in order, and the
+       2-flit phase must reach 0.95 flit per cycle.
+     - held space beyond ``share + pool`` (review row H-16)
+
+The admission and egress benches cover further cases of the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Test
+     - Bench
+     - Setup and check
+   * - ``recall_edge``
+     - admit
+     - Source 5 holds a lease of 13 at node 9 with nothing used, and a RECALL
+       is taken one cycle before, in and one cycle after the decision of a
+       100-flit head. One cycle before, a RETURN of 13 and a REQUEST of 13
+       must be sent and the head must wait. In the same cycle and one cycle
+       after, the head must be sent with a REQUEST of 25 and no RETURN.
+       ``used`` must never exceed ``12 + lease`` (review row H-9).
+   * - ``lease_ceiling``
+     - admit
+     - 3,000 1-flit packets to node 9 with acknowledgements 60 cycles after
+       their heads and grants 12 cycles after their requests. The needs must
+       be 12, 24 and 38 in that order, ``lease`` must reach 74 and never
+       exceed it, no REQUEST may follow, and no more than 43 packets may be
+       outstanding (review rows H-11 and H-21).
+   * - ``own_cover``
+     - admit
+     - A stream of 1-flit packets to node 9 reaches a lease of 74 and stops
+       with 41 packets outstanding, a RECALL returns 4 pages, and a 288-flit
+       head follows with the acknowledgements one per cycle. After the
+       RETURN of 4 no RETURN and no REQUEST may be sent, and the head must be
+       sent within 6 cycles of the 36th acknowledgement (review row H-17).
+   * - ``late_recall``
+     - admit
+     - A RECALL from node 9 with lease 0 and nothing used must send nothing
+       and report nothing. A 100-flit head to node 9 with a 60-flit packet
+       outstanding there then asks, a RECALL arrives and then its GRANT. The
+       head must be sent within 6 cycles of the grant, and ``used`` must
+       never exceed ``12 + lease`` (review row H-19).
+   * - ``far_flow_rate``
+     - admit
+     - 3,000 1-flit packets from node 0 to node 15 with acknowledgements
+       after 35 cycles and grants after 22 must run at 0.97 packet per cycle
+       or more (review row H-23).
+   * - ``follower_latency``, ``follower_latency_mesh8``
+     - egress
+     - A leader of 1 to 4 flits on an adaptive VC and a follower of its flow
+       on the escape VC, landing 1 to 10 cycles after the tail of the leader,
+       160 pairs. The leader must leave at link rate behind its bypassed
+       head, and the first beat of the follower must leave 2 cycles after its
+       head is on the link, as for an open head.
 
 The shares of classes of nonzero weight are not tested at a hot spot. The
 bound of the interface specification gives class ``c`` at least ``w_c / W``
@@ -2105,7 +2225,8 @@ frame, cycle or counter that differs.
        modulo 4, and every other source sends frames of 1 to 60 flits at load
        0.25 to uniform destinations in uniform classes. ``FLOW_RESET`` names
        ``(s, d, c)`` 600 to 900 cycles after the start and three more times,
-       150 to 250 cycles apart, and ``FLOW_FENCE`` is never written. Seed 1
+       150 to 250 cycles apart, and ``FLOW_FENCE`` is never written. The
+       first write must be taken, and a later one may be refused. Seed 1
        takes ``s`` = 11, ``d`` = 14 and ``c`` = 3, and the others draw them.
        From the first write the scoreboard accepts any delivery of the reset
        flow, in any order and more than once, and frees its undelivered
@@ -2230,6 +2351,132 @@ On the held-space RTL ``stopped_sink_row``, ``stopped_sink_unlimited_seed1``,
 ``lone_source_seed1`` and ``lone_source_seed2`` pass. ``lone_source_classes_seed1``
 takes 0.988 flit per cycle with 1-flit frames and 1.000 with 2-flit frames.
 The other tests of this section are not yet measured on the held-space RTL.
+
+Flow epoch and reset guard
+--------------------------
+
+These tests cover the flow epoch and the reset guard (design review rows E-1
+to E-10). The egress tests run in both builds, the ``_mesh8`` name being the
+8x8 one. A ``FLOW_RESET`` written without the fence leaves the outcome of the
+reset flow free, so the scoreboard accepts any delivery of that flow from the
+first write on, and every other flow must deliver every frame once and in
+order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Test
+     - Bench
+     - Setup and check
+   * - ``epoch``, ``epoch_seed2``
+     - admit
+     - The link monitor checks the epoch of every head against the model.
+       Heads are sent before and after one and two resets of a flow, and a
+       head is decided in the cycle in which a reset of its flow takes effect.
+       That head must keep the number and epoch from before the reset, and
+       the next head must start the new numbering in the new epoch.
+   * - ``duplicate_number``, ``duplicate_number_mesh8``
+     - egress
+     - After a reset without the fence an old packet numbered 1 waits beside
+       the new packet numbered 1, carrying the epoch of the new numbering as
+       after two resets, while the new packet 0 is held. Only one of the two
+       may be appended, no write may move the expected number of the flow
+       back, and the new packet 3 must be delivered. The flow is then reset
+       by the procedure of Flow reset and must run as after power-up.
+   * - ``duplicate_number_control``, ``duplicate_number_control_mesh8``
+     - egress
+     - As ``duplicate_number``, with the old packet numbered 40 so that it
+       never becomes expected. This is the control case of the test.
+   * - ``stale_head``, ``stale_head_mesh8``
+     - egress
+     - Packets sent before a reset without the fence land after it, one with
+       the number that the new numbering expects and one ahead of it. Both
+       must be retired at their decision with their acknowledgement and
+       ``PROTOCOL``, and the new packets, some held so that later ones wait,
+       must be delivered in order.
+   * - ``stale_beside_promotion``, ``stale_beside_promotion_mesh8``
+     - egress
+     - A stale head lands beside the new packet 0 of its flow while the new
+       packets 1 to 3 wait, so that it is decided during their promotions, at
+       offsets from two cycles ahead to five behind. Its number is one of the
+       waiting ones, the expected one or one ahead. It must be retired, and
+       the new packets delivered in order.
+   * - ``reset_at_decision``, ``reset_at_decision_mesh8``
+     - egress
+     - A reset without the fence takes effect in the decision cycle of a head
+       of the flow. The head is judged by the epoch and numbering from before
+       the reset, so the head in sequence is delivered, and the flow then
+       starts again from number 0.
+   * - ``reset_before_decision``, ``reset_before_decision_mesh8``
+     - egress
+     - As ``reset_at_decision`` with the reset one cycle before the decision,
+       so the head is stale and must be retired with ``PROTOCOL``.
+   * - ``guard``
+     - csr
+     - A first reset of a pair is taken with the flag clear. While the tile
+       model holds the pair settling and not drained, a reset of any class of
+       that pair is refused with ``pslverr``, and a reset of the other
+       destination is taken. The flag clears once the pair reads drained,
+       and once every flag of the source has cleared a poll drops the
+       pending source, after which resets take no wait states. Of three
+       back-to-back resets of a drained pair the first is taken and the
+       others refused. A source or destination not below ``NODES`` is taken
+       and sets nothing, and a byte-lane write is guarded for the flow that
+       the register names after the merge. A refused write must leave
+       ``FLOW_RESET`` unchanged and send no command to the tiles.
+   * - ``guard_random_seed1``, ``guard_random_seed2``
+     - csr
+     - Resets of a few pairs among counter and ``DRAINED`` reads, while the
+       drain status of the pairs changes between transfers. A reset must be
+       refused exactly when its guard read found the flag set and the pair
+       not drained.
+   * - ``unfenced_stopped_sink_seed1`` to ``_seed8``
+     - top, 4x4
+     - With ``STALL_LIMIT`` 0 sink ``d`` is stopped while port ``s`` sends
+       1,100 flits of class ``c`` to it in frames of 8 to 24 flits, and
+       ``FLOW_RESET`` names ``(s, d, c)`` without the fence 2,500 cycles
+       after the first frame is taken. Port ``s`` then sends six more frames
+       of the flow and twelve frames to other ports, and the sink runs again
+       60 cycles later. The other ports keep up a light load to every port
+       but ``d``. Every frame from ``s`` to other ports must be delivered,
+       and no port may hold TREADY low with a beat presented for more than
+       20,000 cycles. Seed 1 takes ``s`` = 5, ``d`` = 7 and ``c`` = 0, and
+       the other seeds name their own flows.
+   * - ``unfenced_load_seed1`` to ``_seed6``
+     - top, 4x4
+     - Port 2 sends to port 1 at load 0.7, three frames in four of class 0
+       and the rest of class 1, and every other port sends at
+       0.25 to uniform destinations. ``FLOW_RESET`` names ``(2, 1, 0)`` four
+       times without the fence, 150 to 250 cycles apart, and a write after
+       the first may be refused. Every frame of class 1 accepted
+       after the last reset must be delivered, and the TREADY limit is that
+       of ``unfenced_stopped_sink``.
+   * - ``unfenced_stale``
+     - top, 4x4
+     - Port 0 sends to the farthest port in class 0. ``FLOW_RESET`` is
+       written without the fence as soon as the 288-flit head numbered 3 of
+       the flow is sent, and the attempt is repeated, up to
+       eight times, until that packet lands more than 8 cycles after the
+       access ends. The packet must be retired with ``PROTOCOL`` within 64
+       cycles of landing, ``ERR_LOG0`` must name it, and ``TX_DISCARDS`` of
+       the destination must rise by one. The new numbering then sends two
+       packets, which must be delivered, and a 288-flit head of another
+       source to the same port, which needs the pages of the retired packet,
+       must be delivered beside light traffic of the side flows.
+   * - ``flow_reset_guard_seed1`` to ``_seed3``
+     - top, 4x4
+     - The traffic and resets of ``unfenced_load``. The first write must be
+       taken. A later write must be
+       refused when a packet of the pair was outstanding at the source from
+       the last taken write until its own access, and taken when the pair had
+       drained in between, as the probes of sent heads and acknowledgements
+       at the source show. Other flows, the TREADY limit and the counters are
+       checked as in the unfenced reset tests, and the procedure of Flow
+       reset must then be taken.
+
+Row E-8 (a lost expected-number word at a stale head) has no test, because no
+bench case meets a lost word at a stale head.
 
 8x8 bench
 ---------
@@ -2808,7 +3055,7 @@ merged data file and lists it as hit or missed by name. A missed point, or one
 that no bench elaborated, fails ``make coverage``, unless it is listed in
 ``dv/cover/known_misses.txt``. A point bound to a unit that appears several
 times, such as the switch arbiter of each router output, counts every
-instance. There are 82 points.
+instance. There are 99 points.
 
 .. list-table::
    :header-rows: 1
@@ -2816,6 +3063,18 @@ instance. There are 82 points.
 
    * - Point
      - Event
+   * - ``phk_ack_router_cover.ack_to_admit``
+     - an ACK delivered to the admission unit
+   * - ``phk_ack_router_cover.grant_to_admit``
+     - a GRANT delivered to the admission unit
+   * - ``phk_ack_router_cover.recall_to_admit``
+     - a RECALL delivered to the admission unit
+   * - ``phk_ack_router_cover.request_to_egress``
+     - a REQUEST delivered to the egress
+   * - ``phk_ack_router_cover.return_to_egress``
+     - a RETURN delivered to the egress
+   * - ``phk_ack_router_cover.output_contended``
+     - two inputs asking for one output
    * - ``phk_admit_cover.open_sent``
      - a head sent open
    * - ``phk_admit_cover.ordered_sent``
@@ -2902,6 +3161,27 @@ instance. There are 82 points.
      - an acknowledgement and a RECALL waiting for the message port together
    * - ``phk_egress_decide_cover.ack_then_grant_turn``
      - the message port taking the acknowledgement and then the grant unit message
+   * - ``phk_egress_grant_cover.grant_sent``
+     - a GRANT sent
+   * - ``phk_egress_grant_cover.recall_sent``
+     - a RECALL sent
+   * - ``phk_egress_grant_cover.return_taken``
+     - a RETURN taken
+   * - ``phk_egress_grant_cover.return_meets_own_grant``
+     - a RETURN of the chosen source taken in the cycle of its GRANT
+   * - ``phk_egress_grant_cover.unexpected_message``
+     - an unexpected REQUEST or RETURN
+   * - ``phk_egress_grant_cover.chosen_waits_for_pool``
+     - a chosen request that does not fit the pool
+   * - ``phk_egress_grant_cover.wanted_ack_while_waiting``
+     - an acknowledgement with the wanted flag sent while the chosen request
+       waits
+   * - ``phk_egress_grant_cover.classes_compete``
+     - a choice with requests of more than one class pending
+   * - ``phk_egress_grant_cover.quota_refill_jump``
+     - a quota refill of eight weights at once
+   * - ``phk_egress_grant_cover.unweighted_class_chosen``
+     - a choice while only classes of weight 0 have requests pending
    * - ``phk_egress_output_cover.enter_on_stall``
      - discard entered on the TREADY stall limit
    * - ``phk_egress_output_cover.enter_on_disable``
@@ -2962,6 +3242,8 @@ instance. There are 82 points.
      - a tile reporting error kind ``PORT_DISABLED``
    * - ``phk_stat_cover.protocol``
      - a tile reporting error kind ``PROTOCOL``
+   * - ``phk_stat_cover.flow_fenced``
+     - a tile reporting error kind ``FLOW_FENCED``
    * - ``phk_switch_accept_cover.two_ports_granted``
      - a head granted two ports
    * - ``phk_switch_accept_cover.more_credits_chosen``
@@ -3085,9 +3367,12 @@ task fails.
 Mutation testing
 ~~~~~~~~~~~~~~~~
 
-Mutation testing uses 30 one-line faults on lines drawn once with ``shuf``
-across the units, half in control logic, each fault picked from a fixed list
-of operators (``dv/mutants/draw.py``). The table ``dv/mutants/mutants.tsv``
+The mutation table ``dv/mutants/mutants.tsv`` holds 35 one-line faults. The
+rows up to M40 were drawn with ``shuf`` across the units, half in control
+logic, each fault picked from a fixed list of operators
+(``dv/mutants/draw.py``), except M32 and M33, which were taken by hand as
+described below. M41 to M45 were written by hand into the admission space
+decision, the grant unit and the class choice of the egress. The table
 holds the old text, the new text and the catching test of every row, as
 ``bench/test``. A row that names only a bench has not had its catching test
 recorded yet. A survivor gets a new test or is proved equivalent with eqy or
@@ -3145,7 +3430,8 @@ nonzero when a row fails. Rows run four at a time with two compile jobs each
 (``MUTANT_PARALLEL`` and ``MUTANT_JOBS``), slow benches first.
 
 The table gives the last run of every row, made on the RTL before held
-destination space, and no row has yet been run on the held-space RTL. The admission and register block
+destination space, and no row has yet been run on the held-space RTL. M41
+to M45 have no recorded run. The admission and register block
 rows were run earlier against their whole benches, so their catching tests are
 not recorded yet and the runner still searches their bench in test
 order. The router, egress and primitive rows were run on a shared eight-core
@@ -3162,7 +3448,8 @@ tile through reset. M33 stops the age clock of the tile and was caught by
 machine. On the library build, which rebuilds only the tile library of the row
 and relinks the product's fabric objects, the last ``.ci/run`` killed M19 in
 464 s and M32 in 466 s by ``top/reset_config`` and M33 in 516 s by
-``top/hotspot_far``, and all 30 rows took 1,016 s with four at once.
+``top/hotspot_far``, and the 30 rows of the table at that time took 1,016 s
+with four at once.
 
 The rows in ``phk_node`` now build only the tile library on their copy and
 link it with the fabric objects of the product bench, which the runner builds
@@ -3445,6 +3732,31 @@ have not been run since M39 and M40 were drawn.
      - data
      - proved equivalent (SymbiYosys), waived
      - bench router
+   * - M41
+     - ``admit/phk_admit.sv``
+     - control
+     - not yet run
+     - admit/random_seed1
+   * - M42
+     - ``admit/phk_admit.sv``
+     - data
+     - not yet run
+     - admit/grant_then_recall
+   * - M43
+     - ``egress/phk_egress_grant.sv``
+     - control
+     - not yet run
+     - grant/random_seed1
+   * - M44
+     - ``egress/phk_egress_grant.sv``
+     - control
+     - not yet run
+     - grant/recall_once_seed1
+   * - M45
+     - ``egress/phk_egress_classes.sv``
+     - control
+     - not yet run
+     - egress/class0_profile
 
 M04 and M08 corrupt the outputs that the switch allocator reports as taken by
 an input (``first_accepted`` and ``second_accepted``). These only steer the
