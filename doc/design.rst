@@ -23,6 +23,7 @@ Module                  Function
 ``phk_egress``          landing buffers, reorder store, AXI4-Stream master, discard
 ``phk_ack_router``      one node of the acknowledgement mesh
 ``phk_csr``             APB registers, configuration fan-out, counters, error log
+``phk_reset_guard``     settling flags of the flow reset guard, one per destination
 primitives              SECDED, dual-copy select, arbiters, FIFO, skid, RAM wrappers
 ======================  ===============================================================
 
@@ -54,8 +55,9 @@ tile is the same module. The interfaces start inside the tile.
 
 The tile also holds the free-running 16-bit cycle counter ``now``, its sixteen
 32-bit counters, which add the registered increments reported by its units,
-and the merge of its units' error events into one report per cycle (lowest
-kind first) for the register block.
+the merge of its units' error events into one report per cycle (lowest
+kind first) for the register block, and the reset guard of its flows as a
+source (see Register block).
 
 The zero-load latency through a tile chain is built up as follows.
 
@@ -79,12 +81,12 @@ Reset distribution
 drives the ``rst_n`` port of every tile and, through a second register
 (``csr_reset_q``), the register block, which therefore leaves reset with the
 tiles and never takes an error report or a read answer from a tile still in
-reset. Each tile registers its ``rst_n`` again, once for each of its six units
+reset. Each tile registers its ``rst_n`` again, once for each of its seven units
 and once for its own entry register and ``now``, and each of these registers is
 the reset of what it drives. A reset net thus runs either across the fabric
 from ``reset_q`` to the tiles, which the fabric run times, or from a tile's
 register into one unit, which the layout of that unit times from its ``rst_n``
-port. The seven registers of a tile carry the ``keep`` attribute, because
+port. The eight registers of a tile carry the ``keep`` attribute, because
 synthesis would otherwise merge them into one register driving every unit.
 
 The ports are gated in ``phk_fabric`` by ``rst_n`` and by ``ports_reset_q``,
@@ -242,6 +244,18 @@ stays outstanding. Acknowledgements of a fenced flow have their flow part
 absorbed and their space part applied. ``FLOW_FENCE`` sets the fence and
 ``FLOW_RESET`` clears it with the flow's words. A flow reset changes no space
 state.
+
+Flow epochs
+~~~~~~~~~~~
+
+The epoch of every flow (destination and class) is held in flops
+(``epoch_q``), 0 after reset and toggled by a ``FLOW_RESET`` of the flow in
+the cycle in which the reset takes effect. The staged head takes the epoch of
+its flow at its load (``stage_epoch``), already toggled when a reset of its
+flow takes effect in the load cycle, and a reset of its flow while it is
+staged toggles the copy for the next cycle. The copy goes into the ``epoch``
+bit of the header. A head sent in the reset cycle carries the number and the
+epoch from before the reset, so its destination retires it as stale.
 
 Timing
 ~~~~~~
@@ -686,11 +700,34 @@ expected                     appended to the ready queue of its class, expected 
                              advances; retired with its acknowledgement in discard
 ahead (1 to 2048)            stored in its pages and marked waiting with its descriptor
 behind                       retired with its acknowledgement, ``PROTOCOL``
+stale, or number held        retired with its acknowledgement, ``PROTOCOL``
 fenced flow or lost word     retired with its acknowledgement, a lost word starts the fence
 ===========================  ===============================================================
 
 A retired head is dropped by the writer as it lands and holds no page. Its
 descriptor carries only its acknowledgement.
+
+The checks are made in a fixed order. A head of a fenced flow, or one whose
+expected-number read is lost, is retired without further checks. A head
+whose ``epoch`` differs from the epoch of its flow is stale. A head whose
+number is held by a waiting or due descriptor of its flow, or by the packet
+in the promotion register, is retired as behind, so only one packet per
+number of a flow is ever appended. Only then is the number compared with the
+expected number. A stale head, or one whose number is held, leaves the
+expected number unchanged.
+
+The epoch of every flow is held in flops beside the fence flags
+(``epoch_q``), 0 after reset and toggled by a flow reset. It is read at the
+selection with the expected number (``epoch_read_q``). A reset in the read
+cycle toggles the flop only after the read, so the decision applies it from a
+register that holds the flow of the reset of the cycle before
+(``reset_last_q``). A reset in the decision cycle is not applied, and the
+head is judged by the epoch and expected number from before the reset. The
+number check compares the flow and number of the head with those of every
+waiting or due descriptor, beside the promotion match.
+
+The number of descriptors is the parameter ``DESCS``, 128 in the design. The
+layout of the unit alone uses 64 (see Synthesis).
 
 The expected numbers are held in two banks (``phk_ram_ecc``, each of two copies
 with SECDED) of ``NODES * 4`` words. The decisions write one bank and the
@@ -1032,20 +1069,28 @@ Synthesis
 
 The table gives ``make synth BLOCK=<unit>`` at 8x8 sizes, with the slack of
 the worst setup path at the slow corner before placement and a clock of
-2.5 ns. Cells include the RAM macros. The promotion match over 128
-descriptors and the descriptor find-first of the decision unit stay off its
-worst paths, so no stage was added for them.
+2.5 ns. Cells include the RAM macros.
 
 =================  =======  ==========  =============================================
 Unit               Cells    WC setup    Note
 =================  =======  ==========  =============================================
-``egress_decide``  59,518   +719 ps     before the last change of the head
-                                        selection, which is being reworked
+``egress_decide``  59,518   +719 ps     128 descriptors, before the flow epoch and
+                                        the last change of the head selection, which
+                                        is being reworked
 ``egress_reader``  36,406   +939 ps
 ``egress_desc``    2,797    ---
 ``egress_output``  9,149    ---
 ``egress_grant``   13,380   +1,186 ps   before its last two ports were added
 =================  =======  ==========  =============================================
+
+In the synthesis of the decision unit the promotion match and the descriptor
+find-first stayed off its worst paths, so no stage was added for them.
+
+The decision unit keeps a flow and number compare, a waiting flag and a
+promotion request per descriptor, and with 128 descriptors it is past the
+40,000 cells that one layout can take. Its layout is therefore made with
+``DESCS`` 64 (``syn/config.mk``), which halves every per-descriptor
+structure.
 
 Acknowledgement mesh
 --------------------
@@ -1126,8 +1171,9 @@ packet of the fenced flow can be sent after it.
 configuration word (``cfg.flow_reset``). The source tile clears the entry
 flags and the fence of the flow, and the destination tile clears the
 expected-number flag and its fence, so both ends read the flow as after reset
-and a damaged word stays hidden until the flow writes it again. No RAM port is
-taken for the reset.
+and a damaged word stays hidden until the flow writes it again. Both tiles
+toggle the epoch of the flow in the same cycle. No RAM port is taken for the
+reset.
 
 A head that enters the stage in the cycle of the reset reads the entry flags
 of that cycle, so the unit clears its registered flags for a head and an
@@ -1139,8 +1185,8 @@ registers are dropped in the reset cycle. These are the two send writes and
 the two acknowledged writes, each with its forwarding, and the entry of a head
 of the flow that waits in the stage, which is cleared to the values after
 reset. A waiting head is then decided as a fresh head of the reset flow would
-be. A head sent in the reset cycle keeps its old number, and its send
-write is dropped.
+be. A head sent in the reset cycle keeps its old number and epoch, and its
+send write is dropped.
 
 A lost descriptor word (tables 2 and 3) fences nothing. The reader retires
 its packet as described under Lost descriptor words.
@@ -1156,6 +1202,31 @@ the data. Each tile reports which error kinds it saw in a cycle and its first
 event. The block sets the sticky status bits, captures the report of the
 lowest node into the error log when it is armed, counts reports in
 ``ERR_LOG1`` and drives ``irq`` from a register.
+
+Reset guard
+~~~~~~~~~~~
+
+Each tile holds a reset guard (``phk_reset_guard``) with a settling flag per
+destination. A ``FLOW_RESET`` that names the tile as source and a destination
+below ``NODES`` sets the flag of that destination, also when the pair reads
+drained in that cycle, because a head sent in the same cycle counts in
+``used`` only from the next. The flag is cleared in a cycle in which bit
+``d`` of the tile's ``DRAINED`` status reads 1. The guard answers on the tile
+read bus with the timing of the counters, at index 18 and 19 with the flags
+set and not drained (destinations 0 to 31 and 32 to 63) and at index 20 with
+a bit that says whether any flag is set.
+
+The register block keeps a pending bit per source, set by every taken reset
+that names a source and a destination below ``NODES``. A ``FLOW_RESET`` write
+whose source is pending first reads the guard word of that source that holds
+its destination, and it is refused with ``pslverr`` when the bit of its
+destination is set. A refused write leaves ``FLOW_RESET`` unchanged and sends
+no command. A write whose source is not pending takes no wait states. Guard
+reads and polls are held for 4 cycles after a taken reset, so that the flag of
+that reset is set at its tile before it is read. While no register access
+waits for a tile, a cursor steps over the sources one per cycle and reads
+index 20 of the next pending one, and a source whose tile reports no flag
+set is no longer pending.
 
 Primitives
 ----------
