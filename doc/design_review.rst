@@ -455,8 +455,7 @@ after every acknowledgement while a request is outstanding and drops the
 request after a send, and the one-flow check at 0.97 fails on it (0.412 at
 one hop, 0.154 to the own port), so the model sees the fault of row H-1. The
 review ran no RTL, top-level or Murphi check. The Murphi models of ``make
-model`` are being brought to the revised rules on another branch, so a row
-that names a Murphi check names one still to be written there.
+model`` were brought to the revised rules afterwards.
 
 The last column names the test or run that covers each row, and says where it has not been run yet.
 
@@ -2819,6 +2818,82 @@ The last column names the test or run that covers each row, and says where it ha
      - holds, as Known limitations state.
      - ``stopped_sink_pool`` of row H-6, to add, with ports 1 and 2
        streaming 1-flit frames to port 0 from cycle 0
+
+The tests that rows H-1 to H-26 name as to add were written afterwards. The
+table gives their results on the RTL with the flow epoch and the reset guard
+(4x4 top-level tests on the RTL just before those two changes, which do not
+touch space), run one by one from the benches of ``make test``. The 8x8 tests
+are run only by ``make test8``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Row
+     - Test
+     - Result
+   * - H-1
+     - admission ``one_flow_rate``, ``own_port_rate``, top ``stream``
+     - pass
+   * - H-2
+     - top ``lone_source_long_seed1`` and ``_seed2``
+     - pass
+   * - H-6, H-26
+     - top ``stopped_sink_pool``, ``stopped_sink_stream``
+     - pass
+   * - H-7, H-8
+     - top ``grant_beside_acks_seed1`` and ``_seed2``
+     - pass
+   * - H-9
+     - admission ``recall_edge``
+     - pass
+   * - H-10
+     - top ``reset_at_drained_seed1`` and ``_seed2``
+     - pass
+   * - H-11
+     - admission ``lease_ceiling``
+     - pass, needs 12, 24 and 38, lease at most 74, at most 43 packets
+       outstanding
+   * - H-13
+     - top ``hot_spot_short_seed1`` and ``_seed2``, top8 ``hot_spot_short8``
+     - fail at 0.906 flit per cycle against 0.95 (known failures), the 8x8
+       test not run
+   * - H-14
+     - egress ``wanted_other`` and ``wanted_other_mesh8``
+     - pass
+   * - H-15
+     - top8 ``lone_source8`` and ``lone_source_medium8``
+     - not run
+   * - H-16
+     - top8 ``diagonal_flow``
+     - not run in the 8x8 build
+   * - H-17
+     - admission ``own_cover``
+     - fails, a RETURN of 68 and a REQUEST of 72 after the 34th
+       acknowledgement (known failure)
+   * - H-18
+     - top ``crossed_leases``
+     - pass, both 288-flit frames delivered 642 cycles after they were
+       presented, one RECALL from each port
+   * - H-19
+     - admission ``late_recall``
+     - pass
+   * - H-20
+     - Murphi rule "head covered by a grant waits for a credit"
+     - not written
+   * - H-22
+     - top ``reset_in_recall``
+     - passes, but ``rst_n`` reaches the units after the first RECALL has
+       left its tile, so the test does not lose a RECALL in flight
+   * - H-23
+     - admission ``far_flow_rate``
+     - pass at 0.979 flit per cycle
+   * - H-24
+     - top ``lone_source_classes_seed1`` and ``_seed2``
+     - pass
+   * - H-25
+     - top ``hot_spot_long``
+     - fails at 0.843 flit per cycle against 0.85 (known failure)
 
 Rows W-1 to W-7 come from a review of a proposed wait limit for the packets
 that a ``FLOW_RESET`` without the fence can leave waiting at the destination.
