@@ -165,16 +165,17 @@ module tb_admit;
         recall_permille = 20;
         num_packets = 2000;
       end
-      "one_flow_rate", "own_port_rate": begin
-        dest_choice = {(test_name == "one_flow_rate") ? 9 : NODE_ID};
+      "one_flow_rate", "own_port_rate", "sequence_wrap": begin
+        dest_choice = {(test_name == "own_port_rate") ? NODE_ID : 9};
         class_limit = 1;
         max_len = 1;
-        ack_min = (test_name == "one_flow_rate") ? 15 : 11;
+        ack_min = (test_name == "own_port_rate") ? 11 : 15;
         ack_max = ack_min;
-        grant_delay = (test_name == "one_flow_rate") ? 12 : 10;
+        grant_delay = (test_name == "own_port_rate") ? 10 : 12;
         gap_percent = 0;
         out_hold_percent = 0;
-        num_packets = 3000;
+        // one flow past the wrap of its 12-bit numbers
+        num_packets = (test_name == "sequence_wrap") ? 4500 : 3000;
       end
       "one_flow_pairs": begin
         dest_choice = {9};

@@ -1491,6 +1491,7 @@ module tb_egress_bench
         "ecc_double": test_ecc_double();
         "fence": test_fence();
         "fence_cases": test_fence_cases();
+        "fence_waiting": test_fence_waiting();
         "fence_stall": test_fence_stall();
         "unfenced_reset": test_unfenced_reset();
         "out_of_order": test_out_of_order();

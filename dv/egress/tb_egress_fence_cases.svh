@@ -198,3 +198,73 @@
     end
     $display("fence_stall: fence start beside the stall event in %0d rounds", met_rounds);
   endtask
+
+  // fence starts with packets of the flow waiting
+  int unsigned fence_flushes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && running && u_dut.u_decide.fence_start && (u_dut.u_decide.fence_match != '0))
+      fence_flushes++;
+  end
+
+  // Flow 5/1 loses its expected number word while its packet 1 waits for packet 0, which is held
+  // on the adaptive VC. Packet 2 finds the word lost and starts the fence, which must retire the
+  // waiting packet with it, and packet 0 is retired as it lands. The flow is then reset and
+  // delivers again from number 0.
+  task automatic test_fence_waiting();
+    int unsigned flow_key;
+    longint discards_before;
+    int unsigned reports_before;
+    tb_packet held;
+    tb_packet waiting;
+    tb_packet finder;
+    tb_packet later[$];
+    cfg.stall_limit = '1;
+    ready_percent = 100;
+    flow_key = tb_model::key(5, 1);
+
+    // the flow writes its expected number once
+    void'(make(5, 1, 3));
+    wait_drained(60);
+
+    held = make(5, 1, 4);
+    held.force_escape = 0;
+    held.delay = 400;
+    held.droppable = 1'b1;
+    waiting = make(5, 1, 6);
+    waiting.force_escape = 1;
+    waiting.delay = 1;
+    waiting.droppable = 1'b1;
+    while (waiting.head_cycle < 0) @(posedge clk);
+    wait_cycles(4);
+    if (held.head_cycle >= 0) model.fail("packet 0 of 5/1 landed before packet 1");
+
+    damage_expected(flow_key);
+    model.loose_acks[flow_key] = 1'b1;
+    discards_before = counters[CNT_TX_DISCARDS];
+    reports_before = fence_reports.size();
+    finder = make(5, 1, 2);
+    finder.force_escape = 1;
+    finder.delay = 1;
+    finder.droppable = 1'b1;
+    wait_drained(600);
+
+    if (fence_flushes == 0) model.fail("the fence of 5/1 found no waiting packet");
+    if (held.outcome == OUT_DELIVERED || waiting.outcome == OUT_DELIVERED ||
+        finder.outcome == OUT_DELIVERED)
+      model.fail($sformatf("a packet of the fenced flow was delivered: %s %s %s", held.outcome.name(),
+                           waiting.outcome.name(), finder.outcome.name()));
+    if (counters[CNT_TX_DISCARDS] - discards_before != 3)
+      model.fail($sformatf("TX_DISCARDS rose by %0d for three fenced packets",
+                           counters[CNT_TX_DISCARDS] - discards_before));
+    if (fence_reports.size() == reports_before) model.fail("no FLOW_FENCED report for 5/1");
+
+    // the whole procedure restarts the flow
+    flow_reset(5, 1);
+    model.loose_acks[flow_key] = 1'b0;
+    for (int n = 0; n < 6; n++) later.push_back(make(5, 1, random_len(12)));
+    wait_drained(200);
+    foreach (later[i])
+      if (later[i].outcome != OUT_DELIVERED)
+        model.fail($sformatf("%s ended as %s after the reset", later[i].name(), later[i].outcome.name()));
+  endtask

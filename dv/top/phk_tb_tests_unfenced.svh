@@ -206,8 +206,9 @@
 
   // Port 2 sends to port 1 at load 0.7, three frames in four of class 0 and the rest of class 1,
   // every other port at 0.25 to uniform destinations, and FLOW_RESET (2, 1, 0) is written four
-  // times without the fence.
+  // times without the fence, the later writes taken or refused.
   task automatic test_unfenced_load();
+    phk_tb_apb_request reset_write;
     int unsigned src;
     int unsigned dest;
     int unsigned cls;
@@ -246,9 +247,12 @@
 
     wait_cycles($urandom_range(900, 600));
     env.scoreboard.free_flow_start(src, dest, cls);
+    // A write after the first is refused with PSLVERR while the pair has not drained.
     for (int i = 0; i < 4; i++) begin
-      apb_write(REG_FLOW_RESET, unfenced_flow_word(src, dest, cls));
-      $display("FLOW_RESET written at cycle %0d", env.now);
+      reset_write = new(1, REG_FLOW_RESET, unfenced_flow_word(src, dest, cls));
+      apb_access(reset_write);
+      if (reset_write.slverr && i == 0) tb_fail("the first FLOW_RESET was refused");
+      $display("FLOW_RESET written at cycle %0d, %s", env.now, reset_write.slverr ? "refused" : "taken");
       last_reset = env.now;
       if (i < 3) wait_cycles($urandom_range(250, 150));
     end
