@@ -143,7 +143,7 @@ in ``_seedN`` is the same test with another seed, and a name ending in
        ``tier_age_escape_boundary``, ``tier_age_escape_boundary_high``,
        ``tier_age_future``, ``escape_clamp``
    * - ``egress``
-     - 124
+     - 126
      - ``random_seed1``, ``random_seed2``, ``random_seed3``, ``random_seed4``,
        ``random_seed5``, ``random_mesh8_seed6``, ``error_tail_seed7``,
        ``error_tail_seed8``, ``ecc_seed9``, ``sink_stops_seed10``,
@@ -177,6 +177,7 @@ in ``_seedN`` is the same test with another seed, and a name ending in
        ``class_weights_slow_sink_mesh8``, ``class_line_rate``,
        ``class_line_rate_mesh8``, ``fence``, ``fence_mesh8``,
        ``fence_slow_sink``, ``fence_cases``, ``fence_cases_mesh8``,
+       ``fence_waiting``, ``fence_waiting_mesh8``,
        ``fence_stall``, ``unfenced_reset``, ``unfenced_reset_mesh8``,
        ``lost_static_inorder``, ``lost_static_slot``,
        ``lost_progress_inorder``, ``lost_progress_slot``,
@@ -197,7 +198,7 @@ in ``_seedN`` is the same test with another seed, and a name ending in
        ``reset_at_decision_mesh8``, ``reset_before_decision``,
        ``reset_before_decision_mesh8``
    * - ``admit``
-     - 67
+     - 68
      - ``random_seed1``, ``random_seed2``, ``random_seed3``,
        ``slow_acks_seed1``, ``one_flow_seed1``, ``two_destinations_seed1``,
        ``two_destinations_seed2``, ``credit_stall_seed1``,
@@ -219,7 +220,7 @@ in ``_seedN`` is the same test with another seed, and a name ending in
        ``one_flow_rate``, ``one_flow_pairs``, ``follower``, ``own_port_rate``,
        ``request_ahead``, ``cover_check``, ``grant_then_recall``,
        ``recall_edge``, ``lease_ceiling``, ``own_cover``, ``late_recall``,
-       ``far_flow_rate``, ``epoch``, ``epoch_seed2``
+       ``far_flow_rate``, ``epoch``, ``epoch_seed2``, ``sequence_wrap``
    * - ``grant``
      - 19
      - ``random_seed1``, ``random_seed2``, ``random_seed3``,
@@ -1092,6 +1093,17 @@ The admission and egress benches cover further cases of the review.
      - 3,000 1-flit packets from node 0 to node 15 with acknowledgements
        after 35 cycles and grants after 22 must run at 0.97 packet per cycle
        or more (review row H-23).
+   * - ``sequence_wrap``
+     - admit
+     - 4,500 1-flit packets of one flow, so its numbers wrap past 4095, each
+       head carrying the next number modulo 4096.
+   * - ``fence_waiting``, ``fence_waiting_mesh8``
+     - egress
+     - A flow loses its expected number word while its packet 1 waits for
+       packet 0. Packet 2 finds the word lost, and the fence it starts must
+       retire the waiting packet, packet 0 as it lands and packet 2, three
+       discards with a ``FLOW_FENCED`` report. After the procedure the flow
+       delivers again from number 0.
    * - ``follower_latency``, ``follower_latency_mesh8``
      - egress
      - A leader of 1 to 4 flits on an adaptive VC and a follower of its flow
