@@ -1117,6 +1117,39 @@ bound of the interface specification gives class ``c`` at least ``w_c / W``
 of the pages granted less ``2 * w_c + 499`` pages, about seven 72-page
 grants, which a run of a few dozen grants cannot tell from plain round robin.
 
+On the present RTL every 4x4 and unit test of this section passes, apart from
+the known failures ``hot_spot_short_seed1``, ``hot_spot_short_seed2``,
+``hot_spot_long``, ``own_cover``, ``follower_latency`` and
+``follower_latency_mesh8``, which were not run. ``sequence_wrap`` and the
+``fence_waiting`` tests were added after that run, and the 8x8 tests are not
+yet measured on the held-space RTL. The tests that print a figure gave the
+following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``space_hotspot``, ``space_hotspot_corner``
+     - 0.868 and 0.845 flit per cycle at the hot port with 288-flit frames,
+       against at most 0.980 that the pool allows
+   * - ``recall_pool``
+     - last beat out 345 cycles after the first beat in, against a bound of
+       13,678
+   * - ``grant_beside_acks_seed1``, ``_seed2``
+     - the 64-flit frame delivered 613 cycles after it was handed over, beside
+       the review figure of 600 and within the limit of 22,856
+   * - ``crossed_leases``
+     - the crossed frames delivered 642 cycles after they were handed over,
+       with one RECALL from each of nodes 9 and 10
+   * - ``lone_source_long_seed1``, ``_seed2``
+     - 0.988 flit per cycle with 49-flit and 1.000 with 64-flit frames
+   * - ``stream_short``
+     - 0.993 flit per cycle over 3,000 frames, 1.000 after the first 200
+   * - ``far_flow_rate``
+     - 3,000 flits in 3,063 cycles
+
 Performance and reset tests
 ---------------------------
 
@@ -1966,6 +1999,27 @@ so their fair waits are longer than the 18,144 cycles of one class. The ports
 do not show how much of the wait was spent at admission, where the level is
 not used.
 
+On the present RTL the 4x4 lines gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Figures
+   * - ``bound_hotspot``
+     - 65 packets, port 0 at 0.844 flit per cycle in the window, sources
+       0.790 to 1.185 of the mean, longest wait 5,159 cycles, closest packet
+       at 0.124 of its bound of 41,357 cycles
+   * - ``bound_hotspot_mixed``
+     - 66 packets, port 0 at 0.848, sources 0.393 to 2.026 of the mean,
+       longest wait 12,585 cycles, closest packet at 0.260 of its bound of
+       48,099 cycles
+   * - ``bound_hotspot_long``
+     - 141 packets, port 0 at 0.843, sources 0.923 to 1.055 of the mean,
+       longest wait 5,159 cycles, closest packet at 0.120 of its bound of
+       42,901 cycles
+
 The two 8x8 lines were run again, one at a time, on the RTL with the router
 interfaces and the state table changes merged, with the binary of ``make
 test8``. Both passed and printed the same figures as on the earlier RTL. The
@@ -2359,10 +2413,29 @@ frame, cycle or counter that differs.
        each late frame as delivered after its delay or still held. Port 0
        must count no stall event.
 
-On the held-space RTL ``stopped_sink_row``, ``stopped_sink_unlimited_seed1``,
-``lone_source_seed1`` and ``lone_source_seed2`` pass. ``lone_source_classes_seed1``
-takes 0.988 flit per cycle with 1-flit frames and 1.000 with 2-flit frames.
-The other tests of this section are not yet measured on the held-space RTL.
+Every test of this section passes on the present RTL. The lone source rates
+taken at the ingress are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Rate per phase, flit per cycle
+   * - ``lone_source_seed1`` (source 0)
+     - 0.984, 1.000 and 1.000 with 1-, 2- and 4-flit frames to uniform
+       destinations, 0.966 to its own port, 1.000 in each burst phase
+   * - ``lone_source_seed2`` (source 13)
+     - 0.992, 1.000 and 1.000 to uniform destinations, 0.966 to its own
+       port, 1.000 in each burst phase
+   * - ``lone_source_classes_seed1`` (source 1)
+     - 0.988 with 1-flit and 1.000 with 2-flit frames
+   * - ``lone_source_classes_seed2`` (source 8)
+     - 0.986 with 1-flit and 1.000 with 2-flit frames
+
+The four ``stopped_sink_unlimited`` seeds deliver every frame between other
+ports with a worst delay of 41 to 44 cycles, the closest frame 278 cycles
+inside its limit.
 
 Flow epoch and reset guard
 --------------------------
@@ -3278,8 +3351,46 @@ instance. There are 99 points.
 Results
 ~~~~~~~
 
-Line, branch and cover point coverage are not yet measured on the held-space
-RTL.
+Over ``make test`` on the present RTL the merged data gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``admit``
+     - 93 of 93 (100.0%)
+     - 181 of 181 (100.0%)
+   * - ``csr``
+     - 64 of 64 (100.0%)
+     - 61 of 62 (98.4%)
+   * - ``egress``
+     - 221 of 221 (100.0%)
+     - 389 of 405 (96.0%)
+   * - ``ingress``
+     - 38 of 38 (100.0%)
+     - 59 of 60 (98.3%)
+   * - ``prim``
+     - 28 of 28 (100.0%)
+     - 61 of 61 (100.0%)
+   * - ``router``
+     - 136 of 136 (100.0%)
+     - 171 of 175 (97.7%)
+   * - ``top``
+     - 32 of 38 (84.2%)
+     - 34 of 42 (81.0%)
+   * - overall
+     - 612 of 618 (99.0%)
+     - 956 of 986 (97.0%)
+
+The ``top`` unit is lowest because ``rtl/top/phk_fabric.sv`` has 1 of 7 lines
+and 0 of 8 branches covered. 97 of the 99 cover points were hit. The two
+missed in that run, ``phk_admit_cover.sequence_wraps`` and
+``phk_egress_decide_cover.fence_flushes_waiting``, are covered by tests added
+since (``admit/sequence_wrap``, ``egress/fence_waiting`` and
+``egress/fence_waiting_mesh8``), which are not yet measured.
 
 Formal and mutation
 -------------------
@@ -3326,11 +3437,11 @@ so no property of this router is proved for all depths.
      - bounded
    * - ``packets``
      - no interleaving of packets on an output VC
-     - 11
+     - 10
      - bounded
    * - ``order``
      - watched VC leaves in order, once, with no gap
-     - 12
+     - 11
      - bounded
    * - ``routes``
      - productive and dimension-order ports, lookahead route
@@ -3360,6 +3471,9 @@ so no property of this router is proved for all depths.
        leaving, with four-flit buffers
      - 11
      - cover
+
+On the present RTL all ten tasks pass at these depths, the longest
+(``deep_packets``) in 957 s.
 
 The depth counts the reset step. A drain that starts after step 4 cannot
 reach the progress bound within depth 12, so the proof covers drains that
@@ -3442,7 +3556,9 @@ nonzero when a row fails. Rows run four at a time with two compile jobs each
 (``MUTANT_PARALLEL`` and ``MUTANT_JOBS``), slow benches first.
 
 The table gives the last run of every row, made on the RTL before held
-destination space, and no row has yet been run on the held-space RTL. M41
+destination space, and no row has yet been run on the held-space RTL. A run
+on the present RTL was stopped after its first eight rows (M02, M11, M18, M19,
+M32, M33, M35 and M36) ended in build errors. M41
 to M45 have no recorded run. The admission and register block
 rows were run earlier against their whole benches, so their catching tests are
 not recorded yet and the runner still searches their bench in test

@@ -76,47 +76,63 @@ The runner starts the tests of a bench as soon as that bench is built, prints ea
 
 ## Measured results
 
-The figures below were measured by the make target named beside each. Targets are those of the specification. A figure measured before held destination space is given only where the unit it measures did not change, and says so. Every other such row reads "not yet measured on the held-space RTL". Figures said to be measured on the held-space RTL were measured before the flow epoch and the reset guard were added, except the layouts of the egress landing and writer units. The failures listed in `dv/known_failures.txt` are given with the figures that file records.
+The figures below were measured by the make target named beside each. Targets are those of the specification. A figure measured before held destination space is given only where the unit it measures did not change, and says so. Every other such row reads "not yet measured on the held-space RTL". The figures of `make test` and `make coverage` were measured on the present RTL. Other figures said to be measured on the held-space RTL were measured before the flow epoch and the reset guard were added, except the layouts of the egress landing and writer units. The failures listed in `dv/known_failures.txt` are not run by `make test` and are given with the figures that file records.
 
-On the held-space RTL the unit benches gave admission 60 of 60, acknowledgement router 13 of 13, grant unit 19 of 19 and egress 109 of 110 tests passed (`make test`). The failing egress test is `egress/class_shares_mesh8` (see Known issues). The tests added since (7 in the admission bench, 14 in the egress bench, 3 in the register block bench, 24 in the 4x4 bench and 2 in the 8x8 bench) are not yet measured, apart from the known failures among them.
+On the present RTL `make test` gave 454 tests passed and 6 failed, by bench as below.
+
+| Bench | Passed | Failed | Known failures, not run |
+| --- | --- | --- | --- |
+| `prim` | 20 | 0 | 0 |
+| `router` | 54 | 0 | 0 |
+| `admit` | 66 | 0 | 1 |
+| `ack` | 13 | 0 | 0 |
+| `grant` | 19 | 0 | 0 |
+| `egress` | 121 | 0 | 3 |
+| `ingress` | 9 | 0 | 0 |
+| `csr` | 8 | 0 | 0 |
+| `formal_sva` | 15 | 0 | 0 |
+| `top` (4x4) | 128 | 6 | 4 |
+| `top8` (`smoke8`) | 1 | 0 | 0 |
+
+The six failures are `top/unfenced_load_seed1` to `top/unfenced_load_seed6` (see Known issues). The tests added after that run (`admit/sequence_wrap`, `egress/fence_waiting` and `egress/fence_waiting_mesh8`) are not yet measured.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Zero-load head latency, first beat in to first beat out, 4x4, 0 to 6 hops | at most 3H + 8 | not yet measured on the held-space RTL | `make test` (`top/latency`) |
-| Router latency per hop | 3 cycles | 3 cycles for every head, measured before held destination space on the same router RTL | `make test` (`router/latency`) |
-| Egress decision and bypass, head on the link to TVALID | 2 cycles (design) | 2 cycles for every head, the test passes | `make test` (`egress/latency`) |
-| One-flit packets through the egress | 1 flit per cycle in and out | the tests pass, cycle counts not yet measured on the held-space RTL | `make test` (`egress/line_rate*`) |
-| One-flit packets on one router VC | 1 flit per cycle | passes with 3 to 16 flits buffered, measured before held destination space on the same router RTL | `make test` (`router/escape_stream_deep`) |
-| One-flit heads through the admission unit | 1 head per cycle | the tests pass, cycle counts not yet measured on the held-space RTL | `make test` (`admit/busy_flows*`) |
+| Zero-load head latency, first beat in to first beat out, 4x4, 0 to 6 hops | at most 3H + 8 | 3H + 8 at every distance, 256 frames | `make test` (`top/latency`) |
+| Router latency per hop | 3 cycles | 3 cycles for each of 120 heads, which the test checks one by one | `make test` (`router/latency`) |
+| Egress decision and bypass, head on the link to TVALID | 2 cycles (design) | 2 cycles at worst over 40 heads | `make test` (`egress/latency`) |
+| One-flit packets through the egress | 1 flit per cycle in and out | 4,000 flits in 4,001 cycles on the link and out by cycle 4,009 (`line_rate`, `line_rate_one_vc`), 4,002 cycles on the link in discard, 2-flit and 3-flit packets out at 800 flits in 807 cycles and 1,200 in 1,206. With hot-spot sources the link stood idle for 1,011 and 1,040 cycles with nothing queued, so 4,000 flits took 4,857 and 4,915 cycles | `make test` (`egress/line_rate*`) |
+| One-flit packets on one router VC | 1 flit per cycle | the test passes, 917 one-flit packets | `make test` (`router/escape_stream_deep`) |
+| One-flit heads through the admission unit | 1 head per cycle | the tests pass with 6,000 heads each, and they print no cycle count | `make test` (`admit/busy_flows*`) |
 | Single-flow stream, 2-flit and 20-flit frames, 4x4 | 0.90 flit per cycle (test threshold) | 0.971 and 0.996 | `make test` (`top/stream`) |
-| Stream of 1-flit frames in one flow, 4x4 | 0.97 flit per cycle after the first 200 frames, 0.90 over the run | 0.993 | `make test` (`top/stream_short`) |
-| Lone source, 4x4, every sink ready, short frames, each phase starting with its flows idle | 0.90 flit per cycle in every phase | `lone_source_seed1` and `lone_source_seed2` pass | `make test` (`top/lone_source_*`) |
-| Lone source, 4x4, 1-flit and 2-flit frames to the 15 other ports in random classes (60 flows) | 0.90 flit per cycle in every phase | `lone_source_classes_seed1`: 0.988 and 1.000, `lone_source_classes_seed2` not yet measured on the held-space RTL | `make test` (`top/lone_source_classes_*`) |
-| Lone source, 4x4, 49-flit and 64-flit frames | 0.90 flit per cycle in every phase | not yet measured on the held-space RTL | `make test` (`top/lone_source_long_*`) |
-| Traffic between other ports beside a stopped sink, 4x4 | delivered within the bound of the test | `stopped_sink_row` and `stopped_sink_unlimited_seed1` pass, the other seeds and `stopped_sink_pool` not yet measured on the held-space RTL | `make test` (`top/stopped_sink_*`) |
-| Sink taking one beat every 584 and then every 616 cycles, `STALL_LIMIT` 600 | no stall event at 584, at least one and no more than the stalled runs at 616 | `trickle_sink` passes | `make test` (`top/trickle_sink`) |
-| 288-flit frame held at its source past the age band, 4x4 | delivered within the progress bound | `bound_weighted_held` passes | `make test` (`top/bound_weighted_held`) |
-| Ordered packet overtaking its open predecessor across one discard period, 4x4 | delivered after its predecessor | `ordered_overtake_discard` and `ordered_overtake_slot` pass | `make test` (`top/ordered_overtake_*`) |
-| Destination space at the ports and counters, 4x4 | the rules of Destination space in the interface specification | not yet measured on the held-space RTL | `make test` (`top/space_*`, `top/recall_pool`, `top/grant_beside_acks_*`, `top/reset_at_drained_*`) |
-| Flow reset without the fence, 4x4 | other flows delivered once, in order and within the progress bound, TREADY of the source port not held, a packet sent before the reset retired at its decision | not yet measured on the held-space RTL | `make test` (`top/flow_reset_unfenced_*`, `top/unfenced_*`) |
-| Flow epoch at the egress decision | stale heads and heads with a number their flow already holds retired with `PROTOCOL`, the expected number never moved back | not yet measured on the held-space RTL | `make test` (`egress/duplicate_number*`, `egress/stale_*`, `egress/reset_at_decision*`, `egress/reset_before_decision*`, `admit/epoch*`) |
-| Reset guard | a reset of a pair refused with `pslverr` while an earlier reset of the pair has not drained, and taken otherwise | not yet measured on the held-space RTL | `make test` (`csr/guard*`, `top/flow_reset_guard_*`) |
+| Stream of 1-flit frames in one flow, 4x4 | 0.97 flit per cycle after the first 200 frames, 0.90 over the run | 0.993 over 3,000 frames, 1.000 after the first 200 | `make test` (`top/stream_short`) |
+| Lone source, 4x4, every sink ready, short frames, each phase starting with its flows idle | 0.90 flit per cycle in every phase | sources 0 and 13: 0.966 to 1.000 taken in every phase, the lowest with 1-flit frames to its own port | `make test` (`top/lone_source_*`) |
+| Lone source, 4x4, 1-flit and 2-flit frames to the 15 other ports in random classes (60 flows) | 0.90 flit per cycle in every phase | node 1: 0.988 and 1.000, node 8: 0.986 and 1.000 | `make test` (`top/lone_source_classes_*`) |
+| Lone source, 4x4, 49-flit and 64-flit frames | 0.90 flit per cycle in every phase | source 5: 0.988 with 49-flit and 1.000 with 64-flit frames on both seeds | `make test` (`top/lone_source_long_*`) |
+| Traffic between other ports beside a stopped sink, 4x4 | delivered within the bound of the test | every test passes, the four `stopped_sink_unlimited` seeds with a worst delay of 41 to 44 cycles and the closest frame 278 cycles inside its limit | `make test` (`top/stopped_sink_*`) |
+| Sink taking one beat every 584 and then every 616 cycles, `STALL_LIMIT` 600 | no stall event at 584, at least one and no more than the stalled runs at 616 | no stall event at 584 (longest run 583 cycles), 4 stall events against 8 overruns at 616 | `make test` (`top/trickle_sink`) |
+| 288-flit frame held at its source past the age band, 4x4 | delivered within the progress bound | 389 packets within their bounds, the closest at 0.154 of its bound | `make test` (`top/bound_weighted_held`) |
+| Ordered packet overtaking its open predecessor across one discard period, 4x4 | delivered after its predecessor | both tests pass, the open packet out at cycles 4,575 and 5,117 and the ordered packet after it at 4,619 and 5,149 | `make test` (`top/ordered_overtake_*`) |
+| Destination space at the ports and counters, 4x4 | the rules of Destination space in the interface specification | the tests pass | `make test` (`top/space_*`, `top/recall_pool`, `top/grant_beside_acks_*`, `top/reset_at_drained_*`) |
+| Flow reset without the fence, 4x4 | other flows delivered once, in order and within the progress bound, TREADY of the source port not held, a packet sent before the reset retired at its decision | `flow_reset_unfenced` passes on four seeds with one reset taken and three refused on each, `unfenced_stale` and the eight `unfenced_stopped_sink` seeds pass, `unfenced_load_seed1` to `_seed6` rerun pending | `make test` (`top/flow_reset_unfenced_*`, `top/unfenced_*`) |
+| Flow epoch at the egress decision | stale heads and heads with a number their flow already holds retired with `PROTOCOL`, the expected number never moved back | the tests pass, each reset test meeting the reset in the cycle under test in 8 of 8 trials | `make test` (`egress/duplicate_number*`, `egress/stale_*`, `egress/reset_at_decision*`, `egress/reset_before_decision*`, `admit/epoch*`) |
+| Reset guard | a reset of a pair refused with `pslverr` while an earlier reset of the pair has not drained, and taken otherwise | the tests pass, `flow_reset_guard` with one write taken and three refused on each of three seeds | `make test` (`csr/guard*`, `top/flow_reset_guard_*`) |
 | Hot spot of 1-flit frames from 15 ports, 4x4 | 0.95 flit per cycle at the hot port | 0.906, fails | `make test` (`top/hot_spot_short_*`, known failing) |
 | Hot spot of 288-flit frames from 15 ports, 4x4 | 0.85 flit per cycle at the hot port | 0.843, fails | `make test` (`top/hot_spot_long`, known failing) |
 | Head that the holding of its source covers, admission | sent within 6 cycles of the acknowledgement that covers it | sent 20 cycles after the 36th acknowledgement, after a RETURN of 68 and a REQUEST of 72, fails | `make test` (`admit/own_cover`, known failing) |
-| One-flit packets cut by a port disable or a stall entry | every packet counted once, as delivered or discarded | the egress tests pass, `top/disable_count` not yet measured on the held-space RTL | `make test` (`top/disable_count`, `egress/one_flit_*`) |
-| `FAIR` written under saturation, 4x4 | stamps and lead as Source fair share gives them | not yet measured on the held-space RTL | `make test` (`top/fair_change_*`) |
+| One-flit packets cut by a port disable or a stall entry | every packet counted once, as delivered or discarded | 90 top-level trials and 60 egress trials each for disable and stall in both builds pass | `make test` (`top/disable_count`, `egress/one_flit_*`) |
+| `FAIR` written under saturation, 4x4 | stamps and lead as Source fair share gives them | the four tests pass, with 4,313 to 4,497 head stamps checked in each | `make test` (`top/fair_change_*`) |
 | Zero-load head latency of ordered heads, 4x4, 0 to 6 hops | at most 3H + 8 | 3H + 13 for a follower presented right behind its leader, fails | `make test` (`top/latency_ordered`, known failing) |
 | Follower landing 1 to 10 cycles behind its leader's tail, head on the link to first beat | 2 cycles, as for an open head | the first beat leaves 5 cycles later than a bypassed head, fails | `make test` (`egress/follower_latency*`, known failing) |
-| Class shares at a port fed by every other source, 4x4 | class 0 at most its rate plus burst plus L and its weighted share of the rest, each class c > 0 at least (1 - C0_RATE/256) w_c / W of the flits less W + 2L | not yet measured on the held-space RTL | `make test` (`top/hotspot_class0`) |
-| Egress class tiers, `C0_RATE` 128 and `C0_BURST` 64, and `C0_BURST` 1000 | class 0 floor, and the floor of classes 1 to 3, of the interface specification | the tests pass | `make test` (`egress/class0_profile`, `egress/class_shares_burst`) |
+| Class shares at a port fed by every other source, 4x4 | class 0 at most its rate plus burst plus L and its weighted share of the rest, each class c > 0 at least (1 - C0_RATE/256) w_c / W of the flits less W + 2L | reset values: 4,129, 1,771, 1,722 and 1,778 flits against at most 4,189.8 and at least 1,668.5. With `C0_RATE` 96, `C0_BURST` 32 and weights 2, 8, 4, 2: 3,948, 3,124, 1,567 and 761 against at most 4,321.5 and at least 2,843.5, 1,374.8 and 640.4 | `make test` (`top/hotspot_class0`) |
+| Egress class tiers, `C0_RATE` 128 and `C0_BURST` 64, and `C0_BURST` 1000 | class 0 floor, and the floor of classes 1 to 3, of the interface specification | class 0 5,595 flits against a floor of 5,532, and with `C0_BURST` 1000 classes 1 to 3 1,887, 1,878 and 1,822 against 1,516 | `make test` (`egress/class0_profile`, `egress/class_shares_burst`) |
 | Egress class shares, 8x8 sizes | port load at least 95% | 93.3 to 94.9%, fails | `make test` (`egress/class_shares_mesh8`, known failing) |
-| Constrained-random runs, 4x4 | every packet delivered once and in order within the progress bound, counters and error log as the model | not yet measured on the held-space RTL | `make test` (`top/random_long_*`) |
-| Configuration changes under traffic, 4x4 | frames to a disabled port dropped and counted, no good packet lost or reordered, the progress bound | not yet measured on the held-space RTL | `make test` (`top/random_modes_*`) |
-| Source fair share stamps on the link, 4x4 | stamps as the interface specification gives them | not yet measured on the held-space RTL | `make test` (`top/fair_*`) |
-| Packets retired in one discard, 4x4 | consecutive within each flow | not yet measured on the held-space RTL | `make test` (`top/dead_flows`) |
-| State table errors, one copy and both copies, 4x4 | one fault counted once, a lost word fencing its flow or retiring its packet | not yet measured on the held-space RTL | `make test` (`top/state_*`) |
-| 1% malformed frames, 4x4 | no good packet lost or reordered | not yet measured on the held-space RTL | `make test` (`top/malformed_random_*`) |
+| Constrained-random runs, 4x4 | every packet delivered once and in order within the progress bound, counters and error log as the model | 4 of 4 seeds pass (two with faults), 37,968 to 44,560 cycles and 3,011 to 3,255 frames delivered per seed | `make test` (`top/random_long_*`) |
+| Configuration changes under traffic, 4x4 | frames to a disabled port dropped and counted, no good packet lost or reordered, the progress bound | 3 of 3 seeds pass (one with faults), 1,988 to 2,036 frames delivered per seed | `make test` (`top/random_modes_*`) |
+| Source fair share stamps on the link, 4x4 | stamps as the interface specification gives them | `fair_off` stamps 3,949 heads without a lead. In `fair_saturate_alone` 1,087 of 1,102 heads reach the window, the largest lead is 31 epochs and 23 earlier heads of the saturating source rank below a later head of another. In `fair_below_share` the slow source is stamped without a lead, its mean latency 51.6 cycles with the rule on against 57.6 off | `make test` (`top/fair_*`) |
+| Packets retired in one discard, 4x4 | consecutive within each flow | passes, 118 of 244 packets of ten flows retired | `make test` (`top/dead_flows`) |
+| State table errors, one copy and both copies, 4x4 | one fault counted once, a lost word fencing its flow or retiring its packet | every test passes. With a word lost in both copies (14 cases) another flow took 520 to 556 cycles against 519 to 544 without the fault | `make test` (`top/state_*`) |
+| 1% malformed frames, 4x4 | no good packet lost or reordered | passes on two seeds of 640 frames | `make test` (`top/malformed_random_*`) |
 | Zero-load head latency, 8x8, 0 to 14 hops | at most 3H + 8 | not yet measured on the held-space RTL | `make test8` (`top8/latency8`) |
 | Saturation throughput, 8x8 | at least 0.40 flit per cycle per node | not yet measured on the held-space RTL | `make test8` (`top8/throughput8`, known failing) |
 | Fairness at offered load 1.0, 8x8 | every source within 15% of the mean | not yet measured on the held-space RTL | `make test8` (`top8/fairness8`, known failing) |
@@ -127,7 +143,7 @@ On the held-space RTL the unit benches gave admission 60 of 60, acknowledgement 
 | 1-flit then 2-flit frames across the 8x8 diagonal | at most 130 pages used, 0.95 flit per cycle with 2-flit frames | not yet measured on the held-space RTL | `make test8` (`top8/diagonal_flow`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | not yet measured on the held-space RTL | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | not yet measured on the held-space RTL | `make test8` |
-| Line and branch coverage of `rtl/` over `make test` | 90% each | not yet measured on the held-space RTL | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 90% each | 99.0% of lines (612 of 618) and 97.0% of branches (956 of 986), the lowest unit `top` at 84.2% and 81.0%. 97 of 99 cover points hit, `phk_admit_cover.sequence_wraps` and `phk_egress_decide_cover.fence_flushes_waiting` missed in that run and covered by tests added since (`admit/sequence_wrap`, `egress/fence_waiting*`) | `make coverage` |
 | Protocol models | no error or deadlock | 22 checks pass: `space_msg` (8,279,304 states), `space_msg` with three sources (4,578,036) and with two destinations (2,133,270), `space_order`, `space_quota` and `order_pipe` clean, and 16 deliberately broken copies fail as they must | `make model` |
 | Admission synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 18,298 cells, 250 ps in every path group | 36,176 cells, +463 ps | `make synth BLOCK=admit` |
 | Egress synthesis by unit, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops for the egress, 250 ps in every path group | decide 59,518 cells, +719 ps (128 descriptors, before the flow epoch and the last change of its head selection), reader 36,406 cells, +939 ps, descriptors 2,797 cells, output 9,149 cells, grant unit 13,380 cells, +1,186 ps (before its last two ports were added) | `make synth BLOCK=egress_decide` and the other units |
@@ -136,7 +152,7 @@ On the held-space RTL the unit benches gave admission 60 of 60, acknowledgement 
 | 8x8 design and gate level | synthesized and timed, gate-level reset and smoke test | not yet measured on the held-space RTL | `make synth`, `make gate_netlist`, `make gate` |
 | Place and route on the present RTL, 8x8 sizes | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `ack_router`, `egress_output`, `egress_desc`, `egress_grant`, `egress_landing` and `egress_writer` pass (figures in the table below), `admit`, `egress_reader`, `egress_decide` (64 descriptors) and `csr` pending | `make pnr BLOCK=<block>` |
 | Place and route of the other blocks, 8x8 sizes | as above | the router units, ingress, tile statistics and the egress pages unit passed on the RTL before held destination space, and are listed with that RTL in the synthesis and layout results | `make pnr BLOCK=<block>` |
-| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass, measured before held destination space on the same router RTL | `make formal` |
+| Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass at depths 10 to 13 | `make formal` |
 | Deliberate test bugs, 35 rows in `dv/mutants/mutants.tsv` | at least 30 rows, every row caught, at most two waivers | not yet measured on the held-space RTL | `make mutants` |
 
 | Layout on the present RTL | Cells | WC setup / hold | BC setup / hold | Run time | Peak memory |
@@ -163,7 +179,7 @@ Each entry is a failing test, an unmet target, a check not yet run or a weakness
 - `top/hot_spot_long` fails. 15 ports sending 288-flit frames to port 0 give 0.843 flit per cycle against 0.85, because the pool holds one such lease at a time (design review row H-25).
 - `egress/follower_latency` and `egress/follower_latency_mesh8` fail. A follower that lands one cycle behind its leader's tail waits for the leader's later flits, which take the 7-cycle store path while only a head bypasses the store, so its first beat leaves 5 cycles later than a bypassed head.
 - `top/latency_ordered` fails for the same reason. A follower presented right behind its leader reaches the sink at 3H + 13 against 3H + 8.
-- The whole 4x4 top-level list, the 8x8 list, the tests added with the flow epoch and the reset guard, coverage, the mutants and the gate-level checks are not yet measured on the held-space RTL. `top/drain_deep` and `top8/lone_source8` failed on the RTL before it and are no longer listed as known failures.
+- The 8x8 list apart from `smoke8`, the mutants and the gate-level checks are not yet measured on the held-space RTL. `top/unfenced_load_seed1` to `top/unfenced_load_seed6` failed in the last `make test`, because the bench stopped at a `FLOW_RESET` write refused with `pslverr`. The test now accepts a refused write, and their rerun is pending. `top/drain_deep` failed on the RTL before held destination space and passes now. `top8/lone_source8` is no longer listed as a known failure and is not yet measured.
 - Two 8x8 performance targets were missed on the RTL before held destination space (`make test8`). Saturation throughput with one class was 0.324 flit per cycle per node against 0.40 (`throughput8`), and at offered load 1.0 the accepted throughput per source spanned 0.867 to 1.246 of the mean with adaptive routing (`fairness8`). Both are listed in `dv/known_failures.txt` and are not yet measured on the held-space RTL. The fairness spread arises at the source router, where a local head at an edge router finds its first output VC free almost at once, and the source fair share rule narrows it without meeting 15%. The maps and settings are in the verification plan, sections Fairness map and Source fair share measurements.
 - The tile exceeds its target of 200,000 cells by about 75,000 cells, because the admission unit (36,176 cells) and the egress grew with held destination space.
 - The synthesis of the egress decide unit (59,518 cells, +719 ps) predates the flow epoch and the last change of its head selection, and the unit is being reworked. The synthesis of the grant unit (13,380 cells, +1,186 ps) predates its last two ports, which its layout includes.
@@ -186,7 +202,7 @@ Each entry is a failing test, an unmet target, a check not yet run or a weakness
 - Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The admission and egress fence a flow when both copies in the RAM of one reader are lost, although the other reader's RAM may still hold the word (design review row F-5).
 - A descriptor word lost in both copies retires its packet from a loss record kept in one copy with SECDED. A single-bit error in the record is corrected but not counted, and a double-bit error in the record word when its table word is lost as well is not specified, and the egress checker stops the simulation at it. The retirement reports only `ECC_DOUBLE`, which does not name the flow (design review row F-9).
 - Most formal tasks keep two-flit buffers, and every proof is bounded and none converged under induction. The same-address fault of design review row R3-4 with four-flit buffers needs depth 12, which does not fit the 2,400 s limit per task, so only the router tests `side_ram_same_address` and `escape_stream_deep` and the input unit checker catch it.
-- The mutant table holds 35 rows, of which M41 to M45 have no recorded run. It holds three equivalent rows (M20, M21 and M40) against the two waivers allowed. `make mutants` prints the excess and does not fail on it. Mutants M19 and M32 change the reset value of the tile's configuration register, which shows at no port, so `top/reset_config` reads that register through a probe bound into each tile.
+- The mutant table holds 35 rows, of which M41 to M45 have no recorded run. It holds three equivalent rows (M20, M21 and M40) against the two waivers allowed. `make mutants` prints the excess and does not fail on it. The last run on the present RTL was stopped after its first eight mutants (M02, M11, M18, M19, M32, M33, M35 and M36) ended in build errors, so it gave no result. Mutants M19 and M32 change the reset value of the tile's configuration register, which shows at no port, so `top/reset_config` reads that register through a probe bound into each tile.
 - The flat Verilator lint of the whole 8x8 fabric (`make lint8`, over half an hour and about 9 GB) and its Yosys elaboration (`make elab8`) stay outside CI. `make lint` covers the 8x8 build as the tile at 8x8 sizes plus the fabric over the tile's wrapper.
 - A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog. The egress ECC counter increments saturate at 7 per cycle. A second double-bit payload error in a flit that is already poisoned is not counted.
 - The Murphi models leave out flow reset, flit timing, landing buffers, the one-flit bypass, error tails, port disable, unexpected acknowledgements and rates, and the message model has one class. The ordering model document lists what each model leaves out.
