@@ -2750,7 +2750,9 @@ Results of the 8x8 bench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The results in this section were measured on the RTL before held destination
-space, and none of them is yet measured on the held-space RTL.
+space, and none of them is yet measured on the held-space RTL. Only
+``smoke8``, which ``make test`` runs, has passed on the present RTL (2 frames
+delivered).
 
 Every test of ``dv/top8/tests.txt`` was run once from the bench binary with
 the arguments of its line, up to four at a time on the shared machine.
