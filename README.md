@@ -198,6 +198,9 @@ Each entry is a failing test, an unmet target, a check not yet run or a weakness
 - The epoch bits of the flows are held in flops without a code. An upset in one makes every later packet of its flow stale at the destination, retired with `PROTOCOL`, until `rst_n`, because a `FLOW_RESET` toggles both ends and keeps them apart.
 - A header lost in both copies at the landing buffer is used as read. A wrong epoch or number there retires the packet as stale or behind, or lets it wait, and the later packets of its flow then wait for the lost number until a `FLOW_RESET` of the flow.
 - No test meets a lost expected-number word at a stale head, so the order of those two checks at the egress decision is untested (design review row E-8).
+- Some seed pairs give the same traffic and the same figures, so the second seed adds nothing: `top/lone_source_long_seed1` and `_seed2`, `top/grant_beside_acks_seed1` and `_seed2`, `top/hot_spot_short_seed1` and `_seed2`, and `admit/epoch` and `admit/epoch_seed2`.
+- `top/latency` has no margin left. Every distance gives exactly 3H + 8, one cycle more than before held destination space, because the egress decision stage is now in the path of a bypassed head.
+- Line coverage of `rtl/top/phk_fabric.sv` is 1 of 7 lines and 0 of 8 branches over `make test`, because the 4x4 bench builds the tile as a library and drives the fabric only through its ports.
 - The egress checker stands down its in-sequence check for a flow reset without the fence until the next `FLOW_RESET` of that flow that follows a `FLOW_FENCE`, or `rst_n`, because the egress cannot tell when the packets sent before such a reset have all arrived.
 - Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The admission and egress fence a flow when both copies in the RAM of one reader are lost, although the other reader's RAM may still hold the word (design review row F-5).
 - A descriptor word lost in both copies retires its packet from a loss record kept in one copy with SECDED. A single-bit error in the record is corrected but not counted, and a double-bit error in the record word when its table word is lost as well is not specified, and the egress checker stops the simulation at it. The retirement reports only `ECC_DOUBLE`, which does not name the flow (design review row F-9).
