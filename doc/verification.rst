@@ -3385,14 +3385,10 @@ Over ``make test`` on the present RTL the merged data gave the figures below.
      - 34 of 42 (81.0%)
    * - overall
      - 612 of 618 (99.0%)
-     - 956 of 986 (97.0%)
+     - 957 of 986 (97.1%)
 
 The ``top`` unit is lowest because ``rtl/top/phk_fabric.sv`` has 1 of 7 lines
-and 0 of 8 branches covered. 97 of the 99 cover points were hit. The two
-missed in that run, ``phk_admit_cover.sequence_wraps`` and
-``phk_egress_decide_cover.fence_flushes_waiting``, are covered by tests added
-since (``admit/sequence_wrap``, ``egress/fence_waiting`` and
-``egress/fence_waiting_mesh8``), which are not yet measured.
+and 0 of 8 branches covered. All 101 cover points were hit.
 
 Formal and mutation
 -------------------

@@ -84,17 +84,17 @@ On the present RTL `make test` gave 454 tests passed and 6 failed, by bench as b
 | --- | --- | --- | --- |
 | `prim` | 20 | 0 | 0 |
 | `router` | 54 | 0 | 0 |
-| `admit` | 66 | 0 | 1 |
+| `admit` | 67 | 0 | 1 |
 | `ack` | 13 | 0 | 0 |
 | `grant` | 19 | 0 | 0 |
-| `egress` | 121 | 0 | 3 |
+| `egress` | 123 | 0 | 3 |
 | `ingress` | 9 | 0 | 0 |
 | `csr` | 8 | 0 | 0 |
 | `formal_sva` | 15 | 0 | 0 |
-| `top` (4x4) | 128 | 6 | 4 |
+| `top` (4x4) | 134 | 0 | 4 |
 | `top8` (`smoke8`) | 1 | 0 | 0 |
 
-The six failures are `top/unfenced_load_seed1` to `top/unfenced_load_seed6` (see Known issues). The tests added after that run (`admit/sequence_wrap`, `egress/fence_waiting` and `egress/fence_waiting_mesh8`) are not yet measured.
+The run passed 463 tests and failed none.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -114,7 +114,7 @@ The six failures are `top/unfenced_load_seed1` to `top/unfenced_load_seed6` (see
 | 288-flit frame held at its source past the age band, 4x4 | delivered within the progress bound | 389 packets within their bounds, the closest at 0.154 of its bound | `make test` (`top/bound_weighted_held`) |
 | Ordered packet overtaking its open predecessor across one discard period, 4x4 | delivered after its predecessor | both tests pass, the open packet out at cycles 4,575 and 5,117 and the ordered packet after it at 4,619 and 5,149 | `make test` (`top/ordered_overtake_*`) |
 | Destination space at the ports and counters, 4x4 | the rules of Destination space in the interface specification | the tests pass | `make test` (`top/space_*`, `top/recall_pool`, `top/grant_beside_acks_*`, `top/reset_at_drained_*`) |
-| Flow reset without the fence, 4x4 | other flows delivered once, in order and within the progress bound, TREADY of the source port not held, a packet sent before the reset retired at its decision | `flow_reset_unfenced` passes on four seeds with one reset taken and three refused on each, `unfenced_stale` and the eight `unfenced_stopped_sink` seeds pass, `unfenced_load_seed1` to `_seed6` rerun pending | `make test` (`top/flow_reset_unfenced_*`, `top/unfenced_*`) |
+| Flow reset without the fence, 4x4 | other flows delivered once, in order and within the progress bound, TREADY of the source port not held, a packet sent before the reset retired at its decision | `flow_reset_unfenced` passes on four seeds with one reset taken and three refused on each, `unfenced_stale` and the eight `unfenced_stopped_sink` seeds pass, and `unfenced_load_seed1` to `_seed6` deliver every frame of the other flows with the later resets taken or refused | `make test` (`top/flow_reset_unfenced_*`, `top/unfenced_*`) |
 | Flow epoch at the egress decision | stale heads and heads with a number their flow already holds retired with `PROTOCOL`, the expected number never moved back | the tests pass, each reset test meeting the reset in the cycle under test in 8 of 8 trials | `make test` (`egress/duplicate_number*`, `egress/stale_*`, `egress/reset_at_decision*`, `egress/reset_before_decision*`, `admit/epoch*`) |
 | Reset guard | a reset of a pair refused with `pslverr` while an earlier reset of the pair has not drained, and taken otherwise | the tests pass, `flow_reset_guard` with one write taken and three refused on each of three seeds | `make test` (`csr/guard*`, `top/flow_reset_guard_*`) |
 | Hot spot of 1-flit frames from 15 ports, 4x4 | 0.95 flit per cycle at the hot port | 0.906, fails | `make test` (`top/hot_spot_short_*`, known failing) |
@@ -143,7 +143,7 @@ The six failures are `top/unfenced_load_seed1` to `top/unfenced_load_seed6` (see
 | 1-flit then 2-flit frames across the 8x8 diagonal | at most 130 pages used, 0.95 flit per cycle with 2-flit frames | not yet measured on the held-space RTL | `make test8` (`top8/diagonal_flow`) |
 | 1% malformed frames, 8x8, good-packet throughput | no good packet lost or reordered, fall at most the share of port cycles of bad frames | not yet measured on the held-space RTL | `make test8` (`top8/malformed_load8_part*`, then `dv/top8/malformed_sum.py`) |
 | Corner cases, 8x8 | as in the 4x4 build | not yet measured on the held-space RTL | `make test8` |
-| Line and branch coverage of `rtl/` over `make test` | 90% each | 99.0% of lines (612 of 618) and 97.0% of branches (956 of 986), the lowest unit `top` at 84.2% and 81.0%. 97 of 99 cover points hit, `phk_admit_cover.sequence_wraps` and `phk_egress_decide_cover.fence_flushes_waiting` missed in that run and covered by tests added since (`admit/sequence_wrap`, `egress/fence_waiting*`) | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 90% each | 99.0% of lines (612 of 618) and 97.1% of branches (957 of 986), the lowest unit `top` at 84.2% and 81.0%, all 101 cover points hit | `make coverage` |
 | Protocol models | no error or deadlock | 22 checks pass: `space_msg` (8,279,304 states), `space_msg` with three sources (4,578,036) and with two destinations (2,133,270), `space_order`, `space_quota` and `order_pipe` clean, and 16 deliberately broken copies fail as they must | `make model` |
 | Admission synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 18,298 cells, 250 ps in every path group | 36,176 cells, +463 ps | `make synth BLOCK=admit` |
 | Egress synthesis by unit, 8x8 sizes, ASAP7 slow corner, before placement | at most 80,000 cells and 10,000 flops for the egress, 250 ps in every path group | decide 59,518 cells, +719 ps (128 descriptors, before the flow epoch and the last change of its head selection), reader 36,406 cells, +939 ps, descriptors 2,797 cells, output 9,149 cells, grant unit 13,380 cells, +1,186 ps (before its last two ports were added) | `make synth BLOCK=egress_decide` and the other units |
@@ -179,7 +179,7 @@ Each entry is a failing test, an unmet target, a check not yet run or a weakness
 - `top/hot_spot_long` fails. 15 ports sending 288-flit frames to port 0 give 0.843 flit per cycle against 0.85, because the pool holds one such lease at a time (design review row H-25).
 - `egress/follower_latency` and `egress/follower_latency_mesh8` fail. A follower that lands one cycle behind its leader's tail waits for the leader's later flits, which take the 7-cycle store path while only a head bypasses the store, so its first beat leaves 5 cycles later than a bypassed head.
 - `top/latency_ordered` fails for the same reason. A follower presented right behind its leader reaches the sink at 3H + 13 against 3H + 8.
-- The 8x8 list apart from `smoke8`, the mutants and the gate-level checks are not yet measured on the held-space RTL. `top/unfenced_load_seed1` to `top/unfenced_load_seed6` failed in the last `make test`, because the bench stopped at a `FLOW_RESET` write refused with `pslverr`. The test now accepts a refused write, and their rerun is pending. `top/drain_deep` failed on the RTL before held destination space and passes now. `top8/lone_source8` is no longer listed as a known failure and is not yet measured.
+- The 8x8 list apart from `smoke8`, the mutants and the gate-level checks are not yet measured on the held-space RTL. `top/drain_deep` failed on the RTL before held destination space and passes now. `top8/lone_source8` is no longer listed as a known failure and is not yet measured.
 - Two 8x8 performance targets were missed on the RTL before held destination space (`make test8`). Saturation throughput with one class was 0.324 flit per cycle per node against 0.40 (`throughput8`), and at offered load 1.0 the accepted throughput per source spanned 0.867 to 1.246 of the mean with adaptive routing (`fairness8`). Both are listed in `dv/known_failures.txt` and are not yet measured on the held-space RTL. The fairness spread arises at the source router, where a local head at an edge router finds its first output VC free almost at once, and the source fair share rule narrows it without meeting 15%. The maps and settings are in the verification plan, sections Fairness map and Source fair share measurements.
 - The tile exceeds its target of 200,000 cells by about 75,000 cells, because the admission unit (36,176 cells) and the egress grew with held destination space.
 - The synthesis of the egress decide unit (59,518 cells, +719 ps) predates the flow epoch and the last change of its head selection, and the unit is being reworked. The synthesis of the grant unit (13,380 cells, +1,186 ps) predates its last two ports, which its layout includes.
