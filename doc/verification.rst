@@ -3370,7 +3370,7 @@ Over ``make test`` on the present RTL the merged data gave the figures below.
      - 61 of 62 (98.4%)
    * - ``egress``
      - 221 of 221 (100.0%)
-     - 389 of 405 (96.0%)
+     - 390 of 405 (96.3%)
    * - ``ingress``
      - 38 of 38 (100.0%)
      - 59 of 60 (98.3%)
