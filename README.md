@@ -55,6 +55,18 @@ make lint elab test coverage formal mutants
 
 `.ci/run` starts the proofs on three cores, and lint and elaboration on one core each, beside the test step, then runs coverage and the mutants. It writes each step's log to `build/ci/`, prints each step's time, and ends with the sum of every step's `N passed, N failed`. Tests listed in `dv/known_failures.txt` and cover points listed in `dv/cover/known_misses.txt` are reported by name and not run or counted.
 
+The last `.ci/run` on a fresh clone with an empty HOME took the times below on 8 cores, with a unit layout beside it.
+
+| Step | Wall time | Result |
+| --- | --- | --- |
+| `make lint` (beside `make test`) | 336 s | pass |
+| `make elab` (beside `make test`) | 301 s | pass |
+| `make test` | 2,806 s | 463 passed, 0 failed |
+| `make coverage` | 10 s | 99.0% of lines, 97.1% of branches, 101 cover points hit |
+| `make formal` (three cores, beside the rest) | 666 s | 10 tasks pass |
+| `make mutants` | 1,613 s | 32 killed, 3 waived as proved equivalent |
+| whole run | about 4,500 s (75 minutes) | 608 passed, 0 failed |
+
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` on every layout wrapper of `syn/flat` over the files and parameters of its block, on the 4x4 fabric, on the tile at 8x8 sizes and on the 8x8 fabric over the tile's library wrapper, and slang on both builds (waivers in `rtl/lint.vlt` and `syn/flat/lint.vlt`) |
@@ -150,10 +162,10 @@ The run passed 463 tests and failed none.
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps in every path group | 108,420 cells (40 macros), 6,994 flops, +211 ps at WC, measured before held destination space on the same router RTL | `make synth BLOCK=router` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | over its budget by about 75,000 cells, because the admission unit and the egress grew | `make synth` |
 | 8x8 design and gate level | synthesized and timed, gate-level reset and smoke test | not yet measured on the held-space RTL | `make synth`, `make gate_netlist`, `make gate` |
-| Place and route on the present RTL, 8x8 sizes | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `ack_router`, `egress_output`, `egress_desc`, `egress_grant`, `egress_landing` and `egress_writer` pass (figures in the table below), `admit`, `egress_reader`, `egress_decide` (64 descriptors) and `csr` pending | `make pnr BLOCK=<block>` |
+| Place and route on the present RTL, 8x8 sizes | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `ack_router`, `egress_output`, `egress_desc`, `egress_grant`, `egress_landing`, `egress_writer` and `csr` pass (figures in the table below), `admit`, `egress_reader` and `egress_decide` (64 descriptors) pending | `make pnr BLOCK=<block>` |
 | Place and route of the other blocks, 8x8 sizes | as above | the router units, ingress, tile statistics and the egress pages unit passed on the RTL before held destination space, and are listed with that RTL in the synthesis and layout results | `make pnr BLOCK=<block>` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass at depths 10 to 13 | `make formal` |
-| Deliberate test bugs, 35 rows in `dv/mutants/mutants.tsv` | at least 30 rows, every row caught, at most two waivers | not yet measured on the held-space RTL | `make mutants` |
+| Deliberate test bugs, 35 rows in `dv/mutants/mutants.tsv` | at least 30 rows, every row caught, at most two waivers | 32 rows killed, each by a test that passed in the test step, and three waived as proved equivalent (M20 with eqy, M21 and M40 with SymbiYosys, both controls failing), one waiver more than allowed | `make mutants` |
 
 | Layout on the present RTL | Cells | WC setup / hold | BC setup / hold | Run time | Peak memory |
 | --- | --- | --- | --- | --- | --- |
@@ -163,9 +175,10 @@ The run passed 463 tests and failed none.
 | `egress_grant` | 13,994 | +419 / +78 ps | +1,405 / +23 ps | 2 h 24 min | 6.1 GB |
 | `egress_landing` | 14,969 | +590 / +92 ps | +1,355 / +12 ps | 23 min | 7.5 GB |
 | `egress_writer` | 3,054 | +585 / +96 ps | +1,330 / +28 ps | 7 min | 2.7 GB |
-| `admit`, `egress_reader`, `egress_decide`, `csr` | layout on the present RTL pending | | | | |
+| `csr` | 13,338 | +788 / +84 ps | +1,515 / +23 ps | 47 min | 11.0 GB |
+| `admit`, `egress_reader`, `egress_decide` | layout on the present RTL pending | | | | |
 
-The acknowledgement router, output, descriptor and grant units were laid out on the held-space RTL, which they share with the present RTL, and the landing and writer units on the present RTL. The egress decide unit is laid out at reduced size, with 64 of its 128 descriptors (`DESCS` 64 in `syn/config.mk`), because with all 128 it is past the 40,000 cells that one layout can take. Its layout therefore stands for the structure of the unit and not for its size in the tile.
+The acknowledgement router, output, descriptor and grant units were laid out on the held-space RTL, which they share with the present RTL, and the landing, writer and register block units on the present RTL. Cell counts are those of the synthesized netlist, and run times are from a machine shared with simulation. The egress decide unit is laid out at reduced size, with 64 of its 128 descriptors (`DESCS` 64 in `syn/config.mk`), because with all 128 it is past the 40,000 cells that one layout can take. Its layout therefore stands for the structure of the unit and not for its size in the tile.
 
 Every tile takes its node number on its `node_id` port, and no unit of the tile has the node number or its coordinates as a parameter, so one layout of each block stands for all 64 nodes of the 8x8 build. Synthesis detail per unit and the layout of each block are given in the synthesis and layout results, section Blocks.
 
@@ -179,11 +192,11 @@ Each entry is a failing test, an unmet target, a check not yet run or a weakness
 - `top/hot_spot_long` fails. 15 ports sending 288-flit frames to port 0 give 0.843 flit per cycle against 0.85, because the pool holds one such lease at a time (design review row H-25).
 - `egress/follower_latency` and `egress/follower_latency_mesh8` fail. A follower that lands one cycle behind its leader's tail waits for the leader's later flits, which take the 7-cycle store path while only a head bypasses the store, so its first beat leaves 5 cycles later than a bypassed head.
 - `top/latency_ordered` fails for the same reason. A follower presented right behind its leader reaches the sink at 3H + 13 against 3H + 8.
-- The 8x8 list apart from `smoke8`, the mutants and the gate-level checks are not yet measured on the held-space RTL. `top/drain_deep` failed on the RTL before held destination space and passes now. `top8/lone_source8` is no longer listed as a known failure and is not yet measured.
+- The 8x8 list apart from `smoke8` and the gate-level checks are not yet measured on the held-space RTL. `top/drain_deep` failed on the RTL before held destination space and passes now. `top8/lone_source8` is no longer listed as a known failure and is not yet measured.
 - Two 8x8 performance targets were missed on the RTL before held destination space (`make test8`). Saturation throughput with one class was 0.324 flit per cycle per node against 0.40 (`throughput8`), and at offered load 1.0 the accepted throughput per source spanned 0.867 to 1.246 of the mean with adaptive routing (`fairness8`). Both are listed in `dv/known_failures.txt` and are not yet measured on the held-space RTL. The fairness spread arises at the source router, where a local head at an edge router finds its first output VC free almost at once, and the source fair share rule narrows it without meeting 15%. The maps and settings are in the verification plan, sections Fairness map and Source fair share measurements.
 - The tile exceeds its target of 200,000 cells by about 75,000 cells, because the admission unit (36,176 cells) and the egress grew with held destination space.
-- The synthesis of the egress decide unit (59,518 cells, +719 ps) predates the flow epoch and the last change of its head selection, and the unit is being reworked. The synthesis of the grant unit (13,380 cells, +1,186 ps) predates its last two ports, which its layout includes.
-- Layouts on the present RTL are pending for `admit`, `egress_reader`, `egress_decide` and `csr`. The decide unit is laid out with 64 of its 128 descriptors, so no layout gives its full size. The router units, the ingress, the tile statistics and the egress pages unit were laid out on the RTL before held destination space.
+- The synthesis of the egress decide unit with all 128 descriptors (59,518 cells, +719 ps) predates the flow epoch and the last change of its head selection. The synthesis of the grant unit (13,380 cells, +1,186 ps) predates its last two ports, which its layout includes.
+- Layouts on the present RTL are pending for `admit`, `egress_reader` and `egress_decide`. A run of `egress_reader` was stopped by the machine running out of memory in detailed routing (12 GB) while a CI run built its benches, and a run of `admit` was stopped in detailed routing to let the CI run finish, so neither gave a result. The decide unit is laid out with 64 of its 128 descriptors, so no layout gives its full size. The router units, the ingress, the tile statistics and the egress pages unit were laid out on the RTL before held destination space.
 - In the 8x8 build a lone port starting with every flow idle reaches about 0.77 to 0.83 flit per cycle until its leases build up, by the rate model `model/space_rate.py` (design review row H-15). The standing share there is 2 pages, so the first packet of more than 8 flits to each destination waits a request round trip.
 - A 1-flit flow across the diagonal of the 8x8 build reaches about 0.94 of the port (design review row H-16).
 - A hot spot of 288-flit packets is limited by the pool to about 0.86 to 0.88 of the port by the rate model, because the pool holds the lease of one such packet at a time. A single stream of 288-flit frames runs at about 288 / (288 + RTT) of the port, where RTT is the acknowledgement round trip in cycles, because its source holds space for one such packet at a time.
@@ -205,7 +218,7 @@ Each entry is a failing test, an unmet target, a check not yet run or a weakness
 - Each state table RAM holds one pending write-back, so an error found in a second word while the first waits is counted again at that word's next read. The admission and egress fence a flow when both copies in the RAM of one reader are lost, although the other reader's RAM may still hold the word (design review row F-5).
 - A descriptor word lost in both copies retires its packet from a loss record kept in one copy with SECDED. A single-bit error in the record is corrected but not counted, and a double-bit error in the record word when its table word is lost as well is not specified, and the egress checker stops the simulation at it. The retirement reports only `ECC_DOUBLE`, which does not name the flow (design review row F-9).
 - Most formal tasks keep two-flit buffers, and every proof is bounded and none converged under induction. The same-address fault of design review row R3-4 with four-flit buffers needs depth 12, which does not fit the 2,400 s limit per task, so only the router tests `side_ram_same_address` and `escape_stream_deep` and the input unit checker catch it.
-- The mutant table holds 35 rows, of which M41 to M45 have no recorded run. It holds three equivalent rows (M20, M21 and M40) against the two waivers allowed. `make mutants` prints the excess and does not fail on it. The last run on the present RTL was stopped after its first eight mutants (M02, M11, M18, M19, M32, M33, M35 and M36) ended in build errors, so it gave no result. Mutants M19 and M32 change the reset value of the tile's configuration register, which shows at no port, so `top/reset_config` reads that register through a probe bound into each tile.
+- The mutant table holds three equivalent rows (M20, M21 and M40) against the two waivers allowed. `make mutants` prints the excess and does not fail on it. Mutants M19 and M32 change the reset value of the tile's configuration register, which shows at no port, so `top/reset_config` reads that register through a probe bound into each tile.
 - The flat Verilator lint of the whole 8x8 fabric (`make lint8`, over half an hour and about 9 GB) and its Yosys elaboration (`make elab8`) stay outside CI. `make lint` covers the 8x8 build as the tile at 8x8 sizes plus the fabric over the tile's wrapper.
 - A router counts a flit with one error on its link and another in its input buffer twice, and its ECC counters are exact unless more than 63 events of one counter wait in its backlog. The egress ECC counter increments saturate at 7 per cycle. A second double-bit payload error in a flit that is already poisoned is not counted.
 - The Murphi models leave out flow reset, flit timing, landing buffers, the one-flit bypass, error tails, port disable, unexpected acknowledgements and rates, and the message model has one class. The ordering model document lists what each model leaves out.
