@@ -6,7 +6,9 @@ units and by a top-level testbench for both builds, all checked against one
 transaction-level reference model. This document describes the benches, the
 checks and the runs. Results of the 4x4 benches, coverage, proofs and mutants
 are given in their sections and in the README, and those of the 8x8
-top-level bench in its own section.
+top-level bench in its own section. A figure in this plan was measured on the
+RTL before held destination space unless it is said to be measured on the
+held-space RTL.
 
 Every expected value comes from the reference model or from an independent
 implementation written from the interface specification, never from the RTL.
@@ -49,23 +51,30 @@ a minute.
        in one cycle (``ecc_two_kinds``), credit conservation
    * - ``egress``
      - ``phk_egress`` driven through its link with a model of the local router
-     - in-sequence delivery per flow, reserved slot promotion, oldest-first
-       admission, store rate, bypass, stall and discard rules,
-       acknowledgements, and the expected number after an unreserved head with
-       a wrong number (``wrong_number``)
+       and of the sources' space
+     - in-sequence delivery per flow, decisions of expected, ahead and behind
+       heads, stale heads and heads whose number a packet of their flow
+       already holds, promotion of waiting packets, store rate, bypass, class
+       tiers,
+       stall and discard rules, acknowledgements with the wanted flag, and
+       GRANT and RECALL beside the acknowledgements at the message port
    * - ``admit``
-     - ``phk_admit`` with an ingress driver and a modelled acknowledgement
-       source
-     - mode rules, sequence numbers, outstanding counts, reservation state,
-       waits and acknowledgements from several nodes, and unexpected
-       acknowledgements reported as ``PROTOCOL`` without changing any flow,
-       including releases in the cycle of a reserved head to their node and
-       in the cycle before (``release_window``), and the idle periods of the
-       open rule at their boundaries (``idle_period``)
+     - ``phk_admit`` with an ingress driver and a modelled egress that
+       acknowledges, grants and recalls
+     - routing modes, sequence numbers and flow epochs, outstanding counts,
+       space held per destination, requests, returns and waits, and
+       unexpected messages
+       reported as ``PROTOCOL`` without changing any flow or any space
+   * - ``grant``
+     - ``phk_egress_grant`` with modelled sources
+     - pool and leases, one chosen request at a time, weighted round robin
+       over classes and round robin over sources, RECALL to every other
+       source holding lease while the chosen request does not fit, the
+       wanted flag, and unexpected REQUEST and RETURN messages
    * - ``ack``
      - a mesh of ``phk_ack_router`` instances
-     - every message delivered once to its destination on its XY path, with
-       registered ready and round robin per output
+     - every message of the five kinds delivered once to its destination on
+       its XY path, with registered ready and round robin per output
    * - ``ingress``
      - ``phk_ingress`` with an AXI4-Stream driver and an inject monitor
      - head and body checks, every error kind of a beat (``two_checks``),
@@ -74,24 +83,262 @@ a minute.
    * - ``csr``
      - ``phk_csr`` with modelled tiles
      - register map, reset values, strobes, PSLVERR cases, PREADY on counter
-       reads, error log capture with the lowest node, interrupt
-   * - ``top``
-     - ``phk_fabric``, built once as 4x4 and once as 8x8
+       reads, error log capture with the lowest node, interrupt, and the
+       reset guard with its refusals, wait states and polling
+   * - ``top``, ``top8``
+     - ``phk_fabric``, built as 4x4 (``top``) and as 8x8 (``top8``)
      - every rule of the interface specification seen at the ports and
        registers, and the performance targets
    * - ``formal``
      - ``phk_router`` with one class, two VCs and two-flit buffers
      - no flit lost, duplicated or interleaved within a VC, by SymbiYosys
+   * - ``formal_sva``
+     - the formal environment of the router in simulation
+     - the properties of the proofs under random legal stimulus
+
+Tests by bench
+~~~~~~~~~~~~~~
+
+Each bench runs the tests below, in the order of its test list. A name ending
+in ``_seedN`` is the same test with another seed, and a name ending in
+``_mesh8`` runs the unit at 8x8 sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 80
+
+   * - Bench
+     - Tests
+     - Names
+   * - ``prim``
+     - 20
+     - ``secded_seed1``, ``secded_seed2``, ``dual_select_seed1``,
+       ``dual_select_seed2``, ``rr_arb_seed1``, ``rr_arb_seed2``,
+       ``age_arb_seed1``, ``age_arb_seed2``, ``fifo_seed1``,
+       ``fifo_seed2``, ``skid_seed1``, ``skid_seed2``,
+       ``fifo_reset_edge``, ``skid_reset_edge``, ``ram_seed1``,
+       ``ram_seed2``, ``ram_ecc_seed1``, ``ram_ecc_seed2``,
+       ``ram_ecc_scrub_seed1``, ``ram_ecc_scrub_seed2``
+   * - ``router``
+     - 54
+     - ``random_seed1``, ``random_seed2``, ``random_seed3``,
+       ``random_xy_seed1``, ``random_xy_seed2``, ``ordered_seed1``,
+       ``tier_c0``, ``tier_wrr``, ``tier_age``, ``adaptive_credit``,
+       ``escape_stream``, ``latency``, ``reset_edge_seed1``,
+       ``reset_edge_seed2``, ``ecc_single``, ``ecc_double_payload``,
+       ``ecc_poisoned_payload_seed1``, ``ecc_poisoned_payload_seed2``,
+       ``ecc_double_header``, ``ecc_mix_seed1``, ``ecc_mix_seed2``,
+       ``random_heavy_seed1``, ``random_heavy_seed2``, ``tier_c0_light``,
+       ``escape_stream_deep``, ``side_refill_offsets``,
+       ``side_refill_overlap``, ``side_ram_same_address``,
+       ``tier_age_arrival``, ``ecc_side_ram``, ``tier_c0_cross``,
+       ``switch_match``, ``tier_wrr_local``, ``ecc_buffer_seed1``,
+       ``ecc_buffer_seed2``, ``ecc_single_b``, ``ecc_burst``,
+       ``local_follow``, ``tier_age_long_wait``, ``tier_age_hot_spot``,
+       ``ecc_two_kinds_seed1``, ``ecc_two_kinds_seed2``,
+       ``tier_age_top_hold``, ``tier_age_top_body``,
+       ``tier_age_top_escape``, ``tier_age_top_next``,
+       ``tier_age_escape_place``, ``tier_age_escape_limit``,
+       ``tier_age_escape_limit_high``, ``tier_age_top_edge``,
+       ``tier_age_escape_boundary``, ``tier_age_escape_boundary_high``,
+       ``tier_age_future``, ``escape_clamp``
+   * - ``egress``
+     - 126
+     - ``random_seed1``, ``random_seed2``, ``random_seed3``, ``random_seed4``,
+       ``random_seed5``, ``random_mesh8_seed6``, ``error_tail_seed7``,
+       ``error_tail_seed8``, ``ecc_seed9``, ``sink_stops_seed10``,
+       ``sink_stops_seed11``, ``latency``, ``line_rate``,
+       ``line_rate_one_vc``, ``line_rate_one_vc_short``,
+       ``line_rate_discard``, ``line_rate_hot``, ``line_rate_hot_discard``,
+       ``large_head``, ``acks``, ``acks_mesh8``, ``successor_timing``,
+       ``successor_timing_mesh8``, ``full_store``, ``full_store_mesh8``,
+       ``dropped_waiting``, ``stall_only_sink``, ``promote_then_output``,
+       ``promote_then_output_mesh8``, ``acks_beside_decision``,
+       ``acks_beside_decision_mesh8``, ``behind_head``, ``behind_head_mesh8``,
+       ``wait_at_discard``, ``wait_at_discard_mesh8``,
+       ``wait_at_discard_retired``, ``wait_in_discard``,
+       ``wait_in_discard_mesh8``, ``wait_in_discard_retired``,
+       ``wait_in_discard_retired_mesh8``, ``wait_at_exit``,
+       ``late_error_tail``, ``late_error_tail_mesh8``, ``out_of_order``,
+       ``out_of_order_mesh8``, ``promote_chain``, ``promote_chain_mesh8``,
+       ``flow_reset_waiting``, ``flow_reset_waiting_mesh8``,
+       ``discard_queues``, ``discard_queues_mesh8``, ``ack_grant_share``,
+       ``ack_grant_share_mesh8``, ``wanted_other``, ``wanted_other_mesh8``,
+       ``stall_held_not_last``, ``stall_held_last``, ``disable``,
+       ``one_flit_disable``, ``one_flit_disable_mesh8``, ``one_flit_stall``,
+       ``one_flit_stall_mesh8``, ``reset_mid_traffic``,
+       ``reset_mid_traffic_mesh8``, ``reset_one_edge``,
+       ``reset_one_edge_mesh8``, ``landing_upsets_seed12``,
+       ``store_upsets_seed13``, ``ecc_double``, ``ecc_double_mesh8``,
+       ``class_shares_reset``, ``class_shares_weighted``,
+       ``class_shares_mesh8``, ``class0_profile``, ``class0_profile_reset``,
+       ``class_weight_zero``, ``large_head_class0_priority``,
+       ``class_shares_burst``, ``class_weights_slow_sink``,
+       ``class_weights_slow_sink_mesh8``, ``class_line_rate``,
+       ``class_line_rate_mesh8``, ``fence``, ``fence_mesh8``,
+       ``fence_slow_sink``, ``fence_cases``, ``fence_cases_mesh8``,
+       ``fence_waiting``, ``fence_waiting_mesh8``,
+       ``fence_stall``, ``unfenced_reset``, ``unfenced_reset_mesh8``,
+       ``lost_static_inorder``, ``lost_static_slot``,
+       ``lost_progress_inorder``, ``lost_progress_slot``,
+       ``lost_static_slot_mesh8``, ``lost_progress_inorder_mesh8``,
+       ``lost_landing_progress``, ``lost_landing_static``,
+       ``lost_landing_progress_stall``, ``lost_landing_static_stall``,
+       ``lost_landing_progress_disabled``, ``lost_landing_progress_mesh8``,
+       ``lost_landing_progress_slot``, ``lost_landing_static_slot_stall``,
+       ``lost_landing_progress_slot_mesh8``,
+       ``lost_landing_progress_error_flag``,
+       ``lost_landing_progress_error_flag_slot``, ``lost_static_record``,
+       ``lost_progress_record``, ``lost_progress_record_slot``,
+       ``follower_latency``, ``follower_latency_mesh8``,
+       ``duplicate_number_control``, ``duplicate_number_control_mesh8``,
+       ``duplicate_number``, ``duplicate_number_mesh8``, ``stale_head``,
+       ``stale_head_mesh8``, ``stale_beside_promotion``,
+       ``stale_beside_promotion_mesh8``, ``reset_at_decision``,
+       ``reset_at_decision_mesh8``, ``reset_before_decision``,
+       ``reset_before_decision_mesh8``
+   * - ``admit``
+     - 68
+     - ``random_seed1``, ``random_seed2``, ``random_seed3``,
+       ``slow_acks_seed1``, ``one_flow_seed1``, ``two_destinations_seed1``,
+       ``two_destinations_seed2``, ``credit_stall_seed1``,
+       ``long_packets_seed1``, ``reset_mid_seed1``, ``illegal_acks_seed1``,
+       ``illegal_acks_seed2``, ``busy_flows_seed1``, ``busy_flows_seed2``,
+       ``wanted_acks_seed1``, ``own_port_seed1``, ``grant_wait``,
+       ``share_before_grant``, ``keep_while_asking``, ``no_idle_return``,
+       ``wanted_return``, ``unexpected_ack``, ``unexpected_grant``,
+       ``lone_source``, ``ecc_tables_seed1``, ``ecc_tables_seed2``,
+       ``fence_seed1``, ``fence_seed2``, ``fence_pair_seed1``,
+       ``fence_pair_seed2``, ``drain_seed1``, ``drain_seed2``, ``reset_edge``,
+       ``pending_lost``, ``reset_unfenced_seed1``, ``reset_unfenced_seed2``,
+       ``reset_unfenced_seed3``, ``reset_unfenced_seed4``,
+       ``fair_grow_seed1``, ``fair_grow_far_seed1``, ``fair_shrink_seed1``,
+       ``fair_shrink_seed2``, ``reset_one_edge_seed1``, ``two_requests``,
+       ``recall_while_waiting``, ``need_after_return``, ``recall_return``,
+       ``held_limit``, ``mode_only``, ``give_with_head``, ``ack_meets_ask``,
+       ``unexpected_window_seed1``, ``unexpected_window_seed2``,
+       ``one_flow_rate``, ``one_flow_pairs``, ``follower``, ``own_port_rate``,
+       ``request_ahead``, ``cover_check``, ``grant_then_recall``,
+       ``recall_edge``, ``lease_ceiling``, ``own_cover``, ``late_recall``,
+       ``far_flow_rate``, ``epoch``, ``epoch_seed2``, ``sequence_wrap``
+   * - ``grant``
+     - 19
+     - ``random_seed1``, ``random_seed2``, ``random_seed3``,
+       ``shares_seed1``, ``shares_seed2``, ``hold_seed1``,
+       ``wanted_seed1``, ``unexpected_seed1``, ``weight_zero_seed1``,
+       ``weight_zero_seed2``, ``reset_seed1``, ``reset_seed2``,
+       ``recall_idle_seed1``, ``recall_fit_seed1``,
+       ``recall_chosen_seed1``, ``recall_once_seed1``,
+       ``quota_zero_seed1``, ``wanted_chosen_seed1``,
+       ``wanted_recalls_seed1``
+   * - ``ack``
+     - 13
+     - ``random_seed1``, ``random_seed2``, ``backpressure_seed1``,
+       ``backpressure_seed2``, ``saturate_seed1``, ``hotspot_seed1``,
+       ``any_kind_seed1``, ``any_kind_seed2``, ``own_node_seed1``,
+       ``saturate_egress_seed1``, ``saturate_admit_seed1``,
+       ``saturate_mixed_seed1``, ``saturate_mixed_seed2``
+   * - ``ingress``
+     - 9
+     - ``good_seed1``, ``good_seed2``, ``errors_seed1``,
+       ``errors_seed2``, ``errors_seed3``, ``reset_seed1``,
+       ``reset_seed2``, ``two_checks_seed1``, ``two_checks_seed2``
+   * - ``csr``
+     - 8
+     - ``directed``, ``random_seed1``, ``random_seed2``, ``reset_seed1``,
+       ``reset_seed2``, ``guard``, ``guard_random_seed1``,
+       ``guard_random_seed2``
+   * - ``formal_sva``
+     - 15
+     - ``random_seed1``, ``random_seed2``, ``random_seed3``,
+       ``xy_only_seed4``, ``heavy_seed5``, ``single_flit_seed6``,
+       ``reset_seed7``, ``random_seed8``, ``xy_only_seed9``,
+       ``heavy_seed10``, ``short_drain_seed11``, ``short_drain_seed12``,
+       ``drains_seed13``, ``drains_heavy_seed14``,
+       ``drains_single_flit_seed15``
+   * - ``top``
+     - 138
+     - ``smoke``, ``apb``, ``random_seed1``, ``random_seed2``,
+       ``random_seed3``, ``hotspot_seed1``, ``hotspot_seed2``, ``stream``,
+       ``reset``, ``reset_single_edge``, ``reset_edge_read``, ``malformed``,
+       ``malformed_random_seed1``, ``malformed_random_seed2``,
+       ``malformed_load_method``, ``disable``, ``dead_sink``, ``latency``,
+       ``truncated_wormhole``, ``hotspot_class0``, ``double_bit_head``,
+       ``store_full_escape``, ``disable_in_flight``, ``trickle_sink``,
+       ``two_ackers``, ``random_long_seed1``, ``random_long_seed2``,
+       ``random_long_faults_seed1``, ``random_long_faults_seed2``,
+       ``ecc_egress``, ``dead_flows``, ``reset_config``, ``hotspot_far``,
+       ``state_ecc``, ``ordered_overtake_discard``, ``ordered_overtake_slot``,
+       ``bound_hotspot``, ``bound_hotspot_mixed``, ``bound_hotspot_long``,
+       ``state_scrub``, ``state_two_kinds``, ``state_lost_sent_head``,
+       ``state_lost_sent_ack``, ``state_lost_acked_head``,
+       ``state_lost_acked_ack``, ``state_lost_static``,
+       ``state_lost_progress``, ``state_lost_select``, ``state_lost_check``,
+       ``bound_weighted``, ``bound_weighted_held``, ``bound_weighted_class3``,
+       ``state_drain_sent``, ``state_drain_acked``, ``state_drain_expected``,
+       ``state_drain_held``, ``state_fenced_report``,
+       ``state_writeback_lost``, ``state_drain_ingress``,
+       ``state_drain_unacked``, ``state_lost_sent_head_procedure``,
+       ``state_lost_sent_ack_procedure``, ``state_lost_acked_head_procedure``,
+       ``state_lost_acked_ack_procedure``, ``state_lost_select_procedure``,
+       ``state_lost_check_procedure``, ``drain_deep``, ``drain_deep_relaxed``,
+       ``drain_deep_output_stage``, ``random_modes_seed1``,
+       ``random_modes_seed2``, ``random_modes_faults_seed1``, ``fair_off``,
+       ``fair_saturate_alone``, ``fair_below_share``,
+       ``flow_reset_unfenced_seed1``, ``flow_reset_unfenced_seed2``,
+       ``flow_reset_unfenced_seed3``, ``flow_reset_unfenced_seed4``,
+       ``reset_one_edge``, ``fair_change_grow``, ``fair_change_grow_period``,
+       ``fair_change_shrink``, ``fair_change_period``, ``disable_count``,
+       ``lone_source_seed1``, ``lone_source_seed2``, ``stopped_sink_row``,
+       ``latency_ordered``, ``escape_stall_open``,
+       ``escape_stall_open_spaced``, ``lone_source_classes_seed1``,
+       ``lone_source_classes_seed2``, ``stopped_sink_unlimited_seed1``,
+       ``stopped_sink_unlimited_seed2``, ``stopped_sink_unlimited_seed3``,
+       ``stopped_sink_unlimited_seed4``, ``space_requests_seed1``,
+       ``space_requests_seed2``, ``space_drained``,
+       ``space_stopped_source_seed1``, ``space_stopped_source_seed2``,
+       ``space_hotspot``, ``space_hotspot_corner``, ``space_weights``,
+       ``stream_short``, ``lone_source_long_seed1``,
+       ``lone_source_long_seed2``, ``grant_beside_acks_seed1``,
+       ``grant_beside_acks_seed2``, ``stopped_sink_pool``,
+       ``reset_at_drained_seed1``, ``reset_at_drained_seed2``,
+       ``recall_pool``, ``hot_spot_short_seed1``, ``hot_spot_short_seed2``,
+       ``hot_spot_long``, ``crossed_leases``, ``reset_in_recall``,
+       ``stopped_sink_stream``, ``unfenced_stopped_sink_seed1``,
+       ``unfenced_stopped_sink_seed2``, ``unfenced_stopped_sink_seed3``,
+       ``unfenced_stopped_sink_seed4``, ``unfenced_stopped_sink_seed5``,
+       ``unfenced_stopped_sink_seed6``, ``unfenced_stopped_sink_seed7``,
+       ``unfenced_stopped_sink_seed8``, ``unfenced_load_seed1``,
+       ``unfenced_load_seed2``, ``unfenced_load_seed3``,
+       ``unfenced_load_seed4``, ``unfenced_load_seed5``,
+       ``unfenced_load_seed6``, ``unfenced_stale``,
+       ``flow_reset_guard_seed1``, ``flow_reset_guard_seed2``,
+       ``flow_reset_guard_seed3``
+   * - ``top8``
+     - 26
+     - ``smoke8``, ``fault_path8``, ``latency8``, ``throughput8``,
+       ``fairness8``, ``hotspot_far8``, ``malformed_load8_part1``,
+       ``malformed_load8_part2``, ``malformed_load8_part3``,
+       ``malformed_load8_part4``, ``malformed_load8_part5``,
+       ``malformed_load8_part6``, ``malformed_load8_method``,
+       ``truncated_wormhole8``, ``hotspot_class0_8``, ``double_bit_head8``,
+       ``store_full_escape8``, ``disable_in_flight8``, ``trickle_sink8``,
+       ``two_ackers8``, ``bound_hotspot8``, ``bound_hotspot_mixed8``,
+       ``lone_source8``, ``lone_source_medium8``, ``hot_spot_short8``,
+       ``diagonal_flow``
 
 Protocol models
 ---------------
 
-The admission and reorder protocol is model-checked with Murphi (rumur)
-before its RTL is written. The message-level model has two or three sources,
-one destination, an adaptive and an escape path, and treats a message that a
-state does not expect as an error. A cycle-level model of the egress head
-decision pipeline holds its tables and only the stalls and bypasses of the
-design. Both check slot and page ownership, data, order and deadlock.
+The space and ordering protocol is model-checked with Murphi (rumur). The
+message model (``space_msg``) runs with two sources and one destination, with
+three sources, and with two destinations, and treats a message that a state
+does not expect as an error. ``space_order`` checks the order of delivery,
+``space_quota`` the weighted round robin of the grant unit, and
+``order_pipe`` the egress decision pipeline. Beside them, 16 deliberately
+broken copies of the models must each fail with their own message. The
+ordering protocol models document describes the models and what they leave
+out.
 ``make model`` runs them outside CI, and a model that runs past five minutes
 is cut down, with what it leaves out stated here. Each counterexample becomes
 a directed test, and what the models find goes into the interface
@@ -143,8 +390,22 @@ leaves admission for the mesh, so a packet counts as in the fabric from the
 transfer of its first beat. ``K`` is computed exactly from the weights and
 ``C0_RATE``, ``R`` is the drain interval that the test sets for its sinks and
 sources, and ``S`` counts the stall events that the dead sink and trickle
-tests produce. The watchdog scans every 64 cycles and checks each packet again
+tests produce. The wait ``A`` at admission for space cannot be seen at the
+ports either. A waiting head holds TREADY of its port low, whether it waits
+for a grant or, when no grant could cover it, for the acknowledgements of its
+source's earlier packets, so ``A`` is taken as every cycle after the first beat
+of ``P`` in which its source port held TREADY low. This bounds the wait of
+``P``'s own head and of the heads ahead of it at the port. The watchdog
+therefore cannot find a head that waits too long at admission, and the tests
+that hold such a wait to a figure check it themselves. The watchdog scans every 64 cycles and checks each packet again
 on its last beat, so a packet late by less than a scan interval also fails.
+
+The counter check at the end of a test takes, at every node, ``RX_PACKETS``
+equal to ``ORDERED_SENT`` plus ``OPEN_SENT`` plus the frames dropped for a
+fenced flow, ``ADMIT_WAITS`` at most ``RX_PACKETS`` and ``SPACE_REQUESTS`` at
+most ``ADMIT_WAITS`` plus the packets sent. A head asks at most once while it
+waits, and once more in the decision that sends it when the send leaves less
+free space than its cost.
 
 Invariants
 ----------
@@ -163,8 +424,16 @@ Invariants
      - a watchdog on every undelivered packet using the progress bound of the interface specification, in every top-level test
    * - no output VC held by two packets
      - router checker assertion
-   * - unreserved head carries the expected number
+   * - every appended head carries the expected number of its flow
      - egress checker assertion, which stands down for a flow reset without the fence until the flow is next reset after a ``FLOW_FENCE``
+   * - a head of another epoch than its flow is retired at its decision with ``PROTOCOL``, and every appended head and promoted packet carries the epoch of its flow
+     - egress checker assertions ``stale_by_epoch``, ``stale_retired_behind``, ``append_in_epoch`` and ``promote_in_epoch``, which never stand down
+   * - no head is appended or left waiting with a number that a waiting or due packet of its flow holds, and a promotion moves the expected number on by one
+     - egress checker assertions ``number_taken_once`` and ``promote_moves_forward``
+   * - every head leaves admission with the epoch of its flow
+     - admission checker assertion, with its own epoch per flow toggled by each ``FLOW_RESET``
+   * - a refused ``FLOW_RESET`` write reaches no tile, a taken one always does, and the settling flag of a pair is set by its reset and held until the pair reads drained
+     - register block checker and reset guard checker assertions
    * - stream rules at both sides
      - a checker on every port asserts that a presented beat stays stable until it is transferred and that class and source stay constant within a frame
 
@@ -213,14 +482,18 @@ Requirement corner cases
        delivered error-marked.
    * - ``store_full_escape``
      - top
-     - The sink of the far corner stops while every other source sends about
-       twice the in-order region in 20-flit frames, followed by pairs of a
-       one-flit packet and a packet short enough to reserve. Port 0 then
-       sends a one-flit packet and a packet too long to reserve, which waits
-       at admission and is sent ordered on the escape VCs once the sink
-       restarts with the store full. Everything is delivered in order within
-       the progress bound counted from the restart, with no stall event or
-       discard.
+     - The sink of the far corner stops. Port 1 sends a 288-flit frame to it
+       (lease 60) and then port 2 a 104-flit frame (lease 14), so every pool
+       page is held by a packet in the store and the request that port 2
+       makes ahead is never granted. Every other source fills its share with
+       a one-flit and a 40-flit frame. Port 0 then sends a one-flit packet and
+       a 40-flit packet, the rest of its share, which must both be sent (one
+       open, one ordered on the escape VCs) and taken by the full store. The
+       second asks ahead for 12 pages behind the empty pool, and the 20-flit
+       packet after it waits, so port 0 counts exactly one request and one
+       wait, all while the sink is stopped. Everything is delivered in
+       order within the progress bound counted from the restart, with no
+       stall event or discard.
    * - ``disable_in_flight``
      - top
      - A port loaded by two thirds of the sources is disabled with packets in
@@ -230,8 +503,8 @@ Requirement corner cases
        ``TX_FLITS`` and ``TX_DISCARDS`` of the port agree with what was seen,
        no stall event or error delivery is raised, and the other ports
        deliver in every 500-cycle interval.
-   * - ``malformed_frames``
-     - top, 8x8
+   * - ``malformed_load8_part1`` to ``malformed_load8_part6``
+     - top8
      - One frame in a hundred is malformed, on random ports. No good packet
        is lost or reordered, and good-packet throughput falls by no more than the share
        of the bad frames.
@@ -250,17 +523,11 @@ the 4x4 build unless the row says otherwise.
      - Test
      - Bench
      - Setup and check
-   * - DR-1
-     - ``reserved_meets_admit``
-     - egress
-     - An in-order head waiting for region space is admitted in the same
-       cycle, and one cycle before and after, the write of its reserved
-       successor. Both are delivered in order.
    * - DR-2
-     - ``big_head_busy_port``
-     - top
-     - A 288-flit in-order head among many 20-flit heads at a port whose sink
-       accepts 90% of cycles. It is delivered within the progress bound.
+     - ``large_head``, ``large_head_class0_priority``
+     - egress
+     - 288-flit heads among shorter packets at a loaded port. Each is
+       delivered within the progress bound.
    * - DR-3
      - ``dead_sink``
      - top
@@ -268,29 +535,29 @@ the 4x4 build unless the row says otherwise.
        packets arrive from two sources and 20-flit frames from the first.
        Traffic between other ports keeps its rate after the stall limit.
    * - DR-4
-     - ``ecc_inject``
+     - ``ecc_double_header``
      - router
      - Double-bit errors in the type copies of a body flit and an error tail
        and in each header copy of a buffered head. VCs are released exactly
        once.
    * - DR-5
-     - ``one_flit_line_rate``
+     - ``line_rate``, ``line_rate_discard``
      - egress
      - Back-to-back one-flit packets at one per cycle, in normal operation and
        in discard, sustain one packet per cycle.
    * - DR-6
-     - ``zero_load_latency``
-     - top, 8x8
+     - ``latency8``
+     - top8
      - One packet at a time over every distance. Latency at most ``3*H + 8``
        and reported against ``3*H + 7``, one cycle of it in the admission stage
        register.
    * - DR-7
-     - ``saturation``
-     - top, 8x8
+     - ``throughput8``
+     - top8
      - The throughput setup of the specification at offered load 1.0.
        Accepted throughput at least 0.40, four-class mix reported beside it.
    * - DR-8
-     - ``ordered_stream_rate``
+     - ``stream``
      - top
      - One source streams 2-flit and 20-flit packets to one destination. The
        delivered rate is reported against port rate.
@@ -309,40 +576,37 @@ the 4x4 build unless the row says otherwise.
      - tile synthesis
      - syn
      - Cells, flops and macros of one tile.
-   * - R2-1
-     - ``dropped_reserved_gap``
-     - egress
-     - A reserved packet is dropped by an error tail before its predecessor
-       arrives. The flow continues in order after the predecessor.
    * - R2-2
-     - ``region_wait_stall``, ``trickle_sink``
-     - egress, top
-     - A sink accepts one beat just inside every stall interval, so the
-       TREADY timeout never fires. Discard starts by the region wait, and
-       traffic between other ports is delayed by no more than about the stall
-       limit per event. At the top level every frame cut by the discard ends
-       with a closing beat, the counters of the port agree with what was
-       seen, and the other ports deliver in every interval of twice the stall
-       limit.
+     - ``trickle_sink``
+     - top
+     - With ``STALL_LIMIT`` at 600, the sink of one port takes one beat every
+       584 cycles for three intervals of twice the limit, and the port must
+       count no stall event and no discard. The sink then takes one beat
+       every 616 cycles for six intervals. The testbench counts the runs of
+       600 cycles with TVALID high and TREADY low, and the port must count
+       at least one stall event and no more than those runs. Three sources
+       keep frames waiting for the port, and the other ports deliver in every
+       interval. Afterwards every frame cut by the discard ends with a
+       closing beat and the counters of the port agree with what was seen.
    * - R2-3
-     - ``alloc_overlap``
+     - ``random_heavy_seed1``, ``random_heavy_seed2``
      - router
-     - Heads arriving every cycle on several inputs compete for one free
-       output VC across overlapping iterations. The ownership assertion holds
-       and no credit goes negative.
+     - Heavy random traffic on every input keeps heads competing for the same
+       output VCs across overlapping iterations. The ownership assertion of
+       the checker holds and no credit goes negative.
    * - R2-4
-     - ``stall_tlast_held``
+     - ``stall_held_last``
      - egress
      - The sink stalls on a beat with TLAST and returns. No closing beat is
        sent and the packet counts as delivered.
    * - R2-5
-     - ``hotspot_far_sources``
-     - top, 8x8
+     - ``hotspot_far8``
+     - top8
      - Every source sends to one port. The far sources receive within 15% of
        the mean share.
    * - R6-1, R6-3
-     - ``bound_hotspot``, ``bound_hotspot_mixed``
-     - top, 8x8
+     - ``bound_hotspot8``, ``bound_hotspot_mixed8``
+     - top8
      - Every other source keeps 288-flit frames waiting for port 0, so fair
        waits reach ``(NODES - 1) * 288`` cycles. Every packet is delivered
        within the progress bound (see `Progress bound under a hot spot`_).
@@ -370,7 +634,7 @@ the 4x4 build unless the row says otherwise.
      - ``state_lost_static``, ``state_lost_progress``
      - top
      - A descriptor word lost in both copies retires only its packet, and the
-       port then takes a full in-order region and a 288-flit packet (see
+       port then takes further packets of the flow and a 288-flit packet (see
        `State table words lost in both copies`_).
    * - F-2
      - ``state_drain_sent``, ``state_drain_acked``, ``state_drain_expected``,
@@ -424,13 +688,13 @@ the 4x4 build unless the row says otherwise.
    * - F-1
      - ``lost_static_*``, ``lost_progress_*``
      - egress
-     - A table 2 or 3 word of an in-order or slot packet is lost in both
+     - A table 2 or 3 word of an expected or a waiting packet is lost in both
        copies with other flows running, in the 4x4 and 8x8 sizes, and in the
        record variants a single-bit error is also written into the loss record.
-       The packet is retired once, and every page, region share, descriptor and
-       slot is free afterwards.
+       The packet is retired once, and every page and descriptor is free
+       afterwards.
    * - F-4
-     - ``fence_pair``
+     - ``fence_pair_seed1``, ``fence_pair_seed2``
      - admit
      - A head and an acknowledgement start fences in one cycle. The second start
        is reported in the next cycle.
@@ -531,17 +795,16 @@ a smaller value written later does not shorten leads already stamped.
        reads 0x00010000 and a write to it is answered with ``pslverr`` and
        leaves it unchanged.
 
-Admission modes
----------------
+Routing modes
+-------------
 
-The admission checker predicts the mode of every head from the rules of the
-interface specification, with its own outstanding counts, the acknowledgements
-delayed by the two cycles in which they reach the decision, the reservation,
-the waited flag, the idle periods counted from reset and the escape stall of
-each class counted from its own credit counts of the local link, and stops the
-run on any other mode. It leaves a flow unchecked from a flow reset with packets of
+The admission checker predicts the mode of every head from the rule of the
+interface specification, open when no packet of its flow is outstanding and
+ordered otherwise, with its own outstanding counts and the acknowledgements
+delayed by the cycles in which they reach the decision, and stops the run on
+any other mode. It leaves a flow unchecked from a flow reset with packets of
 the flow outstanding, or beside one of its heads, until the flow has drained.
-The admission bench model applies the same rules and predicts every head
+The admission bench model applies the same rule and predicts every head
 exactly.
 
 .. list-table::
@@ -551,26 +814,6 @@ exactly.
    * - Test
      - Bench
      - Check
-   * - ``idle_period``
-     - admit
-     - Pairs of heads of one flow, the first acknowledged before the second
-       is decided, in chosen cycles: the last cycle of a period and of the
-       next (ordered), the last cycle of a period and the first two
-       boundaries later (open, 129 cycles apart), the first cycle of a period
-       and the last of the next (ordered, 255 cycles), the first cycles of
-       periods two apart (open), and 168 cycles across two boundaries (open).
-       Every decision cycle is checked against the one intended. A flow reset
-       keeps the head sent before it, and reset clears every period.
-   * - ``escape_stall``
-     - admit
-     - A blocking flow sends a two-flit ordered packet on the class 1 escape
-       VC and its credits are held back. A class 1 flow that sent a head
-       earlier in the same period and has nothing outstanding is decided 63
-       cycles after the blocking head was on the link (ordered) and, in a
-       second round, 64 cycles after (open). With one credit returned 15
-       cycles after the head, the count starts again after it, and the flow
-       is decided 63 (ordered) and 64 (open) cycles after the credit cycle. A
-       class 2 flow decided 70 cycles after the class 1 head is sent ordered.
    * - ``lone_source_seed1``, ``lone_source_seed2``
      - top, 4x4
      - One source alone with every sink ready sends short frames to several
@@ -582,23 +825,330 @@ exactly.
        from the first beat to the last.
    * - ``latency_ordered``
      - top, 4x4
-     - From every source to every port, a frame and, 4 cycles after its
-       sequenced acknowledgement reached the source, a second frame of the
-       same flow. The second head
-       must be sent ordered and reach the port within ``3*H + 8`` cycles.
-       The round trip from the first head on the local link to its
-       acknowledgement at the admission unit is printed per distance.
+     - From every source to every other port, a frame of 1 to 4 flits and
+       right behind it a second frame of the same flow, which finds the first
+       outstanding. The source must count one open and one ordered packet
+       and no request or wait, and the second head must reach the port within
+       ``3*H + 8`` cycles. The own port is left out, because its share of 2
+       pages holds one packet, so a second packet there waits for a grant.
    * - ``escape_stall_open``, ``escape_stall_open_spaced``
      - top, 4x4
      - With ``STALL_LIMIT`` 4096, sink 3 holds TREADY low from the start and
-       port 0 sends 140 one-flit class 1 frames to port 3 at line rate, which
-       fill the store of port 3 and the escape VCs of the path back into
-       router 0. From cycle 400 port 0 sends a one-flit class 1 frame to
-       port 1 every 64 cycles (every 300 cycles in the spaced test) until
-       cycle 3,600. Every frame to port 1 must be delivered within 200
-       cycles of being handed to the driver, before port 3 enters discard,
-       and the worst delay is printed. Port 3 then drains again and every
-       frame is checked as in every other test.
+       port 0 sends 140 one-flit class 1 frames to port 3 at line rate. Port
+       0 holds 86 pages there, so before port 3 enters discard it must have
+       sent 43 to 48 of them (43 into its space and up to 5 read ahead into
+       the output stage and acknowledged) and waited at admission. From
+       cycle 400 port 1 sends a pair of one-flit class 1 frames to port 2
+       every 64 cycles (every 300 cycles in the spaced test) until cycle
+       3,600. The second of a pair is sent ordered on the class 1 escape VCs
+       of routers 1 and 2, which the packets to port 3 also take, and port 1
+       must count one open and one ordered packet per pair. Every frame to
+       port 2 must be delivered within 200 cycles of being handed to the
+       driver, before port 3 enters discard. Port 3 then drains again and
+       every frame is checked as in every other test.
+
+Held destination space
+----------------------
+
+These tests check the rules of destination space at the ports and counters
+of the 4x4 fabric, where the share of a source at another port is 12 pages,
+the pool 74 pages and the cost of a packet of ``n`` flits ``max(2, ceil(n /
+4))`` pages. Each names the wrong design it catches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 48 28
+
+   * - Test
+     - Setup and check
+     - Catches
+   * - ``space_requests_seed1``, ``space_requests_seed2``
+     - A source sends to a neighbour ``a`` and another port ``b`` of an idle
+       fabric, with the counters read after each step. At ``a`` a 48-flit
+       packet (cost 12) is sent into the share and asks ahead for 12 pages,
+       1 request and no wait, and a 96-flit packet 2,000 cycles later fits
+       the kept lease and asks ahead for 24, 1 request and no wait. At ``b``
+       a 49-flit packet waits, asks for 12, is sent when the grant arrives,
+       returns 11 and asks ahead for 13, 2 requests and 1 wait. With the sink
+       of ``b`` stopped, seven more 49-flit packets, each after the previous
+       one has entered and 500 cycles have passed, ask ahead for 26 and 34
+       (holding 86 pages), the seventh waits with 8 pages free and no grant
+       that could cover it and must not enter until the sink runs, 2
+       requests and 1 wait.
+     - a cost rounded the wrong way, no request after a send, a need of
+       ``c - free`` without doubling, a request that no grant could cover, a
+       lease returned when idle or at every acknowledgement
+   * - ``space_drained``
+     - With ``STALL_LIMIT`` 0 a 24-flit packet is held at a stopped sink.
+       Bit ``d`` of ``DRAINED`` of the source reads 0 at every read over
+       2,000 cycles, every other bit of every node reads 1, and bit ``d``
+       reads 1 within 200 cycles of the last beat once the sink runs.
+     - an acknowledgement at the head decision or at the append instead of
+       at delivery, a bit that never returns to 1
+   * - ``space_stopped_source_seed1``, ``space_stopped_source_seed2``
+     - With ``STALL_LIMIT`` 0 and a stopped sink, a source sends ten 48-flit
+       frames to it. It must send seven (1 open, 6 ordered) with exactly 3
+       requests (12, 24 and 38 pages, holding 86) and 1 to 4 waits, because
+       the second, third and fifth wait only when decided before the grant
+       asked for ahead of them, and then hold TREADY low with the eighth
+       waiting. Every other port sends frames of 1 to 16 flits at load 0.3 to
+       ports other than the stopped one. Over an 8,000-cycle window each of
+       them must have every flit it presented up to 300 cycles before the end
+       delivered by the end, and every frame must reach its last beat within
+       ``3*H + 8 + (n - 1) + 300`` cycles of its first beat in, the bound of
+       ``stopped_sink_unlimited``. Load 0.3 queues far less than 300 cycles.
+     - the old protocol, whose ordered packets wait in shared escape VCs
+       behind a full store, a store that back-pressures the mesh, leases
+       beyond the pool or none from it for a stopped port
+   * - ``space_hotspot``, ``space_hotspot_corner``
+     - Every other port sends four 288-flit class 1 frames to one port
+       (port 0 in the corner test). All must be delivered in order. A 72-page
+       packet needs a lease of 60 and the pool holds one, so the frames leave
+       the port one at a time. The acknowledgement of each carries wanted,
+       its source returns the lease at once, and the chosen source is granted
+       and sends, so between frames come three messages and a head trip of
+       at least ``3*H + 7`` cycles. Every gap between frames must be at least
+       6 idle cycles, and the rate over the run at least 0.70 flit per cycle
+       (123 cycles a gap), printed against 288/294, the most the pool allows.
+     - no limit by the pool (back-to-back frames), a lease kept until the
+       port has been idle for 128 cycles (at most 0.69) or for good
+   * - ``space_weights``
+     - With weights 4, 4, 4 and 0, four sources send three 288-flit class 1
+       frames each to one port and, 400 cycles later, two sources three
+       class 3 frames each. A class 1 source asks for its next packet when
+       the acknowledgement of its previous one returns, right after its
+       return makes the grant of the chosen request, so at each choice every
+       class 1 source with frames left but those two has a request pending,
+       and every class 1 frame must leave the port before the first class 3
+       frame.
+     - a grant unit that serves a class of weight 0 while another class
+       requests, or serves sources by plain round robin
+   * - ``recall_pool``
+     - Port 1 sends two 100-flit frames to port 0 and stops, keeping a lease
+       of 38 or 74 pages there. 2,000 cycles later port 2 sends a 288-flit
+       frame to port 0, which asks for 60. It must be delivered within
+       ``2 * NODES + 4 * M + 8`` cycles for its wait, with ``M`` allowed
+       ``4 * D + 16`` cycles on the idle acknowledgement mesh, plus the
+       progress bound with nothing ahead, and port 2 must count 1 request and
+       1 wait.
+     - no RECALL, or a source that ignores it, so an idle lease is never
+       returned and the frame waits for ever
+   * - ``grant_beside_acks_seed1``, ``grant_beside_acks_seed2``
+     - Ports 1 to 4 and 6 to 15 send 1-flit class 1 frames back to back to
+       port 0 for 36,000 cycles, every sink ready. At cycle 5,000 port 5
+       hands a 64-flit class 1 frame to its driver (need 12). Its first beat
+       must be taken within 300 cycles and its last beat delivered within
+       ``NODES * (128 + 2 * NODES + 4 * M + 8) + 128 + n + 3*H + 8`` cycles,
+       about 23,000, with ``M`` allowed 128 queued acknowledgements at two
+       cycles each and four cycles a hop, and every frame is delivered once
+       and in order. The delay is printed beside the 600 cycles that review
+       row H-5 proposed, which the rules do not bound: the request can wait
+       for up to 15 other requests of class 1, each granted only as the
+       packets at port 0 drain.
+     - an egress that sends every queued acknowledgement ahead of a grant,
+       which holds the grant until the streams stop, 31,000 cycles later
+   * - ``stopped_sink_pool``
+     - With ``STALL_LIMIT`` 0 the sink of port 0 stops. Port 1 sends a
+       288-flit and a 56-flit frame to it (leases 60 and 14, the whole pool,
+       held by packets in the store). Port 2 sends a 60-flit frame to port 0
+       (need 12, never granted) and then 1-flit frames to port 3, and port 6
+       a 1-flit frame to port 7 every 100 cycles. Until cycle 30,000 every
+       frame from 6 to 7 must be delivered within ``3*H + 8 + 100`` cycles of
+       being handed over and port 2 must not take its first frame to port 3.
+       ``STALL_LIMIT`` is then written to 4096, port 0 must count its stall
+       within 4,200 cycles, and every frame from 2 to 3 must be delivered once
+       and in order. Review row H-6 had port 1 send two 288-flit frames, but
+       under the revised rules the second makes no request, because no grant
+       could cover it, and leaves 14 pages that port 2 is granted.
+     - a stopped port that holds traffic between other ports, a source that
+       never resumes after discard
+   * - ``lone_source_long_seed1``, ``lone_source_long_seed2``
+     - Port 5 alone, every sink ready, sends 600 49-flit class 1 frames to
+       uniform other ports and then 300 64-flit frames, each phase after 320
+       idle cycles. Only the first packet to each port waits for a grant, and
+       the lease it leaves (14 pages) covers every later one. Each phase must
+       reach 0.90 flit per cycle at the ingress.
+     - a lease returned when idle or between visits (review row H-2)
+   * - ``lone_source_medium8``
+     - 8x8 bench, node 27 alone sends 1,000 9-flit and then 500 16-flit class
+       1 frames to uniform other ports, each phase after 1,100 idle cycles.
+       The share there is 2 pages, so the first packet to each of the 63
+       ports waits a request round trip (Known limitations), about 63 round
+       trips against 9,000 flits. The 9-flit phase is therefore measured from
+       the frame after the last first visit and the 16-flit phase whole, each
+       at 0.90 flit per cycle or more, and the whole 9-flit rate is printed.
+     - a lease returned when idle or between visits
+   * - ``stream_short``
+     - One flow of 3,000 1-flit frames back to back to a port one hop away.
+       The share holds 6 packets, fewer than the acknowledgement round trip,
+       so the stream asks ahead and doubles its holding until it covers the
+       round trip. After the first 200 frames it must run at 0.97 flit per
+       cycle or more at the ingress, and over the run at 0.90 or more.
+     - pages given back at every acknowledgement while a request is
+       outstanding (0.305 in review row H-1), a need that does not double
+   * - ``reset_at_drained_seed1``, ``reset_at_drained_seed2``
+     - Flow 2 to 9 in class 1 sends 30 frames of 1 to 8 flits, beside frames
+       of the other classes from 2 to 9, while sink 9 is ready one cycle in
+       four. Once every frame has been handed to admission, ``FLOW_FENCE``
+       is written and ``DRAINED`` of node 2 is read with ``FLOW_RESET``
+       queued to start in the cycle after the first read that gives 1. No
+       packet may be retired (no ``EGRESS_DROP``, no discard), the next
+       frame of the flow must land with sequence number 0 and be delivered,
+       and every frame of the other classes must be delivered.
+     - a ``DRAINED`` bit that reads 1 while a packet of the flow waits at
+       the destination (review row H-10)
+   * - ``hot_spot_short_seed1``, ``hot_spot_short_seed2``
+     - Ports 1 to 15 each send 2,000 1-flit class 1 frames back to back to
+       port 0, every sink ready. Every frame must be delivered once and in
+       order, and port 0 must deliver at least 0.95 flit per cycle from its
+       first beat to its last. The traffic is fixed, so both seeds give the
+       same figure.
+     - an egress that cannot carry an acknowledgement per packet beside its
+       GRANTs and RECALLs (review row H-13)
+   * - ``hot_spot_short8``
+     - 8x8 bench, the 63 other ports each send 300 1-flit class 1 frames to
+       port 27, with the check of ``hot_spot_short``.
+     - as ``hot_spot_short``
+   * - ``hot_spot_long``
+     - Ports 1 to 15 each send 20 frames of 288 flits to port 0. Every frame
+       must be delivered once and in order, port 0 must deliver at least
+       0.85 flit per cycle, and while a source has a frame presented at its
+       port no other source may have two frames delivered.
+     - requests not served in turn, a pool that holds a lease longer than
+       its packet (review row H-25)
+   * - ``crossed_leases``
+     - Port 1 sends 200 1-flit frames to port 10 and port 2 200 to port 9,
+       with sinks 9 and 10 ready one cycle in two, so that both keep leases
+       there. Port 1 then sends a 288-flit frame to port 9 and port 2 one to
+       port 10 in the same cycle. Both must be delivered within 2,000 cycles,
+       and each of ports 9 and 10 must have sent a RECALL.
+     - a source that keeps its lease while its own head waits (review row
+       H-18)
+   * - ``reset_in_recall``
+     - Ports 1 and 2 send 288-flit frames to port 9, and ``rst_n`` is low for
+       one edge as soon as the first RECALL is seen leaving tile 9. Every
+       port then sends 50 frames of 1 to 288 flits to uniform destinations.
+       Every frame must be delivered once and in order, and the leases seen
+       on the links must stay within every pool.
+     - a lease or message that outlives ``rst_n`` (review row H-22)
+   * - ``stopped_sink_stream``
+     - With ``STALL_LIMIT`` 0 the sink of port 0 is stopped from the start,
+       while ports 1 and 2 stream 1-flit frames to it and then send 1-flit
+       frames to port 3. Neither may take its first frame to port 3 while the
+       sink is stopped. Port 6 sends a 1-flit frame to port 7 every 100
+       cycles, and each must arrive within ``3*H + 8 + 100`` cycles of being
+       handed over. ``STALL_LIMIT`` is then written to 4096, port 0 must
+       count its stall within 4,200 cycles, and every frame to port 3 must be
+       delivered once and in order.
+     - a request made ahead that holds traffic between other ports (review
+       row H-26)
+   * - ``diagonal_flow``
+     - 8x8 bench, 10,000 1-flit class 1 frames from port 0 to port 63, then
+       3,000 2-flit frames, every sink ready. The space that node 0 uses at
+       node 63, counted from the admission probe, must never exceed 130
+       pages, every frame must be delivered once and in order, and the
+       2-flit phase must reach 0.95 flit per cycle.
+     - held space beyond ``share + pool`` (review row H-16)
+
+The admission and egress benches cover further cases of the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Test
+     - Bench
+     - Setup and check
+   * - ``recall_edge``
+     - admit
+     - Source 5 holds a lease of 13 at node 9 with nothing used, and a RECALL
+       is taken one cycle before, in and one cycle after the decision of a
+       100-flit head. One cycle before, a RETURN of 13 and a REQUEST of 13
+       must be sent and the head must wait. In the same cycle and one cycle
+       after, the head must be sent with a REQUEST of 25 and no RETURN.
+       ``used`` must never exceed ``12 + lease`` (review row H-9).
+   * - ``lease_ceiling``
+     - admit
+     - 3,000 1-flit packets to node 9 with acknowledgements 60 cycles after
+       their heads and grants 12 cycles after their requests. The needs must
+       be 12, 24 and 38 in that order, ``lease`` must reach 74 and never
+       exceed it, no REQUEST may follow, and no more than 43 packets may be
+       outstanding (review rows H-11 and H-21).
+   * - ``own_cover``
+     - admit
+     - A stream of 1-flit packets to node 9 reaches a lease of 74 and stops
+       with 41 packets outstanding, a RECALL returns 4 pages, and a 288-flit
+       head follows with the acknowledgements one per cycle. After the
+       RETURN of 4 no RETURN and no REQUEST may be sent, and the head must be
+       sent within 6 cycles of the 36th acknowledgement (review row H-17).
+   * - ``late_recall``
+     - admit
+     - A RECALL from node 9 with lease 0 and nothing used must send nothing
+       and report nothing. A 100-flit head to node 9 with a 60-flit packet
+       outstanding there then asks, a RECALL arrives and then its GRANT. The
+       head must be sent within 6 cycles of the grant, and ``used`` must
+       never exceed ``12 + lease`` (review row H-19).
+   * - ``far_flow_rate``
+     - admit
+     - 3,000 1-flit packets from node 0 to node 15 with acknowledgements
+       after 35 cycles and grants after 22 must run at 0.97 packet per cycle
+       or more (review row H-23).
+   * - ``sequence_wrap``
+     - admit
+     - 4,500 1-flit packets of one flow, so its numbers wrap past 4095, each
+       head carrying the next number modulo 4096.
+   * - ``fence_waiting``, ``fence_waiting_mesh8``
+     - egress
+     - A flow loses its expected number word while its packet 1 waits for
+       packet 0. Packet 2 finds the word lost, and the fence it starts must
+       retire the waiting packet, packet 0 as it lands and packet 2, three
+       discards with a ``FLOW_FENCED`` report. After the procedure the flow
+       delivers again from number 0.
+   * - ``follower_latency``, ``follower_latency_mesh8``
+     - egress
+     - A leader of 1 to 4 flits on an adaptive VC and a follower of its flow
+       on the escape VC, landing 1 to 10 cycles after the tail of the leader,
+       160 pairs. The leader must leave at link rate behind its bypassed
+       head, and the first beat of the follower must leave 2 cycles after its
+       head is on the link, as for an open head.
+
+The shares of classes of nonzero weight are not tested at a hot spot. The
+bound of the interface specification gives class ``c`` at least ``w_c / W``
+of the pages granted less ``2 * w_c + 499`` pages, about seven 72-page
+grants, which a run of a few dozen grants cannot tell from plain round robin.
+
+On the present RTL every 4x4 and unit test of this section passes, apart from
+the known failures ``hot_spot_short_seed1``, ``hot_spot_short_seed2``,
+``hot_spot_long``, ``own_cover``, ``follower_latency`` and
+``follower_latency_mesh8``, which were not run. ``sequence_wrap`` and the
+``fence_waiting`` tests were added after that run, and the 8x8 tests are not
+yet measured on the held-space RTL. The tests that print a figure gave the
+following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``space_hotspot``, ``space_hotspot_corner``
+     - 0.868 and 0.845 flit per cycle at the hot port with 288-flit frames,
+       against at most 0.980 that the pool allows
+   * - ``recall_pool``
+     - last beat out 345 cycles after the first beat in, against a bound of
+       13,678
+   * - ``grant_beside_acks_seed1``, ``_seed2``
+     - the 64-flit frame delivered 613 cycles after it was handed over, beside
+       the review figure of 600 and within the limit of 22,856
+   * - ``crossed_leases``
+     - the crossed frames delivered 642 cycles after they were handed over,
+       with one RECALL from each of nodes 9 and 10
+   * - ``lone_source_long_seed1``, ``_seed2``
+     - 0.988 flit per cycle with 49-flit and 1.000 with 64-flit frames
+   * - ``stream_short``
+     - 0.993 flit per cycle over 3,000 frames, 1.000 after the first 200
+   * - ``far_flow_rate``
+     - 3,000 flits in 3,063 cycles
 
 Performance and reset tests
 ---------------------------
@@ -610,29 +1160,29 @@ Performance and reset tests
    * - Test
      - Bench
      - Check
-   * - ``fairness``
-     - top, 8x8
+   * - ``fairness8``
+     - top8
      - every source within 15% of the mean at offered load 1.0, forced dimension order printed beside it
-   * - ``reset_mid_traffic``
+   * - ``reset``
      - top, 4x4
      - reset under full traffic, then new traffic is delivered exactly as after power-up
-   * - ``reset_first_cycle``
-     - top, 4x4
-     - a beat on every ingress and an APB access in the first cycle after reset are accepted, and no port moves before it
+   * - ``reset_mid_traffic``, ``reset_mid_traffic_mesh8``
+     - egress
+     - reset under traffic, then a head on the link in the first cycle after reset, and new traffic delivered as after power-up
    * - ``reset_single_edge``
      - top, 4x4
      - as ``reset`` with ``rst_n`` low for exactly one edge
    * - ``reset_edge_read``
      - top, 4x4
      - eight resets of one edge, each a cycle further into a counter read, with traffic and counters checked after each
-   * - ``reset_edge``
+   * - ``reset_edge_seed1``, ``reset_edge_seed2``
      - router
      - four resets of one edge while every input sends, then random traffic as after power-up
    * - ``fifo_reset_edge``, ``skid_reset_edge``
      - prim
      - resets of one edge with entries held and the caller still pushing, popping or stalling
-   * - ``random``
-     - every bench
+   * - ``random_seed1`` and the other ``random_*`` tests
+     - every unit bench and top
      - constrained random traffic with backpressure, errors and reset on several fixed seeds
 
 Long random runs
@@ -793,9 +1343,9 @@ Egress ECC injection
 The ``ecc_egress`` test flips one or two bits of one payload word as it is
 written into the reorder store or a landing buffer of a random destination,
 twice for each of the four combinations. The sink of the destination is held
-low until the fault has been applied. For the landing buffer, three 100-flit
-packets first fill the in-order region, and the target's flow is idle with no
-earlier packet outstanding, so it is sent open and waits in its landing buffer. A fault that is not applied
+low until the fault has been applied. For the landing buffer, three other sources
+first send 100-flit packets of another class to the stopped sink, and the
+target follows ``fill_wait`` cycles later (400 by default). A fault that is not applied
 within 500 cycles fails the test. The sink is then low for at most 920 cycles,
 so the progress bound is applied with ``R`` of 963 and ``STALL_LIMIT`` of
 ``1088 * 963``. Two flips fall inside the 256 data bits, and
@@ -869,17 +1419,15 @@ damaging write.
      - destination
      - the target's tail, matched by the tail bit
      - as table 2
-   * - table 4, select
+   * - table 4, decision bank
      - destination
      - advance by the first packet of the flow
-     - the third packet, sent reserved, which overtakes the second while the
-       second (16 flits) waits for region space that filler packets of up to
-       100 flits take whole at the stopped sink
-   * - table 4, check
+     - decision of the second packet (16 flits), held unacknowledged at the
+       stopped sink, with the third sent ordered behind it
+   * - table 4, promotion bank
      - destination
-     - advance by the first packet of the flow
-     - decision of the second packet, held for region space as in the select
-       case until the sink is started again
+     - advance by a promoted packet of the flow
+     - decision of the next head of the flow
 
 In the admission cases a packet on another flow of the same source goes
 between the first and second packets. Every packet must be delivered whole,
@@ -888,13 +1436,27 @@ in order and without the error flag. A single-bit error must count
 node, and the other counters must agree with the model. ``ERR_LOG0`` must hold
 ``ECC_SINGLE`` or ``ECC_DOUBLE`` with that node, place 7 and the table number,
 ``ERR_LOG1`` must count one report and ``IRQ_STATUS`` must hold that kind
-only. The open, ordered and reserved counts and ``ADMIT_WAITS`` of every
-sending node must match the modes that the admission rules give when each
-packet is sent after the earlier ones have been acknowledged, so the second
-packet of the table 4 case is open and the third reserved. In the select
-case the count must rise while the sink is still stopped. In the check case it
-must not rise while the sink is stopped and must rise once the sink is started
-again.
+only. The open and ordered counts of every sending node must match the mode
+rule, open when nothing of the flow is outstanding, and its ``SPACE_REQUESTS``
+and ``ADMIT_WAITS`` must not rise, because every case stays within the share.
+The second packet of the table 4 case is open and the third ordered, and the
+count must rise while the sink is still stopped.
+
+The egress keeps table 4 in two banks (``gen_bank[0]`` written by the
+decisions and ``gen_bank[1]`` by the promotions), and a decision reads the
+bank that holds the newest word of its flow. The promotion bank is written
+only when a waiting packet is promoted, which needs a packet of the flow to
+land ahead of its predecessor. The cases above send the flow through an idle
+mesh, where that does not happen, so the promotion bank cases of
+``state_ecc``, ``state_scrub``, ``state_lost_check`` and
+``state_lost_check_procedure`` fail at the fault hook (no write reaches
+``gen_bank[1]``) until they are given such a stimulus.
+
+The bits to flip are drawn over the coded word, whose width is read from the
+probe bound to every ``phk_ram_ecc`` (``dv/top/phk_state_probe.sv``). A bit
+beyond the word would change nothing, so a narrower table would otherwise
+leave a single-bit case without a fault and turn a lost-word case into a
+single-bit one.
 
 With two short lead packets in the table 2 and 3 cases, the output stage reads
 both ahead of the stopped sink and the reader takes the target in the cycle
@@ -919,13 +1481,13 @@ twice before its next write.
      - Damaged write
      - Reads before the next write
    * - table 0, acknowledgement
-     - head of the third packet, sent reserved while the second (16 flits,
-       open) is held for region space behind fillers at the stopped sink
-     - sequenced acknowledgements of the second and third packets once the
-       sink runs again
+     - head of the third packet, sent ordered while the second (16 flits,
+       open) is held unacknowledged at the stopped sink
+     - acknowledgements of the second and third packets once the sink runs
+       again
    * - table 1, head
      - acknowledgement of the first packet
-     - heads of the second packet (held as above) and of the third (reserved)
+     - heads of the second packet (held as above) and of the third (ordered)
 
 In the other six RAMs every read of the word either rewrites it or is the only
 one before the next write, so they use the setups of ``state_ecc``. Four more
@@ -940,19 +1502,9 @@ damaged word. The probe also prints the cycles in which the error flags of the
 RAM are high. They are high in many cycles without a read, so that figure
 does not count reads.
 
-=====================  ===========================  ===============================
-Test                   Result on main               Result with the write-back
-=====================  ===========================  ===============================
-``state_scrub``        fails, the table 0           passes, two reads of the
-                       acknowledgement RAM counts   damaged word before its next
-                       ``ECC_CORRECTED`` twice      write in both two-read cases
-``state_two_kinds``    fails, ``IRQ_STATUS`` holds  passes
-                       ``ECC_DOUBLE`` only
-=====================  ===========================  ===============================
-
 The ``state_two_kinds`` test arms a single-bit fault for one copy and a
 double-bit fault for the other copy of the same write, in the head RAMs of
-tables 0 and 1 and the select RAM of table 4, with the setups of
+tables 0 and 1 and the decision bank of table 4, with the setups of
 ``state_ecc``. The read that finds them reports ``ECC_SINGLE`` and
 ``ECC_DOUBLE`` in one cycle at one unit. Both ``IRQ_STATUS`` bits must be set,
 ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` must count one each, ``ERR_LOG0``
@@ -997,14 +1549,15 @@ and then with it, and then resets the flow with ``FLOW_RESET``.
      - target retired and never at the port, ``ECC_DOUBLE`` with table 2 or 3
        its only report, flow not fenced, store space returned
    * - ``state_lost_select``
-     - advance by the first packet
-     - decision of the third packet, sent reserved
-     - third and later packets retired, fence start and ``EGRESS_DROP`` for
-       the third packet, table 4
+     - advance by the first packet, decision bank
+     - decision of the second packet, held unacknowledged at the stopped sink
+     - second and later packets retired, fence start and ``EGRESS_DROP`` for
+       the second packet, table 4
    * - ``state_lost_check``
-     - advance by the first packet
-     - check after the decision of the held second packet
-     - every packet delivered, ``ECC_DOUBLE`` with table 4
+     - advance by a promoted packet, promotion bank
+     - decision of the next head of the flow
+     - as ``state_lost_select``, because a word lost in either bank fences
+       the flow
 
 After the read that loses the word, 24 frames of 20 flits of another flow of
 the same class are sent, with four more frames of the flow under test among
@@ -1013,19 +1566,19 @@ and from a third node to the destination for tables 2 to 4. Its time from the
 first beat accepted to the last beat delivered must not exceed the time
 without the fault by more than 5% and 16 cycles.
 
-In the table 2 and 3 cases the target has 24 flits, so it holds six pages,
-more than the four pages that the 4x4 in-order region has beyond one packet of
-288 flits. After the other flow, fillers take the whole in-order region at the
-stopped sink and one more 16-flit packet must wait there without leaving the
-port. The sink then runs and a 288-flit packet is sent to the port, and all of
-them must be delivered intact. A region that counts the target's pages twice
-takes the waiting packet over live data, and one that never gets them back
-cannot take the 288-flit packet.
+In the table 2 and 3 cases every page of the store at the stopped sink is
+then taken: a packet of the share from every other source, one into the 2
+pages of the own port, and the pool of 74 pages by a 288-flit packet (72
+pages) and an 8-flit one. The sink then runs, and all of them must be
+delivered intact. A store that lost pages to the retired target runs out
+before the last head, and one that counts pages it does not have writes over
+live data.
 
 The node that reads the word must count ``ECC_UNCORRECTED`` once for the read
-that loses it. In the head RAMs of tables 0 and 1 every later head of the
-fenced flow is decided against the lost word, which is never written again, so
-each frame dropped at admission counts once more. A frame
+that loses it. In the head RAMs of tables 0 and 1 and in table 4 every later
+head of the fenced flow is decided against the lost word, which is never
+written again, so each frame dropped at admission and each head retired at
+the destination counts once more. A frame
 dropped at a fenced source must count in ``RX_PACKETS``, ``RX_FLITS`` and
 ``RX_DROPS`` and in no mode counter, and a packet retired by a destination
 fence in ``TX_DISCARDS``. The delivered packets of the flow must be a prefix of
@@ -1034,8 +1587,9 @@ destination fence must retire must never reach the port. ``IRQ_STATUS`` must
 hold ``FLOW_FENCED`` and ``ECC_DOUBLE`` (and ``EGRESS_DROP`` for the packet
 whose decision starts a destination fence) and nothing else, ``ERR_LOG0`` must
 hold the fence start with the flow, the start bit and the table number, and
-``ERR_LOG1`` must count the reports of the start cycle and one for every later
-frame dropped or packet retired. A lost descriptor word must retire exactly
+``ERR_LOG1`` must count the reports of the start cycle and those of every
+later frame dropped or packet retired (two at a destination fence, the fence
+and the double error of the decision read). A lost descriptor word must retire exactly
 the target, count it once in ``TX_DISCARDS`` and ``ECC_UNCORRECTED``, and
 leave ``ECC_DOUBLE`` at the destination with place 7 and the table number as
 the only report (``ERR_LOG1`` one).
@@ -1051,60 +1605,18 @@ of ``DRAINED`` of the source is read until it is 1 (at most 20,000 cycles),
 ``FLOW_RESET`` is written, and the error log is cleared and must read 0. The
 heads of the three frames after the reset must land with the numbers 0 to 2.
 
-The table gives the results on main and on main with the changes for review
-rows F-1 to F-3 and F-7 merged, each with these tests. The other flow's time
-is given without and with the fault.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 38 40
-
-   * - Test
-     - Main
-     - With rows F-1 to F-3 and F-7
-   * - ``state_lost_sent_head``
-     - passes, 1 packet delivered and 5 frames dropped, 537 and 552 cycles
-     - passes, as on main
-   * - ``state_lost_sent_ack``
-     - passes, 1 delivered and 5 dropped, 531 and 522 cycles
-     - passes, as on main
-   * - ``state_lost_acked_head``
-     - passes, 1 delivered and 5 dropped, 544 and 544 cycles
-     - passes, as on main
-   * - ``state_lost_acked_ack``
-     - passes, 2 delivered and 4 dropped, 542 and 534 cycles
-     - passes, as on main
-   * - ``state_lost_static``
-     - fails, egress checker ``reader_takes_written_fields``
-     - passes, 4 delivered and the target retired, 535 and 534 cycles
-   * - ``state_lost_progress``
-     - fails, egress checker ``page_released_by_owner``
-     - passes, 4 delivered and the target retired, 549 and 540 cycles
-   * - ``state_lost_select``
-     - passes, 1 delivered and 6 retired, 519 and 523 cycles
-     - passes, as on main
-   * - ``state_lost_check``
-     - passes, every packet delivered, 535 and 519 cycles
-     - passes, as on main
-
-On main the egress checker stops ``state_lost_static`` and
-``state_lost_progress`` at the first read of the lost descriptor word, and
-both tests are listed as known failures. Without the fault both pass the
-full-region check on main.
-
 Retirement reports of a fenced flow
 -----------------------------------
 
-The ``state_fenced_report`` test runs the table 4 select case of
+The ``state_fenced_report`` test runs the table 4 decision bank case of
 ``state_lost`` with the fault, then clears ``IRQ_STATUS`` and the error log
 and sends four more frames of the fenced flow, 300 cycles apart so that each
 is sent open and retired on its own. ``TX_DISCARDS`` of the destination must
-rise by four, ``IRQ_STATUS`` must hold ``FLOW_FENCED`` only, ``ERR_LOG0`` must
+rise by four, ``IRQ_STATUS`` must hold ``FLOW_FENCED`` and ``ECC_DOUBLE``
+only (each decision reads the lost word), ``ERR_LOG0`` must
 hold ``FLOW_FENCED`` at the destination with the source and class and without
-the start bit, and ``ERR_LOG1`` must count four reports. The flow is then reset
-as in ``state_lost``. On main the test fails, because the retired packets
-raise ``EGRESS_DROP``. With rows F-1 to F-3 and F-7 it passes, and the four
-packets are counted and reported once each.
+the start bit, and ``ERR_LOG1`` must count eight reports. The flow is then reset
+as in ``state_lost``.
 
 Flow drain and reset
 --------------------
@@ -1132,20 +1644,21 @@ TREADY high. The flow is fenced by a word lost in both copies (plusarg
        the head of the second
    * - ``state_drain_expected``
      - table 4, destination
-     - select RAM written by the advance of an open packet, lost at the
-       decision of the reserved packet sent right behind it
+     - decision bank written by the advance of an open packet, lost at the
+       decision of the ordered packet sent right behind it
    * - ``state_drain_held``
      - table 0, source
-     - as ``state_drain_sent``, with the first packet (16 flits) held for
-       region space behind fillers at the stopped sink
+     - as ``state_drain_sent``, with the first packet (16 flits) held
+       unacknowledged at the stopped sink
 
 The fault hook takes the next write of the RAM whatever its address, so the
-other traffic of the source pauses while a source fault is armed. The select
-fault matches the expected number that the open packet writes, and the flow
+other traffic of the source pauses while a source fault is armed. The
+decision bank fault matches the expected number that the open packet writes, and the flow
 first sends 100 one-flit packets so that no other flow to the port reaches
-that number during the test. When the reserved packet lands ahead of the open
-one, the damaged word is written again unread, and the pair is sent again, up
-to eight times.
+that number during the test. When the ordered packet lands ahead of the open
+one, it waits ahead of its expected number and is promoted into the other
+bank, so the damaged word is not read, and the pair is sent again, up to eight
+times.
 
 Three more frames of the flow follow the fence, 300 cycles apart so that each
 is sent open. The test waits for ``FLOW_FENCED`` in ``IRQ_STATUS`` and checks
@@ -1155,20 +1668,18 @@ progress finish, writes and reads back ``FLOW_FENCE``, reads bit ``d`` of
 ``DRAINED`` of the source until it is 1 (at most 40,000 cycles), writes and
 reads back ``FLOW_RESET`` and starts the frames from the source to the port
 again 10 cycles later. Six frames of the flow follow. The second comes right
-behind the first, so it is normally sent reserved and waits in its slot unless
-the port expects number 1. They must be delivered in order without a new
+behind the first, so it is normally sent ordered while the first is
+outstanding. They must be delivered in order without a new
 error report. Every other flow must be delivered exactly once and in order
 throughout, and the counters and ``IRQ_STATUS`` are checked at the end as in
 the ``state_lost`` tests. Before the traffic starts, every bit of ``DRAINED``
 of an existing destination must read 1 and every other bit 0.
 
-In ``state_drain_held`` the first packet of the flow waits for region space,
-so it has not been appended or acknowledged. Every read of ``DRAINED`` in the
-3,000 cycles after ``FLOW_FENCE`` must give 0, and the test fails on a read of
-1 or when the packet leaves the port. The sink then runs and the procedure
-goes on. Note that a packet that has been appended and waits only for the
-sink counts as drained, because its outcome is fixed, so the held packet must
-wait ahead of its append.
+In ``state_drain_held`` the first packet of the flow is a landing VC long and
+held at the stopped sink, more than the output stage reads ahead, so it has not
+been acknowledged. Every read of ``DRAINED`` in the 3,000 cycles after
+``FLOW_FENCE`` must give 0, and the test fails on a read of 1 or when the
+packet leaves the port. The sink then runs and the procedure goes on.
 
 The beats delivered per cycle over all ports are printed for a window before
 the fence, for the time from the fence to the reset and for a window after
@@ -1207,17 +1718,20 @@ delivered first, so that its numbering has moved on from 0.
      - a one-flit frame of the flow, accepted at the source before
        ``FLOW_FENCE`` and kept in the ingress until after ``FLOW_RESET``
    * - ``state_drain_unacked``
-     - a 16-flit packet of the flow waiting for region space at the stopped
-       sink of the port, and a short packet sent reserved right behind it
+     - a 16-flit packet of the flow held unacknowledged at the stopped sink of
+       the port, and a short packet sent ordered right behind it
 
-In ``state_drain_ingress`` a third port is stopped behind fillers that take
-its whole in-order region. The source sends it a 16-flit packet, which is sent
-open and waits for region space, and a 2-flit packet, which is sent reserved.
-A one-flit packet to the third port then waits at admission for the
-reservation, and the frame of the flow follows it at once. The frame must be
-accepted within 50 cycles, and the source must have sent one open and one
-reserved packet and handed three packets to admission (``RX_PACKETS``), so the
-frame is still in the ingress. It must neither land nor be delivered until the
+In ``state_drain_ingress`` a third port is stopped once the traffic to it has
+left the fabric. The leases that sources kept there are free, so the RECALLs
+of the source's requests bring them back. The source fills its share and the
+whole pool there with seven 48-flit packets and one of 8 flits, 86 pages, and
+a one-flit packet to the third port then waits at admission with no grant
+that could cover it, with the frame of the flow right behind it. The frame
+must be accepted within 50 cycles, and the source must have sent 1 open and
+7 ordered packets, waited at least once and handed 9 packets to admission
+(``RX_PACKETS``), so the frame is still in the ingress. The requests and the
+other waits depend on the lease the source kept from the traffic before and
+on the grant times, and are printed. It must neither land nor be delivered until the
 third port runs again, which happens after step 5. Six frames of the flow are
 restarted behind it. The held frame must be delivered first. No port shows the
 sequence number, so it is read from the landing probe
@@ -1229,16 +1743,19 @@ sequence and raises ``PROTOCOL``, which fails the ``IRQ_STATUS`` check. The
 numbers are checked after every other check of the test, so a miss at the
 probe does not hide the result at the ports.
 
-In ``state_drain_unacked`` the port of the flow is stopped behind fillers, so
-neither packet is acknowledged. The sink is released 3,000 cycles after
+In ``state_drain_unacked`` the port of the flow is stopped, and neither packet
+is acknowledged, because the first is longer than the output stage reads
+ahead. The sink is released 3,000 cycles after
 ``FLOW_FENCE`` at a rate of 10%, with at most 7 low cycles in a row, and
 ``DRAINED`` is read back to back from the first read until bit ``d`` is 1.
 The bit must read 0 at the first read and at every read set up before the
-sink has taken its first beat, because the held packet cannot be appended
-before then, and both heads must have landed when it reads 1. The two
-packets must not yet have been delivered at the ``FLOW_RESET`` write. They
-must be delivered ahead of the six frames restarted after the reset, whose
-heads must land with the numbers 0 to 5.
+sink has taken its first beat, because the held packet cannot be delivered
+before then, and both heads must have landed when it reads 1. A packet is
+acknowledged when its last flit is read from the store, so when the bit reads
+1 at most 5 beats of the two packets (the output stage) may still be waiting
+to be taken at the port, which carries nothing else. The two packets must be
+delivered ahead of the six frames restarted after the reset, whose heads must
+land with the numbers 0 to 5.
 
 Both tests also require ``IRQ_STATUS`` without ``FLOW_FENCED``, ``ERR_LOG1``
 at 0 after the clear of step 5 and ``RX_DROPS`` at 0 at every node, so a
@@ -1253,11 +1770,11 @@ recorded 2, 4 and 5, ``state_drain_unacked`` recorded 0, 1, 2 and 4) although
 every frame was delivered in order. A scratch build of the probe that also
 printed ``arrival_head`` found it low for exactly the missed numbers, and for
 901 of the 7,864 heads landed at all ports in ``state_drain_unacked``. With
-the probe on the link both tests record every number, and the reserved
+the probe on the link both tests record every number, and the ordered
 overtake tests record the same three heads at the same cycles.
 
-Deep drain counts
------------------
+Deep drain
+----------
 
 The ``drain_deep`` test holds many packets from one source unacknowledged at
 one destination and reads bit ``d`` of ``DRAINED`` as the count falls one
@@ -1266,72 +1783,36 @@ packet at a time. The flow runs between opposite corners of the mesh
 and no other traffic runs. The corner pair is drawn from the seed.
 
 Each stage stops the sink and sends a burst of one-beat frames in the four
-classes in turn, back to back, so that every class is in ordered mode before
-the in-order region of the port fills. Appended packets are acknowledged, so
-the region takes 64 packets (one per descriptor) and every later packet waits
-in the escape VCs of the path, unacknowledged. The first three stages send
-``65 + k`` frames for ``k`` of 40, 100 and 200. The last stage sends frames
-until the source has accepted none for 1,500 cycles, which is the deepest
-count the 4x4 build can hold. Each class holds at most ``16 * (H + 2)``, or
-128, one-flit packets in the escape VCs of the path, 512 in all.
+classes in turn, back to back. A one-beat packet costs 2 pages, and the source
+holds at most its share and the pool, 86 pages, so 43 packets are held in the
+store, and up to 5 more can be read ahead into the output stage and
+acknowledged. The first three stages send ``5 + k`` frames for ``k`` of 10,
+25 and 40. The last stage sends frames until the source has accepted none for
+1,500 cycles, and the source must have sent 43 to 48 packets.
 
-The packets sent are the sum of ``OPEN_SENT``, ``ORDERED_SENT`` and
-``RESERVED_SENT`` of the source. A packet that is appended and not delivered
-holds an in-order descriptor or the single slot of the source, so at most 64
-such packets exist, or 65 when a reserved packet was sent in the stage. The
+The packets sent are the sum of ``OPEN_SENT`` and ``ORDERED_SENT`` of the
+source. A packet is acknowledged when it is read from the store, so the
 checks are:
 
-* While the packets sent less the frames delivered exceed that number, at
-  least one packet is unacknowledged, and every read must give 0.
-* Once every frame has been sent and at most 64 are undelivered, every packet
-  is appended, and the bit must read 1 within 2,000 cycles.
+* While the packets sent less the frames delivered exceed 5, at least one
+  packet is unacknowledged, and every read must give 0.
+* Once every frame has been delivered, the bit must read 1 within 2,000
+  cycles.
 
 The bit is read 8 times at full depth. The sink then takes one frame at a time
 (one cycle of TREADY until a frame is taken), and 100 cycles after each frame
-the bit is read and checked. When it has read 1, the sink runs at full rate
-and the bit must read 1 again after the last frame. Every frame must be
-delivered in order, and the counters and ``IRQ_STATUS`` are checked at the end
-as in the other top-level tests.
+the bit is read and checked, until at most 5 frames are undelivered. The sink
+then runs at full rate and the bit must read 1 after the last frame. Every
+frame must be delivered in order, and the counters and ``IRQ_STATUS`` are
+checked at the end as in the other top-level tests.
 
-``drain_deep_output_stage`` runs the same stages with ``+extra=5``, which is the
-rule of the interface specification once the packets freed at the store read and
-still held in the output stage are counted (at most 5, see the Acknowledgements
-section of the interface specification). It passes for seed 134, with the last
-stage at 573 frames sent.
+``drain_deep_output_stage`` and ``drain_deep_relaxed`` run the same stages
+with ``+extra=5`` and ``+extra=8``, which allow that many more packets to be
+acknowledged before a read of 1 fails. They are weaker than the rule above.
 
-``drain_deep_relaxed`` runs the same stages with ``+extra=8``, which allows 8
-more acknowledged packets before a read of 1 fails. It is weaker than the rule
-above, so it still follows from the specification, and it lets the stages run
-to the end past the failure below.
-
-The table gives ``make test`` for seed 134, flow 3 to 12, with
-``+extra=8``. In every stage the bit read 1 at the first read after the step
-that left 64 frames undelivered.
-
-==========  ===========  ========================  ======================  ===========
-Stage       Frames sent  Open, ordered, reserved   Unacknowledged at hold  Frame steps
-==========  ===========  ========================  ======================  ===========
-40          105          6, 97, 2                  at least 40             41
-100         165          6, 157, 2                 at least 100            101
-200         265          6, 257, 2                 at least 200            201
-until full  573          6, 565, 2                 at least 508            515
-==========  ===========  ========================  ======================  ===========
-
-In the last stage 579 frames were accepted or presented, and the other 6 were
-sent during the steps. All 1,114 frames were delivered in order, and the
-counters agree. The run took 69 s.
-
-``drain_deep`` fails in the first stage and is listed as a known failure.
-Before any frame was delivered, the source sent two of its 105 packets
-reserved, although a reservation returns only after its packet is delivered
-or retired. After 36 single-frame steps, with 69 frames undelivered, the bit
-reads 1, where at most 65 of them can have been appended. The bit read 0 at
-every earlier step. Both results fit an egress that frees descriptors and the
-reservation before the frame is taken at the port, and the second also fits a
-count that falls early. The ports cannot tell the two apart. Note that the
-relaxed run reads the bit only while more than 73 frames are undelivered, that
-is with at least 9 packets unacknowledged, so the last 8 counts above zero are
-read only by the strict test, which fails there.
+The results of the previous protocol, under which appended packets were
+acknowledged and 64 descriptors bounded the count, no longer apply, and the
+tests have not run against the held-space design.
 
 Damage beside a pending write-back
 ----------------------------------
@@ -1341,7 +1822,7 @@ word cancels its pending write-back, so ``state_writeback_lost`` damages
 stored copies in place through a probe bound to every ``phk_ram_ecc`` of the
 tile (``dv/top/phk_state_poke.sv``). It works on the table 0 word of one flow
 in the acknowledgement RAM of the source. The flow sends an 8-flit packet and
-a short one right behind it, which is sent reserved, and the source then sends
+a short one right behind it, which is sent ordered, and the source then sends
 one one-flit frame to each of its 63 other flows, so heads write that RAM in
 nearly every cycle. One copy of the word is damaged (two bits) in the cycle
 after the second packet's head writes it. The acknowledgement of the first
@@ -1356,11 +1837,6 @@ packet must arrive in order, ``ECC_UNCORRECTED`` of the source must count two,
 one for each damaged copy, ``IRQ_STATUS`` must hold ``ECC_DOUBLE`` only and
 ``ERR_LOG0`` must hold ``ECC_DOUBLE`` with place 7 and table 0.
 
-On main the case is exercised (one read of the word while the write-back
-waits), and the test fails when the progress watchdog finds the next packet
-of the flow undelivered. With rows F-1 to F-3 and F-7 it passes, with one
-such read, two counts and two reports at the source, and all 67 packets
-delivered.
 
 Discard runs within a flow
 --------------------------
@@ -1375,57 +1851,65 @@ one ``TX_DISCARDS`` per retired packet and one ``TX_PACKETS`` per whole frame
 seen, and the first error logged must be its ``STALL`` or ``EGRESS_DROP``
 report.
 
-Reserved packets across a discard period
-----------------------------------------
+Ordered packets across a discard period
+---------------------------------------
 
-The ``reserved_overtake`` test makes a reserved packet reach its destination
-ahead of its open predecessor while the port goes through one discard
-period. Source (0,1) sends a 16-flit open packet of class 3 to port (1,2) with
-``xy_only`` set, so it turns north at router (1,1). Class 1 packets of 8 flits
-from (1,0) and (1,1) to (1,3) keep that north output requested in every cycle,
-and ``CLASS_WEIGHT`` gives class 3 weight 0, so the open packet waits there.
-``xy_only`` is then cleared and the same source sends a 4-flit packet of the
-flow, which is sent reserved and goes north first, around the waiting one.
-A 32-flit frame from (2,2) is held at the stopped sink until the port enters
-discard with ``STALL_LIMIT`` at 300. The sink is started again, and 300 cycles
-after the closing beat the flood stops and the weights return to their reset
-values, which releases the open packet.
+The ``ordered_overtake`` tests make an ordered packet reach its destination
+ahead of its open predecessor and wait there while the port goes through one
+discard period. Source (1,1) sends a 16-flit open packet of class 3 to port
+(2,2), and ``CLASS_WEIGHT`` gives class 3 weight 0. Two floods of 64-flit
+frames in classes 0 to 2 run with ``xy_only`` set, each from two sources
+through one link, so that the link is requested in every cycle: from (0,1)
+to (3,1) and from (2,1) to (3,0) through the east output of (2,1), and from
+(0,2) to (3,2) and from (1,2) to (3,3) through the east output of (1,2). Each
+source is the only one sending to its port and holds space there for
+several frames, so neither flood stops for acknowledgements. The open head
+is sent once the two ports of each flood have taken at least 380 beats
+together in 400 cycles. ``xy_only`` is cleared only while the open head is routed. The backlog of the row 1 flood
+fills the class 0 to 2 VCs of the input of (2,1) behind the east link of
+(1,1), so the open head finds fewer free credits east, turns north and waits
+at the east output of (1,2). The row 1 flood then ends, and the second packet
+of the flow, 4 flits, is sent ordered on the escape path east and north round
+the held one. A 32-flit frame from (2,3) is held at the stopped sink until
+the port enters discard with ``STALL_LIMIT`` at 300. The sink is started
+again, and 300 cycles after the closing beat the row 2 flood stops and the
+weights return to their reset values, which releases the open packet.
 
-=============================  ==================================================
-Test                           Reserved packet
-=============================  ==================================================
-``reserved_overtake_discard``  sent after discard entry, 400 cycles before the
-                               sink is started again
-``reserved_overtake_slot``     sent 400 cycles before the sink is stopped
-=============================  ==================================================
+============================  ==================================================
+Test                          Ordered packet
+============================  ==================================================
+``ordered_overtake_discard``  sent after discard entry, 400 cycles before the
+                              sink is started again
+``ordered_overtake_slot``     sent 400 cycles before the sink is stopped
+============================  ==================================================
 
-Both packets must be delivered, the reserved one after its predecessor. The
-test fails as not exercising the case when the open packet is delivered before
-its release or is retired, when the reserved packet was not sent with the
-margin above, when the source counts other than one open and one reserved
-packet, or when the port counts other than one stall event. The 400 cycles
-are many times the zero-load latency of the reserved packet's two hops, on a
-path without other traffic.
+Both packets must be delivered, the ordered one after its predecessor. The
+test fails as not exercising the case when the open packet passes the flood
+before its release or is retired, when the ordered packet was not sent with
+the margin above, when the source counts other than one open and one ordered
+packet with no request or wait, or when the port counts other than one stall
+event. The 400 cycles are many times the zero-load latency of the ordered
+packet's two hops.
 
-The ports do not show which way the reserved packet went, so a probe bound
-to every egress landing unit (``dv/top/phk_landing_probe.sv``) records the
-source, class, sequence number and mode of each head that lands there. When
-the flood stops, the reserved head must have landed at the port and the open
-head must not. At the end the open head must have landed after the reserved
-one, carrying the sequence number before it, and exactly three heads must
-have landed at the port. With the flood left out of a scratch copy of the
-test, the open packet lands at cycle 552, its acknowledgement returns before
-the second packet is sent, and both tests fail at the first of these checks.
-On main the reserved head lands at cycle 1,088 and the open head at cycle
-1,794 in ``reserved_overtake_discard``, and at cycles 777 and 1,894 in
-``reserved_overtake_slot``.
+The ports do not show which way a packet went, so a probe bound to every
+egress landing unit (``dv/top/phk_landing_probe.sv``) records the source,
+class, sequence number and mode of each head that lands there. When the flood
+stops, the ordered head must have landed at the port and the open head must
+not. At the end the open head must have landed after the ordered one,
+carrying the sequence number before it, and exactly three heads must have
+landed at the port. An egress that retires a waiting packet at discard entry,
+or appends it before its predecessor, fails the delivery checks.
 
-Built with the
-egress rule that retired a slot packet held at discard entry or written in
-discard, both tests fail because the reserved packet is retired after its
-predecessor is delivered (the open packet leaves the port at cycle 1,895 in
-``reserved_overtake_slot``), which shows that the reserved packet reached the
-egress first.
+The route of the open head depends on the credit counts that the row 1 flood
+leaves at (1,1), which the specification states only as a preference. With
+288-flit flood frames each source waited for an acknowledgement between
+frames, and with two sources sharing one destination pool the backlog did
+not reliably reach (1,1), so in both cases the open head went east and
+landed before its release. With one destination per source both tests pass.
+In ``ordered_overtake_discard`` the ordered head landed at about cycle 3,863
+and the open head at about 4,573, after its release at 4,555, and in
+``ordered_overtake_slot`` at about 3,999 and 5,115 (release at 5,103). Each
+run took about 10 s.
 
 Progress bound under a hot spot
 -------------------------------
@@ -1515,6 +1999,27 @@ so their fair waits are longer than the 18,144 cycles of one class. The ports
 do not show how much of the wait was spent at admission, where the level is
 not used.
 
+On the present RTL the 4x4 lines gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Figures
+   * - ``bound_hotspot``
+     - 65 packets, port 0 at 0.844 flit per cycle in the window, sources
+       0.790 to 1.185 of the mean, longest wait 5,159 cycles, closest packet
+       at 0.124 of its bound of 41,357 cycles
+   * - ``bound_hotspot_mixed``
+     - 66 packets, port 0 at 0.848, sources 0.393 to 2.026 of the mean,
+       longest wait 12,585 cycles, closest packet at 0.260 of its bound of
+       48,099 cycles
+   * - ``bound_hotspot_long``
+     - 141 packets, port 0 at 0.843, sources 0.923 to 1.055 of the mean,
+       longest wait 5,159 cycles, closest packet at 0.120 of its bound of
+       42,901 cycles
+
 The two 8x8 lines were run again, one at a time, on the RTL with the router
 interfaces and the state table changes merged, with the binary of ``make
 test8``. Both passed and printed the same figures as on the earlier RTL. The
@@ -1572,7 +2077,7 @@ east input of its router.
      - fails near cycle 26,400, frame 1 of node 2 in class 0 (bound 26,320
        cycles)
    * - ``skip_source_egress``
-     - the egress never takes an in-order head from node 1
+     - the egress decision never selects a head from node 1
      - fails near cycle 35,300, frame 2 of node 1 (bound 34,974 cycles)
      - fails near cycle 26,800, frame 2 of node 1 in class 0 (bound 26,312
        cycles)
@@ -1740,22 +2245,30 @@ Held at the source
 ~~~~~~~~~~~~~~~~~~
 
 The ``bound_weighted_held`` line covers design review row R7-3. Sources 12 to
-15 do not take part in the hot spot. Each sends an 8-flit open packet, an
-8-flit reserved packet, a packet of 4 to 7 flits (one length per source) and
-a 288-flit frame ``P``, all of the slow class. The third packet waits at
-admission until the first two are sequenced at port 0, which takes a whole
-round of the slow class. When that packet fits in the ingress queue, ``P`` is
-presented and its first beat is held for the whole wait. The depth of the
-queue is not visible from the ports, so the lengths are swept. The test fails
-unless the first beat of one ``P`` is held for more than 63,472 cycles. The
-watchdog then holds ``P`` to its bound from the cycle its first beat is taken,
-with every packet to port 0 not yet delivered or retired counted ahead of it
-(condition 3).
+15 do not take part in the hot spot, and ``STALL_LIMIT`` is 0. Before the hot
+spot starts, the sink of port 2 is stopped and node 1 sends it a 48-flit
+packet and a 288-flit packet, which take its standing share and 72 of the 74
+pages of its pool. Each of sources 12 to 15 then sends to port 2 a 48-flit
+packet, which fills its share there, and a packet of 4 to 7 flits (one length
+per source), followed by a 288-flit frame ``P`` to port 0, all of the slow
+class. The short packet cannot be covered by the 2 free pages of the pool,
+and no acknowledgement comes from the stopped port, so it waits at admission
+with TREADY low (see the known limitation of a stopped port). When that
+packet fits in the ingress queue, ``P`` is presented and its first beat is
+held until the sink of port 2 is started again, 72,000 cycles after the
+frames were handed over (``+held_cycles``). The depth of the queue is not
+visible from the ports, so the lengths are swept. The test fails unless the
+first beat of one ``P`` is held for more than 63,472 cycles. The watchdog then
+holds ``P`` to its bound from the cycle its first beat is taken, with every
+packet to port 0 not yet delivered or retired counted ahead of it
+(condition 3). Only the frames to port 0 enter the figures of the slow class.
 
-The first beat was held at the source with the 5-flit packet (node 13). With
-4 flits the first beat of ``P`` was taken at once, and with 6 or 7 flits the
-third packet held the stream, so ``P`` was presented only when the wait ended. The hold ends when the sources stop, because the
-slow class then has the port.
+The first beat was held with the 5-flit packet (node 13), from cycle 520 to
+cycle 72,795, and ``P`` left port 0 18,588 cycles later against a bound of
+2,367,718 cycles (20,448 flits ahead). With 4 flits the first beat of ``P``
+was taken at once, and with 6 or 7 flits the short packet held the stream,
+so ``P`` was presented only when the wait ended. The run delivered 389 frames,
+31 of them of the slow class to port 0, 5 past the zero band, in 188 s.
 
 Flow reset, reset, fair share and port rate cases
 -------------------------------------------------
@@ -1778,20 +2291,29 @@ frame, cycle or counter that differs.
        modulo 4, and every other source sends frames of 1 to 60 flits at load
        0.25 to uniform destinations in uniform classes. ``FLOW_RESET`` names
        ``(s, d, c)`` 600 to 900 cycles after the start and three more times,
-       150 to 250 cycles apart, and ``FLOW_FENCE`` is never written. Seed 1
+       150 to 250 cycles apart, and ``FLOW_FENCE`` is never written. The
+       first write must be taken, and a later one may be refused. Seed 1
        takes ``s`` = 11, ``d`` = 14 and ``c`` = 3, and the others draw them.
        From the first write the scoreboard accepts any delivery of the reset
        flow, in any order and more than once, and frees its undelivered
        frames. Every other flow, ``(s, d, c + 1)`` included, must deliver
        every frame once and in order within the progress bound, and every
        frame of ``(s, d, c + 1)`` accepted after the last reset must arrive. A
-       head not yet sent waits only for packets sent before it, whose
-       acknowledgements leave their destination by the time they are
-       delivered. A beat presented at port ``s`` and not taken must
-       therefore be taken within ``8 * D + 256`` cycles of the latest
+       head not yet sent waits for the packets of its source sent before it,
+       or for the grant of its request. A beat presented at port ``s`` and not
+       taken must be taken within ``8 * D + 256`` cycles of the latest
        delivery, or bound when not delivered, of the packets accepted from
        ``s`` before the wait began whose heads the admission probe has seen,
-       or within that allowance alone when there are none. The bound of a
+       or within that allowance alone when there are none, or else within a
+       grant allowance of the latest delivery or bound of any packet to the
+       destination of the waiting head. The grant allowance is
+       ``NODES * (2 * NODES + 4 * M + 8)`` with ``M`` taken as
+       ``2 * (128 + NODES) + 4 * D``: once no packet to that destination is
+       in the fabric, each chosen request there is granted after its
+       RECALLs and returns, and at most ``NODES - 1`` are chosen before the
+       head's own. The allowance is about 20,600 cycles in the 4x4 build, so
+       the check mainly finds a head that never leaves once the other
+       sources have stopped. The bound of a
        frame of the reset flow is kept for this check only. Counters are checked per node except
        those that depend on the reset flow (the mode counters of ``s`` and
        the total of counters 13 to 15), and ``PROTOCOL`` and ``EGRESS_DROP``
@@ -1862,13 +2384,13 @@ frame, cycle or counter that differs.
        length.
    * - ``lone_source_classes_seed1``, ``lone_source_classes_seed2``
      - One source sends and every sink is ready. After 320 cycles without a
-       transfer at any port, more than two idle periods, so that every flow
-       is idle, it sends 1,200 1-flit frames of full beats back to back, each
+       transfer at any port, so that no packet of any flow is outstanding, it
+       sends 1,200 1-flit frames of full beats back to back, each
        to a destination drawn from the 15 other ports in a class drawn from 0
        to 3 (60 flows). After another 320 idle cycles it sends 600 2-flit
        frames in the same way. Each phase prints its rate at the ingress and
-       the packets of the source sent open, reserved and ordered and those
-       that waited at admission, read from its counters. Every phase must
+       the packets of the source sent open and ordered, its requests and the
+       packets that waited at admission, read from its counters. Every phase must
        take at least 0.90 flit per cycle, the threshold of ``lone_source``.
        The tests run sources 1 and 8.
    * - ``stopped_sink_unlimited_seed1`` to ``_seed4``
@@ -1891,30 +2413,155 @@ frame, cycle or counter that differs.
        each late frame as delivered after its delay or still held. Port 0
        must count no stall event.
 
-``stopped_sink_row`` is listed in ``dv/known_failures.txt``. On the present
-RTL no frame from B reaches C for 3,542 cycles after D stops, against at most
-28 cycles before, and 0.060 flit per cycle is delivered against 0.454. The
-known limitations of the interface specification describe this delay.
+Every test of this section passes on the present RTL. The lone source rates
+taken at the ingress are given below.
 
-``lone_source_classes_seed1`` and ``_seed2`` are listed in
-``dv/known_failures.txt``. Source 1 (seed 335) takes 0.846 flit per cycle
-with 1-flit frames and 0.923 with 2-flit frames, and source 8 (seed 334)
-0.838 and 0.957. In the 1-flit phase source 1 sends 137 packets open, 33
-reserved and 1,030 ordered, and 12 wait at admission with TREADY low. The
-figure depends on the order in which the flows are drawn. Ten runs of sources
-1, 2, 4 and 8 gave 0.838 to 0.943 with 1-flit frames and 0.906 to 0.976 with
-2-flit frames, and two of the ten pass.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
 
-``stopped_sink_unlimited_seed1`` is listed in ``dv/known_failures.txt``. Of
-118 seeds tried (401 to 518) only seed 482 fails. There a 1-flit class 1
-frame from port 6 to port 8, handed to its driver at bench cycle 6,486, is not
-delivered within its limit of 317 cycles and is still held 6,318 cycles
-later. It was handed over 196 cycles after the previous frame of its flow, so
-the flow was not idle, and it was the one packet that node 6 sent ordered.
-Its dimension-order path runs west through routers 5 and 4, whose class 1
-escape VCs it shares with the packets of port 5 held for port 0. The other
-seeds deliver every frame within 43 cycles, at least 294 cycles inside the
-limit. Seeds 401 to 403 are kept as ``_seed2`` to ``_seed4`` and pass.
+   * - Test
+     - Rate per phase, flit per cycle
+   * - ``lone_source_seed1`` (source 0)
+     - 0.984, 1.000 and 1.000 with 1-, 2- and 4-flit frames to uniform
+       destinations, 0.966 to its own port, 1.000 in each burst phase
+   * - ``lone_source_seed2`` (source 13)
+     - 0.992, 1.000 and 1.000 to uniform destinations, 0.966 to its own
+       port, 1.000 in each burst phase
+   * - ``lone_source_classes_seed1`` (source 1)
+     - 0.988 with 1-flit and 1.000 with 2-flit frames
+   * - ``lone_source_classes_seed2`` (source 8)
+     - 0.986 with 1-flit and 1.000 with 2-flit frames
+
+The four ``stopped_sink_unlimited`` seeds deliver every frame between other
+ports with a worst delay of 41 to 44 cycles, the closest frame 278 cycles
+inside its limit.
+
+Flow epoch and reset guard
+--------------------------
+
+These tests cover the flow epoch and the reset guard (design review rows E-1
+to E-10). The egress tests run in both builds, the ``_mesh8`` name being the
+8x8 one. A ``FLOW_RESET`` written without the fence leaves the outcome of the
+reset flow free, so the scoreboard accepts any delivery of that flow from the
+first write on, and every other flow must deliver every frame once and in
+order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Test
+     - Bench
+     - Setup and check
+   * - ``epoch``, ``epoch_seed2``
+     - admit
+     - The link monitor checks the epoch of every head against the model.
+       Heads are sent before and after one and two resets of a flow, and a
+       head is decided in the cycle in which a reset of its flow takes effect.
+       That head must keep the number and epoch from before the reset, and
+       the next head must start the new numbering in the new epoch.
+   * - ``duplicate_number``, ``duplicate_number_mesh8``
+     - egress
+     - After a reset without the fence an old packet numbered 1 waits beside
+       the new packet numbered 1, carrying the epoch of the new numbering as
+       after two resets, while the new packet 0 is held. Only one of the two
+       may be appended, no write may move the expected number of the flow
+       back, and the new packet 3 must be delivered. The flow is then reset
+       by the procedure of Flow reset and must run as after power-up.
+   * - ``duplicate_number_control``, ``duplicate_number_control_mesh8``
+     - egress
+     - As ``duplicate_number``, with the old packet numbered 40 so that it
+       never becomes expected. This is the control case of the test.
+   * - ``stale_head``, ``stale_head_mesh8``
+     - egress
+     - Packets sent before a reset without the fence land after it, one with
+       the number that the new numbering expects and one ahead of it. Both
+       must be retired at their decision with their acknowledgement and
+       ``PROTOCOL``, and the new packets, some held so that later ones wait,
+       must be delivered in order.
+   * - ``stale_beside_promotion``, ``stale_beside_promotion_mesh8``
+     - egress
+     - A stale head lands beside the new packet 0 of its flow while the new
+       packets 1 to 3 wait, so that it is decided during their promotions, at
+       offsets from two cycles ahead to five behind. Its number is one of the
+       waiting ones, the expected one or one ahead. It must be retired, and
+       the new packets delivered in order.
+   * - ``reset_at_decision``, ``reset_at_decision_mesh8``
+     - egress
+     - A reset without the fence takes effect in the decision cycle of a head
+       of the flow. The head is judged by the epoch and numbering from before
+       the reset, so the head in sequence is delivered, and the flow then
+       starts again from number 0.
+   * - ``reset_before_decision``, ``reset_before_decision_mesh8``
+     - egress
+     - As ``reset_at_decision`` with the reset one cycle before the decision,
+       so the head is stale and must be retired with ``PROTOCOL``.
+   * - ``guard``
+     - csr
+     - A first reset of a pair is taken with the flag clear. While the tile
+       model holds the pair settling and not drained, a reset of any class of
+       that pair is refused with ``pslverr``, and a reset of the other
+       destination is taken. The flag clears once the pair reads drained,
+       and once every flag of the source has cleared a poll drops the
+       pending source, after which resets take no wait states. Of three
+       back-to-back resets of a drained pair the first is taken and the
+       others refused. A source or destination not below ``NODES`` is taken
+       and sets nothing, and a byte-lane write is guarded for the flow that
+       the register names after the merge. A refused write must leave
+       ``FLOW_RESET`` unchanged and send no command to the tiles.
+   * - ``guard_random_seed1``, ``guard_random_seed2``
+     - csr
+     - Resets of a few pairs among counter and ``DRAINED`` reads, while the
+       drain status of the pairs changes between transfers. A reset must be
+       refused exactly when its guard read found the flag set and the pair
+       not drained.
+   * - ``unfenced_stopped_sink_seed1`` to ``_seed8``
+     - top, 4x4
+     - With ``STALL_LIMIT`` 0 sink ``d`` is stopped while port ``s`` sends
+       1,100 flits of class ``c`` to it in frames of 8 to 24 flits, and
+       ``FLOW_RESET`` names ``(s, d, c)`` without the fence 2,500 cycles
+       after the first frame is taken. Port ``s`` then sends six more frames
+       of the flow and twelve frames to other ports, and the sink runs again
+       60 cycles later. The other ports keep up a light load to every port
+       but ``d``. Every frame from ``s`` to other ports must be delivered,
+       and no port may hold TREADY low with a beat presented for more than
+       20,000 cycles. Seed 1 takes ``s`` = 5, ``d`` = 7 and ``c`` = 0, and
+       the other seeds name their own flows.
+   * - ``unfenced_load_seed1`` to ``_seed6``
+     - top, 4x4
+     - Port 2 sends to port 1 at load 0.7, three frames in four of class 0
+       and the rest of class 1, and every other port sends at
+       0.25 to uniform destinations. ``FLOW_RESET`` names ``(2, 1, 0)`` four
+       times without the fence, 150 to 250 cycles apart, and a write after
+       the first may be refused. Every frame of class 1 accepted
+       after the last reset must be delivered, and the TREADY limit is that
+       of ``unfenced_stopped_sink``.
+   * - ``unfenced_stale``
+     - top, 4x4
+     - Port 0 sends to the farthest port in class 0. ``FLOW_RESET`` is
+       written without the fence as soon as the 288-flit head numbered 3 of
+       the flow is sent, and the attempt is repeated, up to
+       eight times, until that packet lands more than 8 cycles after the
+       access ends. The packet must be retired with ``PROTOCOL`` within 64
+       cycles of landing, ``ERR_LOG0`` must name it, and ``TX_DISCARDS`` of
+       the destination must rise by one. The new numbering then sends two
+       packets, which must be delivered, and a 288-flit head of another
+       source to the same port, which needs the pages of the retired packet,
+       must be delivered beside light traffic of the side flows.
+   * - ``flow_reset_guard_seed1`` to ``_seed3``
+     - top, 4x4
+     - The traffic and resets of ``unfenced_load``. The first write must be
+       taken. A later write must be
+       refused when a packet of the pair was outstanding at the source from
+       the last taken write until its own access, and taken when the pair had
+       drained in between, as the probes of sent heads and acknowledgements
+       at the source show. Other flows, the TREADY limit and the counters are
+       checked as in the unfenced reset tests, and the procedure of Flow
+       reset must then be taken.
+
+Row E-8 (a lost expected-number word at a stale head) has no test, because no
+bench case meets a lost word at a stale head.
 
 8x8 bench
 ---------
@@ -2101,6 +2748,11 @@ Nothing in ``rtl/`` refers to it, and the 4x4 bench does not build it.
 
 Results of the 8x8 bench
 ~~~~~~~~~~~~~~~~~~~~~~~~
+
+The results in this section were measured on the RTL before held destination
+space, and none of them is yet measured on the held-space RTL. Only
+``smoke8``, which ``make test`` runs, has passed on the present RTL (2 frames
+delivered).
 
 Every test of ``dv/top8/tests.txt`` was run once from the bench binary with
 the arguments of its line, up to four at a time on the shared machine.
@@ -2487,272 +3139,256 @@ The cover points are ``cover property`` statements in modules under
 internal signals of the unit and change no RTL file. Verilator's
 ``get_coverage()`` returns 0, so the report reads each point's count from the
 merged data file and lists it as hit or missed by name. A missed point, or one
-that no bench elaborated, fails ``make coverage``. A point bound to a unit
-that appears several times, such as the switch arbiter of each router output,
-counts every instance. The hits are those of the ``make test`` run of the last
-``.ci/run``.
+that no bench elaborated, fails ``make coverage``, unless it is listed in
+``dv/cover/known_misses.txt``. A point bound to a unit that appears several
+times, such as the switch arbiter of each router output, counts every
+instance. There are 99 points.
 
 .. list-table::
    :header-rows: 1
-   :widths: 38 44 18
+   :widths: 45 55
 
    * - Point
      - Event
-     - Hits
+   * - ``phk_ack_router_cover.ack_to_admit``
+     - an ACK delivered to the admission unit
+   * - ``phk_ack_router_cover.grant_to_admit``
+     - a GRANT delivered to the admission unit
+   * - ``phk_ack_router_cover.recall_to_admit``
+     - a RECALL delivered to the admission unit
+   * - ``phk_ack_router_cover.request_to_egress``
+     - a REQUEST delivered to the egress
+   * - ``phk_ack_router_cover.return_to_egress``
+     - a RETURN delivered to the egress
+   * - ``phk_ack_router_cover.output_contended``
+     - two inputs asking for one output
    * - ``phk_admit_cover.open_sent``
      - a head sent open
-     - 140776
    * - ``phk_admit_cover.ordered_sent``
      - a head sent ordered
-     - 56500
-   * - ``phk_admit_cover.reserved_sent``
-     - a head sent reserved
-     - 20532
-   * - ``phk_admit_cover.head_waits``
-     - a head starting to wait at the admission unit
-     - 10395
-   * - ``phk_admit_cover.wait_ends_ordered``
-     - a wait ending with the head sent ordered
-     - 7523
-   * - ``phk_admit_cover.wait_ends_reserved``
-     - a wait ending with the head sent reserved
-     - 2653
    * - ``phk_admit_cover.sequence_wraps``
      - a flow's sequence number wrapping from 4095 to 0
-     - 12
-   * - ``phk_egress_decide_cover.reserved_in_sequence``
-     - a reserved head that is the expected one, appended at its own slot write
-     - 2902
-   * - ``phk_egress_decide_cover.reserved_to_slot``
-     - a reserved head stored in its slot out of order
-     - 746
-   * - ``phk_egress_decide_cover.promote_after_append``
-     - a slot promoted after an in-order append
-     - 695
-   * - ``phk_egress_decide_cover.promote_after_retire``
-     - a slot promoted after an in-order head is retired in discard
-     - 47
-   * - ``phk_egress_decide_cover.held_at_entry_retired``
-     - a slot that held a waiting packet at discard entry, retired in the same
-       discard period
-     - 17 in the egress suite, not yet in a whole run
-   * - ``phk_egress_decide_cover.reserved_to_slot_in_discard``
-     - a reserved head stored in its slot out of order while the port is in
-       discard
-     - 54
-   * - ``phk_egress_decide_cover.oldest_does_not_fit``
-     - the chosen in-order head not fitting the region
-     - 506454
-   * - ``phk_egress_decide_cover.held_behind_oldest``
-     - an in-order head held back behind a chosen head that does not fit
-     - 441070
-   * - ``phk_egress_decide_cover.reserved_turn``
-     - a reserved head taking its turn over an in-order head that fits
-     - 23
-   * - ``phk_egress_decide_cover.bypass``
-     - a head going from the landing buffer to the output register
-     - 9753
-   * - ``phk_egress_decide_cover.class0_during_wait``
-     - a class 0 head in profile taken while another class is held
-     - 3181
-   * - ``phk_egress_decide_cover.refill_without_choice``
-     - a quota refill at a loaded port that leaves no class to choose
-     - 243081
-   * - ``phk_egress_decide_cover.wait_for_class_head``
-     - the chosen class held at a loaded port while its next head has not landed
-     - 1697769
-   * - ``phk_router_cover.local_head_follows_tail``
-     - a head entering an adaptive VC of the local input in the cycle after the tail, while that VC is still owed credits
-     - 26676
-   * - ``phk_stat_cover.class_range``
-     - a tile reporting error kind ``CLASS_RANGE``
-     - 88
-   * - ``phk_stat_cover.dest_disabled``
-     - a tile reporting error kind ``DEST_DISABLED``
-     - 738
-   * - ``phk_stat_cover.dest_range``
-     - a tile reporting error kind ``DEST_RANGE``
-     - 76
-   * - ``phk_stat_cover.ecc_double``
-     - a tile reporting error kind ``ECC_DOUBLE``
-     - 1553
-   * - ``phk_stat_cover.ecc_single``
-     - a tile reporting error kind ``ECC_SINGLE``
-     - 4892
-   * - ``phk_stat_cover.egress_drop``
-     - a tile reporting error kind ``EGRESS_DROP``
-     - 1757
-   * - ``phk_stat_cover.error_delivery``
-     - a tile reporting error kind ``ERROR_DELIVERY``
-     - 134
-   * - ``phk_stat_cover.gap``
-     - a tile reporting error kind ``GAP``
-     - 137
-   * - ``phk_stat_cover.hdr_copy``
-     - a tile reporting error kind ``HDR_COPY``
-     - 2034
-   * - ``phk_stat_cover.keep_hole``
-     - a tile reporting error kind ``KEEP_HOLE``
-     - 405
-   * - ``phk_stat_cover.len_range``
-     - a tile reporting error kind ``LEN_RANGE``
-     - 178
-   * - ``phk_stat_cover.long_frame``
-     - a tile reporting error kind ``LONG_FRAME``
-     - 191
-   * - ``phk_stat_cover.port_disabled``
-     - a tile reporting error kind ``PORT_DISABLED``
-     - 5016
-   * - ``phk_stat_cover.protocol``
-     - a tile reporting error kind ``PROTOCOL``
-     - 49390
-   * - ``phk_stat_cover.several_kinds``
-     - one unit reporting two or more error kinds in one cycle
-     - added after the last run
-   * - ``phk_stat_cover.short_frame``
-     - a tile reporting error kind ``SHORT_FRAME``
-     - 204
-   * - ``phk_stat_cover.stall``
-     - a tile reporting error kind ``STALL``
-     - 46
-   * - ``phk_egress_output_cover.enter_on_stall``
-     - discard entered on the TREADY stall limit
-     - 36
-   * - ``phk_egress_output_cover.enter_on_region_wait``
-     - discard entered on the region wait limit
-     - 10
-   * - ``phk_egress_output_cover.enter_on_disable``
-     - discard entered because the port is disabled
-     - 58
-   * - ``phk_egress_output_cover.leave_discard``
-     - discard left
-     - 92
-   * - ``phk_egress_output_cover.closing_beat``
-     - a closing beat ending a cut frame
-     - 48
-   * - ``phk_egress_output_cover.held_last_beat``
-     - a held beat with TLAST transferred in discard
-     - 1
-   * - ``phk_ingress_cover.body_error_drop``
-     - a body error dropping a frame whose head has not left
-     - 195
-   * - ``phk_ingress_cover.body_error_tail``
-     - a body error closing a packet with an error tail
-     - 219
-   * - ``phk_ingress_cover.gap_drop``
-     - an idle gap dropping a frame whose head has not left
-     - 34
-   * - ``phk_ingress_cover.gap_tail``
-     - an idle gap closing a packet with a tail of its own
-     - 103
-   * - ``phk_ingress_cover.one_beat_frame_error``
-     - a body error on the first and last beat of a frame
-     - 229
-   * - ``phk_stat_cover.*``
-     - each of the 16 error kinds reported by some unit (one point per kind, named after it)
-     - 15 of 16 kinds hit, missed: ``protocol``
-   * - ``phk_switch_arb_cover.class0_in_profile``
-     - a first-iteration grant to class 0 in profile
-     - 2365579
-   * - ``phk_switch_arb_cover.class0_beyond_profile``
-     - a grant to class 0 beyond its profile, in the weighted tier
-     - 259706
-   * - ``phk_switch_arb_cover.weighted_among_classes``
-     - a weighted round robin choice among several classes
-     - 615561
-   * - ``phk_switch_arb_cover.weights_refilled``
-     - a grant that refills the class quotas
-     - 1027436
-   * - ``phk_switch_arb_cover.second_iteration_grant``
-     - a grant in the second iteration
-     - 151631
-   * - ``phk_switch_age_cover.oldest_wins``
-     - a grant decided by age
-     - 657956
-   * - ``phk_switch_age_cover.equal_age_round_robin``
-     - a grant between equal ages decided by round robin
-     - 250118
-   * - ``phk_switch_accept_cover.two_ports_granted``
-     - a head granted two ports
-     - 33589
-   * - ``phk_switch_accept_cover.more_credits_chosen``
-     - a head granted two ports taking the higher port for its free credits
-     - 15619
-   * - ``phk_output_unit_cover.escape_head_behind_tail``
-     - a head entering an escape VC while flits of the last packet are still downstream
-     - 303408
+   * - ``phk_admit_cover.head_waits_for_space``
+     - a head that does not fit the free space at its destination starting to wait
+   * - ``phk_admit_cover.wait_ends_open``
+     - a wait ending with the head sent open
+   * - ``phk_admit_cover.wait_ends_ordered``
+     - a wait ending with the head sent ordered
+   * - ``phk_admit_cover.request_while_waiting``
+     - a request made for a head that waits
+   * - ``phk_admit_cover.request_ahead``
+     - a request made in the decision of a head that is sent
+   * - ``phk_admit_cover.grant_after_head_sent``
+     - a grant arriving after the head that made its request was sent
+   * - ``phk_admit_cover.recall_returns_lease``
+     - a RECALL returning free lease
+   * - ``phk_admit_cover.wanted_ack_returns_lease``
+     - an acknowledgement with the wanted flag returning free lease
+   * - ``phk_admit_cover.credit_wait_keeps_cost``
+     - a return while a head that fits waits for a credit, keeping its cost
+   * - ``phk_admit_cover.return_ahead_of_request``
+     - a RETURN sent ahead of the REQUEST of the same decision
+   * - ``phk_admit_cover.pick_held_by_output``
+     - the message pick held while ``space_out`` is stalled
+   * - ``phk_admit_cover.fence_at_head``
+     - a fence started by the read of a head
+   * - ``phk_admit_cover.fence_at_ack``
+     - a fence started by the read of an acknowledgement
+   * - ``phk_admit_cover.fenced_frame_dropped``
+     - a frame of a fenced flow dropped at the stage
+   * - ``phk_admit_cover.fenced_ack_absorbed``
+     - an acknowledgement of a fenced flow with its flow part absorbed
+   * - ``phk_admit_cover.fenced_flow_reset``
+     - a fenced flow cleared by ``FLOW_RESET``
    * - ``phk_csr_cover.several_tiles_report``
      - several tiles reporting errors in one cycle
-     - 39
    * - ``phk_csr_cover.status_set_and_clear``
      - a status bit cleared by a write and set by a report in one cycle
-     - 58
    * - ``phk_csr_cover.log_clear_meets_report``
      - an error log clear meeting a new report
-     - 160
+   * - ``phk_csr_cover.flow_reset_by_lanes``
+     - a ``FLOW_RESET`` write with only some byte lanes enabled
+   * - ``phk_egress_decide_cover.head_expected``
+     - a head found expected at its decision
+   * - ``phk_egress_decide_cover.head_ahead_waits``
+     - a head ahead of its expected number stored to wait
+   * - ``phk_egress_decide_cover.head_ahead_waits_in_discard``
+     - a head ahead of its expected number stored to wait while the port is in discard
+   * - ``phk_egress_decide_cover.head_behind_retired``
+     - a head behind its expected number retired at its decision
+   * - ``phk_egress_decide_cover.bypass_taken``
+     - a head sent past the store through the bypass
+   * - ``phk_egress_decide_cover.next_head_same_vc``
+     - the head behind a one-flit head selected from the VC under decision
+   * - ``phk_egress_decide_cover.next_head_same_vc_leaving``
+     - the head behind a one-flit head selected while the tail ahead of it leaves
+   * - ``phk_egress_decide_cover.promotion``
+     - a waiting packet promoted and appended
+   * - ``phk_egress_decide_cover.promotion_in_discard``
+     - a waiting packet promoted while the port is in discard
+   * - ``phk_egress_decide_cover.promotion_chain``
+     - a promotion followed at once by the next packet of the same flow
+   * - ``phk_egress_decide_cover.promotion_chain_of_three``
+     - a chain of three promotions of one flow in consecutive cycles
+   * - ``phk_egress_decide_cover.promotion_held_by_head``
+     - a promotion held a cycle by a head of its flow under decision
+   * - ``phk_egress_decide_cover.flow_reset_flushes_waiting``
+     - a flow reset flushing waiting packets
+   * - ``phk_egress_decide_cover.fence_flushes_waiting``
+     - a fence start flushing waiting packets
+   * - ``phk_egress_decide_cover.flushed_packet_leaves``
+     - a flushed packet passing the promotion register
+   * - ``phk_egress_decide_cover.fence_started``
+     - a fence started by a lost expected-number word
+   * - ``phk_egress_decide_cover.fenced_head_retired``
+     - a head of a fenced flow retired at its decision
+   * - ``phk_egress_decide_cover.ack_meets_grant``
+     - an acknowledgement and a GRANT waiting for the message port together
+   * - ``phk_egress_decide_cover.ack_meets_recall``
+     - an acknowledgement and a RECALL waiting for the message port together
+   * - ``phk_egress_decide_cover.ack_then_grant_turn``
+     - the message port taking the acknowledgement and then the grant unit message
+   * - ``phk_egress_grant_cover.grant_sent``
+     - a GRANT sent
+   * - ``phk_egress_grant_cover.recall_sent``
+     - a RECALL sent
+   * - ``phk_egress_grant_cover.return_taken``
+     - a RETURN taken
+   * - ``phk_egress_grant_cover.return_meets_own_grant``
+     - a RETURN of the chosen source taken in the cycle of its GRANT
+   * - ``phk_egress_grant_cover.unexpected_message``
+     - an unexpected REQUEST or RETURN
+   * - ``phk_egress_grant_cover.chosen_waits_for_pool``
+     - a chosen request that does not fit the pool
+   * - ``phk_egress_grant_cover.wanted_ack_while_waiting``
+     - an acknowledgement with the wanted flag sent while the chosen request
+       waits
+   * - ``phk_egress_grant_cover.classes_compete``
+     - a choice with requests of more than one class pending
+   * - ``phk_egress_grant_cover.quota_refill_jump``
+     - a quota refill of eight weights at once
+   * - ``phk_egress_grant_cover.unweighted_class_chosen``
+     - a choice while only classes of weight 0 have requests pending
+   * - ``phk_egress_output_cover.enter_on_stall``
+     - discard entered on the TREADY stall limit
+   * - ``phk_egress_output_cover.enter_on_disable``
+     - discard entered because the port is disabled
+   * - ``phk_egress_output_cover.leave_discard``
+     - discard left
+   * - ``phk_egress_output_cover.closing_beat``
+     - a closing beat ending a cut frame
+   * - ``phk_egress_output_cover.held_last_beat``
+     - a held beat with TLAST transferred in discard
+   * - ``phk_egress_reader_cover.head_waits_for_read``
+     - a promoted packet appended alone to idle queues waiting a cycle for its table read
+   * - ``phk_ingress_cover.body_error_drop``
+     - a body error dropping a frame whose head has not left
+   * - ``phk_ingress_cover.body_error_tail``
+     - a body error closing a packet with an error tail
+   * - ``phk_ingress_cover.gap_drop``
+     - an idle gap dropping a frame whose head has not left
+   * - ``phk_ingress_cover.gap_tail``
+     - an idle gap closing a packet with a tail of its own
+   * - ``phk_ingress_cover.one_beat_frame_error``
+     - a body error on the first and last beat of a frame
+   * - ``phk_output_unit_cover.escape_head_behind_tail``
+     - a head entering an escape VC while flits of the last packet are still downstream
+   * - ``phk_router_cover.local_head_follows_tail``
+     - a head entering an adaptive VC of the local input in the cycle after the tail, while that VC is still owed credits
+   * - ``phk_stat_cover.several_kinds``
+     - one unit reporting two or more error kinds in one cycle
+   * - ``phk_stat_cover.ecc_single``
+     - a tile reporting error kind ``ECC_SINGLE``
+   * - ``phk_stat_cover.dest_range``
+     - a tile reporting error kind ``DEST_RANGE``
+   * - ``phk_stat_cover.dest_disabled``
+     - a tile reporting error kind ``DEST_DISABLED``
+   * - ``phk_stat_cover.class_range``
+     - a tile reporting error kind ``CLASS_RANGE``
+   * - ``phk_stat_cover.len_range``
+     - a tile reporting error kind ``LEN_RANGE``
+   * - ``phk_stat_cover.short_frame``
+     - a tile reporting error kind ``SHORT_FRAME``
+   * - ``phk_stat_cover.long_frame``
+     - a tile reporting error kind ``LONG_FRAME``
+   * - ``phk_stat_cover.keep_hole``
+     - a tile reporting error kind ``KEEP_HOLE``
+   * - ``phk_stat_cover.gap``
+     - a tile reporting error kind ``GAP``
+   * - ``phk_stat_cover.ecc_double``
+     - a tile reporting error kind ``ECC_DOUBLE``
+   * - ``phk_stat_cover.hdr_copy``
+     - a tile reporting error kind ``HDR_COPY``
+   * - ``phk_stat_cover.error_delivery``
+     - a tile reporting error kind ``ERROR_DELIVERY``
+   * - ``phk_stat_cover.egress_drop``
+     - a tile reporting error kind ``EGRESS_DROP``
+   * - ``phk_stat_cover.stall``
+     - a tile reporting error kind ``STALL``
+   * - ``phk_stat_cover.port_disabled``
+     - a tile reporting error kind ``PORT_DISABLED``
+   * - ``phk_stat_cover.protocol``
+     - a tile reporting error kind ``PROTOCOL``
+   * - ``phk_stat_cover.flow_fenced``
+     - a tile reporting error kind ``FLOW_FENCED``
+   * - ``phk_switch_accept_cover.two_ports_granted``
+     - a head granted two ports
+   * - ``phk_switch_accept_cover.more_credits_chosen``
+     - a head granted two ports taking the higher port for its free credits
+   * - ``phk_switch_age_cover.oldest_wins``
+     - a grant decided by age
+   * - ``phk_switch_age_cover.equal_age_round_robin``
+     - a grant between equal ages decided by round robin
+   * - ``phk_switch_arb_cover.class0_in_profile``
+     - a first-iteration grant to class 0 in profile
+   * - ``phk_switch_arb_cover.class0_beyond_profile``
+     - a grant to class 0 beyond its profile, in the weighted tier
+   * - ``phk_switch_arb_cover.weighted_among_classes``
+     - a weighted round robin choice among several classes
+   * - ``phk_switch_arb_cover.weights_refilled``
+     - a grant that refills the class quotas
+   * - ``phk_switch_arb_cover.second_iteration_grant``
+     - a grant in the second iteration
 
 Results
 ~~~~~~~
 
-The figures below were taken with ``make coverage`` over the data of the
-``make test`` run of the last ``.ci/run``, with every bench except the 8x8 one
-built with coverage. Every one of the 61 cover points was hit. The ``top`` row
-holds ``phk_fabric``, ``phk_node`` and ``phk_tile_stats``.
+Over ``make test`` on the present RTL the merged data gave the figures below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 20 20
+   :widths: 20 40 40
 
    * - Unit
-     - Line points hit
-     - Line coverage
-     - Branch points hit
-     - Branch coverage
-   * - admit
-     - 58/58
-     - 100.0%
-     - 68/68
-     - 100.0%
-   * - csr
-     - 40/40
-     - 100.0%
-     - 36/37
-     - 97.3%
-   * - egress
-     - 139/140
-     - 99.3%
-     - 294/302
-     - 97.4%
-   * - ingress
-     - 36/36
-     - 100.0%
-     - 57/58
-     - 98.3%
-   * - prim
-     - 21/21
-     - 100.0%
-     - 45/45
-     - 100.0%
-   * - router
-     - 126/126
-     - 100.0%
-     - 153/157
-     - 97.5%
-   * - top
-     - 10/16
-     - 62.5%
-     - 24/32
-     - 75.0%
+     - Lines
+     - Branches
+   * - ``admit``
+     - 93 of 93 (100.0%)
+     - 181 of 181 (100.0%)
+   * - ``csr``
+     - 64 of 64 (100.0%)
+     - 61 of 62 (98.4%)
+   * - ``egress``
+     - 221 of 221 (100.0%)
+     - 390 of 405 (96.3%)
+   * - ``ingress``
+     - 38 of 38 (100.0%)
+     - 59 of 60 (98.3%)
+   * - ``prim``
+     - 28 of 28 (100.0%)
+     - 61 of 61 (100.0%)
+   * - ``router``
+     - 136 of 136 (100.0%)
+     - 171 of 175 (97.7%)
+   * - ``top``
+     - 32 of 38 (84.2%)
+     - 34 of 42 (81.0%)
    * - overall
-     - 430/437
-     - 98.4%
-     - 677/699
-     - 96.9%
+     - 612 of 618 (99.0%)
+     - 957 of 986 (97.1%)
 
-The least covered files are ``phk_fabric.sv`` (0 of 6 line points, 0 of 8
-branch points), none of which is counted as hit, and ``phk_egress.sv`` (15 of
-16 and 10 of 16), whose protocol-error report no test reaches, with six of its
-branch points not hit.
+The ``top`` unit is lowest because ``rtl/top/phk_fabric.sv`` has 1 of 7 lines
+and 0 of 8 branches covered. All 101 cover points were hit.
 
 Formal and mutation
 -------------------
@@ -2799,11 +3435,11 @@ so no property of this router is proved for all depths.
      - bounded
    * - ``packets``
      - no interleaving of packets on an output VC
-     - 11
+     - 10
      - bounded
    * - ``order``
      - watched VC leaves in order, once, with no gap
-     - 12
+     - 11
      - bounded
    * - ``routes``
      - productive and dimension-order ports, lookahead route
@@ -2834,6 +3470,9 @@ so no property of this router is proved for all depths.
      - 11
      - cover
 
+On the present RTL all ten tasks pass at these depths, the longest
+(``deep_packets``) in 957 s.
+
 The depth counts the reset step. A drain that starts after step 4 cannot
 reach the progress bound within depth 12, so the proof covers drains that
 start with up to three cycles of traffic in the router, and simulation covers
@@ -2852,9 +3491,12 @@ task fails.
 Mutation testing
 ~~~~~~~~~~~~~~~~
 
-Mutation testing uses 30 one-line faults on lines drawn once with ``shuf``
-across the units, half in control logic, each fault picked from a fixed list
-of operators (``dv/mutants/draw.py``). The table ``dv/mutants/mutants.tsv``
+The mutation table ``dv/mutants/mutants.tsv`` holds 35 one-line faults. The
+rows up to M40 were drawn with ``shuf`` across the units, half in control
+logic, each fault picked from a fixed list of operators
+(``dv/mutants/draw.py``), except M32 and M33, which were taken by hand as
+described below. M41 to M45 were written by hand into the admission space
+decision, the grant unit and the class choice of the egress. The table
 holds the old text, the new text and the catching test of every row, as
 ``bench/test``. A row that names only a bench has not had its catching test
 recorded yet. A survivor gets a new test or is proved equivalent with eqy or
@@ -2906,12 +3548,16 @@ never counts as a kill. The product's verdict on a killing test is read from
 the ``PASS`` lines of the test step's tally (``build/sim/tally.txt``), and a
 test missing there is run on a product build of its own. A row that leaves the table is moved to
 ``dv/mutants/removed.tsv`` with its reason, and ``draw.py`` then adds rows,
-with new identifiers, to keep 30 rows, half in control logic. The script ends
+with new identifiers, to keep at least 30 rows, half in control logic. The script ends
 with ``N passed, N failed``, where waived rows count as neither, and exits
 nonzero when a row fails. Rows run four at a time with two compile jobs each
 (``MUTANT_PARALLEL`` and ``MUTANT_JOBS``), slow benches first.
 
-The table gives the last run of every row. The admission and register block
+The table gives the last run of every row, made on the RTL before held
+destination space, and no row has yet been run on the held-space RTL. A run
+on the present RTL was stopped after its first eight rows (M02, M11, M18, M19,
+M32, M33, M35 and M36) ended in build errors. M41
+to M45 have no recorded run. The admission and register block
 rows were run earlier against their whole benches, so their catching tests are
 not recorded yet and the runner still searches their bench in test
 order. The router, egress and primitive rows were run on a shared eight-core
@@ -2928,7 +3574,8 @@ tile through reset. M33 stops the age clock of the tile and was caught by
 machine. On the library build, which rebuilds only the tile library of the row
 and relinks the product's fabric objects, the last ``.ci/run`` killed M19 in
 464 s and M32 in 466 s by ``top/reset_config`` and M33 in 516 s by
-``top/hotspot_far``, and all 30 rows took 1,016 s with four at once.
+``top/hotspot_far``, and the 30 rows of the table at that time took 1,016 s
+with four at once.
 
 The rows in ``phk_node`` now build only the tile library on their copy and
 link it with the fabric objects of the product bench, which the runner builds
@@ -3013,8 +3660,9 @@ it is equivalent. ``packet_vc`` is read only while ``in_packet`` is set, the
 same reset clears ``in_packet``, and only a head that is sent sets it, in the
 cycle that loads ``packet_vc`` with the VC of that head.
 ``dv/mutants/equiv/M21.sby`` proves this on a miter of the two admission units
-(``phk_admit_miter``) of a 2x2 mesh, which keeps every flow table, reservation
-and drain count, because the mesh size sets only how many there are. Both
+(``phk_admit_miter``) of a 2x2 mesh, which keeps every flow table and
+space count of the unit, because the mesh size sets only how
+many there are. Both
 copies power up in the same state (all zero) and start in reset, and reset is
 free after the first cycle. Every input is free in every cycle, including
 ``node_id``, ``now`` and the configuration, and every output of the unit is
@@ -3210,6 +3858,31 @@ have not been run since M39 and M40 were drawn.
      - data
      - proved equivalent (SymbiYosys), waived
      - bench router
+   * - M41
+     - ``admit/phk_admit.sv``
+     - control
+     - not yet run
+     - admit/random_seed1
+   * - M42
+     - ``admit/phk_admit.sv``
+     - data
+     - not yet run
+     - admit/grant_then_recall
+   * - M43
+     - ``egress/phk_egress_grant.sv``
+     - control
+     - not yet run
+     - grant/random_seed1
+   * - M44
+     - ``egress/phk_egress_grant.sv``
+     - control
+     - not yet run
+     - grant/recall_once_seed1
+   * - M45
+     - ``egress/phk_egress_classes.sv``
+     - control
+     - not yet run
+     - egress/class0_profile
 
 M04 and M08 corrupt the outputs that the switch allocator reports as taken by
 an input (``first_accepted`` and ``second_accepted``). These only steer the

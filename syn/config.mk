@@ -17,14 +17,14 @@ MESH ?= 8
 # sizes, over the file lists named here and the package, interface and primitive lists.
 LISTS_ingress = rtl/ingress/ingress.f
 LISTS_csr = rtl/csr/csr.f
-FILES_admit = rtl/admit/phk_admit_drain.sv rtl/admit/phk_admit.sv
+FILES_admit = rtl/admit/phk_admit.sv
 FILES_ack_router = rtl/admit/phk_ack_router.sv
 FILES_tile_stats = rtl/top/phk_tile_stats.sv
 LISTS_router = rtl/router/router.f
 LISTS_egress = rtl/egress/egress.f
 LISTS_node = rtl/router/router.f rtl/admit/admit.f rtl/egress/egress.f \
              rtl/ingress/ingress.f
-FILES_node = rtl/top/phk_tile_stats.sv rtl/top/phk_node.sv
+FILES_node = rtl/top/phk_tile_stats.sv rtl/top/phk_reset_guard.sv rtl/top/phk_node.sv
 TOP_node = phk_node
 PARAMS_node = MESH_X $(MESH) MESH_Y $(MESH)
 LISTS_fabric = $(LISTS_node) rtl/csr/csr.f
@@ -34,9 +34,16 @@ PARAMS_fabric = MESH_X $(MESH) MESH_Y $(MESH)
 
 # Egress units with flat ports are their own top, with the sizes that phk_egress gives
 # them in the 8x8 build.
-EGRESS_UNITS = landing decide writer pages desc reader output
+EGRESS_UNITS = landing decide writer pages desc reader output grant
 $(foreach unit,$(EGRESS_UNITS),$(eval LISTS_egress_$(unit) = rtl/egress/egress.f))
-PARAMS_egress_decide = NODES 64
+# The decide unit keeps a flow and number compare, a waiting flag and a promotion request per
+# descriptor, and with all 128 it is past the 40,000 cells of a whole layout, so it is laid
+# out with 64 descriptors.
+PARAMS_egress_decide = NODES 64 DESCS 64
+PARAMS_egress_grant = NODES 64
+# The egress list does not hold the grant unit, so it is named here as well. The
+# class queues are inside the reader and are laid out with it.
+FILES_egress_grant = rtl/egress/phk_egress_grant.sv
 TOP_egress_pages = phk_egress_pages
 PARAMS_egress_desc = DESCS 128
 

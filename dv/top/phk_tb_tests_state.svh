@@ -29,13 +29,27 @@
     endcase
   endfunction
 
+`ifdef PHK_UNIT_PROBES
+  import "DPI-C" function int phk_state_ram_width(input string where);
+`endif
+
+  // The coded width is taken from the probe, because a bit flipped past the word is no fault
+  // at all and the case then passes or fails for the wrong reason.
   function automatic int unsigned state_code_width(state_ram_e ram);
+    int width;
+`ifdef PHK_UNIT_PROBES
+    width = phk_state_ram_width({state_unit_path(ram, 0), "."});
+    if (width <= 0) tb_fail($sformatf("no state probe under %s", state_unit_path(ram, 0)));
+`else
     case (ram)
-      STATE_SENT_HEAD: return 30;
-      STATE_STATIC: return 22;
-      STATE_PROGRESS: return 35;
-      default: return 18;
+      STATE_SENT_HEAD: width = 26;
+      STATE_STATIC: width = 22;
+      STATE_PROGRESS: width = 35;
+      STATE_EXPECTED_SELECT, STATE_EXPECTED_CHECK: width = 18;
+      default: width = 13;
     endcase
+`endif
+    return width;
   endfunction
 
   function automatic string state_unit(state_ram_e ram);
@@ -46,8 +60,8 @@
       STATE_ACKED_ACK: return "u_admit.u_acked_ack";
       STATE_STATIC: return "u_egress.u_desc.u_static";
       STATE_PROGRESS: return "u_egress.u_desc.u_progress";
-      STATE_EXPECTED_SELECT: return "u_egress.u_decide.u_expected_select";
-      default: return "u_egress.u_decide.u_expected_check";
+      STATE_EXPECTED_SELECT: return "u_egress.u_decide.gen_bank[0].u_expected";
+      default: return "u_egress.u_decide.gen_bank[1].u_expected";
     endcase
   endfunction
 
@@ -68,20 +82,21 @@
   task automatic read_modes(int unsigned node, output logic [31:0] modes[4]);
     read_counter(node, CNT_OPEN_SENT, modes[0]);
     read_counter(node, CNT_ORDERED_SENT, modes[1]);
-    read_counter(node, CNT_RESERVED_SENT, modes[2]);
+    read_counter(node, CNT_SPACE_REQUESTS, modes[2]);
     read_counter(node, CNT_ADMIT_WAITS, modes[3]);
   endtask
 
-  // open, ordered and reserved packets sent and admission waits, against the modes the
-  // admission rules give when every earlier packet of a flow has been acknowledged
-  task automatic check_modes(int unsigned node, logic [31:0] earlier[4], int unsigned open, int unsigned reserved);
+  // Packets sent open and ordered, against the mode rule: open when nothing of the flow is
+  // outstanding. Every case keeps its packets within the standing share, so none requests
+  // space or waits.
+  task automatic check_modes(int unsigned node, logic [31:0] earlier[4], int unsigned open, int unsigned ordered);
     logic [31:0] after[4];
     read_modes(node, after);
-    if (after[0] - earlier[0] != open || after[1] != earlier[1] || after[2] - earlier[2] != reserved
+    if (after[0] - earlier[0] != open || after[1] - earlier[1] != ordered || after[2] != earlier[2]
         || after[3] != earlier[3])
-      tb_fail($sformatf("node %0d sent %0d open, %0d ordered and %0d reserved packets with %0d waits, expected %0d open and %0d reserved",
+      tb_fail($sformatf("node %0d sent %0d open and %0d ordered packets with %0d requests and %0d waits, expected %0d open and %0d ordered",
                         node, after[0] - earlier[0], after[1] - earlier[1], after[2] - earlier[2],
-                        after[3] - earlier[3], open, reserved));
+                        after[3] - earlier[3], open, ordered));
   endtask
 
   task automatic wait_applied(int slot, string where, int unsigned limit);
@@ -194,79 +209,241 @@
     check_modes(lead, lead_modes, 2, 0);
   endtask
 
-  // Table 4 at the destination. The damaged write is the advance made by a first packet. With
-  // the sink stopped, filler packets take the whole in-order region, so the next packet of the
-  // flow is chosen and held for lack of space, and the packet after it is sent reserved and
-  // overtakes it, which reads the select copy. The check copy is read only after an open or
-  // ordered head is decided, so for that copy the sink is started again and the read is the
-  // decision of the held packet, once the fillers have left room for it. Neither read meets a
-  // write of the word, because the expected number advances only when the held packet is
-  // taken, and that take rewrites it. The held packet is a whole landing VC long, so the few
-  // flits the output reads ahead of the stopped sink cannot free room for it.
+  // promoted packet of the flow
+
+  localparam int unsigned OVERTAKE_OPEN_FLITS = 16;
+  localparam int unsigned OVERTAKE_ORDERED_FLITS = 4;
+  localparam int unsigned OVERTAKE_LAND_MARGIN = 400;
+
+  bit state_flooding;
+  bit state_steering;
+
+  // The promotion bank is written only when a waiting packet is promoted, so its cases use
+  // the flow from (1,1) to (2,2) in class 3, whose open packet the floods below can hold while
+  // an ordered one overtakes it.
+  function automatic void overtake_flow(output int unsigned src, output int unsigned dest, output int unsigned cls);
+    src = node_at(1, 1);
+    dest = node_at(2, 2);
+    cls = NUM_CLASSES - 1;
+  endfunction
+
+  localparam int unsigned OVERTAKE_ATTEMPTS = 4;
+
+  // The open packet turns north at (1,1) away from the row 1 flood and is held at the east
+  // output of (1,2) by the row 2 flood, with its class at weight 0. The row 1 flood then ends
+  // and the ordered packet goes east and north on the escape path, lands first and waits in
+  // its pages. Floods are handed over only while CTRL.xy_only is set, so they keep to their
+  // rows. The ordered packet is not sent once the open head has landed, because it would then
+  // be sent open.
+  task automatic overtake_hold(phk_tb_frame open_frame, phk_tb_frame ordered_frame, output bit held,
+                               output bit ordered_sent);
+    int unsigned port;
+    int open_place;
+    int ordered_place;
+    int seq;
+    longint start;
+    longint row_beats[2];
+
+    if (MESH_X < 4 || MESH_Y < 4) tb_fail("an overtake needs at least a 4x4 mesh");
+    port = open_frame.dest;
+    held = 0;
+    ordered_sent = 0;
+`ifdef PHK_UNIT_PROBES
+    phk_landing_clear();
+`endif
+
+    // both floods
+    env.scoreboard.draining[port] = 0;
+    apb_write(REG_CLASS_WEIGHT, {8'd0, WEIGHT_RESET, WEIGHT_RESET, WEIGHT_RESET});
+    apb_write(REG_CTRL, 32'(1) << CTRL_XY_ONLY);
+    state_flooding = 1;
+    state_steering = 1;
+    fork
+      overtake_flood(node_at(0, 1), node_at(3, 1), node_at(2, 1), node_at(3, 0), state_steering);
+      overtake_flood(node_at(0, 2), node_at(3, 2), node_at(1, 2), node_at(3, 3), state_flooding);
+    join_none
+
+    start = env.now;
+    do begin
+      row_beats[0] = env.monitors[node_at(3, 1)].beats + env.monitors[node_at(3, 0)].beats;
+      row_beats[1] = env.monitors[node_at(3, 2)].beats + env.monitors[node_at(3, 3)].beats;
+      wait_cycles(400);
+      if (env.now - start > 20000) tb_fail("the floods did not fill their links");
+    end while (env.monitors[node_at(3, 1)].beats + env.monitors[node_at(3, 0)].beats - row_beats[0] < 380 ||
+               env.monitors[node_at(3, 2)].beats + env.monitors[node_at(3, 3)].beats - row_beats[1] < 380);
+
+    // open head routed adaptively
+    apb_write(REG_CTRL, 32'(0));
+    wait_cycles(10);
+    env.send(open_frame);
+    wait_accepted(open_frame, "the open packet");
+    wait_cycles(20);
+    apb_write(REG_CTRL, 32'(1) << CTRL_XY_ONLY);
+    wait_cycles(100);
+
+    // row 1 clear for the ordered packet
+    state_steering = 0;
+    start = env.now;
+    while (env.drivers[node_at(0, 1)].busy() || env.drivers[node_at(2, 1)].busy()) begin
+      @(posedge clk);
+      if (env.now - start > 20000) tb_fail("the row 1 flood did not end");
+    end
+    wait_cycles(1000);
+    if (landing_place(open_frame, MODE_OPEN, seq) >= 0 || open_frame.resolved) begin
+      $display("%s reached port %0d past the flood", open_frame.describe(), port);
+      return;
+    end
+    env.send(ordered_frame);
+    ordered_sent = 1;
+    wait_accepted(ordered_frame, "the ordered packet");
+    wait_cycles(OVERTAKE_LAND_MARGIN);
+
+    open_place = landing_place(open_frame, MODE_OPEN, seq);
+    ordered_place = landing_place(ordered_frame, MODE_ORDERED, seq);
+    if (open_place >= 0 || open_frame.resolved) begin
+      $display("%s reached port %0d past the flood behind its ordered successor", open_frame.describe(), port);
+      return;
+    end
+    if (ordered_place < 0)
+      tb_fail($sformatf("%s had not landed at port %0d while its predecessor was held", ordered_frame.describe(),
+                        port));
+    held = 1;
+  endtask
+
+  task automatic overtake_stop(int unsigned port);
+    state_flooding = 0;
+    state_steering = 0;
+    apb_write(REG_CLASS_WEIGHT, {4{WEIGHT_RESET}});
+    apb_write(REG_CTRL, 32'(0));
+    env.scoreboard.resume(port, env.now);
+  endtask
+
+  // Pairs of the flow until an ordered packet waits at the port for its held open predecessor.
+  // Every frame sent is returned, the held pair last, with the packets sent in each mode.
+  task automatic overtake(int unsigned src, int unsigned dest, int unsigned cls, output phk_tb_frame frames[$],
+                          output int unsigned opens, output int unsigned ordereds);
+    phk_tb_frame open_frame;
+    phk_tb_frame ordered_frame;
+    bit held;
+    bit ordered_sent;
+
+    frames.delete();
+    opens = 0;
+    ordereds = 0;
+    for (int attempt = 0; attempt < OVERTAKE_ATTEMPTS; attempt++) begin
+      open_frame = env.generators[src].make_directed(src, dest, cls, OVERTAKE_OPEN_FLITS, $urandom_range(KEEP_W, 1));
+      ordered_frame = env.generators[src].make_directed(src, dest, cls, OVERTAKE_ORDERED_FLITS,
+                                                        $urandom_range(KEEP_W, 1));
+      overtake_hold(open_frame, ordered_frame, held, ordered_sent);
+      frames.push_back(open_frame);
+      opens++;
+      if (ordered_sent) begin
+        frames.push_back(ordered_frame);
+        ordereds++;
+      end
+      if (held) return;
+      overtake_stop(dest);
+      drain(20000);
+    end
+    tb_fail($sformatf("no ordered packet overtook its open predecessor from %0d to %0d in %0d attempts", src, dest,
+                      OVERTAKE_ATTEMPTS));
+  endtask
+
+  // The open packet is released, appended at its decision, and the waiting ordered packet is
+  // promoted behind it.
+  task automatic overtake_release(phk_tb_frame open_frame, phk_tb_frame ordered_frame);
+    int unsigned port;
+    int open_place;
+    int ordered_place;
+    int open_seq;
+    int ordered_seq;
+    longint start;
+
+    port = open_frame.dest;
+    overtake_stop(port);
+    start = env.now;
+    while (!open_frame.resolved || !ordered_frame.resolved) begin
+      @(posedge clk);
+      if (env.now - start > 20000) tb_fail("the overtaken pair was not delivered after the release");
+    end
+    if (!open_frame.delivered || !ordered_frame.delivered)
+      tb_fail($sformatf("%s and %s were not both delivered", open_frame.describe(), ordered_frame.describe()));
+    if (ordered_frame.t_first_out <= open_frame.t_first_out)
+      tb_fail($sformatf("%s was delivered ahead of its predecessor", ordered_frame.describe()));
+
+    open_place = landing_place(open_frame, MODE_OPEN, open_seq);
+    ordered_place = landing_place(ordered_frame, MODE_ORDERED, ordered_seq);
+    $display("port %0d: ordered head seq %0d landed %0d, open head seq %0d landed %0d", port, ordered_seq,
+             ordered_place, open_seq, open_place);
+    if (open_place < ordered_place)
+      tb_fail($sformatf("%s landed at port %0d ahead of the ordered packet", open_frame.describe(), port));
+    if (ordered_seq != (open_seq + 1) % (1 << SEQ_W))
+      tb_fail($sformatf("the ordered head carries sequence number %0d after the open head's %0d", ordered_seq,
+                        open_seq));
+    drain(20000);
+  endtask
+
+  // Table 4 at the destination. The damaged write is the advance made by a first packet, and
+  // the read that counts it is the decision of the second head of the flow. The sink is stopped
+  // so that the second packet, a landing VC long and more than the output stage reads ahead,
+  // stays unacknowledged and the third is sent ordered behind it. The third decision reads
+  // the word as rewritten by the second advance and finds nothing. In the promotion bank the
+  // first packet is an ordered one that overtook its open predecessor, and the damaged write
+  // is the advance made by its promotion.
   task automatic state_expected(state_ram_e ram, int unsigned copy, int flip_a, int flip_b, output int unsigned node);
     int unsigned src;
     int unsigned dest;
     int unsigned cls;
-    int unsigned room;
-    int unsigned filler[$];
-    int unsigned filler_flits[$];
     int unsigned avoid[$];
+    int unsigned opens;
+    int unsigned ordereds;
     int slot;
     string where;
     logic [31:0] modes[4];
-    logic [31:0] filler_modes[MAX_NODES][4];
     logic [31:0] earlier;
-    logic [31:0] held;
+    phk_tb_frame second;
+    phk_tb_frame pair[$];
 
-    dest = $urandom_range(env.nodes - 1);
-    avoid = '{dest};
-    src = other_node(avoid);
-    avoid.push_back(src);
-    cls = $urandom_range(NUM_CLASSES - 1);
+    if (ram == STATE_EXPECTED_CHECK) begin
+      overtake_flow(src, dest, cls);
+    end else begin
+      dest = $urandom_range(env.nodes - 1);
+      avoid = '{dest};
+      src = other_node(avoid);
+      cls = $urandom_range(NUM_CLASSES - 1);
+    end
     node = dest;
     {state_src, state_dest, state_cls} = {src, dest, cls};
     where = state_ram_path(ram, dest, copy);
-    room = inorder_pages(NODES) * PAGE_FLITS;
-    while (room > 0) begin
-      filler_flits.push_back(room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS);
-      room -= filler_flits[$];
-      filler.push_back(other_node(avoid));
-      avoid.push_back(filler[$]);
-    end
     read_modes(src, modes);
-    foreach (filler[i]) read_modes(filler[i], filler_modes[i]);
 
-    slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
-    if (slot < 0) tb_fail("no free fault slot");
-    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
-    drain(20000);
+    if (ram == STATE_EXPECTED_CHECK) begin
+      overtake(src, dest, cls, pair, opens, ordereds);
+      slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
+      if (slot < 0) tb_fail("no free fault slot");
+      overtake_release(pair[pair.size()-2], pair[pair.size()-1]);
+    end else begin
+      slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
+      if (slot < 0) tb_fail("no free fault slot");
+      env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
+      drain(20000);
+      opens = 1;
+      ordereds = 0;
+    end
     wait_applied(slot, where, 0);
-    $display("%s: bits %0d %0d, flow %0d -> %0d class %0d, %0d fillers", where, flip_a, flip_b, src, dest, cls,
-             filler.size());
+    $display("%s: bits %0d %0d, flow %0d -> %0d class %0d", where, flip_a, flip_b, src, dest, cls);
     read_counter(dest, flip_b >= 0 ? CNT_ECC_UNCORRECTED : CNT_ECC_CORRECTED, earlier);
 
     env.sinks[dest].mode = SINK_DEAD;
-    foreach (filler[i])
-      env.send(env.generators[filler[i]].make_directed(filler[i], dest, (cls + 1) % NUM_CLASSES, filler_flits[i],
-                                                       KEEP_W));
-    wait_cycles(400);
-    env.send(env.generators[src].make_directed(src, dest, cls, VC_DEPTH, KEEP_W));
-    wait_cycles(60);
-    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(res_pages(NODES) * PAGE_FLITS, 1),
-                                               $urandom_range(KEEP_W, 1)));
-    if (ram == STATE_EXPECTED_SELECT) begin
-      wait_state_count(dest, flip_b >= 0, earlier, 400);
-      env.sinks[dest].mode = SINK_ALWAYS;
-    end else begin
-      wait_cycles(400);
-      read_counter(dest, flip_b >= 0 ? CNT_ECC_UNCORRECTED : CNT_ECC_CORRECTED, held);
-      if (held != earlier) tb_fail($sformatf("node %0d counted an error before the held packet was decided", dest));
-      env.sinks[dest].mode = SINK_ALWAYS;
-      wait_state_count(dest, flip_b >= 0, earlier, 2000);
-    end
+    second = env.generators[src].make_directed(src, dest, cls, VC_DEPTH, KEEP_W);
+    env.send(second);
+    wait_state_count(dest, flip_b >= 0, earlier, 400);
+    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
+    wait_cycles(200);
+    if (second.t_first_out >= 0) tb_fail($sformatf("%s left the stopped sink", second.describe()));
+    env.sinks[dest].mode = SINK_ALWAYS;
     drain(20000);
-    check_modes(src, modes, 2, 1);
-    foreach (filler[i]) check_modes(filler[i], filler_modes[i], 1, 0);
+    check_modes(src, modes, opens + 1, ordereds + 1);
   endtask
 
   // One error in one copy of one RAM. It must be counted once at its node, logged as the only
@@ -360,26 +537,16 @@
 `endif
   endtask
 
-  // the in-order region of the node taken whole by fillers at its stopped sink
-  task automatic scrub_block(int unsigned dest, int unsigned cls, int unsigned avoid[$]);
-    int unsigned room;
-    int unsigned flits;
-    int unsigned filler;
+  // the sink of the node stopped, so that a packet longer than the output stage reads ahead
+  // stays unacknowledged
+  task automatic scrub_block(int unsigned dest);
     env.sinks[dest].mode = SINK_DEAD;
-    room = inorder_pages(NODES) * PAGE_FLITS;
-    while (room > 0) begin
-      flits = room < STATE_FILL_FLITS ? room : STATE_FILL_FLITS;
-      room -= flits;
-      filler = other_node(avoid);
-      avoid.push_back(filler);
-      env.send(env.generators[filler].make_directed(filler, dest, (cls + 1) % NUM_CLASSES, flits, KEEP_W));
-    end
-    wait_cycles(400);
+    wait_cycles(20);
   endtask
 
   // Tables 0 and 1 at the source, with reads of the damaged word that no write follows. The
-  // second packet of the flow is held at the egress behind the fillers, so its sequenced
-  // acknowledgement waits, and the third is sent reserved beside it. For the head copy of
+  // second packet of the flow is held unacknowledged at the stopped sink, and the third is sent
+  // ordered behind it. For the head copy of
   // table 1 the damaged write is the acknowledgement of the first packet and both later
   // heads read it. For the acknowledgement copy of table 0 it is the head of the third
   // packet, and both acknowledgements read it once the sink runs again.
@@ -415,7 +582,7 @@
       scrub_clear();
     end
 
-    scrub_block(dest, cls, avoid);
+    scrub_block(dest);
     second = env.generators[src].make_directed(src, dest, cls, VC_DEPTH, KEEP_W);
     env.send(second);
     wait_accepted(second, "the held packet");
@@ -424,8 +591,7 @@
       slot = phk_fault_pkg::phk_fault_add(where, 0, 0, 0, flip_a, flip_b);
       if (slot < 0) tb_fail("no free fault slot");
     end
-    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(res_pages(NODES) * PAGE_FLITS, 1),
-                                               $urandom_range(KEEP_W, 1)));
+    env.send(env.generators[src].make_directed(src, dest, cls, $urandom_range(8, 1), $urandom_range(KEEP_W, 1)));
     if (ram == STATE_SENT_ACK) begin
       wait_applied(slot, where, 300);
       scrub_clear();

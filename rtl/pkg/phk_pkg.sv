@@ -45,17 +45,19 @@ package phk_pkg;
   localparam int unsigned AGE_BAND_W = 7;
   localparam logic [EPOCH_W-1:0] AGE_TOP = EPOCH_W'((1 << AGE_W) - 1);
 
-  // admission idle period and escape stall time of the open rule
-  localparam int unsigned IDLE_CYCLES_PER_NODE = 8;
-  localparam int unsigned ESCAPE_STALL_CYCLES = 64;
-
   // reorder store
   localparam int unsigned STORE_FLITS = 1024;
   localparam int unsigned PAGE_FLITS = 4;
   localparam int unsigned STORE_PAGES = STORE_FLITS / PAGE_FLITS;
   localparam int unsigned PAGE_W = 8;
-  localparam int unsigned INORDER_MIN_PAGES = 72;
-  localparam int unsigned INORDER_DESCRIPTORS = 64;
+
+  // space held by sources at each destination, in pages
+  localparam int unsigned DESCRIPTORS = 128;
+  localparam int unsigned DESC_INDEX_W = $clog2(DESCRIPTORS);
+  localparam int unsigned MIN_COST_PAGES = 2;
+  localparam int unsigned MAX_COST_PAGES = (MAX_FLITS + PAGE_FLITS - 1) / PAGE_FLITS;
+  localparam int unsigned OWN_SHARE_PAGES = 2;
+  localparam int unsigned SPACE_W = PAGE_W + 1;
 
   // register fields
   localparam int unsigned WEIGHT_W = 8;
@@ -78,16 +80,19 @@ package phk_pkg;
     return hamming + 1;
   endfunction
 
-  function automatic int unsigned res_pages(int unsigned nodes);
-    return (STORE_PAGES - INORDER_MIN_PAGES) / (nodes - 1);
+  // standing share of every other source, and the pool left for leases
+  function automatic int unsigned share_pages(int unsigned nodes);
+    return (STORE_PAGES - MAX_COST_PAGES - OWN_SHARE_PAGES) / (nodes - 1);
   endfunction
 
-  function automatic int unsigned idle_period_w(int unsigned nodes);
-    return $clog2(IDLE_CYCLES_PER_NODE * nodes);
+  function automatic int unsigned pool_pages(int unsigned nodes);
+    return STORE_PAGES - (nodes - 1) * share_pages(nodes) - OWN_SHARE_PAGES;
   endfunction
 
-  function automatic int unsigned inorder_pages(int unsigned nodes);
-    return STORE_PAGES - (nodes - 1) * res_pages(nodes);
+  function automatic logic [PAGE_W-1:0] cost_pages(logic [LEN_W-1:0] len);
+    logic [LEN_W-1:0] pages;
+    pages = (len + LEN_W'(PAGE_FLITS - 1)) >> $clog2(PAGE_FLITS);
+    return (pages < LEN_W'(MIN_COST_PAGES)) ? PAGE_W'(MIN_COST_PAGES) : PAGE_W'(pages);
   endfunction
 
   // flit type: bit 0 head, bit 1 tail
@@ -98,10 +103,9 @@ package phk_pkg;
     FLIT_HEAD_TAIL = 2'b11
   } flit_type_e;
 
-  typedef enum logic [1:0] {
-    MODE_OPEN     = 2'd0,
-    MODE_ORDERED  = 2'd1,
-    MODE_RESERVED = 2'd2
+  typedef enum logic {
+    MODE_OPEN    = 1'b0,
+    MODE_ORDERED = 1'b1
   } mode_e;
 
   typedef enum logic [1:0] {
@@ -130,6 +134,7 @@ package phk_pkg;
     logic [CLASS_W-1:0] cls;
     logic [SEQ_W-1:0]   seq;
     logic [LEN_W-1:0]   len;
+    logic               epoch;
     mode_e              mode;
     route_t             route;
   } header_t;
@@ -253,21 +258,24 @@ package phk_pkg;
     payload_code_t     payload;
   } inject_flit_t;
 
-  // acknowledgement message, routed XY to node dest
-  typedef enum logic [1:0] {
-    ACK_NONE      = 2'b00,
-    ACK_SEQUENCED = 2'b01,
-    ACK_RELEASE   = 2'b10,
-    ACK_BOTH      = 2'b11
-  } ack_kind_e;
+  // space and acknowledgement message, routed XY to node dest: acknowledgements, grants
+  // and recalls go from an egress to an admission unit, requests and returns the other way
+  typedef enum logic [2:0] {
+    SPACE_ACK     = 3'd0,
+    SPACE_GRANT   = 3'd1,
+    SPACE_REQUEST = 3'd2,
+    SPACE_RETURN  = 3'd3,
+    SPACE_RECALL  = 3'd4
+  } space_kind_e;
 
   typedef struct packed {
     logic [NODE_W-1:0]  dest;
-    logic [NODE_W-1:0]  acker;
+    logic [NODE_W-1:0]  origin;
+    space_kind_e        kind;
     logic [CLASS_W-1:0] cls;
-    mode_e              mode;
-    ack_kind_e          kind;
-  } ack_msg_t;
+    logic [PAGE_W-1:0]  pages;
+    logic               wanted;
+  } space_msg_t;
 
   // Flow named by a FLOW_RESET write (valid) or a FLOW_FENCE write (fence), for one cycle.
   // The fence command keeps valid low, so units that only reset flows never see it.
@@ -319,7 +327,7 @@ package phk_pkg;
     CNT_HDR_REPAIRS      = 5'd10,
     CNT_STALL_EVENTS     = 5'd11,
     CNT_ADMIT_WAITS      = 5'd12,
-    CNT_RESERVED_SENT    = 5'd13,
+    CNT_SPACE_REQUESTS   = 5'd13,
     CNT_ORDERED_SENT     = 5'd14,
     CNT_OPEN_SENT        = 5'd15
   } counter_e;
@@ -384,6 +392,10 @@ package phk_pkg;
   // tile read indexes past the counters
   localparam logic [COUNTER_IDX_W-1:0] READ_DRAINED_LO = 5'd16;
   localparam logic [COUNTER_IDX_W-1:0] READ_DRAINED_HI = 5'd17;
+  // reset guard of the source tile, read by the register block alone
+  localparam logic [COUNTER_IDX_W-1:0] READ_GUARD_LO = 5'd18;
+  localparam logic [COUNTER_IDX_W-1:0] READ_GUARD_HI = 5'd19;
+  localparam logic [COUNTER_IDX_W-1:0] READ_SETTLING = 5'd20;
 
   localparam logic [15:0] ID_MAGIC = 16'h504B;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;

@@ -20,10 +20,10 @@ module phk_node
     input  logic     [   NEIGHBOURS-1:0]           link_out_credit_valid,
     input  logic     [   NEIGHBOURS-1:0][VC_W-1:0] link_out_credit_vc,
     input  logic     [   NEIGHBOURS-1:0]           ack_in_valid,
-    input  ack_msg_t [   NEIGHBOURS-1:0]           ack_in_msg,
+    input  space_msg_t [ NEIGHBOURS-1:0]           ack_in_msg,
     output logic     [   NEIGHBOURS-1:0]           ack_in_ready,
     output logic     [   NEIGHBOURS-1:0]           ack_out_valid,
-    output ack_msg_t [   NEIGHBOURS-1:0]           ack_out_msg,
+    output space_msg_t [ NEIGHBOURS-1:0]           ack_out_msg,
     input  logic     [   NEIGHBOURS-1:0]           ack_out_ready,
     input  logic                                   s_axis_tvalid,
     output logic                                   s_axis_tready,
@@ -53,6 +53,9 @@ module phk_node
   cfg_t                 cfg;
   logic [   TIME_W-1:0] now;
   logic [MAX_NODES-1:0] drained;
+  logic                 guard_index;
+  logic                 guard_ack;
+  logic [COUNTER_W-1:0] guard_data;
 
   phk_axis_if #(.USER_W(S_TUSER_W)) s_axis ();
   phk_axis_if #(.USER_W(M_TUSER_W)) m_axis ();
@@ -60,8 +63,10 @@ module phk_node
   phk_inject_if inject ();
   phk_link_if router_in[NUM_PORTS] ();
   phk_link_if router_out[NUM_PORTS] ();
-  phk_ack_if ack_router_in[NUM_PORTS] ();
-  phk_ack_if ack_router_out[NUM_PORTS] ();
+  phk_space_if ack_router_in[NUM_PORTS] ();
+  phk_space_if ack_router_out[NUM_PORTS] ();
+  phk_space_if admit_space ();
+  phk_space_if egress_space ();
   phk_stat_if ingress_stat ();
   phk_stat_if admit_stat ();
   phk_stat_if router_stat ();
@@ -78,6 +83,7 @@ module phk_node
   logic egress_reset_q;
   logic ack_router_reset_q;
   logic stats_reset_q;
+  logic guard_reset_q;
 
   (* keep *) always_ff @(posedge clk) tile_reset_q <= rst_n;
   (* keep *) always_ff @(posedge clk) ingress_reset_q <= rst_n;
@@ -86,6 +92,7 @@ module phk_node
   (* keep *) always_ff @(posedge clk) egress_reset_q <= rst_n;
   (* keep *) always_ff @(posedge clk) ack_router_reset_q <= rst_n;
   (* keep *) always_ff @(posedge clk) stats_reset_q <= rst_n;
+  (* keep *) always_ff @(posedge clk) guard_reset_q <= rst_n;
 
   // the entry register resets to the register block's reset values, so the first cycle after
   // reset already sees every port enabled
@@ -133,12 +140,16 @@ module phk_node
 
   assign csr.cfg = csr_cfg;
   assign csr.counters_clear = csr_counters_clear;
-  assign csr.rd_valid = csr_rd_valid;
   assign csr.rd_index = csr_rd_index;
-  assign csr_rd_ack = csr.rd_ack;
-  assign csr_rd_data = csr.rd_data;
   assign csr_err_seen = csr.err_seen;
   assign csr_err_first = csr.err_first;
+
+  // guard reads go to the reset guard, the rest to the counters
+  assign guard_index = (csr_rd_index == READ_GUARD_LO) || (csr_rd_index == READ_GUARD_HI) ||
+      (csr_rd_index == READ_SETTLING);
+  assign csr.rd_valid = csr_rd_valid && !guard_index;
+  assign csr_rd_ack = csr.rd_ack || guard_ack;
+  assign csr_rd_data = csr.rd_data | guard_data;
 
   // neighbour links, index is port - 1
   for (genvar port = 1; port < NUM_PORTS; port++) begin : gen_neighbour
@@ -188,7 +199,8 @@ module phk_node
       .cfg      (cfg),
       .inject   (inject),
       .to_router(router_in[PORT_LOCAL]),
-      .ack_in   (ack_router_out[PORT_LOCAL]),
+      .space_in (ack_router_out[PORT_LOCAL]),
+      .space_out(admit_space),
       .stat     (admit_stat),
       .drained  (drained)
   );
@@ -216,7 +228,8 @@ module phk_node
       .cfg        (cfg),
       .from_router(router_out[PORT_LOCAL]),
       .m_axis     (m_axis),
-      .ack_out    (ack_router_in[PORT_LOCAL]),
+      .space_out  (ack_router_in[PORT_LOCAL]),
+      .space_in   (egress_space),
       .stat       (egress_stat)
   );
 
@@ -227,8 +240,10 @@ module phk_node
       .clk     (clk),
       .rst_n   (ack_router_reset_q),
       .node_id (node_id),
-      .in_port (ack_router_in),
-      .out_port(ack_router_out)
+      .in_port   (ack_router_in),
+      .out_port  (ack_router_out),
+      .from_admit(admit_space),
+      .to_egress (egress_space)
   );
 
   phk_tile_stats u_stats (
@@ -240,6 +255,22 @@ module phk_node
       .egress_stat  (egress_stat),
       .admit_drained(drained),
       .csr          (csr)
+  );
+
+  phk_reset_guard #(
+      .NODES(NODES)
+  ) u_reset_guard (
+      .clk        (clk),
+      .rst_n      (guard_reset_q),
+      .node_id    (node_id),
+      .reset_valid(cfg.flow_reset.valid),
+      .reset_src  (cfg.flow_reset.src),
+      .reset_dest (cfg.flow_reset.dest),
+      .drained    (drained[NODES-1:0]),
+      .read_valid (csr_rd_valid && guard_index),
+      .read_index (csr_rd_index),
+      .read_ack   (guard_ack),
+      .read_data  (guard_data)
   );
 
 endmodule

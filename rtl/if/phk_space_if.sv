@@ -1,9 +1,9 @@
-interface phk_ack_if;
+interface phk_space_if;
   import phk_pkg::*;
 
-  logic     valid;
-  logic     ready;
-  ack_msg_t msg;
+  logic       valid;
+  logic       ready;
+  space_msg_t msg;
 
   modport tx(output valid, input ready, output msg);
 
