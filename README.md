@@ -162,7 +162,7 @@ The run passed 463 tests and failed none.
 | Router synthesis, 8x8 sizes, ASAP7 slow corner, before placement | at most 90,000 cells and 7,000 flops, 250 ps in every path group | 108,420 cells (40 macros), 6,994 flops, +211 ps at WC, measured before held destination space on the same router RTL | `make synth BLOCK=router` |
 | Tile synthesis, 8x8 sizes, before placement | at most 200,000 cells, 250 ps in every unit | over its budget by about 75,000 cells, because the admission unit and the egress grew | `make synth` |
 | 8x8 design and gate level | synthesized and timed, gate-level reset and smoke test | not yet measured on the held-space RTL | `make synth`, `make gate_netlist`, `make gate` |
-| Place and route on the present RTL, 8x8 sizes | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `ack_router`, `egress_output`, `egress_desc`, `egress_grant`, `egress_landing`, `egress_writer` and `csr` pass (figures in the table below), `admit`, `egress_reader` and `egress_decide` (64 descriptors) pending | `make pnr BLOCK=<block>` |
+| Place and route on the present RTL, 8x8 sizes | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `ack_router`, `egress_output`, `egress_desc`, `egress_grant`, `egress_landing`, `egress_writer`, `csr` and `egress_decide` (64 descriptors) pass (figures in the table below), `admit` and `egress_reader` pending | `make pnr BLOCK=<block>` |
 | Place and route of the other blocks, 8x8 sizes | as above | the router units, ingress, tile statistics and the egress pages unit passed on the RTL before held destination space, and are listed with that RTL in the synthesis and layout results | `make pnr BLOCK=<block>` |
 | Router bounded proofs (one class, two VCs) | no loss, duplication or interleaving within a VC, and every flit drains | 10 tasks pass at depths 10 to 13 | `make formal` |
 | Deliberate test bugs, 35 rows in `dv/mutants/mutants.tsv` | at least 30 rows, every row caught, at most two waivers | 32 rows killed, each by a test that passed in the test step, and three waived as proved equivalent (M20 with eqy, M21 and M40 with SymbiYosys, both controls failing), one waiver more than allowed | `make mutants` |
@@ -176,9 +176,10 @@ The run passed 463 tests and failed none.
 | `egress_landing` | 14,969 | +590 / +92 ps | +1,355 / +12 ps | 23 min | 7.5 GB |
 | `egress_writer` | 3,054 | +585 / +96 ps | +1,330 / +28 ps | 7 min | 2.7 GB |
 | `csr` | 13,338 | +788 / +84 ps | +1,515 / +23 ps | 47 min | 11.0 GB |
-| `admit`, `egress_reader`, `egress_decide` | layout on the present RTL pending | | | | |
+| `egress_decide` (64 descriptors) | 39,565 | +151 / +65 ps | +1,313 / +27 ps | 83 min | 13.7 GB |
+| `admit`, `egress_reader` | layout on the present RTL pending | | | | |
 
-The acknowledgement router, output, descriptor and grant units were laid out on the held-space RTL, which they share with the present RTL, and the landing, writer and register block units on the present RTL. Cell counts are those of the synthesized netlist, and run times are from a machine shared with simulation. The egress decide unit is laid out at reduced size, with 64 of its 128 descriptors (`DESCS` 64 in `syn/config.mk`), because with all 128 it is past the 40,000 cells that one layout can take. Its layout therefore stands for the structure of the unit and not for its size in the tile.
+The acknowledgement router, output, descriptor and grant units were laid out on the held-space RTL, which they share with the present RTL, and the landing, writer, register block and decide units on the present RTL. Cell counts are those of the synthesized netlist, and run times are from a machine shared with simulation. The egress decide unit is laid out at reduced size, with 64 of its 128 descriptors (`DESCS` 64 in `syn/config.mk`), because with all 128 it is past the 40,000 cells that one layout can take. Its layout therefore stands for the structure of the unit and not for its size in the tile.
 
 Every tile takes its node number on its `node_id` port, and no unit of the tile has the node number or its coordinates as a parameter, so one layout of each block stands for all 64 nodes of the 8x8 build. Synthesis detail per unit and the layout of each block are given in the synthesis and layout results, section Blocks.
 
@@ -196,7 +197,7 @@ Each entry is a failing test, an unmet target, a check not yet run or a weakness
 - Two 8x8 performance targets were missed on the RTL before held destination space (`make test8`). Saturation throughput with one class was 0.324 flit per cycle per node against 0.40 (`throughput8`), and at offered load 1.0 the accepted throughput per source spanned 0.867 to 1.246 of the mean with adaptive routing (`fairness8`). Both are listed in `dv/known_failures.txt` and are not yet measured on the held-space RTL. The fairness spread arises at the source router, where a local head at an edge router finds its first output VC free almost at once, and the source fair share rule narrows it without meeting 15%. The maps and settings are in the verification plan, sections Fairness map and Source fair share measurements.
 - The tile exceeds its target of 200,000 cells by about 75,000 cells, because the admission unit (36,176 cells) and the egress grew with held destination space.
 - The synthesis of the egress decide unit with all 128 descriptors (59,518 cells, +719 ps) predates the flow epoch and the last change of its head selection. The synthesis of the grant unit (13,380 cells, +1,186 ps) predates its last two ports, which its layout includes.
-- Layouts on the present RTL are pending for `admit`, `egress_reader` and `egress_decide`. A run of `egress_reader` was stopped by the machine running out of memory in detailed routing (12 GB) while a CI run built its benches, and a run of `admit` was stopped in detailed routing to let the CI run finish, so neither gave a result. The decide unit is laid out with 64 of its 128 descriptors, so no layout gives its full size. The router units, the ingress, the tile statistics and the egress pages unit were laid out on the RTL before held destination space.
+- Layouts on the present RTL are pending for `admit` and `egress_reader`. A run of `egress_reader` was stopped by the machine running out of memory in detailed routing (12 GB) while a CI run built its benches, and a run of `admit` was stopped in detailed routing to let the CI run finish, so neither gave a result. The decide unit is laid out with 64 of its 128 descriptors, so no layout gives its full size. The router units, the ingress, the tile statistics and the egress pages unit were laid out on the RTL before held destination space.
 - In the 8x8 build a lone port starting with every flow idle reaches about 0.77 to 0.83 flit per cycle until its leases build up, by the rate model `model/space_rate.py` (design review row H-15). The standing share there is 2 pages, so the first packet of more than 8 flits to each destination waits a request round trip.
 - A 1-flit flow across the diagonal of the 8x8 build reaches about 0.94 of the port (design review row H-16).
 - A hot spot of 288-flit packets is limited by the pool to about 0.86 to 0.88 of the port by the rate model, because the pool holds the lease of one such packet at a time. A single stream of 288-flit frames runs at about 288 / (288 + RTT) of the port, where RTT is the acknowledgement round trip in cycles, because its source holds space for one such packet at a time.
